@@ -1,0 +1,178 @@
+Design review
+=============
+
+The architecture was reviewed before design work by working concrete cases
+through it: operations that meet on the same state, full queues, errors and
+resets in mid-operation, and a recomputation of the budgets. A second review
+of the plan against the statement of work added the cases D1 to D5. Each
+finding below has its failing case, its severity, the fix and the test or
+run that covers it. A test named as planned is not written yet, and the
+known-issues list in the README carries it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - Overlap-save keeps the last half of each block, but a bank centred
+       on sample 0 folds the oldest overlap samples into the output. At
+       ±7,500 ps/nm the output SNR against linear convolution fell to about
+       6 dB, and a quadratic phase over the whole band spreads past the
+       overlap.
+     - high
+     - Each bin is multiplied by (−j)^k for a delay of N/4 and by the
+       linear phase of a programmed trim, and bins beyond a programmed band
+       edge are zeroed.
+     - Bulk CD unit test: overlap-save against linear convolution at 0,
+       ±half range and ±full range, with and without a 2.5 GHz offset.
+   * - R2
+     - With ping-pong banks and one select per commit, a commit of an
+       unrelated field brought back the previous CD bank (0 ps/nm after a
+       scan had set 4,850).
+     - high
+     - One host shadow bank and a per-unit active copy loaded by the
+       token. The CD bank has its own select, toggled only for a commit that
+       wrote a new bank.
+     - Bulk CD unit test: a commit of an unrelated field keeps the bank.
+   * - R3
+     - A shadow write or a second commit while a token travels is loaded
+       by some units and not others.
+     - high
+     - COMMIT_BUSY from the commit until the token leaves the last unit.
+       Shadow writes and COMMIT are refused with PSLVERR meanwhile, and a
+       commit during an input stall completes through ``commit_now``.
+     - Register test: two commits two clocks apart, a dispersion write two
+       clocks after a commit, a commit during an input stall.
+   * - R4
+     - CMA converged to x = s_x(n) and y = s_x(n−1). The zero-lag
+       cross-correlation stays small, so a correlation test takes no
+       restart.
+     - high
+     - Test the determinant of the 2x2 tap-sum matrix against a fraction of
+       its row energies, which does not depend on the delay.
+     - Planned with the CMA singularity restart: zero-lag and one-symbol
+       delayed singular starts.
+   * - R5
+     - The decision-directed error returned with the same rotation as the
+       derotator leaves a residual of twice the phase, and LMS diverges.
+     - high
+     - The error is rotated by the exact conjugate of the applied FOE and
+       CPR rotations, with the same table values.
+     - CPR unit test of the error return. Planned: DD convergence at ±2 GHz
+       with 16QAM and 64QAM.
+   * - R6
+     - Bulk 7,500 plus six sections of 150 gives 8,400 ps/nm, outside a
+       ±7,500 scan. Enabling sections while locked left the bulk 750 ps/nm
+       off.
+     - medium
+     - The scan covers ±8,400 ps/nm. In automatic mode the bulk value is
+       the estimate minus the section sum at every commit.
+     - Planned with the CD scan and sequencer.
+   * - R7
+     - Loop results returned after a fixed number of clocks while delay
+       lines advance on valid words, so a gap paired an error with the wrong
+       input.
+     - medium
+     - Every feedback is defined in valid words, and early results wait in
+       a queue.
+     - Unit tests with random ``adc_valid`` gaps compared word for word
+       with the gap-free run.
+   * - R8
+     - At 64QAM one TREADY-low clock fills the four-beat FIFO for good.
+     - medium
+     - The interface states the sink's TREADY duty for each format.
+     - Packer unit test: minimum duty for QPSK and 16QAM drops nothing,
+       64QAM with sparse TREADY drops are counted and interrupt.
+   * - R9
+     - Look-ahead units switching at their input filter old word n with new
+       coefficients.
+     - medium
+     - A unit loads its active copy when the token reaches its output.
+     - Unit tests of a commit under traffic in every unit with settings.
+   * - R10
+     - Two 20-bit adder levels take about 2.2 ns, over the 2.08 ns clock,
+       and the section latency grew past its budget.
+     - medium
+     - One multiplier or one carry-propagate add per stage, carry-save
+       ahead of it. Budgets recomputed.
+     - Synthesis of one section and of the FFT at reduced LANES at the slow
+       corner.
+   * - R11
+     - A second phase search for 64QAM needs more multipliers than the
+       whole FIR bank.
+     - medium
+     - Decision-aided refinement by the angle of the window sum of z·â*.
+     - Planned with the 64QAM refinement.
+   * - R12
+     - Full-width simulation and a flat full-width synthesis do not fit the
+       machines.
+     - medium
+     - Linear-channel stimulus streamed in chunks, split-step only for
+       short records, synthesis unit by unit.
+     - Planned with the acquisition test and ``make synth``.
+   * - R13
+     - A format commit at a block boundary inside a QPSK beat gives one beat
+       of two formats.
+     - medium
+     - A commit that changes the format is refused while LLRs are enabled,
+       and the packer restarts whenever LLRs are enabled.
+     - Register test of the refusal. Packer unit test of the restart.
+   * - L1
+     - The text had the bulk absorb the first half step of the last
+       section.
+     - low
+     - The bulk absorbs the first half step of section 1.
+     - None, a text fix.
+   * - L2
+     - A tap-centering shift misapplies updates still in flight.
+     - low
+     - Updates in flight are discarded at a shift.
+     - Planned with tap centering.
+   * - D1
+     - In 64QAM, first phases cover a quarter turn, so a window across the
+       ±45° wrap sums z·â* of +45° and −45° groups. The refined phase walks
+       through zero, about 56 symbols are rotated wrongly and a quarter-turn
+       slip goes uncounted.
+     - high
+     - The first-pass phases are unwrapped before the refinement sums over
+       the window.
+     - Planned with the 64QAM refinement: a phase drift through 45° with
+       W = 64.
+   * - D2
+     - A format commit accepted while LLRs are off is followed by lock,
+       which enables LLRs in the old format before the token arrives, so a
+       beat mixes formats.
+     - high
+     - The effective LLR enable stays low while a commit that changes the
+       format is in flight.
+     - Register test: LLR enable raised while a format commit is in
+       flight. Planned: restart of acquisition after such a commit.
+   * - D3
+     - In automatic mode, bypassing a section leaves the total dispersion
+       unchanged, so no bank is written and the bulk filter keeps the old
+       value.
+     - high
+     - The generator runs for every commit whose bulk value (the estimate
+       minus the section sum being committed) differs from the active one.
+     - Register test: bypass change in automatic mode starts the generator
+       with the new bulk value.
+   * - D4
+     - A COMMIT issued before the ADC starts never reaches a block boundary,
+       so COMMIT_BUSY never ends.
+     - high
+     - The input-stall detector runs in every state and mode, and a pending
+       or travelling commit completes through ``commit_now``.
+     - Register test: commit with no valid word after reset.
+   * - D5
+     - Synthesizing units one at a time at the largest width that fits
+       hides the widest fan-out paths and never times the paths between
+       units.
+     - medium
+     - ``make synth`` must time the full-width top, built from synthesized
+       lane slices, and fail when a unit is missing or narrower.
+     - Planned with ``make synth``.
