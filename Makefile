@@ -8,7 +8,10 @@ LINT_LANES := 64 256
 VERILATOR_LINT := verilator --lint-only -Wall --top-module ldb_top
 SLANG := slang --top ldb_top -q
 
-.PHONY: all lint test elab clean
+.PHONY: all lint cases test elab clean
+
+# test inputs are generated into build/cases, never kept in git
+CASE_GENERATORS := $(sort $(wildcard dv/*/gen_*.py))
 
 all: lint test elab
 
@@ -19,7 +22,10 @@ lint:
 	  $(SLANG) -f rtl/ldb_l$$l.f || exit 1; \
 	done
 
-test:
+cases:
+	@for g in $(CASE_GENERATORS); do python3 $$g >/dev/null || { echo "case generator $$g failed"; exit 1; }; done
+
+test: cases
 	@dv/run_tests.sh $(SIM_HOOK) $(BUILD)/test $(T)
 
 elab:

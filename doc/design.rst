@@ -244,3 +244,9 @@ accepted and any CD bank is written. A word keeps its index through the
 chain, so every unit sees the token on the first word of a block. The packer
 reports the token leaving the last unit (``pk_token_out``), which ends
 COMMIT_BUSY.
+
+In ``ldb_top`` each unit boundary is a set of wires named
+``<prefix>_x_out``, ``<prefix>_y_out``, ``<prefix>_valid_out`` and
+``<prefix>_token_out`` for the prefixes ``ing`` (ingress), ``cdb`` (bulk CD),
+``dbp`` (last section), ``mimo``, ``foe`` and ``cpr``. Testbench monitors
+bind to these names.
