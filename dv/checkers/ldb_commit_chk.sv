@@ -1,0 +1,49 @@
+module ldb_commit_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic adc_valid,
+    input logic ing_token_in,
+    input logic commit_now,
+    input logic pk_token_out,
+    input logic cdc_start,
+    input logic regs_commit_busy,
+    input logic regs_stall
+);
+
+  int tokens;
+
+  // tokens placed since COMMIT_BUSY rose
+  always @(posedge clk) begin
+    if (!rst_n || !regs_commit_busy) tokens <= 0;
+    else if (ing_token_in) tokens <= tokens + 1;
+  end
+
+  token_in_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_token_in |-> regs_commit_busy && adc_valid && !commit_now)
+  else $error("ldb_commit_chk: token outside a commit or without a valid word");
+
+  one_token :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_token_in |-> tokens == 0)
+  else $error("ldb_commit_chk: second token in one commit");
+
+  commit_now_when_stalled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_now |-> regs_commit_busy && regs_stall && !adc_valid)
+  else $error("ldb_commit_chk: commit_now outside a stalled commit");
+
+  token_out_in_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pk_token_out |-> regs_commit_busy && tokens == 1)
+  else $error("ldb_commit_chk: pk_token_out without a token in flight");
+
+  busy_ends_by_token :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_commit_busy && !pk_token_out && !commit_now |=> regs_commit_busy)
+  else $error("ldb_commit_chk: COMMIT_BUSY fell without the token or commit_now");
+
+  start_in_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) cdc_start |-> regs_commit_busy)
+  else $error("ldb_commit_chk: generator started outside a commit");
+
+endmodule
