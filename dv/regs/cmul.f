@@ -1,0 +1,3 @@
+rtl/ldb_round_sat.v
+rtl/ldb_cmul.v
+dv/regs/tb_cmul.sv

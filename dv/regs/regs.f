@@ -1,0 +1,11 @@
++incdir+rtl/include
+rtl/ldb_round_sat.v
+rtl/ldb_rst_sync.v
+rtl/ldb_regs_counter.v
+rtl/ldb_regs_commit.v
+rtl/ldb_regs_sections.v
+rtl/ldb_regs_events.v
+rtl/ldb_regs.v
+dv/checkers/ldb_apb_chk.sv
+dv/checkers/ldb_commit_chk.sv
+dv/regs/tb_regs.sv

@@ -1,0 +1,194 @@
+`default_nettype none
+
+module ldb_regs_commit (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        commit_req,
+    input  wire [15:0] stall_clocks,
+    input  wire        auto_mode,
+    input  wire [15:0] scan_est,
+    input  wire [15:0] sh_cd_disp,
+    input  wire [ 5:0] sh_sec_bypass,
+    input  wire [95:0] sh_sec_disp,
+    input  wire [ 1:0] sh_format,
+    input  wire        adc_valid,
+    input  wire        pk_token_out,
+    input  wire        cdc_done,
+    output wire        ing_token_in,
+    output wire        commit_now,
+    output wire        commit_done,
+    output reg         cdc_start,
+    output wire [15:0] cdc_disp,
+    output wire        busy,
+    output wire        stall,
+    output reg  [15:0] cd_active,
+    output reg  [15:0] cd_secsum,
+    output reg  [ 1:0] format_active,
+    output reg         format_changing
+);
+
+  localparam integer SECTIONS = 6;
+  localparam integer DISP_W = 16;
+  localparam integer PAIR_W = DISP_W + 1;
+  localparam integer SUM_W = DISP_W + 3;
+  localparam integer DIFF_W = SUM_W + 1;
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_SETTLE = 3'd1;
+  localparam [2:0] ST_GEN = 3'd2;
+  localparam [2:0] ST_PLACE = 3'd3;
+  localparam [2:0] ST_FLIGHT = 3'd4;
+
+  reg  [       2:0] state;
+  reg               settle_wait;
+  reg  [DISP_W-1:0] commit_bulk;
+  reg               word_odd;
+  reg  [      15:0] idle_clocks;
+
+  reg  [PAIR_W-1:0] pair_sum        [         0:2];
+  reg  [ SUM_W-1:0] section_sum;
+  reg  [DISP_W-1:0] bulk_target;
+  wire [DISP_W-1:0] section_sum_sat;
+  wire [DISP_W-1:0] bulk_auto_sat;
+  wire [DIFF_W-1:0] bulk_auto;
+  wire [DISP_W-1:0] counted_disp    [0:SECTIONS-1];
+
+  wire [ SUM_W-1:0] pair_wide       [         0:2];
+
+  genvar section, pair;
+
+  // section sum and bulk dispersion to commit
+  generate
+    for (section = 0; section < SECTIONS; section = section + 1) begin : g_counted
+      assign counted_disp[section] = sh_sec_bypass[section] ? {DISP_W{1'b0}} :
+          sh_sec_disp[DISP_W*section+:DISP_W];
+    end
+
+    for (pair = 0; pair < 3; pair = pair + 1) begin : g_pair
+      assign pair_wide[pair] = {{(SUM_W - PAIR_W) {pair_sum[pair][PAIR_W-1]}}, pair_sum[pair]};
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    pair_sum[0] <= $signed(counted_disp[0]) + $signed(counted_disp[1]);
+    pair_sum[1] <= $signed(counted_disp[2]) + $signed(counted_disp[3]);
+    pair_sum[2] <= $signed(counted_disp[4]) + $signed(counted_disp[5]);
+    section_sum <= pair_wide[0] + pair_wide[1] + pair_wide[2];
+    bulk_target <= auto_mode ? bulk_auto_sat : sh_cd_disp;
+  end
+
+  assign bulk_auto = {{(DIFF_W - DISP_W) {scan_est[DISP_W-1]}}, scan_est} -
+      {section_sum[SUM_W-1], section_sum};
+
+  ldb_round_sat #(
+      .IN_W (DIFF_W),
+      .SHIFT(0),
+      .OUT_W(DISP_W)
+  ) u_bulk_sat (
+      .din (bulk_auto),
+      .dout(bulk_auto_sat)
+  );
+
+  ldb_round_sat #(
+      .IN_W (SUM_W),
+      .SHIFT(0),
+      .OUT_W(DISP_W)
+  ) u_secsum_sat (
+      .din (section_sum),
+      .dout(section_sum_sat)
+  );
+
+  // input stall
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_odd    <= 1'b0;
+      idle_clocks <= 16'd0;
+    end else begin
+      if (adc_valid) begin
+        word_odd    <= !word_odd;
+        idle_clocks <= 16'd0;
+      end else if (idle_clocks != 16'hFFFF) begin
+        idle_clocks <= idle_clocks + 16'd1;
+      end
+    end
+  end
+
+  assign stall = (idle_clocks >= stall_clocks);
+
+  // commit state machine
+  wire stall_free = stall && !adc_valid;
+  wire in_chain = (state == ST_PLACE) || (state == ST_FLIGHT);
+
+  assign commit_now = in_chain && stall_free;
+  assign ing_token_in = (state == ST_PLACE) && adc_valid && !word_odd;
+  assign commit_done = commit_now || ((state == ST_FLIGHT) && pk_token_out);
+  assign busy = (state != ST_IDLE);
+  assign cdc_disp = commit_bulk;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state           <= ST_IDLE;
+      settle_wait     <= 1'b0;
+      commit_bulk     <= {DISP_W{1'b0}};
+      cdc_start       <= 1'b0;
+      cd_active       <= {DISP_W{1'b0}};
+      cd_secsum       <= {DISP_W{1'b0}};
+      format_active   <= 2'd0;
+      format_changing <= 1'b0;
+    end else begin
+      cdc_start <= 1'b0;
+
+      case (state)
+        ST_IDLE: begin
+          if (commit_req) begin
+            state           <= ST_SETTLE;
+            settle_wait     <= 1'b1;
+            format_changing <= (sh_format != format_active);
+          end
+        end
+
+        ST_SETTLE: begin
+          settle_wait <= 1'b0;
+          if (!settle_wait) begin
+            commit_bulk <= bulk_target;
+            if (bulk_target != cd_active) begin
+              cdc_start <= 1'b1;
+              state     <= ST_GEN;
+            end else begin
+              state <= ST_PLACE;
+            end
+          end
+        end
+
+        // a done in the clock of a start belongs to the run being restarted
+        ST_GEN: begin
+          if (!cdc_start) begin
+            if (bulk_target != commit_bulk) begin
+              commit_bulk <= bulk_target;
+              cdc_start   <= 1'b1;
+            end else if (cdc_done) begin
+              state <= ST_PLACE;
+            end
+          end
+        end
+
+        ST_PLACE: begin
+          if (ing_token_in) state <= ST_FLIGHT;
+        end
+
+        default: ;
+      endcase
+
+      if (commit_done) begin
+        state           <= ST_IDLE;
+        cd_active       <= commit_bulk;
+        cd_secsum       <= section_sum_sat;
+        format_active   <= sh_format;
+        format_changing <= 1'b0;
+      end
+    end
+  end
+
+endmodule
+
+`default_nettype wire
