@@ -1,0 +1,165 @@
+`default_nettype none
+
+module ldb_ing_skew #(
+    parameter integer LANES = 256
+) (
+    input  wire                  clk,
+    input  wire                  rst_n,
+    input  wire                  commit_now,
+    input  wire [          14:0] sh_ing_skew_int,
+    input  wire [         383:0] sh_ing_skew_coef,
+    input  wire [4*LANES*11-1:0] skew_din,
+    input  wire                  skew_valid_in,
+    input  wire                  skew_token_in,
+    output reg  [4*LANES*13-1:0] skew_dout,
+    output reg                   skew_valid_out,
+    output reg                   skew_token_out
+);
+
+  localparam integer DIN_W = 11;
+  localparam integer FIR_W = 13;
+  localparam integer COEF_W = 12;
+  localparam integer TAPS = 8;
+  localparam integer PAIRS = TAPS / 2;
+  localparam integer TAIL = 11;
+  localparam integer HEAD = 3;
+  localparam integer WIN = LANES + 7;
+  localparam integer CAT = TAIL + LANES + HEAD;
+  localparam integer PAIR_W = 24;
+  localparam integer ACC_W = 26;
+  localparam integer LANE_COEF_W = TAPS * COEF_W;
+  localparam [LANE_COEF_W-1:0] LANE_COEF_RESET = {
+    {(4 * COEF_W) {1'b0}}, 12'd1024, {(3 * COEF_W) {1'b0}}
+  };
+
+  // active settings
+  // register layout, bits 3, 7 and 11 are unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [14:0] delay_act;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [4*LANE_COEF_W-1:0] coef_act;
+
+  // look-ahead and history
+  reg primed;
+  reg look_token;
+  reg [4*LANES*DIN_W-1:0] look_word;
+  reg [4*TAIL*DIN_W-1:0] tail;
+
+  // window, pair sums
+  reg [4*WIN*DIN_W-1:0] window;
+  reg window_valid;
+  reg window_token;
+  reg [4*LANES*PAIRS*PAIR_W-1:0] pair;
+  reg pair_valid;
+  reg pair_token;
+
+  wire form = skew_valid_in && primed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delay_act <= 15'd0;
+      coef_act <= {4{LANE_COEF_RESET}};
+      primed <= 1'b0;
+      look_token <= 1'b0;
+      window_valid <= 1'b0;
+      window_token <= 1'b0;
+      pair_valid <= 1'b0;
+      pair_token <= 1'b0;
+      skew_valid_out <= 1'b0;
+      skew_token_out <= 1'b0;
+    end else begin
+      // delays switch as the token word enters the look-ahead, taps as its window is formed
+      if (commit_now || (skew_valid_in && skew_token_in)) delay_act <= sh_ing_skew_int;
+      if (commit_now || (form && look_token)) coef_act <= sh_ing_skew_coef;
+
+      if (skew_valid_in) begin
+        primed <= 1'b1;
+        look_token <= skew_token_in && !commit_now;
+      end else if (commit_now) begin
+        look_token <= 1'b0;
+      end
+
+      window_valid <= form;
+      window_token <= form && look_token && !commit_now;
+      pair_valid <= window_valid;
+      pair_token <= window_token && !commit_now;
+      skew_valid_out <= pair_valid;
+      skew_token_out <= pair_token && !commit_now;
+    end
+  end
+
+  // samples ahead of word 0 read as zero
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tail <= {(4 * TAIL * DIN_W) {1'b0}};
+    else if (form) begin : shift_tail
+      integer k;
+      for (k = 0; k < 4; k = k + 1)
+      tail[k*TAIL*DIN_W+:TAIL*DIN_W] <= look_word[(k*LANES+LANES-TAIL)*DIN_W+:TAIL*DIN_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (skew_valid_in) look_word <= skew_din;
+  end
+
+  genvar k, l, p;
+  generate
+    for (k = 0; k < 4; k = k + 1) begin : g_lane
+      wire [CAT*DIN_W-1:0] cat = {
+        skew_din[k*LANES*DIN_W+:HEAD*DIN_W],
+        look_word[k*LANES*DIN_W+:LANES*DIN_W],
+        tail[k*TAIL*DIN_W+:TAIL*DIN_W]
+      };
+      wire [2:0] delay = delay_act[4*k+:3];
+      wire [LANE_COEF_W-1:0] coef = coef_act[k*LANE_COEF_W+:LANE_COEF_W];
+
+      // integer delay
+      for (l = 0; l < WIN; l = l + 1) begin : g_window
+        always @(posedge clk) begin
+          window[(k*WIN+l)*DIN_W+:DIN_W] <= cat[(l+7-{29'd0, delay})*DIN_W+:DIN_W];
+        end
+      end
+
+      // tap products in pairs, then the sum
+      for (l = 0; l < LANES; l = l + 1) begin : g_sample
+        wire signed [ACC_W-1:0] acc;
+        wire signed [FIR_W-1:0] rounded;
+
+        for (p = 0; p < PAIRS; p = p + 1) begin : g_pair
+          wire signed [COEF_W-1:0] coef_even = coef[(2*p)*COEF_W+:COEF_W];
+          wire signed [COEF_W-1:0] coef_odd = coef[(2*p+1)*COEF_W+:COEF_W];
+          wire signed [ DIN_W-1:0] tap_even = window[(k*WIN+l+7-2*p)*DIN_W+:DIN_W];
+          wire signed [ DIN_W-1:0] tap_odd = window[(k*WIN+l+6-2*p)*DIN_W+:DIN_W];
+          wire signed [PAIR_W-1:0] pair_sum = coef_even * tap_even + coef_odd * tap_odd;
+
+          always @(posedge clk) begin
+            pair[((k*LANES+l)*PAIRS+p)*PAIR_W+:PAIR_W] <= pair_sum;
+          end
+        end
+
+        wire [PAIRS*PAIR_W-1:0] sample_pairs = pair[(k*LANES+l)*PAIRS*PAIR_W+:PAIRS*PAIR_W];
+
+        assign acc = {{2{sample_pairs[1*PAIR_W-1]}}, sample_pairs[0*PAIR_W+:PAIR_W]}
+            + {{2{sample_pairs[2*PAIR_W-1]}}, sample_pairs[1*PAIR_W+:PAIR_W]}
+            + {{2{sample_pairs[3*PAIR_W-1]}}, sample_pairs[2*PAIR_W+:PAIR_W]}
+            + {{2{sample_pairs[4*PAIR_W-1]}}, sample_pairs[3*PAIR_W+:PAIR_W]};
+
+        ldb_round_sat #(
+            .IN_W (ACC_W),
+            .SHIFT(8),
+            .OUT_W(FIR_W)
+        ) u_round (
+            .din (acc),
+            .dout(rounded)
+        );
+
+        always @(posedge clk) begin
+          skew_dout[(k*LANES+l)*FIR_W+:FIR_W] <= rounded;
+        end
+      end
+    end
+  endgenerate
+
+endmodule
+
+`default_nettype wire
