@@ -1,0 +1,374 @@
+Back-propagation sections
+=========================
+
+The back-propagation chain (``ldb_dbp_chain``) follows the bulk CD
+compensator and contains six sections in physical order, section 0 first.
+Each section is a nonlinear operator (``ldb_dbp_nl``) followed by a
+dispersion FIR (``ldb_dbp_fir``), so the nonlinear rotation of every step is
+placed at mid-step. This is the time-domain split-step scheme of
+"Time-Domain Digital Back Propagation for Optical Communication in 28 nm
+FD-SOI" (chapter 2, Digital back propagation, and section 4.2.1, TD-DBP
+component), run in real time on both polarizations with the Manakov form of
+the nonlinear step. The same document, chapter 5, motivates the tap range,
+the Taylor orders and the 10-bit word lengths.
+
+Every unit processes LANES samples per polarization in every clock and
+never stalls. Both units of a section hold one word of look-ahead, so a
+section delays the stream by two valid words.
+
+Ports
+-----
+
+``ldb_dbp_chain`` has the parameter LANES. The word buses use the project
+layout with W = 10, so ``SMP_BUS_W`` is ``20*LANES``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock.
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronized active-low reset.
+   * - ``commit_now``
+     - in
+     - 1
+     - Loads every active copy from the shadow inputs at once.
+   * - ``sh_sec_ctrl_bypass``
+     - in
+     - 6
+     - SEC_CTRL.BYPASS, bit s for section s.
+   * - ``sh_sec_ctrl_taylor2``
+     - in
+     - 6
+     - SEC_CTRL.TAYLOR2, bit s for section s.
+   * - ``sh_sec_ctrl_smooth_en``
+     - in
+     - 6
+     - SEC_CTRL.SMOOTH_EN, bit s for section s.
+   * - ``sh_sec_ctrl_taps``
+     - in
+     - 30
+     - SEC_CTRL.TAPS, section s at ``[5*s +: 5]``.
+   * - ``sh_sec_gamma``
+     - in
+     - 96
+     - SEC_GAMMA, section s at ``[16*s +: 16]``.
+   * - ``sh_sec_smooth``
+     - in
+     - 180
+     - SEC_SMOOTH (C0 in the low ten bits, then C1, then C2), section s at
+       ``[30*s +: 30]``.
+   * - ``sh_sec_coef``
+     - in
+     - 1560
+     - SEC_COEF, section s tap j at ``[(13*s+j)*20 +: 20]``, RE in the low
+       ten bits and IM in the high ten bits.
+   * - ``dbp_x_in``, ``dbp_y_in``
+     - in
+     - SMP_BUS_W
+     - Input words from the bulk CD compensator.
+   * - ``dbp_valid_in``
+     - in
+     - 1
+     - The input words are valid.
+   * - ``dbp_token_in``
+     - in
+     - 1
+     - The input word carries the commit token.
+   * - ``dbp_x_out``, ``dbp_y_out``
+     - out
+     - SMP_BUS_W
+     - Output words to the MIMO equalizer.
+   * - ``dbp_valid_out``
+     - out
+     - 1
+     - The output words are valid.
+   * - ``dbp_token_out``
+     - out
+     - 1
+     - The output word carries the commit token.
+
+``ldb_dbp_nl`` and ``ldb_dbp_fir`` take the same clock, reset and
+``commit_now``, the settings of one section and a word boundary of their own
+prefix (``nl_`` and ``fir_``, for example ``nl_x_in`` and ``fir_token_out``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Settings ports
+   * - ``ldb_dbp_nl``
+     - ``sh_bypass`` (1), ``sh_taylor2`` (1), ``sh_smooth_en`` (1),
+       ``sh_gamma`` (16), ``sh_smooth`` (30)
+   * - ``ldb_dbp_fir``
+     - ``sh_bypass`` (1), ``sh_taps`` (5), ``sh_coef`` (260, tap j at
+       ``[20*j +: 20]``)
+
+Nonlinear operator
+------------------
+
+The operator computes the power of every sample, smooths it across
+neighbouring samples, turns it into a phase and rotates both polarizations
+by the same phase. All values below are integers. In the formulas,
+``rnd(v, s)`` is ``(v + 2^(s-1)) >> s`` with an arithmetic shift, and
+``clip(v, m)`` limits a non-negative value to m. Sample n is a sample of the
+stream, so ``n-1`` of lane 0 is lane LANES-1 of the previous word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Value
+     - Format
+   * - Power
+     - ``P(n) = xi² + xq² + yi² + yq²``
+     - unsigned, exact (at most 2^20)
+   * - Power word
+     - ``p(n) = clip(rnd(P(n), 4), 65535)``
+     - unsigned 16 bits
+   * - Smoothing sum
+     - ``m(n) = C0·p(n) + C1·(p(n-1) + p(n+1)) + C2·(p(n-2) + p(n+2))``
+     - unsigned, exact (below 2^29)
+   * - Smoothed power
+     - ``q(n) = clip(rnd(m(n), 9), 65535)``
+     - unsigned 16 bits
+   * - Phase
+     - ``F(n) = clip(rnd(G·q(n), 18), 4095)``
+     - unsigned 12 bits, 2048 = 1 rad
+   * - Second-order term
+     - ``H(n) = rnd(F(n)², 12)`` with TAYLOR2 set, else 0
+     - unsigned 12 bits, 2048 = 1
+   * - Rotated I
+     - ``out_i = sat(rnd(2048·in_i - H·in_i + F·in_q, 11))``
+     - signed 10 bits
+   * - Rotated Q
+     - ``out_q = sat(rnd(2048·in_q - H·in_q - F·in_i, 11))``
+     - signed 10 bits
+
+The rotation multiplies each sample by ``c = (2048 - H) - j·F``, which is
+``1 - jφ`` or ``1 - jφ - φ²/2`` in units of 2^-11, the first- or
+second-order Taylor form of ``exp(-jφ)`` with ``φ = F/2048`` rad. The same
+F and H are applied to the X and the Y sample of the same n. ``sat`` limits
+to -511 ... 511, and it is reached when the Taylor form grows the magnitude
+of a large sample.
+
+The largest phase is F = 4095, which is 1.99951 rad. A larger product
+``G·q`` saturates at this value and never wraps. With smoothing off the
+coefficients in effect are C0 = 512, C1 = C2 = 0, so q(n) equals p(n). The
+smoothing coefficients are unsigned 10 bits with 512 = 1.0, and the host
+normally sets ``C0 + 2·C1 + 2·C2 = 512``.
+
+SEC_GAMMA (G) is unsigned 16 bits. Before rounding the phase is
+``φ ≈ G·(|X|² + |Y|²) / 2^33`` rad with the power in squared 10-bit LSB,
+so the host writes ``G = round(2^33 · (8/9) · γ · L_eff / A)``, where A is
+the power in W of one squared LSB and L_eff the effective length of the
+step. The Manakov factor 8/9 is part of G and nowhere else.
+
+Dispersion FIR
+--------------
+
+The FIR is a symmetric complex filter of 5 to 25 taps in pre-added folded
+form, ``h(-j) = h(j)``. For every sample n and polarization, with x the
+complex input:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Value
+     - Format
+   * - Pre-add
+     - ``s0 = x(n)``, ``sj = x(n-j) + x(n+j)`` for j = 1 to 12
+     - I and Q signed 11 bits
+   * - Tap products
+     - ``hr·si``, ``hi·sq``, ``hr·sq``, ``hi·si`` for each j
+     - signed 21 bits
+   * - Sums
+     - ``a_i = Σ (hr·si - hi·sq)``, ``a_q = Σ (hr·sq + hi·si)`` over j
+     - signed, exact (below 2^24 in magnitude)
+   * - Output
+     - ``y = sat(rnd(a, 8))`` for I and Q
+     - signed 10 bits
+
+The coefficients (hr, hi) are the RE and IM fields of SEC_COEF, signed 10
+bits with 256 = 1.0, and every code from -512 to 511 is used as written.
+Thirteen complex multipliers serve one output sample. The tap count T in
+effect is ``min(25, max(5, TAPS | 1))``, so an even value is taken as the
+next odd one. The coefficients of j > (T - 1)/2 are replaced by zero when
+the active copy is loaded, which keeps the latency independent of T.
+
+Bypass
+------
+
+A bypassed section keeps its pipeline and replaces its settings by the
+identity: the operator uses G = 0 (so F = H = 0) and the FIR uses h(0) = 256
+and zero elsewhere. The output of a bypassed section is therefore its input
+delayed by the section latency, bit for bit, and the chain latency is the
+same for any number of active sections. The input code -512, which no
+unit produces, leaves a bypassed section as -511. The datapath of a bypassed
+section keeps switching.
+
+Look-ahead and start-up
+-----------------------
+
+Both units keep the last two input words. The operator forms output word k
+when input word k+1 arrives, and the FIR does the same with the output of
+the operator. Samples of the look-ahead windows that precede the first
+valid word after reset are taken as zero, and the first valid word after
+reset produces no output word. The history advances only on valid words,
+so a gap in ``dbp_valid_in`` changes the output timing but not the values.
+
+Latency
+-------
+
+If input word k+1 is presented with its valid bit in clock c, output word k
+is presented with its valid bit in clock c + L.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - L (clocks)
+     - Delay (valid words)
+   * - Nonlinear operator
+     - 13
+     - 1
+   * - Dispersion FIR
+     - 6
+     - 1
+   * - Section
+     - 19
+     - 2
+   * - Chain of six sections
+     - 114
+     - 12
+
+The chain output word k therefore appears 114 clocks after chain input word
+k+12, for every combination of bypass, tap count, Taylor order and
+smoothing.
+
+Settings and commit
+-------------------
+
+Each unit holds an active copy of its settings, reset to the values that
+the reset shadow gives: bypass on, first order, smoothing off, G = 0,
+C0 = 512, C1 = C2 = 0, 25 taps, h(0) = 256 and zero elsewhere. The bypass
+and the tap mask are applied when a copy is loaded.
+
+An output word carries the token when its input word carried it. That
+output word and all later ones are computed entirely with the new settings,
+and all earlier output words entirely with the old ones. A window that
+straddles the boundary therefore uses the settings of its output sample,
+in the smoothing FIR and in the dispersion FIR alike. Settings that act in
+different pipeline stages are loaded one after the other, each as the token
+word reaches the stage that uses it, so every word sees one set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Settings
+     - Used in stage
+   * - Nonlinear operator
+     - C0, C1, C2, SMOOTH_EN
+     - 5 of 13 (smoothing products)
+   * - Nonlinear operator
+     - G, BYPASS
+     - 7 of 13 (phase product)
+   * - Nonlinear operator
+     - TAYLOR2
+     - 10 of 13 (second-order term)
+   * - Dispersion FIR
+     - coefficients, TAPS, BYPASS
+     - 3 of 6 (tap products)
+
+The shadow inputs must not change while a token is inside the chain. A
+pulse on ``commit_now`` loads every active copy in the same clock and drops
+any token held in the chain. It is issued only while no valid word is in
+the pipeline, and every later output word, including one formed from a
+word that waited in a look-ahead register, uses the new settings.
+
+Implementation notes
+--------------------
+
+Every pipeline stage holds one multiplier or one carry-propagate addition
+with a carry-save reduction ahead of it. A clip or a saturation follows the
+addition in the same stage. The operator uses four 10 by 10 squares, three
+smoothing products of up to 17 by 10 bits, a 16 by 16 phase product, a 12
+by 12 square and eight 10 by 13 rotation products per sample. The FIR uses 52 products
+of 11 by 10 bits per sample and polarization.
+
+Verification
+------------
+
+The testbench ``dv/dbp/tb_ldb_dbp_chain.sv`` drives the chain at LANES = 16
+(and 64 in one test) with random words and random gaps in the valid bit,
+and compares every output sample, the token bit and the latency of every
+word with a word-level C model written from this page
+(``dv/dbp/dbp_golden.c``). Settings change by commits under traffic, each
+placed on a random word, and by ``commit_now`` after an input stall. Every
+test also checks that its cases were reached.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cases
+   * - ``dbp_taps``
+     - Every tap count from 5 to 25 in every section, every TAPS code from
+       0 to 31, coefficients at full scale (-512 and 511), FIR output
+       saturation, reset settings at the start.
+   * - ``dbp_taylor``
+     - Both Taylor orders, smoothing on and off with coefficients up to
+       1023, F exactly 4095 and clipped beyond it, rotation saturation.
+   * - ``dbp_commit``
+     - Commits a few words apart, ``commit_now`` after stalls, a token
+       dropped by ``commit_now``, settings loaded before the first word.
+   * - ``dbp_bypass``
+     - All 64 bypass combinations, latency checked on every word.
+   * - ``dbp_reset``
+     - Reset in mid-traffic with a token in flight, a word in the first
+       clock after reset.
+   * - ``dbp_commit_l64``
+     - As ``dbp_commit`` at LANES = 64.
+
+All six tests pass. The same testbench also builds and passes under
+Verilator.
+
+Synthesis
+---------
+
+One section (operator and FIR) was synthesized at LANES = 16 against the
+slow ASAP7 corner (RVT, SS) at 2083 ps, with 100 ps of input and output
+delay.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Value
+   * - Cells
+     - 519,166
+   * - Registers
+     - 68,495
+   * - Area
+     - 79,066 um²
+   * - Worst slack
+     - +5 ps (with estimated wires, clock tree and port buffers)
+   * - Worst path
+     - Active G to the phase product of stage 7 (16 by 16 multiply),
+       arriving at 2052 ps against 2057 ps
+
+The slack is what remains after area recovery. A build aimed at speed is
+estimated at about 850 ps of slack. The worst path starts with the buffer
+tree of the active G, which drives the multipliers of every lane, so its
+fan-out at LANES = 256 is 16 times larger. About 81 % of the cells are in
+the FIR, so a section at LANES = 256 is roughly 8 million cells.

@@ -1,0 +1,120 @@
+`default_nettype none
+
+module ldb_dbp_chain (
+    clk,
+    rst_n,
+    commit_now,
+    sh_sec_ctrl_bypass,
+    sh_sec_ctrl_taylor2,
+    sh_sec_ctrl_smooth_en,
+    sh_sec_ctrl_taps,
+    sh_sec_gamma,
+    sh_sec_smooth,
+    sh_sec_coef,
+    dbp_x_in,
+    dbp_y_in,
+    dbp_valid_in,
+    dbp_token_in,
+    dbp_x_out,
+    dbp_y_out,
+    dbp_valid_out,
+    dbp_token_out
+);
+
+  parameter integer LANES = 256;
+
+  `include "ldb_params.vh"
+
+  localparam integer TAPS_W = 5;
+  localparam integer GAMMA_W = 16;
+  localparam integer SMOOTH_W = 30;
+  localparam integer SEC_COEF_W = 13 * 20;
+
+  input wire clk;
+  input wire rst_n;
+  input wire commit_now;
+  input wire [SECTIONS-1:0] sh_sec_ctrl_bypass;
+  input wire [SECTIONS-1:0] sh_sec_ctrl_taylor2;
+  input wire [SECTIONS-1:0] sh_sec_ctrl_smooth_en;
+  input wire [SECTIONS*TAPS_W-1:0] sh_sec_ctrl_taps;
+  input wire [SECTIONS*GAMMA_W-1:0] sh_sec_gamma;
+  input wire [SECTIONS*SMOOTH_W-1:0] sh_sec_smooth;
+  input wire [SECTIONS*SEC_COEF_W-1:0] sh_sec_coef;
+  input wire [SMP_BUS_W-1:0] dbp_x_in;
+  input wire [SMP_BUS_W-1:0] dbp_y_in;
+  input wire dbp_valid_in;
+  input wire dbp_token_in;
+  output wire [SMP_BUS_W-1:0] dbp_x_out;
+  output wire [SMP_BUS_W-1:0] dbp_y_out;
+  output wire dbp_valid_out;
+  output wire dbp_token_out;
+
+  // section boundaries, index s is the input of section s
+  wire [SMP_BUS_W-1:0] dbp_x_link[0:SECTIONS];
+  wire [SMP_BUS_W-1:0] dbp_y_link[0:SECTIONS];
+  wire dbp_valid_link[0:SECTIONS];
+  wire dbp_token_link[0:SECTIONS];
+
+  assign dbp_x_link[0] = dbp_x_in;
+  assign dbp_y_link[0] = dbp_y_in;
+  assign dbp_valid_link[0] = dbp_valid_in;
+  assign dbp_token_link[0] = dbp_token_in;
+
+  genvar section;
+  generate
+    for (section = 0; section < SECTIONS; section = section + 1) begin : g_section
+      wire [SMP_BUS_W-1:0] nl_x;
+      wire [SMP_BUS_W-1:0] nl_y;
+      wire nl_valid;
+      wire nl_token;
+
+      ldb_dbp_nl #(
+          .LANES(LANES)
+      ) u_nl (
+          .clk(clk),
+          .rst_n(rst_n),
+          .commit_now(commit_now),
+          .sh_bypass(sh_sec_ctrl_bypass[section]),
+          .sh_taylor2(sh_sec_ctrl_taylor2[section]),
+          .sh_smooth_en(sh_sec_ctrl_smooth_en[section]),
+          .sh_gamma(sh_sec_gamma[GAMMA_W*section+:GAMMA_W]),
+          .sh_smooth(sh_sec_smooth[SMOOTH_W*section+:SMOOTH_W]),
+          .nl_x_in(dbp_x_link[section]),
+          .nl_y_in(dbp_y_link[section]),
+          .nl_valid_in(dbp_valid_link[section]),
+          .nl_token_in(dbp_token_link[section]),
+          .nl_x_out(nl_x),
+          .nl_y_out(nl_y),
+          .nl_valid_out(nl_valid),
+          .nl_token_out(nl_token)
+      );
+
+      ldb_dbp_fir #(
+          .LANES(LANES)
+      ) u_fir (
+          .clk(clk),
+          .rst_n(rst_n),
+          .commit_now(commit_now),
+          .sh_bypass(sh_sec_ctrl_bypass[section]),
+          .sh_taps(sh_sec_ctrl_taps[TAPS_W*section+:TAPS_W]),
+          .sh_coef(sh_sec_coef[SEC_COEF_W*section+:SEC_COEF_W]),
+          .fir_x_in(nl_x),
+          .fir_y_in(nl_y),
+          .fir_valid_in(nl_valid),
+          .fir_token_in(nl_token),
+          .fir_x_out(dbp_x_link[section+1]),
+          .fir_y_out(dbp_y_link[section+1]),
+          .fir_valid_out(dbp_valid_link[section+1]),
+          .fir_token_out(dbp_token_link[section+1])
+      );
+    end
+  endgenerate
+
+  assign dbp_x_out = dbp_x_link[SECTIONS];
+  assign dbp_y_out = dbp_y_link[SECTIONS];
+  assign dbp_valid_out = dbp_valid_link[SECTIONS];
+  assign dbp_token_out = dbp_token_link[SECTIONS];
+
+endmodule
+
+`default_nettype wire

@@ -1,0 +1,289 @@
+`default_nettype none
+
+module ldb_dbp_fir (
+    clk,
+    rst_n,
+    commit_now,
+    sh_bypass,
+    sh_taps,
+    sh_coef,
+    fir_x_in,
+    fir_y_in,
+    fir_valid_in,
+    fir_token_in,
+    fir_x_out,
+    fir_y_out,
+    fir_valid_out,
+    fir_token_out
+);
+
+  parameter integer LANES = 256;
+
+  `include "ldb_params.vh"
+
+  localparam integer REACH = 12;
+  localparam integer TAP_COUNT = REACH + 1;
+  localparam integer TAPS_W = 5;
+  localparam integer TAPS_MIN = 5;
+  localparam integer TAPS_MAX = 2 * REACH + 1;
+  localparam integer COEF_W = 10;
+  localparam integer COEF_PAIR_W = 2 * COEF_W;
+  localparam integer COEF_BUS_W = COEF_PAIR_W * TAP_COUNT;
+  localparam integer COEF_ONE = 256;
+  localparam integer PRE_W = SMP_W + 1;
+  localparam integer PRODUCT_W = PRE_W + COEF_W;
+  localparam integer TAP_SUM_W = PRODUCT_W + 4;
+  localparam integer OUT_SUM_W = TAP_SUM_W + 1;
+  localparam integer OUT_SHIFT = 8;
+  localparam integer WINDOW_W = 2 * SMP_W * (LANES + 2 * REACH);
+  localparam integer EDGE_W = 2 * SMP_W * REACH;
+  localparam integer PIPE_DEPTH = 6;
+
+  localparam signed [OUT_SUM_W-1:0] OUT_HALF = 1 << (OUT_SHIFT - 1);
+  localparam signed [OUT_SUM_W-1:0] SAMPLE_MAX = (1 << (SMP_W - 1)) - 1;
+  localparam signed [OUT_SUM_W-1:0] SAMPLE_MIN = -SAMPLE_MAX;
+  localparam [COEF_BUS_W-1:0] COEF_IDENTITY = {
+    {(COEF_BUS_W - COEF_W) {1'b0}}, COEF_ONE[COEF_W-1:0]
+  };
+
+  input wire clk;
+  input wire rst_n;
+  input wire commit_now;
+  input wire sh_bypass;
+  input wire [TAPS_W-1:0] sh_taps;
+  input wire [COEF_BUS_W-1:0] sh_coef;
+  input wire [SMP_BUS_W-1:0] fir_x_in;
+  input wire [SMP_BUS_W-1:0] fir_y_in;
+  input wire fir_valid_in;
+  input wire fir_token_in;
+  output wire [SMP_BUS_W-1:0] fir_x_out;
+  output wire [SMP_BUS_W-1:0] fir_y_out;
+  output wire fir_valid_out;
+  output wire fir_token_out;
+
+  // pipeline control
+  reg [PIPE_DEPTH:1] fir_valid_pipe;
+  reg [PIPE_DEPTH:1] fir_token_pipe;
+  reg fir_seen_one;
+  reg fir_seen_two;
+  reg fir_token_store;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fir_valid_pipe <= {PIPE_DEPTH{1'b0}};
+      fir_token_pipe <= {PIPE_DEPTH{1'b0}};
+      fir_seen_one <= 1'b0;
+      fir_seen_two <= 1'b0;
+      fir_token_store <= 1'b0;
+    end else begin
+      fir_valid_pipe[1] <= fir_valid_in & fir_seen_one;
+      fir_valid_pipe[PIPE_DEPTH:2] <= fir_valid_pipe[PIPE_DEPTH-1:1];
+
+      if (commit_now) begin
+        fir_token_pipe  <= {PIPE_DEPTH{1'b0}};
+        fir_token_store <= 1'b0;
+      end else begin
+        fir_token_pipe[1] <= fir_valid_in & fir_seen_one & fir_token_store;
+        fir_token_pipe[PIPE_DEPTH:2] <= fir_token_pipe[PIPE_DEPTH-1:1];
+        if (fir_valid_in) fir_token_store <= fir_token_in;
+      end
+
+      if (fir_valid_in) begin
+        fir_seen_one <= 1'b1;
+        fir_seen_two <= fir_seen_one;
+      end
+    end
+  end
+
+  assign fir_valid_out = fir_valid_pipe[PIPE_DEPTH];
+  assign fir_token_out = fir_token_pipe[PIPE_DEPTH];
+
+  // tap count in effect
+  wire [TAPS_W-1:0] taps_odd = sh_taps | {{(TAPS_W - 1) {1'b0}}, 1'b1};
+  wire [TAPS_W-1:0] taps_used = (taps_odd < TAPS_MIN[TAPS_W-1:0]) ? TAPS_MIN[TAPS_W-1:0] :
+      (taps_odd > TAPS_MAX[TAPS_W-1:0]) ? TAPS_MAX[TAPS_W-1:0] : taps_odd;
+  wire [TAP_COUNT-1:0] tap_kept;
+
+  genvar lane, tap;
+  generate
+    for (tap = 0; tap < TAP_COUNT; tap = tap + 1) begin : g_kept
+      localparam [TAPS_W-1:0] SPAN = 2 * tap + 1;
+      assign tap_kept[tap] = (taps_used >= SPAN);
+    end
+  endgenerate
+
+  // active coefficients
+  reg [COEF_BUS_W-1:0] fir_coef_active;
+  integer tap_index;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fir_coef_active <= COEF_IDENTITY;
+    end else if (commit_now || (fir_valid_pipe[1] && fir_token_pipe[1])) begin
+      if (sh_bypass) fir_coef_active <= COEF_IDENTITY;
+      else
+        for (tap_index = 0; tap_index < TAP_COUNT; tap_index = tap_index + 1)
+        fir_coef_active[COEF_PAIR_W*tap_index+:COEF_PAIR_W] <= tap_kept[tap_index] ?
+              sh_coef[COEF_PAIR_W*tap_index+:COEF_PAIR_W] : {COEF_PAIR_W{1'b0}};
+    end
+  end
+
+  // sample history
+  reg [SMP_BUS_W-1:0] fir_x_store, fir_y_store;
+  reg [SMP_BUS_W-1:0] fir_x_center, fir_y_center;
+  reg [EDGE_W-1:0] fir_x_tail, fir_y_tail;
+  wire [WINDOW_W-1:0] fir_x_window;
+  wire [WINDOW_W-1:0] fir_y_window;
+
+  // the tail is zero until two words have been seen, because before that it holds data from before reset
+  always @(posedge clk) begin
+    if (fir_valid_in) begin
+      fir_x_store  <= fir_x_in;
+      fir_y_store  <= fir_y_in;
+      fir_x_center <= fir_x_store;
+      fir_y_center <= fir_y_store;
+      fir_x_tail   <= fir_seen_two ? fir_x_center[SMP_BUS_W-1-:EDGE_W] : {EDGE_W{1'b0}};
+      fir_y_tail   <= fir_seen_two ? fir_y_center[SMP_BUS_W-1-:EDGE_W] : {EDGE_W{1'b0}};
+    end
+  end
+
+  assign fir_x_window = {fir_x_store[0+:EDGE_W], fir_x_center, fir_x_tail};
+  assign fir_y_window = {fir_y_store[0+:EDGE_W], fir_y_center, fir_y_tail};
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      localparam integer CENTER = lane + REACH;
+
+      wire signed [TAP_SUM_W-1:0] sum_rr  [0:TAP_COUNT];
+      wire signed [TAP_SUM_W-1:0] sum_ii  [0:TAP_COUNT];
+      wire signed [TAP_SUM_W-1:0] sum_ri  [0:TAP_COUNT];
+      wire signed [TAP_SUM_W-1:0] sum_ir  [0:TAP_COUNT];
+      wire signed [TAP_SUM_W-1:0] sum_y_rr[0:TAP_COUNT];
+      wire signed [TAP_SUM_W-1:0] sum_y_ii[0:TAP_COUNT];
+      wire signed [TAP_SUM_W-1:0] sum_y_ri[0:TAP_COUNT];
+      wire signed [TAP_SUM_W-1:0] sum_y_ir[0:TAP_COUNT];
+
+      assign sum_rr[0]   = {TAP_SUM_W{1'b0}};
+      assign sum_ii[0]   = {TAP_SUM_W{1'b0}};
+      assign sum_ri[0]   = {TAP_SUM_W{1'b0}};
+      assign sum_ir[0]   = {TAP_SUM_W{1'b0}};
+      assign sum_y_rr[0] = {TAP_SUM_W{1'b0}};
+      assign sum_y_ii[0] = {TAP_SUM_W{1'b0}};
+      assign sum_y_ri[0] = {TAP_SUM_W{1'b0}};
+      assign sum_y_ir[0] = {TAP_SUM_W{1'b0}};
+
+      for (tap = 0; tap < TAP_COUNT; tap = tap + 1) begin : g_tap
+        wire signed [ SMP_W-1:0] xi_early = fir_x_window[2*SMP_W*(CENTER-tap)+:SMP_W];
+        wire signed [ SMP_W-1:0] xq_early = fir_x_window[2*SMP_W*(CENTER-tap)+SMP_W+:SMP_W];
+        wire signed [ SMP_W-1:0] xi_late = fir_x_window[2*SMP_W*(CENTER+tap)+:SMP_W];
+        wire signed [ SMP_W-1:0] xq_late = fir_x_window[2*SMP_W*(CENTER+tap)+SMP_W+:SMP_W];
+        wire signed [ SMP_W-1:0] yi_early = fir_y_window[2*SMP_W*(CENTER-tap)+:SMP_W];
+        wire signed [ SMP_W-1:0] yq_early = fir_y_window[2*SMP_W*(CENTER-tap)+SMP_W+:SMP_W];
+        wire signed [ SMP_W-1:0] yi_late = fir_y_window[2*SMP_W*(CENTER+tap)+:SMP_W];
+        wire signed [ SMP_W-1:0] yq_late = fir_y_window[2*SMP_W*(CENTER+tap)+SMP_W+:SMP_W];
+        wire signed [COEF_W-1:0] coef_re = fir_coef_active[COEF_PAIR_W*tap+:COEF_W];
+        wire signed [COEF_W-1:0] coef_im = fir_coef_active[COEF_PAIR_W*tap+COEF_W+:COEF_W];
+
+        // pre-add
+        reg signed [PRE_W-1:0] xi_s2, xq_s2, yi_s2, yq_s2;
+
+        always @(posedge clk) begin
+          if (tap == 0) begin
+            xi_s2 <= {xi_early[SMP_W-1], xi_early};
+            xq_s2 <= {xq_early[SMP_W-1], xq_early};
+            yi_s2 <= {yi_early[SMP_W-1], yi_early};
+            yq_s2 <= {yq_early[SMP_W-1], yq_early};
+          end else begin
+            xi_s2 <= {xi_early[SMP_W-1], xi_early} + {xi_late[SMP_W-1], xi_late};
+            xq_s2 <= {xq_early[SMP_W-1], xq_early} + {xq_late[SMP_W-1], xq_late};
+            yi_s2 <= {yi_early[SMP_W-1], yi_early} + {yi_late[SMP_W-1], yi_late};
+            yq_s2 <= {yq_early[SMP_W-1], yq_early} + {yq_late[SMP_W-1], yq_late};
+          end
+        end
+
+        // tap products
+        reg signed [PRODUCT_W-1:0] x_rr_s3, x_ii_s3, x_ri_s3, x_ir_s3;
+        reg signed [PRODUCT_W-1:0] y_rr_s3, y_ii_s3, y_ri_s3, y_ir_s3;
+
+        always @(posedge clk) begin
+          x_rr_s3 <= coef_re * xi_s2;
+          x_ii_s3 <= coef_im * xq_s2;
+          x_ri_s3 <= coef_re * xq_s2;
+          x_ir_s3 <= coef_im * xi_s2;
+          y_rr_s3 <= coef_re * yi_s2;
+          y_ii_s3 <= coef_im * yq_s2;
+          y_ri_s3 <= coef_re * yq_s2;
+          y_ir_s3 <= coef_im * yi_s2;
+        end
+
+        assign sum_rr[tap+1]   = sum_rr[tap] + widen(x_rr_s3);
+        assign sum_ii[tap+1]   = sum_ii[tap] + widen(x_ii_s3);
+        assign sum_ri[tap+1]   = sum_ri[tap] + widen(x_ri_s3);
+        assign sum_ir[tap+1]   = sum_ir[tap] + widen(x_ir_s3);
+        assign sum_y_rr[tap+1] = sum_y_rr[tap] + widen(y_rr_s3);
+        assign sum_y_ii[tap+1] = sum_y_ii[tap] + widen(y_ii_s3);
+        assign sum_y_ri[tap+1] = sum_y_ri[tap] + widen(y_ri_s3);
+        assign sum_y_ir[tap+1] = sum_y_ir[tap] + widen(y_ir_s3);
+      end
+
+      // tap sums
+      reg signed [TAP_SUM_W-1:0] x_rr_s4, x_ii_s4, x_ri_s4, x_ir_s4;
+      reg signed [TAP_SUM_W-1:0] y_rr_s4, y_ii_s4, y_ri_s4, y_ir_s4;
+
+      always @(posedge clk) begin
+        x_rr_s4 <= sum_rr[TAP_COUNT];
+        x_ii_s4 <= sum_ii[TAP_COUNT];
+        x_ri_s4 <= sum_ri[TAP_COUNT];
+        x_ir_s4 <= sum_ir[TAP_COUNT];
+        y_rr_s4 <= sum_y_rr[TAP_COUNT];
+        y_ii_s4 <= sum_y_ii[TAP_COUNT];
+        y_ri_s4 <= sum_y_ri[TAP_COUNT];
+        y_ir_s4 <= sum_y_ir[TAP_COUNT];
+      end
+
+      // complex combine and rounding
+      reg signed [OUT_SUM_W-1:0] xi_s5, xq_s5, yi_s5, yq_s5;
+
+      always @(posedge clk) begin
+        xi_s5 <= {x_rr_s4[TAP_SUM_W-1], x_rr_s4} - {x_ii_s4[TAP_SUM_W-1], x_ii_s4} + OUT_HALF;
+        xq_s5 <= {x_ri_s4[TAP_SUM_W-1], x_ri_s4} + {x_ir_s4[TAP_SUM_W-1], x_ir_s4} + OUT_HALF;
+        yi_s5 <= {y_rr_s4[TAP_SUM_W-1], y_rr_s4} - {y_ii_s4[TAP_SUM_W-1], y_ii_s4} + OUT_HALF;
+        yq_s5 <= {y_ri_s4[TAP_SUM_W-1], y_ri_s4} + {y_ir_s4[TAP_SUM_W-1], y_ir_s4} + OUT_HALF;
+      end
+
+      // output saturation
+      reg [SMP_W-1:0] xi_s6, xq_s6, yi_s6, yq_s6;
+
+      always @(posedge clk) begin
+        xi_s6 <= saturate(xi_s5);
+        xq_s6 <= saturate(xq_s5);
+        yi_s6 <= saturate(yi_s5);
+        yq_s6 <= saturate(yq_s5);
+      end
+
+      assign fir_x_out[2*SMP_W*lane+:2*SMP_W] = {xq_s6, xi_s6};
+      assign fir_y_out[2*SMP_W*lane+:2*SMP_W] = {yq_s6, yi_s6};
+    end
+  endgenerate
+
+  function signed [TAP_SUM_W-1:0] widen;
+    input signed [PRODUCT_W-1:0] value;
+    begin
+      widen = {{(TAP_SUM_W - PRODUCT_W) {value[PRODUCT_W-1]}}, value};
+    end
+  endfunction
+
+  function [SMP_W-1:0] saturate;
+    input signed [OUT_SUM_W-1:0] value;
+    reg signed [OUT_SUM_W-1:0] shifted;
+    begin
+      shifted = value >>> OUT_SHIFT;
+      if (shifted > SAMPLE_MAX) saturate = SAMPLE_MAX[SMP_W-1:0];
+      else if (shifted < SAMPLE_MIN) saturate = SAMPLE_MIN[SMP_W-1:0];
+      else saturate = shifted[SMP_W-1:0];
+    end
+  endfunction
+
+endmodule
+
+`default_nettype wire
