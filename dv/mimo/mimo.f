@@ -1,0 +1,14 @@
++incdir+rtl/include
+rtl/macros/fakeregfile_32x46.v
+rtl/macros/fakeregfile_64x64.v
+rtl/macros/fakeregfile_128x64.v
+rtl/ldb_ram_1r1w.v
+rtl/ldb_round_sat.v
+rtl/ldb_mimo_tree.v
+rtl/ldb_mimo_sym.v
+rtl/ldb_mimo_filter.v
+rtl/ldb_mimo_grad.v
+rtl/ldb_mimo_update.v
+rtl/ldb_mimo_eq.v
+dv/mimo/tb_mimo.sv
+dv/mimo/mimo_gold.c

@@ -1,0 +1,210 @@
+`default_nettype none
+
+module ldb_foe (
+    clk,
+    rst_n,
+    commit_now,
+    cfg_eff_foe_en,
+    cfg_foe_ctrl_log2_avg,
+    cfg_foe_ctrl_gain_shift,
+    cfg_foe_ctrl_acq,
+    cfg_foe_freq,
+    foe_freq_wr,
+    st_foe_est,
+    st_foe_freq,
+    foe_x_in,
+    foe_y_in,
+    foe_valid_in,
+    foe_token_in,
+    foe_x_out,
+    foe_y_out,
+    foe_valid_out,
+    foe_token_out,
+    foe_rot_out
+);
+
+  parameter integer LANES = 256;
+  parameter integer UPD = (LANES / 4 < 16) ? LANES / 4 : 16;
+
+  `include "ldb_params.vh"
+  `include "ldb_foe_tables.vh"
+
+  localparam integer FREQ_W = 24;
+  localparam integer DIFF_W = FREQ_W + 1;
+  localparam integer ROT_W = 13;
+  localparam integer ROT_BUS_W = 2 * ROT_W * UPD;
+  localparam integer PIPE_DEPTH = 5;
+  localparam integer WORD_SHIFT = $clog2(SYMS);
+  localparam signed [DIFF_W:0] STEP_MAX = (1 << (FREQ_W - 1)) - 1;
+  localparam signed [DIFF_W:0] STEP_MIN = -STEP_MAX;
+
+  input wire clk;
+  input wire rst_n;
+  input wire commit_now;
+  input wire cfg_eff_foe_en;
+  input wire [3:0] cfg_foe_ctrl_log2_avg;
+  input wire [3:0] cfg_foe_ctrl_gain_shift;
+  input wire cfg_foe_ctrl_acq;
+  input wire [FREQ_W-1:0] cfg_foe_freq;
+  input wire foe_freq_wr;
+  output wire [FREQ_W-1:0] st_foe_est;
+  output wire [FREQ_W-1:0] st_foe_freq;
+  input wire [SYM_BUS_W-1:0] foe_x_in;
+  input wire [SYM_BUS_W-1:0] foe_y_in;
+  input wire foe_valid_in;
+  input wire foe_token_in;
+  output wire [SYM_BUS_W-1:0] foe_x_out;
+  output wire [SYM_BUS_W-1:0] foe_y_out;
+  output wire foe_valid_out;
+  output wire foe_token_out;
+  output wire [ROT_BUS_W-1:0] foe_rot_out;
+
+  // estimator
+  wire foe_est_valid;
+  wire [FOE_ANGLE_W-1:0] foe_est_angle;
+
+  ldb_foe_est #(
+      .LANES(LANES)
+  ) u_est (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .advance              (foe_valid_in),
+      .cfg_foe_ctrl_log2_avg(cfg_foe_ctrl_log2_avg),
+      .foe_x_in             (foe_x_in),
+      .foe_y_in             (foe_y_in),
+      .est_valid            (foe_est_valid),
+      .est_angle            (foe_est_angle)
+  );
+
+  // frequency loop, one stage per valid word
+  reg [FREQ_W-1:0] foe_phase;
+  reg [FREQ_W-1:0] foe_freq;
+  reg [FREQ_W-1:0] foe_est;
+  reg signed [DIFF_W:0] foe_diff;
+  reg [3:0] foe_gain;
+  reg foe_diff_valid;
+  reg foe_write_req;
+  reg [FREQ_W-1:0] foe_write_value;
+
+  wire foe_write_now = foe_valid_in & foe_write_req;
+  wire [FREQ_W-1:0] foe_est_next = {
+    {(FREQ_W - FOE_ANGLE_W) {foe_est_angle[FOE_ANGLE_W-1]}}, foe_est_angle
+  };
+
+  // the rounding half joins the difference a word ahead of the shift
+  wire [DIFF_W:0] foe_diff_half = (cfg_foe_ctrl_gain_shift == 4'd0) ? {(DIFF_W + 1) {1'b0}} :
+      ({{DIFF_W{1'b0}}, 1'b1} << (cfg_foe_ctrl_gain_shift - 4'd1));
+  wire [DIFF_W:0] foe_diff_next = {{2{foe_est_next[FREQ_W-1]}}, foe_est_next} -
+      {{2{foe_freq[FREQ_W-1]}}, foe_freq} + foe_diff_half;
+  wire signed [DIFF_W:0] foe_step_wide = foe_diff >>> foe_gain;
+  wire [FREQ_W-1:0] foe_step = limit(foe_step_wide);
+  wire [FREQ_W-1:0] foe_tracked = foe_freq + foe_step;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foe_phase <= {FREQ_W{1'b0}};
+      foe_freq <= {FREQ_W{1'b0}};
+      foe_est <= {FREQ_W{1'b0}};
+      foe_diff <= {(DIFF_W + 1) {1'b0}};
+      foe_gain <= 4'd0;
+      foe_diff_valid <= 1'b0;
+      foe_write_req <= 1'b0;
+      foe_write_value <= {FREQ_W{1'b0}};
+    end else begin
+      if (foe_freq_wr) begin
+        foe_write_req   <= 1'b1;
+        foe_write_value <= cfg_foe_freq;
+      end else if (foe_write_now) begin
+        foe_write_req <= 1'b0;
+      end
+
+      if (foe_valid_in) begin
+        foe_phase <= cfg_eff_foe_en ? foe_phase + (foe_freq << WORD_SHIFT) : {FREQ_W{1'b0}};
+
+        if (foe_est_valid) begin
+          foe_est  <= foe_est_next;
+          foe_diff <= foe_diff_next;
+          foe_gain <= cfg_foe_ctrl_gain_shift;
+        end
+        foe_diff_valid <= foe_est_valid & ~foe_write_req;
+
+        if (foe_write_req) foe_freq <= foe_write_value;
+        else if (foe_diff_valid && cfg_eff_foe_en)
+          foe_freq <= cfg_foe_ctrl_acq ? foe_est : foe_tracked;
+      end
+    end
+  end
+
+  assign st_foe_est  = foe_est;
+  assign st_foe_freq = foe_freq;
+
+  // derotator, stage 0 takes the word with its phase and frequency
+  reg [PIPE_DEPTH:0] foe_valid_pipe;
+  reg [PIPE_DEPTH:0] foe_token_pipe;
+  reg [FREQ_W-1:0] foe_phase_word, foe_freq_word;
+  reg foe_enable_word;
+  reg [SYM_BUS_W-1:0] foe_x_word, foe_y_word;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foe_valid_pipe <= {(PIPE_DEPTH + 1) {1'b0}};
+      foe_token_pipe <= {(PIPE_DEPTH + 1) {1'b0}};
+    end else begin
+      foe_valid_pipe <= {foe_valid_pipe[PIPE_DEPTH-1:0], foe_valid_in};
+      if (commit_now) foe_token_pipe <= {(PIPE_DEPTH + 1) {1'b0}};
+      else foe_token_pipe <= {foe_token_pipe[PIPE_DEPTH-1:0], foe_valid_in & foe_token_in};
+    end
+  end
+
+  always @(posedge clk) begin
+    foe_phase_word <= foe_phase;
+    foe_freq_word <= foe_freq;
+    foe_enable_word <= cfg_eff_foe_en;
+    foe_x_word <= foe_x_in;
+    foe_y_word <= foe_y_in;
+  end
+
+  assign foe_valid_out = foe_valid_pipe[PIPE_DEPTH];
+  assign foe_token_out = foe_token_pipe[PIPE_DEPTH];
+
+  genvar lane;
+
+  generate
+    for (lane = 0; lane < SYMS; lane = lane + 1) begin : g_lane
+      // only the update symbols pass their rotation on
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [2*ROT_W-1:0] rot_value;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      ldb_foe_rotate #(
+          .LANE(lane)
+      ) u_rotate (
+          .clk      (clk),
+          .phase    (foe_phase_word),
+          .freq     (foe_freq_word),
+          .enable   (foe_enable_word),
+          .sym_x    (foe_x_word[2*SYM_W*lane+:2*SYM_W]),
+          .sym_y    (foe_y_word[2*SYM_W*lane+:2*SYM_W]),
+          .rot_x    (foe_x_out[2*SYM_W*lane+:2*SYM_W]),
+          .rot_y    (foe_y_out[2*SYM_W*lane+:2*SYM_W]),
+          .rot_value(rot_value)
+      );
+
+      if (lane < UPD) begin : g_upd
+        assign foe_rot_out[2*ROT_W*lane+:2*ROT_W] = rot_value;
+      end
+    end
+  endgenerate
+
+  function [FREQ_W-1:0] limit;
+    input signed [DIFF_W:0] value;
+    begin
+      if (value > STEP_MAX) limit = STEP_MAX[FREQ_W-1:0];
+      else if (value < STEP_MIN) limit = STEP_MIN[FREQ_W-1:0];
+      else limit = value[FREQ_W-1:0];
+    end
+  endfunction
+
+endmodule
+
+`default_nettype wire

@@ -1,0 +1,136 @@
+`default_nettype none
+
+module ldb_foe_power (
+    clk,
+    advance,
+    sym,
+    prev,
+    power_re,
+    power_im
+);
+
+  localparam integer SYM_W = 12;
+  localparam integer DIFF_PROD_W = 2 * SYM_W;
+  localparam integer DIFF_W = 16;
+  localparam integer SQUARE_PROD_W = 2 * DIFF_W;
+  localparam integer SQUARE_W = 16;
+  localparam integer POWER_W = 20;
+
+  input wire clk;
+  input wire advance;
+  input wire [2*SYM_W-1:0] sym;
+  input wire [2*SYM_W-1:0] prev;
+  output wire [POWER_W-1:0] power_re;
+  output wire [POWER_W-1:0] power_im;
+
+  wire signed [SYM_W-1:0] z_re = sym[0+:SYM_W];
+  wire signed [SYM_W-1:0] z_im = sym[SYM_W+:SYM_W];
+  wire signed [SYM_W-1:0] q_re = prev[0+:SYM_W];
+  wire signed [SYM_W-1:0] q_im = prev[SYM_W+:SYM_W];
+
+  // z times conj(q)
+  reg signed [DIFF_PROD_W-1:0] zq_rr, zq_ii, zq_ir, zq_ri;
+  wire signed [DIFF_PROD_W:0] diff_re_wide =
+      {zq_rr[DIFF_PROD_W-1], zq_rr} + {zq_ii[DIFF_PROD_W-1], zq_ii};
+  wire signed [DIFF_PROD_W:0] diff_im_wide =
+      {zq_ir[DIFF_PROD_W-1], zq_ir} - {zq_ri[DIFF_PROD_W-1], zq_ri};
+  wire signed [DIFF_W-1:0] diff_re_next, diff_im_next;
+  reg signed [DIFF_W-1:0] diff_re, diff_im;
+
+  ldb_round_sat #(
+      .IN_W (DIFF_PROD_W + 1),
+      .SHIFT(8),
+      .OUT_W(DIFF_W)
+  ) u_diff_re (
+      .din (diff_re_wide),
+      .dout(diff_re_next)
+  );
+
+  ldb_round_sat #(
+      .IN_W (DIFF_PROD_W + 1),
+      .SHIFT(8),
+      .OUT_W(DIFF_W)
+  ) u_diff_im (
+      .din (diff_im_wide),
+      .dout(diff_im_next)
+  );
+
+  // square
+  reg signed [SQUARE_PROD_W-1:0] dd_rr, dd_ii, dd_ri;
+  wire signed [SQUARE_PROD_W:0] square_re_wide =
+      {dd_rr[SQUARE_PROD_W-1], dd_rr} - {dd_ii[SQUARE_PROD_W-1], dd_ii};
+  wire signed [SQUARE_PROD_W:0] square_im_wide = {dd_ri, 1'b0};
+  wire signed [SQUARE_W-1:0] square_re_next, square_im_next;
+  reg signed [SQUARE_W-1:0] square_re, square_im;
+
+  ldb_round_sat #(
+      .IN_W (SQUARE_PROD_W + 1),
+      .SHIFT(16),
+      .OUT_W(SQUARE_W)
+  ) u_square_re (
+      .din (square_re_wide),
+      .dout(square_re_next)
+  );
+
+  ldb_round_sat #(
+      .IN_W (SQUARE_PROD_W + 1),
+      .SHIFT(16),
+      .OUT_W(SQUARE_W)
+  ) u_square_im (
+      .din (square_im_wide),
+      .dout(square_im_next)
+  );
+
+  // fourth power
+  reg signed [SQUARE_PROD_W-1:0] ss_rr, ss_ii, ss_ri;
+  wire signed [SQUARE_PROD_W:0] fourth_re_wide =
+      {ss_rr[SQUARE_PROD_W-1], ss_rr} - {ss_ii[SQUARE_PROD_W-1], ss_ii};
+  wire signed [SQUARE_PROD_W:0] fourth_im_wide = {ss_ri, 1'b0};
+  wire signed [POWER_W-1:0] fourth_re_next, fourth_im_next;
+  reg signed [POWER_W-1:0] fourth_re, fourth_im;
+
+  ldb_round_sat #(
+      .IN_W (SQUARE_PROD_W + 1),
+      .SHIFT(4),
+      .OUT_W(POWER_W)
+  ) u_fourth_re (
+      .din (fourth_re_wide),
+      .dout(fourth_re_next)
+  );
+
+  ldb_round_sat #(
+      .IN_W (SQUARE_PROD_W + 1),
+      .SHIFT(4),
+      .OUT_W(POWER_W)
+  ) u_fourth_im (
+      .din (fourth_im_wide),
+      .dout(fourth_im_next)
+  );
+
+  always @(posedge clk) begin
+    if (advance) begin
+      zq_rr <= z_re * q_re;
+      zq_ii <= z_im * q_im;
+      zq_ir <= z_im * q_re;
+      zq_ri <= z_re * q_im;
+      diff_re <= diff_re_next;
+      diff_im <= diff_im_next;
+      dd_rr <= diff_re * diff_re;
+      dd_ii <= diff_im * diff_im;
+      dd_ri <= diff_re * diff_im;
+      square_re <= square_re_next;
+      square_im <= square_im_next;
+      ss_rr <= square_re * square_re;
+      ss_ii <= square_im * square_im;
+      ss_ri <= square_re * square_im;
+      fourth_re <= fourth_re_next;
+      fourth_im <= fourth_im_next;
+    end
+  end
+
+  assign power_re = fourth_re;
+  assign power_im = fourth_im;
+
+endmodule
+
+`default_nettype wire

@@ -1,0 +1,125 @@
+`default_nettype none
+
+module ldb_mimo_eq (
+    clk,
+    rst_n,
+    commit_now,
+    sh_mimo_taps,
+    cfg_eff_mimo_mode,
+    cfg_mimo_ctrl_mu_shift,
+    cfg_mimo_ctrl_init_spike,
+    mimo_init,
+    cfg_mimo_cma_r2,
+    cfg_mimo_tap_sel_filter,
+    cfg_mimo_tap_sel_tap,
+    cfg_mimo_tap_data,
+    mimo_tap_wr,
+    st_mimo_tap,
+    mimo_x_in,
+    mimo_y_in,
+    mimo_valid_in,
+    mimo_token_in,
+    mimo_x_out,
+    mimo_y_out,
+    mimo_valid_out,
+    mimo_token_out,
+    mup_dd_err_x,
+    mup_dd_err_y,
+    mup_dd_valid
+);
+
+  parameter integer LANES = 256;
+  parameter integer UPD = (LANES / 4 < 16) ? LANES / 4 : 16;
+
+  `include "ldb_params.vh"
+  `include "ldb_mimo_params.vh"
+
+  localparam integer UPD_WIN_W = 2 * SMP_W * (2 * UPD + 13);
+  localparam integer UPD_SYM_W = 2 * SYM_W * UPD;
+  localparam integer DD_BUS_W = 2 * MIMO_DD_W * UPD;
+
+  input wire clk;
+  input wire rst_n;
+  input wire commit_now;
+  input wire [3:0] sh_mimo_taps;
+  input wire [1:0] cfg_eff_mimo_mode;
+  input wire [3:0] cfg_mimo_ctrl_mu_shift;
+  input wire cfg_mimo_ctrl_init_spike;
+  input wire mimo_init;
+  input wire [19:0] cfg_mimo_cma_r2;
+  input wire [1:0] cfg_mimo_tap_sel_filter;
+  input wire [3:0] cfg_mimo_tap_sel_tap;
+  input wire [31:0] cfg_mimo_tap_data;
+  input wire mimo_tap_wr;
+  output wire [31:0] st_mimo_tap;
+  input wire [SMP_BUS_W-1:0] mimo_x_in;
+  input wire [SMP_BUS_W-1:0] mimo_y_in;
+  input wire mimo_valid_in;
+  input wire mimo_token_in;
+  output wire [SYM_BUS_W-1:0] mimo_x_out;
+  output wire [SYM_BUS_W-1:0] mimo_y_out;
+  output wire mimo_valid_out;
+  output wire mimo_token_out;
+  input wire [DD_BUS_W-1:0] mup_dd_err_x;
+  input wire [DD_BUS_W-1:0] mup_dd_err_y;
+  input wire mup_dd_valid;
+
+  wire [MIMO_TAP_BUS_W-1:0] mimo_taps;
+  wire [MIMO_NTAPS-1:0] mimo_tap_mask;
+  wire [UPD_WIN_W-1:0] mimo_win_x;
+  wire [UPD_WIN_W-1:0] mimo_win_y;
+
+  ldb_mimo_filter #(
+      .LANES(LANES),
+      .UPD  (UPD)
+  ) u_filter (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .commit_now    (commit_now),
+      .sh_mimo_taps  (sh_mimo_taps),
+      .mimo_x_in     (mimo_x_in),
+      .mimo_y_in     (mimo_y_in),
+      .mimo_valid_in (mimo_valid_in),
+      .mimo_token_in (mimo_token_in),
+      .mimo_taps     (mimo_taps),
+      .mimo_tap_mask (mimo_tap_mask),
+      .mimo_x_out    (mimo_x_out),
+      .mimo_y_out    (mimo_y_out),
+      .mimo_valid_out(mimo_valid_out),
+      .mimo_token_out(mimo_token_out),
+      .mimo_win_x    (mimo_win_x),
+      .mimo_win_y    (mimo_win_y)
+  );
+
+  ldb_mimo_update #(
+      .LANES(LANES),
+      .UPD  (UPD)
+  ) u_update (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .cfg_eff_mimo_mode       (cfg_eff_mimo_mode),
+      .cfg_mimo_ctrl_mu_shift  (cfg_mimo_ctrl_mu_shift),
+      .cfg_mimo_ctrl_init_spike(cfg_mimo_ctrl_init_spike),
+      .mimo_init               (mimo_init),
+      .cfg_mimo_cma_r2         (cfg_mimo_cma_r2),
+      .cfg_mimo_tap_sel_filter (cfg_mimo_tap_sel_filter),
+      .cfg_mimo_tap_sel_tap    (cfg_mimo_tap_sel_tap),
+      .cfg_mimo_tap_data       (cfg_mimo_tap_data),
+      .mimo_tap_wr             (mimo_tap_wr),
+      .st_mimo_tap             (st_mimo_tap),
+      .mup_in_valid            (mimo_valid_in),
+      .mup_tap_mask            (mimo_tap_mask),
+      .mup_x_sym               (mimo_x_out[0+:UPD_SYM_W]),
+      .mup_y_sym               (mimo_y_out[0+:UPD_SYM_W]),
+      .mup_win_x               (mimo_win_x),
+      .mup_win_y               (mimo_win_y),
+      .mup_out_valid           (mimo_valid_out),
+      .mup_dd_err_x            (mup_dd_err_x),
+      .mup_dd_err_y            (mup_dd_err_y),
+      .mup_dd_valid            (mup_dd_valid),
+      .mup_taps                (mimo_taps)
+  );
+
+endmodule
+
+`default_nettype wire

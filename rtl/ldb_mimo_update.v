@@ -1,0 +1,389 @@
+`default_nettype none
+
+module ldb_mimo_update (
+    clk,
+    rst_n,
+    cfg_eff_mimo_mode,
+    cfg_mimo_ctrl_mu_shift,
+    cfg_mimo_ctrl_init_spike,
+    mimo_init,
+    cfg_mimo_cma_r2,
+    cfg_mimo_tap_sel_filter,
+    cfg_mimo_tap_sel_tap,
+    cfg_mimo_tap_data,
+    mimo_tap_wr,
+    st_mimo_tap,
+    mup_in_valid,
+    mup_tap_mask,
+    mup_x_sym,
+    mup_y_sym,
+    mup_win_x,
+    mup_win_y,
+    mup_out_valid,
+    mup_dd_err_x,
+    mup_dd_err_y,
+    mup_dd_valid,
+    mup_taps
+);
+
+  parameter integer LANES = 256;
+  parameter integer UPD = (LANES / 4 < 16) ? LANES / 4 : 16;
+
+  `include "ldb_params.vh"
+  `include "ldb_mimo_params.vh"
+
+  localparam integer WIN_SAMPLES = 2 * UPD + 13;
+  localparam integer WIN_W = 2 * SMP_W * WIN_SAMPLES;
+  localparam integer UPD_SYM_W = 2 * SYM_W * UPD;
+  localparam integer ERR_BUS_W = 2 * MIMO_ERR_W * UPD;
+  localparam integer DD_BUS_W = 2 * MIMO_DD_W * UPD;
+  localparam integer ROW_W = 2 * WIN_W + 2 * ERR_BUS_W;
+  localparam integer ADDR_W = $clog2(MIMO_DEPTH);
+  localparam integer SLOTS = MIMO_FILTERS * MIMO_NTAPS;
+  localparam integer GRAD_STAGES = 7;
+  localparam integer SKIP_W = 7;
+  localparam integer SKIP_RESET_N = MIMO_D_UPD + 1;
+  localparam integer SKIP_INIT_N = MIMO_D_UPD;
+  localparam integer READ_OFFSET_N = MIMO_DEPTH - MIMO_READ_DELAY;
+  localparam [SKIP_W-1:0] SKIP_RESET = SKIP_RESET_N[SKIP_W-1:0];
+  localparam [SKIP_W-1:0] SKIP_INIT = SKIP_INIT_N[SKIP_W-1:0];
+  localparam [ADDR_W-1:0] READ_OFFSET = READ_OFFSET_N[ADDR_W-1:0];
+  localparam integer R2_W = 20;
+  localparam integer POWER_W = 2 * SYM_W;
+  localparam integer RADIUS_W = POWER_W + 2;
+  localparam integer CMA_PROD_W = SYM_W + MIMO_ERR_W;
+  localparam integer SPIKE = 1 << (MIMO_TAP_W - 3 + MIMO_ACC_FRAC);
+  localparam signed [MIMO_ACC_W:0] ACC_MAX = (1 << (MIMO_ACC_W - 1)) - 1;
+  localparam signed [MIMO_ACC_W:0] ACC_MIN = -ACC_MAX;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [1:0] cfg_eff_mimo_mode;
+  input wire [3:0] cfg_mimo_ctrl_mu_shift;
+  input wire cfg_mimo_ctrl_init_spike;
+  input wire mimo_init;
+  input wire [R2_W-1:0] cfg_mimo_cma_r2;
+  input wire [1:0] cfg_mimo_tap_sel_filter;
+  input wire [3:0] cfg_mimo_tap_sel_tap;
+  input wire [31:0] cfg_mimo_tap_data;
+  input wire mimo_tap_wr;
+  output reg [31:0] st_mimo_tap;
+  input wire mup_in_valid;
+  input wire [MIMO_NTAPS-1:0] mup_tap_mask;
+  input wire [UPD_SYM_W-1:0] mup_x_sym;
+  input wire [UPD_SYM_W-1:0] mup_y_sym;
+  input wire [WIN_W-1:0] mup_win_x;
+  input wire [WIN_W-1:0] mup_win_y;
+  input wire mup_out_valid;
+  input wire [DD_BUS_W-1:0] mup_dd_err_x;
+  input wire [DD_BUS_W-1:0] mup_dd_err_y;
+  input wire mup_dd_valid;
+  output wire [MIMO_TAP_BUS_W-1:0] mup_taps;
+
+  // cma error, one stage per step
+  reg [4:1] mup_cma_valid;
+  reg [WIN_W-1:0] mup_x_win_pipe[1:4];
+  reg [WIN_W-1:0] mup_y_win_pipe[1:4];
+  wire [ERR_BUS_W-1:0] mup_x_cma;
+  wire [ERR_BUS_W-1:0] mup_y_cma;
+  integer stage;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mup_cma_valid <= 4'd0;
+    else mup_cma_valid <= {mup_cma_valid[3:1], mup_out_valid};
+  end
+
+  always @(posedge clk) begin
+    mup_x_win_pipe[1] <= mup_win_x;
+    mup_y_win_pipe[1] <= mup_win_y;
+    for (stage = 2; stage <= 4; stage = stage + 1) begin
+      mup_x_win_pipe[stage] <= mup_x_win_pipe[stage-1];
+      mup_y_win_pipe[stage] <= mup_y_win_pipe[stage-1];
+    end
+  end
+
+  genvar pol, sym, part;
+
+  generate
+    for (pol = 0; pol < 2; pol = pol + 1) begin : g_cma_pol
+      wire [UPD_SYM_W-1:0] syms = (pol == 0) ? mup_x_sym : mup_y_sym;
+      wire [ERR_BUS_W-1:0] errs;
+
+      for (sym = 0; sym < UPD; sym = sym + 1) begin : g_cma_sym
+        wire signed [SYM_W-1:0] z_re = syms[2*SYM_W*sym+:SYM_W];
+        wire signed [SYM_W-1:0] z_im = syms[2*SYM_W*sym+SYM_W+:SYM_W];
+        reg signed [SYM_W-1:0] z1_re, z1_im, z2_re, z2_im;
+        reg signed [POWER_W-1:0] power_re, power_im;
+        reg signed [MIMO_ERR_W-1:0] radius;
+        reg signed [CMA_PROD_W-1:0] prod_re, prod_im;
+        reg signed [MIMO_ERR_W-1:0] err_re, err_im;
+        wire signed [RADIUS_W-1:0] radius_wide = $signed(
+            {{(RADIUS_W - R2_W) {1'b0}}, cfg_mimo_cma_r2}
+        ) - {{2{power_re[POWER_W-1]}}, power_re} - {{2{power_im[POWER_W-1]}}, power_im};
+        wire signed [MIMO_ERR_W-1:0] radius_next;
+        wire signed [MIMO_ERR_W-1:0] err_re_next, err_im_next;
+
+        ldb_round_sat #(
+            .IN_W (RADIUS_W),
+            .SHIFT(8),
+            .OUT_W(MIMO_ERR_W)
+        ) u_radius (
+            .din (radius_wide),
+            .dout(radius_next)
+        );
+
+        ldb_round_sat #(
+            .IN_W (CMA_PROD_W),
+            .SHIFT(10),
+            .OUT_W(MIMO_ERR_W)
+        ) u_err_re (
+            .din (prod_re),
+            .dout(err_re_next)
+        );
+
+        ldb_round_sat #(
+            .IN_W (CMA_PROD_W),
+            .SHIFT(10),
+            .OUT_W(MIMO_ERR_W)
+        ) u_err_im (
+            .din (prod_im),
+            .dout(err_im_next)
+        );
+
+        always @(posedge clk) begin
+          power_re <= z_re * z_re;
+          power_im <= z_im * z_im;
+          z1_re <= z_re;
+          z1_im <= z_im;
+          radius <= radius_next;
+          z2_re <= z1_re;
+          z2_im <= z1_im;
+          prod_re <= z2_re * radius;
+          prod_im <= z2_im * radius;
+          err_re <= err_re_next;
+          err_im <= err_im_next;
+        end
+
+        assign errs[2*MIMO_ERR_W*sym+:2*MIMO_ERR_W] = {err_im, err_re};
+      end
+
+      if (pol == 0) begin : g_x
+        assign mup_x_cma = errs;
+      end else begin : g_y
+        assign mup_y_cma = errs;
+      end
+    end
+  endgenerate
+
+  // delay line and error queue, both at address word mod depth
+  reg [ADDR_W-1:0] mup_row_addr;
+  reg [ADDR_W-1:0] mup_dd_addr;
+  reg [ADDR_W-1:0] mup_read_addr;
+  wire [ROW_W-1:0] mup_row_read;
+  wire [DD_BUS_W*2-1:0] mup_dd_read;
+  reg [ROW_W-1:0] mup_row;
+  reg [DD_BUS_W*2-1:0] mup_dd_row;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mup_row_addr  <= {ADDR_W{1'b0}};
+      mup_dd_addr   <= {ADDR_W{1'b0}};
+      mup_read_addr <= READ_OFFSET;
+    end else begin
+      if (mup_cma_valid[4]) mup_row_addr <= mup_row_addr + 1'b1;
+      if (mup_dd_valid) mup_dd_addr <= mup_dd_addr + 1'b1;
+      if (mup_in_valid) mup_read_addr <= mup_read_addr + 1'b1;
+    end
+  end
+
+  ldb_ram_1r1w #(
+      .DEPTH(MIMO_DEPTH),
+      .WIDTH(ROW_W)
+  ) u_delay_line (
+      .clk  (clk),
+      .we   (mup_cma_valid[4]),
+      .waddr(mup_row_addr),
+      .wdata({mup_y_cma, mup_x_cma, mup_y_win_pipe[4], mup_x_win_pipe[4]}),
+      .re   (mup_in_valid),
+      .raddr(mup_read_addr),
+      .rdata(mup_row_read)
+  );
+
+  ldb_ram_1r1w #(
+      .DEPTH(MIMO_DEPTH),
+      .WIDTH(2 * DD_BUS_W)
+  ) u_error_queue (
+      .clk  (clk),
+      .we   (mup_dd_valid),
+      .waddr(mup_dd_addr),
+      .wdata({mup_dd_err_y, mup_dd_err_x}),
+      .re   (mup_in_valid),
+      .raddr(mup_read_addr),
+      .rdata(mup_dd_read)
+  );
+
+  // read data is registered on the next valid word, ahead of the multipliers
+  always @(posedge clk) begin
+    if (mup_in_valid) begin
+      mup_row <= mup_row_read;
+      mup_dd_row <= mup_dd_read;
+    end
+  end
+
+  // error of the mode
+  reg [1:0] mup_mode_pipe[1:GRAD_STAGES];
+  reg [3:0] mup_mu_pipe[1:GRAD_STAGES-1];
+  wire mup_use_dd = (cfg_eff_mimo_mode == MIMO_MODE_DD);
+  wire [ERR_BUS_W-1:0] mup_x_err;
+  wire [ERR_BUS_W-1:0] mup_y_err;
+
+  generate
+    for (part = 0; part < 2 * UPD; part = part + 1) begin : g_err
+      wire [ MIMO_DD_W-1:0] dd_x = mup_dd_row[MIMO_DD_W*part+:MIMO_DD_W];
+      wire [ MIMO_DD_W-1:0] dd_y = mup_dd_row[DD_BUS_W+MIMO_DD_W*part+:MIMO_DD_W];
+      wire [MIMO_ERR_W-1:0] cma_x = mup_row[2*WIN_W+MIMO_ERR_W*part+:MIMO_ERR_W];
+      wire [MIMO_ERR_W-1:0] cma_y = mup_row[2*WIN_W+ERR_BUS_W+MIMO_ERR_W*part+:MIMO_ERR_W];
+
+      assign mup_x_err[MIMO_ERR_W*part+:MIMO_ERR_W] =
+          mup_use_dd ? {{(MIMO_ERR_W - MIMO_DD_W) {dd_x[MIMO_DD_W-1]}}, dd_x} : cma_x;
+      assign mup_y_err[MIMO_ERR_W*part+:MIMO_ERR_W] =
+          mup_use_dd ? {{(MIMO_ERR_W - MIMO_DD_W) {dd_y[MIMO_DD_W-1]}}, dd_y} : cma_y;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (stage = 1; stage <= GRAD_STAGES; stage = stage + 1)
+      mup_mode_pipe[stage] <= MIMO_MODE_HOLD;
+      for (stage = 1; stage < GRAD_STAGES; stage = stage + 1) mup_mu_pipe[stage] <= 4'd0;
+    end else if (mup_in_valid) begin
+      mup_mode_pipe[1] <= cfg_eff_mimo_mode;
+      mup_mu_pipe[1]   <= cfg_mimo_ctrl_mu_shift;
+      for (stage = 2; stage <= GRAD_STAGES; stage = stage + 1)
+      mup_mode_pipe[stage] <= mup_mode_pipe[stage-1];
+      for (stage = 2; stage < GRAD_STAGES; stage = stage + 1)
+      mup_mu_pipe[stage] <= mup_mu_pipe[stage-1];
+    end
+  end
+
+  // init request and the words left before updates apply
+  reg mup_init_req;
+  reg [SKIP_W-1:0] mup_skip;
+  wire mup_init_now = mup_in_valid & mup_init_req;
+  wire mup_mode_adapts = (mup_mode_pipe[GRAD_STAGES] == MIMO_MODE_CMA) ||
+      (mup_mode_pipe[GRAD_STAGES] == MIMO_MODE_DD);
+  wire mup_apply = mup_in_valid & ~mup_init_req & (mup_skip == {SKIP_W{1'b0}}) & mup_mode_adapts;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mup_init_req <= 1'b0;
+      mup_skip <= SKIP_RESET;
+    end else begin
+      if (mimo_init) mup_init_req <= 1'b1;
+      else if (mup_init_now) mup_init_req <= 1'b0;
+
+      if (mup_init_now) mup_skip <= SKIP_INIT;
+      else if (mup_in_valid && mup_skip != {SKIP_W{1'b0}}) mup_skip <= mup_skip - 1'b1;
+    end
+  end
+
+  // host tap image
+  reg [MIMO_TAP_BUS_W-1:0] mup_image;
+  wire [5:0] mup_sel_slot = 6'd15 * {4'd0, cfg_mimo_tap_sel_filter} + {2'd0, cfg_mimo_tap_sel_tap};
+  wire mup_sel_ok = (cfg_mimo_tap_sel_tap != 4'd15);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mup_image <= {MIMO_TAP_BUS_W{1'b0}};
+    else if (mimo_tap_wr && mup_sel_ok) mup_image[32*mup_sel_slot+:32] <= cfg_mimo_tap_data;
+  end
+
+  // gradient and accumulators, one per complex tap
+  genvar filter, tap;
+
+  generate
+    for (filter = 0; filter < MIMO_FILTERS; filter = filter + 1) begin : g_filter
+      localparam integer OUT_POL = filter / 2;
+      localparam integer IN_POL = filter % 2;
+
+      for (tap = 0; tap < MIMO_NTAPS; tap = tap + 1) begin : g_tap
+        localparam integer SLOT = filter * MIMO_NTAPS + tap;
+        localparam integer ACC_RESET_N =
+            (tap == MIMO_CENTRE && (filter == 0 || filter == 3)) ? SPIKE : 0;
+        localparam [MIMO_ACC_W-1:0] ACC_RESET = ACC_RESET_N[MIMO_ACC_W-1:0];
+
+        wire [2*SMP_W*UPD-1:0] smp;
+        wire signed [MIMO_ACC_W-1:0] delta_re, delta_im;
+        reg signed [MIMO_ACC_W-1:0] acc_re, acc_im;
+        wire signed [MIMO_ACC_W:0] sum_re =
+            {acc_re[MIMO_ACC_W-1], acc_re} + {delta_re[MIMO_ACC_W-1], delta_re};
+        wire signed [MIMO_ACC_W:0] sum_im =
+            {acc_im[MIMO_ACC_W-1], acc_im} + {delta_im[MIMO_ACC_W-1], delta_im};
+        wire [31:0] image = mup_image[32*SLOT+:32];
+        wire [MIMO_TAP_W-1:0] image_re = image[15:0];
+        wire [MIMO_TAP_W-1:0] image_im = image[31:16];
+
+        for (sym = 0; sym < UPD; sym = sym + 1) begin : g_smp
+          localparam integer INDEX = 2 * sym + 2 * MIMO_CENTRE - tap;
+          localparam integer BASE = IN_POL * WIN_W + 2 * SMP_W * INDEX;
+          assign smp[2*SMP_W*sym+:2*SMP_W] = mup_row[BASE+:2*SMP_W];
+        end
+
+        ldb_mimo_grad #(
+            .UPD(UPD)
+        ) u_grad (
+            .clk     (clk),
+            .advance (mup_in_valid),
+            .err     ((OUT_POL == 0) ? mup_x_err : mup_y_err),
+            .smp     (smp),
+            .mu_half (mup_mu_pipe[GRAD_STAGES-2]),
+            .mu_shift(mup_mu_pipe[GRAD_STAGES-1]),
+            .delta_re(delta_re),
+            .delta_im(delta_im)
+        );
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            acc_re <= ACC_RESET;
+            acc_im <= {MIMO_ACC_W{1'b0}};
+          end else if (mup_init_now) begin
+            if (cfg_mimo_ctrl_init_spike) begin
+              acc_re <= ACC_RESET;
+              acc_im <= {MIMO_ACC_W{1'b0}};
+            end else begin
+              acc_re <= {image_re, {MIMO_ACC_FRAC{1'b0}}};
+              acc_im <= {image_im, {MIMO_ACC_FRAC{1'b0}}};
+            end
+          end else if (mup_apply) begin
+            acc_re <= mup_tap_mask[tap] ? limit(sum_re) : {MIMO_ACC_W{1'b0}};
+            acc_im <= mup_tap_mask[tap] ? limit(sum_im) : {MIMO_ACC_W{1'b0}};
+          end
+        end
+
+        assign mup_taps[2*MIMO_TAP_W*SLOT+:2*MIMO_TAP_W] = {
+          acc_im[MIMO_ACC_W-1-:MIMO_TAP_W], acc_re[MIMO_ACC_W-1-:MIMO_TAP_W]
+        };
+      end
+    end
+  endgenerate
+
+  // read-back of the selected tap
+  wire [64*32-1:0] mup_taps_padded = {{(64 * 32 - MIMO_TAP_BUS_W) {1'b0}}, mup_taps};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) st_mimo_tap <= 32'd0;
+    else if (mup_sel_ok) st_mimo_tap <= mup_taps_padded[32*mup_sel_slot+:32];
+    else st_mimo_tap <= 32'd0;
+  end
+
+  function [MIMO_ACC_W-1:0] limit;
+    input signed [MIMO_ACC_W:0] value;
+    begin
+      if (value > ACC_MAX) limit = ACC_MAX[MIMO_ACC_W-1:0];
+      else if (value < ACC_MIN) limit = ACC_MIN[MIMO_ACC_W-1:0];
+      else limit = value[MIMO_ACC_W-1:0];
+    end
+  endfunction
+
+endmodule
+
+`default_nettype wire
