@@ -1,0 +1,354 @@
+module tb_cprm;
+  parameter int LANES = 16;
+  parameter int WORDS = 2000;
+
+  localparam int SYMS = LANES / 2;
+  localparam int UPD = (LANES / 4 < 16) ? LANES / 4 : 16;
+  localparam int SYM_W = 24 * SYMS;
+  localparam int ROT_BUS_W = 26 * UPD;
+  localparam int ERR_W = 24 * UPD;
+  localparam int LATENCY = 24;
+  localparam int ERR_LATENCY = 6;
+  localparam int QUIET = 40;
+  localparam int MAX_CYCLES = 100000;
+
+  import "DPI-C" function chandle ldbm_dpi_cpr_new(
+    input int lanes,
+    input int upd
+  );
+  import "DPI-C" function void ldbm_dpi_cpr_cfg(
+    input chandle handle,
+    input int cpr_en,
+    input int format,
+    input int m1
+  );
+  import "DPI-C" function int ldbm_dpi_cpr_step(
+    input chandle handle,
+    input bit [SYM_W-1:0] x_in,
+    input bit [SYM_W-1:0] y_in,
+    input bit [ROT_BUS_W-1:0] rot_in,
+    input int token_in,
+    output bit [SYM_W-1:0] x_out,
+    output bit [SYM_W-1:0] y_out,
+    output int token_out,
+    output bit [ERR_W-1:0] err_x,
+    output bit [ERR_W-1:0] err_y
+  );
+  import "DPI-C" function void ldbm_dpi_cpr_commit_now(input chandle handle);
+  import "DPI-C" function int ldbm_dpi_cpr_phase(
+    input chandle handle,
+    input int pol
+  );
+
+  logic clk;
+  logic rst_n;
+  always #1 clk = ~clk;
+
+  logic commit_now;
+  logic [2:0] sh_cpr_win;
+  logic [1:0] sh_format;
+  logic cfg_eff_cpr_en;
+  logic [SYM_W-1:0] cpr_x_in;
+  logic [SYM_W-1:0] cpr_y_in;
+  logic [ROT_BUS_W-1:0] cpr_rot_in;
+  logic cpr_valid_in;
+  logic cpr_token_in;
+  logic [SYM_W-1:0] cpr_x_out;
+  logic [SYM_W-1:0] cpr_y_out;
+  logic cpr_valid_out;
+  logic cpr_token_out;
+  logic [ERR_W-1:0] cpr_err_x;
+  logic [ERR_W-1:0] cpr_err_y;
+  logic cpr_err_valid;
+  logic [15:0] st_cpr_phase_x;
+  logic [15:0] st_cpr_phase_y;
+
+  ldb_cpr #(
+    .LANES(LANES)
+  ) u_dut (
+    .clk(clk),
+    .rst_n(rst_n),
+    .commit_now(commit_now),
+    .sh_cpr_win(sh_cpr_win),
+    .sh_format(sh_format),
+    .cfg_eff_cpr_en(cfg_eff_cpr_en),
+    .cpr_x_in(cpr_x_in),
+    .cpr_y_in(cpr_y_in),
+    .cpr_rot_in(cpr_rot_in),
+    .cpr_valid_in(cpr_valid_in),
+    .cpr_token_in(cpr_token_in),
+    .cpr_x_out(cpr_x_out),
+    .cpr_y_out(cpr_y_out),
+    .cpr_valid_out(cpr_valid_out),
+    .cpr_token_out(cpr_token_out),
+    .cpr_err_x(cpr_err_x),
+    .cpr_err_y(cpr_err_y),
+    .cpr_err_valid(cpr_err_valid),
+    .st_cpr_phase_x(st_cpr_phase_x),
+    .st_cpr_phase_y(st_cpr_phase_y)
+  );
+
+  chandle model;
+  string name;
+  int cycle;
+  int checks;
+  int errors;
+  int words_in;
+  int words_out;
+  int tokens_in_flight;
+  int commit_wait;
+  int commits;
+  int immediate_commits;
+  int gap;
+  int last_valid_cycle;
+  bit pending_now;
+  int cpr_enable;
+  real carrier;
+  real drift;
+  real noise;
+  int phase_checks;
+
+  bit [SYM_W-1:0] x_q[$];
+  bit [SYM_W-1:0] y_q[$];
+  int token_q[$];
+  int out_cycle_q[$];
+  bit [ERR_W-1:0] err_x_q[$];
+  bit [ERR_W-1:0] err_y_q[$];
+  int err_cycle_q[$];
+
+  function automatic int uniform(int limit);
+    return int'($urandom_range(2 * limit)) - limit;
+  endfunction
+
+  function automatic bit [11:0] part(real value);
+    int rounded;
+    rounded = int'($floor(value + 0.5));
+    if (rounded > 2047) rounded = 2047;
+    if (rounded < -2048) rounded = -2048;
+    return 12'(rounded);
+  endfunction
+
+  // symbols of the active format, turned by the carrier and with noise
+  function automatic bit [SYM_W-1:0] make_word(int format);
+    bit [SYM_W-1:0] word;
+    int levels;
+    int grid;
+    real re;
+    real im;
+    levels = (format == 0) ? 1 : ((format == 1) ? 2 : 4);
+    grid = (format == 0) ? 512 : ((format == 1) ? 256 : 128);
+    for (int s = 0; s < SYMS; s++) begin
+      re = real'((2 * int'($urandom_range(2 * levels - 1)) - 2 * levels + 1) * grid);
+      im = real'((2 * int'($urandom_range(2 * levels - 1)) - 2 * levels + 1) * grid);
+      re = re + noise * real'(uniform(1000)) / 1000.0;
+      im = im + noise * real'(uniform(1000)) / 1000.0;
+      word[24*s+:12] = part(re * $cos(carrier) - im * $sin(carrier));
+      word[24*s+12+:12] = part(re * $sin(carrier) + im * $cos(carrier));
+      if ($urandom_range(199) == 0) word[24*s+:24] = 24'($urandom);
+    end
+    return word;
+  endfunction
+
+  function automatic bit [ROT_BUS_W-1:0] make_rotation();
+    bit [ROT_BUS_W-1:0] rot;
+    real angle;
+    for (int u = 0; u < UPD; u++) begin
+      angle = 6.283185307179586 * real'($urandom_range(1023)) / 1024.0;
+      rot[26*u+:13] = 13'(int'($floor(2048.0 * $cos(angle) + 0.5)));
+      rot[26*u+13+:13] = 13'(int'($floor(2048.0 * $sin(angle) + 0.5)));
+      if ($urandom_range(30) == 0) rot[26*u+:26] = 26'($urandom);
+    end
+    return rot;
+  endfunction
+
+  task automatic new_shadow();
+    sh_format = 2'($urandom_range(2));
+    sh_cpr_win = 3'($urandom_range(7));
+    commit_wait = 2;
+  endtask
+
+  task automatic drive_word();
+    bit [SYM_W-1:0] x;
+    bit [SYM_W-1:0] y;
+    bit [ROT_BUS_W-1:0] rot;
+    bit [SYM_W-1:0] x_out;
+    bit [SYM_W-1:0] y_out;
+    bit [ERR_W-1:0] err_x;
+    bit [ERR_W-1:0] err_y;
+    int token;
+    int token_out;
+    carrier += drift;
+    if ($urandom_range(150) == 0) carrier += 1.2;
+    x = make_word(sh_format);
+    y = make_word(sh_format);
+    rot = make_rotation();
+    token = (commit_wait == 0 && tokens_in_flight == 0 && words_in % 2 == 0) ? 1 : 0;
+    if (token != 0) begin
+      commit_wait = -1;
+      tokens_in_flight++;
+      commits++;
+    end
+    cpr_x_in <= x;
+    cpr_y_in <= y;
+    cpr_rot_in <= rot;
+    cpr_valid_in <= 1'b1;
+    cpr_token_in <= token[0];
+    ldbm_dpi_cpr_cfg(model, cpr_enable, sh_format, sh_cpr_win);
+    if (ldbm_dpi_cpr_step(model, x, y, rot, token, x_out, y_out, token_out, err_x, err_y) != 0) begin
+      x_q.push_back(x_out);
+      y_q.push_back(y_out);
+      token_q.push_back(token_out);
+      out_cycle_q.push_back(cycle + LATENCY);
+      err_x_q.push_back(err_x);
+      err_y_q.push_back(err_y);
+      err_cycle_q.push_back(cycle + LATENCY + ERR_LATENCY);
+    end
+    words_in++;
+    last_valid_cycle = cycle;
+  endtask
+
+  task automatic check_output();
+    if (cpr_valid_out !== 1'b1) return;
+    if (out_cycle_q.size() == 0) begin
+      $error("cpr: unexpected output word in cycle %0d", cycle);
+      errors++;
+      return;
+    end
+    checks++;
+    if (out_cycle_q[0] != cycle || cpr_token_out !== token_q[0][0] || cpr_x_out !== x_q[0] ||
+        cpr_y_out !== y_q[0]) begin
+      $error("cpr: output word %0d mismatch in cycle %0d (expected cycle %0d token %0d)", words_out,
+             cycle, out_cycle_q[0], token_q[0]);
+      for (int s = 0; s < SYMS; s++)
+        if (cpr_x_out[24*s+:24] !== x_q[0][24*s+:24] || cpr_y_out[24*s+:24] !== y_q[0][24*s+:24])
+          $display("  symbol %0d x seen %h expected %h, y seen %h expected %h", s,
+                   cpr_x_out[24*s+:24], x_q[0][24*s+:24], cpr_y_out[24*s+:24], y_q[0][24*s+:24]);
+      errors++;
+    end
+    if (cpr_token_out === 1'b1) tokens_in_flight--;
+    void'(x_q.pop_front());
+    void'(y_q.pop_front());
+    void'(token_q.pop_front());
+    void'(out_cycle_q.pop_front());
+    words_out++;
+  endtask
+
+  task automatic check_error();
+    if (cpr_err_valid !== 1'b1) return;
+    if (err_cycle_q.size() == 0) begin
+      $error("cpr: unexpected error word in cycle %0d", cycle);
+      errors++;
+      return;
+    end
+    checks++;
+    if (err_cycle_q[0] != cycle || cpr_err_x !== err_x_q[0] || cpr_err_y !== err_y_q[0]) begin
+      $error("cpr: error word mismatch in cycle %0d (expected cycle %0d)", cycle, err_cycle_q[0]);
+      for (int u = 0; u < UPD; u++)
+        if (cpr_err_x[24*u+:24] !== err_x_q[0][24*u+:24] ||
+            cpr_err_y[24*u+:24] !== err_y_q[0][24*u+:24])
+          $display("  symbol %0d x seen %h expected %h, y seen %h expected %h", u,
+                   cpr_err_x[24*u+:24], err_x_q[0][24*u+:24], cpr_err_y[24*u+:24],
+                   err_y_q[0][24*u+:24]);
+      errors++;
+    end
+    void'(err_x_q.pop_front());
+    void'(err_y_q.pop_front());
+    void'(err_cycle_q.pop_front());
+  endtask
+
+  // carried phases are compared once the pipeline is empty
+  task automatic check_phase();
+    if (cycle - last_valid_cycle != QUIET - 2 || words_in < 2) return;
+    checks++;
+    phase_checks++;
+    if (st_cpr_phase_x !== 16'(ldbm_dpi_cpr_phase(model, 0)) ||
+        st_cpr_phase_y !== 16'(ldbm_dpi_cpr_phase(model, 1))) begin
+      $error("cpr: carried phases %h %h in cycle %0d, expected %h %h", st_cpr_phase_x,
+             st_cpr_phase_y, cycle, 16'(ldbm_dpi_cpr_phase(model, 0)),
+             16'(ldbm_dpi_cpr_phase(model, 1)));
+      errors++;
+    end
+  endtask
+
+  task automatic drive();
+    cpr_valid_in <= 1'b0;
+    cpr_token_in <= $urandom_range(1);
+    cpr_x_in <= {SYMS{$urandom}};
+    cpr_y_in <= {SYMS{$urandom}};
+    cpr_rot_in <= {UPD{$urandom}};
+    commit_now <= 1'b0;
+    if (words_in >= WORDS) return;
+    if (commit_wait > 0) commit_wait--;
+
+    if (gap > 0) begin
+      gap--;
+      if (gap == 0 && tokens_in_flight == 0 && commit_wait < 0 && $urandom_range(2) == 0) begin
+        new_shadow();
+        commit_wait = -1;
+        pending_now = 1'b1;
+      end
+      return;
+    end
+
+    if (commit_wait < 0 && tokens_in_flight == 0 && $urandom_range(60) == 0) new_shadow();
+    if ($urandom_range(119) == 0) gap = QUIET + $urandom_range(30);
+    else if ($urandom_range(4) != 0) drive_word();
+  endtask
+
+  initial begin
+    clk = 1'b0;
+    rst_n = 1'b0;
+    if (!$value$plusargs("NAME=%s", name)) name = "cprm";
+    if (!$value$plusargs("CPR_EN=%d", cpr_enable)) cpr_enable = 1;
+    model = ldbm_dpi_cpr_new(LANES, UPD);
+    cfg_eff_cpr_en = cpr_enable[0];
+    sh_format = 2'd0;
+    sh_cpr_win = 3'd7;
+    commit_now = 1'b0;
+    cpr_valid_in = 1'b0;
+    cpr_token_in = 1'b0;
+    commit_wait = -1;
+    carrier = 0.3;
+    drift = 0.01;
+    noise = 60.0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      check_output();
+      check_error();
+      check_phase();
+      if (pending_now) begin
+        commit_now <= 1'b1;
+        ldbm_dpi_cpr_cfg(model, cpr_enable, sh_format, sh_cpr_win);
+        ldbm_dpi_cpr_commit_now(model);
+        immediate_commits++;
+        pending_now = 1'b0;
+      end else drive();
+      if (words_in >= WORDS && err_cycle_q.size() == 0 && cycle - last_valid_cycle > QUIET)
+        finish_test();
+    end
+    if (cycle > MAX_CYCLES) $fatal(1, "watchdog: cycle %0d", cycle);
+  end
+
+  task automatic finish_test();
+    $display("cpr: %0d words, %0d commits by token, %0d by commit_now, %0d phase readbacks",
+             words_in, commits, immediate_commits, phase_checks);
+    if (commits < 5 || immediate_commits < 1) begin
+      $error("cpr: too few commits");
+      errors++;
+    end
+    if (words_out != words_in - 1) begin
+      $error("cpr: %0d words out for %0d words in", words_out, words_in);
+      errors++;
+    end
+    if (errors != 0) $fatal(1, "tb_cprm: %0d errors", errors);
+    $display("PASS %s checks=%0d", name, checks);
+    $finish;
+  endtask
+
+endmodule

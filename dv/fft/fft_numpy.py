@@ -1,0 +1,170 @@
+#!/usr/bin/env python3
+import math
+import sys
+
+import numpy as np
+
+TWIDDLE_SIZE = 1024
+EXPONENT_OF_QUARTER = (0, 2, 1, 3)
+
+# forward and round-trip SNR in dB for sigma = 64, from the accuracy table
+ACCURACY_SNR = {64: (45.3, 53.7), 256: (39.1, 43.0)}
+# 100 blocks keep the spread of the SNR estimate near 0.15 dB
+SNR_MARGIN = 0.5
+MIN_GAUSS_BLOCKS = 100
+
+
+def twiddle_table():
+    m = np.arange(TWIDDLE_SIZE)
+    re = np.floor(16384.0 * np.cos(2 * np.pi * m / TWIDDLE_SIZE) + 0.5)
+    im = np.floor(-16384.0 * np.sin(2 * np.pi * m / TWIDDLE_SIZE) + 0.5)
+    exact = np.exp(-2j * np.pi * m / TWIDDLE_SIZE) * 16384.0
+    error = np.maximum(np.abs(re - exact.real), np.abs(im - exact.imag)) / 16384.0
+    inexact = (re % 16384 != 0) | (im % 16384 != 0)
+    return error, inexact
+
+
+def stage_errors(n, peak):
+    """Largest rounding error per part added by the twiddle of each odd stage."""
+    error, inexact = twiddle_table()
+    stages = int(math.log2(n))
+    result = {}
+    for stage in range(1, stages, 2):
+        span = n >> (stage + 1)
+        group = 4 * span
+        entries = set()
+        for r in range(group):
+            quarter, i = divmod(r, span)
+            entries.add((i * EXPONENT_OF_QUARTER[quarter] * (TWIDDLE_SIZE // group)) % TWIDDLE_SIZE)
+        entries = np.array(sorted(entries))
+        rounding = 0.5 if inexact[entries].any() else 0.0
+        result[stage] = rounding + math.sqrt(2) * peak * error[entries].max()
+    return result
+
+
+def forward_bound(n):
+    stages = int(math.log2(n))
+    peak = 32 * 511 * math.sqrt(2) + 2 * stages
+    twiddle = stage_errors(n, peak)
+    per_part = sum(0.5 + twiddle.get(stage, 0.0) for stage in range(stages))
+    gain = (1 + math.sqrt(2) * 0.5 / 16384) ** stages
+    return math.sqrt(2) * per_part * gain
+
+
+def inverse_bound(n, peak):
+    """Bound in output LSB for bins whose magnitudes add up to peak."""
+    twiddle = stage_errors(n, peak)
+    before = sum(2 ** (stage + 1) * math.sqrt(2) * error for stage, error in twiddle.items())
+    return before / 32 + 0.5 * math.sqrt(2)
+
+
+def read_records(path):
+    records = []
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields:
+                continue
+            tag, label, count = fields[0], int(fields[1]), int(fields[2])
+            values = np.array(fields[3:], dtype=np.int64)
+            if values.size != 2 * count:
+                raise ValueError("short record: " + line[:40])
+            records.append((tag, label, values[0::2] + 1j * values[1::2]))
+    return records
+
+
+def snr_db(signal, error):
+    return 10 * math.log10(signal / error) if error > 0 else math.inf
+
+
+def main():
+    if len(sys.argv) != 3:
+        print("usage: fft_numpy.py RECORD_FILE LANES")
+        return 2
+    path, lanes = sys.argv[1], int(sys.argv[2])
+    n = 4 * lanes
+    records = read_records(path)
+    failures = 0
+    checks = 0
+
+    f_bound = forward_bound(n)
+    worst = {"forward": 0.0, "inverse": 0.0, "round trip": 0.0}
+    gauss = {"fs": 0.0, "fe": 0.0, "rs": 0.0, "re": 0.0, "blocks": 0}
+    skipped = 0
+    last_x = last_bins = None
+
+    for index, (tag, label, values) in enumerate(records):
+        if tag == "FX":
+            last_x = values
+        elif tag == "FB":
+            last_bins = values
+            reference = 32.0 / n * np.fft.fft(last_x)
+            error = np.abs(values - reference)
+            worst["forward"] = max(worst["forward"], error.max())
+            checks += 1
+            if error.max() > f_bound:
+                failures += 1
+                print("forward block %d: error %.2f over bound %.2f" % (index, error.max(), f_bound))
+            if label == 1:
+                gauss["fs"] += np.sum(np.abs(reference) ** 2)
+                gauss["fe"] += np.sum(error**2)
+        elif tag == "IB":
+            bins = values
+        elif tag == "IY":
+            full = n * np.fft.ifft(bins)[2 * lanes :] / 32.0
+            reference = np.clip(full.real, -511, 511) + 1j * np.clip(full.imag, -511, 511)
+            if last_bins is not None and np.array_equal(bins, last_bins):
+                expected = last_x[2 * lanes :]
+                bound = n * f_bound / 32.0 + inverse_bound(n, 32767) + 0.5 * math.sqrt(2)
+                error = np.abs(values - expected)
+                worst["round trip"] = max(worst["round trip"], error.max())
+                checks += 1
+                if error.max() > bound:
+                    failures += 1
+                    print("round trip %d: error %.2f over bound %.2f" % (index, error.max(), bound))
+                if label == 1:
+                    gauss["rs"] += np.sum(np.abs(expected) ** 2)
+                    gauss["re"] += np.sum(error**2)
+                    gauss["blocks"] += 1
+            peak = np.sum(np.abs(bins)) * 1.001 + 4 * n
+            if peak > 32767:
+                skipped += 1
+                continue
+            bound = inverse_bound(n, peak)
+            error = np.abs(values - reference)
+            worst["inverse"] = max(worst["inverse"], error.max())
+            checks += 1
+            if error.max() > bound:
+                failures += 1
+                print("inverse block %d: error %.2f over bound %.2f" % (index, error.max(), bound))
+
+    print("forward bound %.2f LSB, worst %.2f" % (f_bound, worst["forward"]))
+    print("inverse worst %.2f, round trip worst %.2f, %d saturating blocks not compared"
+          % (worst["inverse"], worst["round trip"], skipped))
+
+    if lanes in ACCURACY_SNR:
+        forward_table, trip_table = ACCURACY_SNR[lanes]
+        if gauss["blocks"] < MIN_GAUSS_BLOCKS:
+            failures += 1
+            print("only %d Gaussian blocks, %d needed" % (gauss["blocks"], MIN_GAUSS_BLOCKS))
+        else:
+            forward = snr_db(gauss["fs"], gauss["fe"])
+            trip = snr_db(gauss["rs"], gauss["re"])
+            print("Gaussian blocks %d: forward SNR %.2f dB (table %.1f), round trip %.2f dB (table %.1f)"
+                  % (gauss["blocks"], forward, forward_table, trip, trip_table))
+            checks += 2
+            if forward < forward_table - SNR_MARGIN or trip < trip_table - SNR_MARGIN:
+                failures += 1
+                print("SNR below the accuracy table")
+    else:
+        print("no accuracy figure for LANES = %d, SNR not compared" % lanes)
+
+    if checks == 0:
+        print("no records compared")
+        return 1
+    print("numpy checks=%d failures=%d" % (checks, failures))
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,289 @@
+module tb_foem;
+  parameter int LANES = 16;
+  parameter int WORDS = 3000;
+
+  localparam int SYMS = LANES / 2;
+  localparam int UPD = (LANES / 4 < 16) ? LANES / 4 : 16;
+  localparam int SYM_W = 24 * SYMS;
+  localparam int ROT_BUS_W = 26 * UPD;
+  localparam int LATENCY = 6;
+  localparam int QUIET = 20;
+  localparam int MAX_CYCLES = 100000;
+
+  import "DPI-C" function chandle ldbm_dpi_foe_new(
+    input int lanes,
+    input int upd
+  );
+  import "DPI-C" function void ldbm_dpi_foe_cfg(
+    input chandle handle,
+    input int foe_en,
+    input int log2_avg,
+    input int gain_shift,
+    input int acq
+  );
+  import "DPI-C" function void ldbm_dpi_foe_write(
+    input chandle handle,
+    input int freq
+  );
+  import "DPI-C" function void ldbm_dpi_foe_step(
+    input chandle handle,
+    input bit [SYM_W-1:0] x_in,
+    input bit [SYM_W-1:0] y_in,
+    output bit [SYM_W-1:0] x_out,
+    output bit [SYM_W-1:0] y_out,
+    output bit [ROT_BUS_W-1:0] rot_out
+  );
+  import "DPI-C" function int ldbm_dpi_foe_estimate(input chandle handle);
+  import "DPI-C" function int ldbm_dpi_foe_freq(input chandle handle);
+
+  logic clk;
+  logic rst_n;
+  always #1 clk = ~clk;
+
+  logic commit_now;
+  logic cfg_eff_foe_en;
+  logic [3:0] cfg_foe_ctrl_log2_avg;
+  logic [3:0] cfg_foe_ctrl_gain_shift;
+  logic cfg_foe_ctrl_acq;
+  logic [23:0] cfg_foe_freq;
+  logic foe_freq_wr;
+  logic [23:0] st_foe_est;
+  logic [23:0] st_foe_freq;
+  logic [SYM_W-1:0] foe_x_in;
+  logic [SYM_W-1:0] foe_y_in;
+  logic foe_valid_in;
+  logic foe_token_in;
+  logic [SYM_W-1:0] foe_x_out;
+  logic [SYM_W-1:0] foe_y_out;
+  logic foe_valid_out;
+  logic foe_token_out;
+  logic [ROT_BUS_W-1:0] foe_rot_out;
+
+  ldb_foe #(
+    .LANES(LANES)
+  ) u_dut (
+    .clk(clk),
+    .rst_n(rst_n),
+    .commit_now(commit_now),
+    .cfg_eff_foe_en(cfg_eff_foe_en),
+    .cfg_foe_ctrl_log2_avg(cfg_foe_ctrl_log2_avg),
+    .cfg_foe_ctrl_gain_shift(cfg_foe_ctrl_gain_shift),
+    .cfg_foe_ctrl_acq(cfg_foe_ctrl_acq),
+    .cfg_foe_freq(cfg_foe_freq),
+    .foe_freq_wr(foe_freq_wr),
+    .st_foe_est(st_foe_est),
+    .st_foe_freq(st_foe_freq),
+    .foe_x_in(foe_x_in),
+    .foe_y_in(foe_y_in),
+    .foe_valid_in(foe_valid_in),
+    .foe_token_in(foe_token_in),
+    .foe_x_out(foe_x_out),
+    .foe_y_out(foe_y_out),
+    .foe_valid_out(foe_valid_out),
+    .foe_token_out(foe_token_out),
+    .foe_rot_out(foe_rot_out)
+  );
+
+  chandle model;
+  string name;
+  int cycle;
+  int checks;
+  int errors;
+  int words_in;
+  int words_out;
+  int gap;
+  int last_valid_cycle;
+  int acq;
+  int writes;
+  int status_checks;
+  bit pending_write;
+  real carrier;
+  real offset;
+
+  bit [SYM_W-1:0] x_q[$];
+  bit [SYM_W-1:0] y_q[$];
+  bit [ROT_BUS_W-1:0] rot_q[$];
+  int token_q[$];
+  int out_cycle_q[$];
+
+  function automatic int uniform(int limit);
+    return int'($urandom_range(2 * limit)) - limit;
+  endfunction
+
+  function automatic bit [11:0] part(real value);
+    int rounded;
+    rounded = int'($floor(value + 0.5));
+    if (rounded > 2047) rounded = 2047;
+    if (rounded < -2048) rounded = -2048;
+    return 12'(rounded);
+  endfunction
+
+  // qpsk with a frequency offset and noise, now and then raw codes
+  function automatic bit [SYM_W-1:0] make_word(real first_phase);
+    bit [SYM_W-1:0] word;
+    real re;
+    real im;
+    real phase;
+    for (int s = 0; s < SYMS; s++) begin
+      phase = first_phase + offset * real'(s);
+      re = ($urandom_range(1) != 0) ? 512.0 : -512.0;
+      im = ($urandom_range(1) != 0) ? 512.0 : -512.0;
+      re = re + real'(uniform(60));
+      im = im + real'(uniform(60));
+      word[24*s+:12] = part(re * $cos(phase) - im * $sin(phase));
+      word[24*s+12+:12] = part(re * $sin(phase) + im * $cos(phase));
+      if ($urandom_range(299) == 0) word[24*s+:24] = 24'($urandom);
+    end
+    return word;
+  endfunction
+
+  task automatic drive_word();
+    bit [SYM_W-1:0] x;
+    bit [SYM_W-1:0] y;
+    bit [SYM_W-1:0] x_out;
+    bit [SYM_W-1:0] y_out;
+    bit [ROT_BUS_W-1:0] rot;
+    int token;
+
+    // settings taken with the word
+    if ($urandom_range(400) == 0) cfg_eff_foe_en = ~cfg_eff_foe_en;
+    if ($urandom_range(300) == 0) cfg_foe_ctrl_log2_avg = 4'($urandom_range(5));
+    if ($urandom_range(300) == 0) cfg_foe_ctrl_gain_shift = 4'($urandom_range(2, 8));
+    if (acq == 2 && $urandom_range(300) == 0) cfg_foe_ctrl_acq = ~cfg_foe_ctrl_acq;
+    if ($urandom_range(500) == 0) offset = 6.283185307179586 * real'(uniform(1000)) / 10000.0;
+
+    x = make_word(carrier);
+    y = make_word(carrier + 1.0);
+    carrier += offset * real'(SYMS);
+    token = ($urandom_range(20) == 0) ? 1 : 0;
+    foe_x_in <= x;
+    foe_y_in <= y;
+    foe_valid_in <= 1'b1;
+    foe_token_in <= token[0];
+    ldbm_dpi_foe_cfg(model, cfg_eff_foe_en, cfg_foe_ctrl_log2_avg, cfg_foe_ctrl_gain_shift,
+                     cfg_foe_ctrl_acq);
+    ldbm_dpi_foe_step(model, x, y, x_out, y_out, rot);
+    x_q.push_back(x_out);
+    y_q.push_back(y_out);
+    rot_q.push_back(rot);
+    token_q.push_back(token);
+    out_cycle_q.push_back(cycle + LATENCY);
+    words_in++;
+    last_valid_cycle = cycle;
+  endtask
+
+  task automatic check_output();
+    if (foe_valid_out !== 1'b1) return;
+    if (out_cycle_q.size() == 0) begin
+      $error("foe: unexpected output word in cycle %0d", cycle);
+      errors++;
+      return;
+    end
+    checks++;
+    if (out_cycle_q[0] != cycle || foe_token_out !== token_q[0][0] || foe_x_out !== x_q[0] ||
+        foe_y_out !== y_q[0] || foe_rot_out !== rot_q[0]) begin
+      $error("foe: output word %0d mismatch in cycle %0d (expected cycle %0d token %0d)", words_out,
+             cycle, out_cycle_q[0], token_q[0]);
+      for (int s = 0; s < SYMS; s++)
+        if (foe_x_out[24*s+:24] !== x_q[0][24*s+:24] || foe_y_out[24*s+:24] !== y_q[0][24*s+:24])
+          $display("  symbol %0d x seen %h expected %h, y seen %h expected %h", s,
+                   foe_x_out[24*s+:24], x_q[0][24*s+:24], foe_y_out[24*s+:24], y_q[0][24*s+:24]);
+      if (foe_rot_out !== rot_q[0])
+        $display("  rotation seen %h expected %h", foe_rot_out, rot_q[0]);
+      errors++;
+    end
+    void'(x_q.pop_front());
+    void'(y_q.pop_front());
+    void'(rot_q.pop_front());
+    void'(token_q.pop_front());
+    void'(out_cycle_q.pop_front());
+    words_out++;
+  endtask
+
+  // the estimator and the frequency hold between valid words
+  task automatic check_status();
+    if (cycle - last_valid_cycle != QUIET || words_in == 0) return;
+    checks++;
+    status_checks++;
+    if (st_foe_est !== 24'(ldbm_dpi_foe_estimate(model)) ||
+        st_foe_freq !== 24'(ldbm_dpi_foe_freq(model))) begin
+      $error("foe: estimate %h frequency %h in cycle %0d, expected %h %h", st_foe_est, st_foe_freq,
+             cycle, 24'(ldbm_dpi_foe_estimate(model)), 24'(ldbm_dpi_foe_freq(model)));
+      errors++;
+    end
+  endtask
+
+  task automatic drive();
+    foe_valid_in <= 1'b0;
+    foe_token_in <= $urandom_range(1);
+    foe_x_in <= {SYMS{$urandom}};
+    foe_y_in <= {SYMS{$urandom}};
+    foe_freq_wr <= 1'b0;
+    commit_now <= 1'b0;
+    if (words_in >= WORDS) return;
+    if (gap > 0) begin
+      gap--;
+      if (gap == QUIET + 5 && $urandom_range(1) != 0) commit_now <= 1'b1;
+      return;
+    end
+    if ($urandom_range(250) == 0) gap = QUIET + 10 + $urandom_range(20);
+    else if ($urandom_range(3) != 0) drive_word();
+    else if ($urandom_range(40) == 0) begin
+      // a write is served by the next valid word in a later clock
+      cfg_foe_freq <= 24'(uniform(700000));
+      foe_freq_wr <= 1'b1;
+      writes++;
+      pending_write = 1'b1;
+    end
+  endtask
+
+  initial begin
+    clk = 1'b0;
+    rst_n = 1'b0;
+    if (!$value$plusargs("NAME=%s", name)) name = "foem";
+    if (!$value$plusargs("ACQ=%d", acq)) acq = 2;
+    model = ldbm_dpi_foe_new(LANES, UPD);
+    cfg_eff_foe_en = 1'b1;
+    cfg_foe_ctrl_log2_avg = 4'd2;
+    cfg_foe_ctrl_gain_shift = 4'd3;
+    cfg_foe_ctrl_acq = (acq == 0) ? 1'b0 : 1'b1;
+    cfg_foe_freq = '0;
+    foe_freq_wr = 1'b0;
+    commit_now = 1'b0;
+    foe_valid_in = 1'b0;
+    foe_token_in = 1'b0;
+    offset = 0.02;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      check_output();
+      check_status();
+      if (pending_write) begin
+        ldbm_dpi_foe_write(model, int'(cfg_foe_freq));
+        pending_write = 1'b0;
+      end
+      drive();
+      if (words_in >= WORDS && out_cycle_q.size() == 0 && cycle - last_valid_cycle > QUIET)
+        finish_test();
+    end
+    if (cycle > MAX_CYCLES) $fatal(1, "watchdog: cycle %0d", cycle);
+  end
+
+  task automatic finish_test();
+    $display("foe: %0d words, %0d frequency writes, %0d status readbacks", words_in, writes,
+             status_checks);
+    if (writes < 3 || status_checks < 5) begin
+      $error("foe: too few writes or readbacks");
+      errors++;
+    end
+    if (errors != 0) $fatal(1, "tb_foem: %0d errors", errors);
+    $display("PASS %s checks=%0d", name, checks);
+    $finish;
+  endtask
+
+endmodule

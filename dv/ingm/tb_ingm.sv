@@ -1,0 +1,474 @@
+module tb_ingm;
+  parameter int LANES = 16;
+  parameter int WORDS = 2400;
+
+  localparam int ADC_W = 8 * LANES;
+  localparam int WORD_W = 20 * LANES;
+  localparam int L2 = $clog2(LANES);
+  localparam int LATENCY = 9;
+  localparam int CLIP_LATENCY = L2 + 1;
+  localparam int POWER_LATENCY = L2 + 8;
+  localparam int MAX_CYCLES = 100000;
+
+  import "DPI-C" function chandle ldbm_dpi_ing_new(input int lanes);
+  import "DPI-C" function void ldbm_dpi_ing_cfg(
+    input chandle handle,
+    input int dc_en,
+    input int iq_en,
+    input int iq_adapt,
+    input int dc_shift,
+    input int iq_shift,
+    input int clip_freeze,
+    input int log2_words,
+    input int los_thresh,
+    input int los_words,
+    input bit [27:0] host_x,
+    input bit [27:0] host_y
+  );
+  import "DPI-C" function void ldbm_dpi_ing_shadow(
+    input chandle handle,
+    input bit [14:0] skew_int,
+    input bit [383:0] skew_coef
+  );
+  import "DPI-C" function int ldbm_dpi_ing_step(
+    input chandle handle,
+    input bit [ADC_W-1:0] xi,
+    input bit [ADC_W-1:0] xq,
+    input bit [ADC_W-1:0] yi,
+    input bit [ADC_W-1:0] yq,
+    input int token,
+    output bit [WORD_W-1:0] x_out,
+    output bit [WORD_W-1:0] y_out,
+    output int token_out,
+    output int clip[4],
+    output int power_ready,
+    output bit [79:0] power,
+    output int los
+  );
+  import "DPI-C" function void ldbm_dpi_ing_commit_now(input chandle handle);
+  import "DPI-C" function void ldbm_dpi_ing_dc(
+    input chandle handle,
+    input int back,
+    output bit [63:0] dc
+  );
+
+  logic clk;
+  logic rst_n;
+  always #1 clk = ~clk;
+
+  logic [ADC_W-1:0] ing_xi_in;
+  logic [ADC_W-1:0] ing_xq_in;
+  logic [ADC_W-1:0] ing_yi_in;
+  logic [ADC_W-1:0] ing_yq_in;
+  logic ing_valid_in;
+  logic ing_token_in;
+  logic commit_now;
+  logic [14:0] sh_ing_skew_int;
+  logic [383:0] sh_ing_skew_coef;
+  logic cfg_ing_ctrl_dc_en;
+  logic cfg_ing_ctrl_iq_en;
+  logic cfg_ing_ctrl_iq_adapt;
+  logic [3:0] cfg_ing_ctrl_dc_shift;
+  logic [3:0] cfg_ing_ctrl_iq_shift;
+  logic [7:0] cfg_ing_ctrl_clip_freeze;
+  logic [3:0] cfg_ing_pwr_win_log2_words;
+  logic [15:0] cfg_ing_los_thresh;
+  logic [15:0] cfg_ing_los_words;
+  logic [27:0] cfg_ing_iq_host_x;
+  logic [27:0] cfg_ing_iq_host_y;
+  logic [WORD_W-1:0] ing_x_out;
+  logic [WORD_W-1:0] ing_y_out;
+  logic ing_valid_out;
+  logic ing_token_out;
+  logic [27:0] st_ing_iq_x;
+  logic [27:0] st_ing_iq_y;
+  logic [79:0] st_ing_power;
+  logic [63:0] st_ing_dc;
+  logic st_los;
+  logic [L2:0] inc_clip_xi;
+  logic [L2:0] inc_clip_xq;
+  logic [L2:0] inc_clip_yi;
+  logic [L2:0] inc_clip_yq;
+
+  ldb_ingress #(
+    .LANES(LANES)
+  ) u_dut (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ing_xi_in(ing_xi_in),
+    .ing_xq_in(ing_xq_in),
+    .ing_yi_in(ing_yi_in),
+    .ing_yq_in(ing_yq_in),
+    .ing_valid_in(ing_valid_in),
+    .ing_token_in(ing_token_in),
+    .commit_now(commit_now),
+    .sh_ing_skew_int(sh_ing_skew_int),
+    .sh_ing_skew_coef(sh_ing_skew_coef),
+    .cfg_ing_ctrl_dc_en(cfg_ing_ctrl_dc_en),
+    .cfg_ing_ctrl_iq_en(cfg_ing_ctrl_iq_en),
+    .cfg_ing_ctrl_iq_adapt(cfg_ing_ctrl_iq_adapt),
+    .cfg_ing_ctrl_dc_shift(cfg_ing_ctrl_dc_shift),
+    .cfg_ing_ctrl_iq_shift(cfg_ing_ctrl_iq_shift),
+    .cfg_ing_ctrl_clip_freeze(cfg_ing_ctrl_clip_freeze),
+    .cfg_ing_pwr_win_log2_words(cfg_ing_pwr_win_log2_words),
+    .cfg_ing_los_thresh(cfg_ing_los_thresh),
+    .cfg_ing_los_words(cfg_ing_los_words),
+    .cfg_ing_iq_host_x(cfg_ing_iq_host_x),
+    .cfg_ing_iq_host_y(cfg_ing_iq_host_y),
+    .ing_x_out(ing_x_out),
+    .ing_y_out(ing_y_out),
+    .ing_valid_out(ing_valid_out),
+    .ing_token_out(ing_token_out),
+    .st_ing_iq_x(st_ing_iq_x),
+    .st_ing_iq_y(st_ing_iq_y),
+    .st_ing_power(st_ing_power),
+    .st_ing_dc(st_ing_dc),
+    .st_los(st_los),
+    .inc_clip_xi(inc_clip_xi),
+    .inc_clip_xq(inc_clip_xq),
+    .inc_clip_yi(inc_clip_yi),
+    .inc_clip_yq(inc_clip_yq)
+  );
+
+  chandle model;
+  string name;
+  int cycle;
+  int checks;
+  int errors;
+  int words_in;
+  int words_out;
+  int tokens_in_flight;
+  int commit_wait;
+  int commits;
+  int immediate_commits;
+  int gap;
+  int last_valid_cycle;
+  bit pending_now;
+  bit dc_pending;
+
+  // signal segment
+  int seg_left;
+  int seg_amp;
+  int seg_clip;
+  int seg_dc[4];
+  int seg_gain;
+  int seg_skew;
+
+  bit [WORD_W-1:0] x_q[$];
+  bit [WORD_W-1:0] y_q[$];
+  int token_q[$];
+  int out_cycle_q[$];
+  int clip_q[$];
+  int clip_cycle_q[$];
+  bit [79:0] power_q[$];
+  int los_q[$];
+  int window_end_q[$];
+  int power_checks;
+  int power_skipped;
+  int dc_checks;
+  int los_windows;
+
+  function automatic int uniform(int limit);
+    return int'($urandom_range(2 * limit)) - limit;
+  endfunction
+
+  function automatic bit [7:0] adc(int value);
+    if (value > 127) return 8'sd127;
+    if (value < -128) return 8'h80;
+    return 8'(value);
+  endfunction
+
+  task automatic new_segment();
+    seg_left = 20 + $urandom_range(60);
+    case ($urandom_range(5))
+      0: seg_amp = 3;
+      1: seg_amp = 20;
+      2: seg_amp = 60;
+      3: seg_amp = 200;
+      default: seg_amp = 100;
+    endcase
+    seg_clip = ($urandom_range(3) == 0) ? 1 : 0;
+    for (int k = 0; k < 4; k++) seg_dc[k] = uniform(25);
+    if (seg_amp == 3) begin
+      seg_left = 120 + $urandom_range(60);
+      seg_clip = 0;
+      for (int k = 0; k < 4; k++) seg_dc[k] = uniform(2);
+    end
+    seg_gain = 80 + $urandom_range(40);
+    seg_skew = uniform(30);
+  endtask
+
+  task automatic make_adc(output bit [ADC_W-1:0] xi, output bit [ADC_W-1:0] xq,
+                          output bit [ADC_W-1:0] yi, output bit [ADC_W-1:0] yq);
+    int i_value;
+    int q_value;
+    for (int lane = 0; lane < LANES; lane++) begin
+      i_value = uniform(seg_amp);
+      q_value = uniform(seg_amp);
+      xi[8*lane+:8] = adc(i_value + seg_dc[0]);
+      xq[8*lane+:8] = adc((q_value * seg_gain + i_value * seg_skew) / 100 + seg_dc[1]);
+      i_value = uniform(seg_amp);
+      q_value = uniform(seg_amp);
+      yi[8*lane+:8] = adc(i_value + seg_dc[2]);
+      yq[8*lane+:8] = adc((q_value * seg_gain - i_value * seg_skew) / 100 + seg_dc[3]);
+      if (seg_clip != 0 && $urandom_range(3) == 0) xi[8*lane+:8] = ($urandom_range(1) != 0) ? 8'sd127 : 8'h80;
+    end
+  endtask
+
+  task automatic new_shadow();
+    for (int k = 0; k < 4; k++) begin
+      sh_ing_skew_int[4*k+:4] <= {1'b0, 3'($urandom_range(7))};
+      for (int j = 0; j < 8; j++)
+        if ($urandom_range(2) == 0) sh_ing_skew_coef[12*(8*k+j)+:12] <= 12'($urandom);
+        else sh_ing_skew_coef[12*(8*k+j)+:12] <= (j == 3) ? 12'(900 + $urandom_range(200)) :
+            12'(uniform(150));
+    end
+    commit_wait = 2;
+  endtask
+
+  task automatic push_model();
+    ldbm_dpi_ing_cfg(model, cfg_ing_ctrl_dc_en, cfg_ing_ctrl_iq_en, cfg_ing_ctrl_iq_adapt,
+                     cfg_ing_ctrl_dc_shift, cfg_ing_ctrl_iq_shift, cfg_ing_ctrl_clip_freeze,
+                     cfg_ing_pwr_win_log2_words, cfg_ing_los_thresh, cfg_ing_los_words,
+                     cfg_ing_iq_host_x, cfg_ing_iq_host_y);
+    ldbm_dpi_ing_shadow(model, sh_ing_skew_int, sh_ing_skew_coef);
+  endtask
+
+  task automatic drive_word();
+    bit [ADC_W-1:0] xi;
+    bit [ADC_W-1:0] xq;
+    bit [ADC_W-1:0] yi;
+    bit [ADC_W-1:0] yq;
+    bit [WORD_W-1:0] x_out;
+    bit [WORD_W-1:0] y_out;
+    bit [79:0] power;
+    int clip[4];
+    int power_ready;
+    int los;
+    int token;
+    int token_out;
+    if (seg_left == 0) new_segment();
+    seg_left--;
+    make_adc(xi, xq, yi, yq);
+    token = (commit_wait == 0 && tokens_in_flight == 0 && words_in % 2 == 0) ? 1 : 0;
+    if (token != 0) begin
+      commit_wait = -1;
+      tokens_in_flight++;
+      commits++;
+    end
+    ing_xi_in <= xi;
+    ing_xq_in <= xq;
+    ing_yi_in <= yi;
+    ing_yq_in <= yq;
+    ing_valid_in <= 1'b1;
+    ing_token_in <= token[0];
+    push_model();
+    if (ldbm_dpi_ing_step(
+            model, xi, xq, yi, yq, token, x_out, y_out, token_out, clip, power_ready, power, los
+        ) != 0) begin
+      x_q.push_back(x_out);
+      y_q.push_back(y_out);
+      token_q.push_back(token_out);
+      out_cycle_q.push_back(cycle + LATENCY);
+    end
+    for (int k = 0; k < 4; k++) clip_q.push_back(clip[k]);
+    clip_cycle_q.push_back(cycle + CLIP_LATENCY);
+    if (power_ready != 0) begin
+      power_q.push_back(power);
+      los_q.push_back(los);
+      window_end_q.push_back(cycle);
+    end
+    words_in++;
+    last_valid_cycle = cycle;
+  endtask
+
+  task automatic check_output();
+    if (ing_valid_out !== 1'b1) return;
+    if (out_cycle_q.size() == 0) begin
+      $error("ingress: unexpected output word in cycle %0d", cycle);
+      errors++;
+      return;
+    end
+    checks++;
+    if (out_cycle_q[0] != cycle || ing_token_out !== token_q[0][0] || ing_x_out !== x_q[0] ||
+        ing_y_out !== y_q[0]) begin
+      $error("ingress: output word %0d mismatch in cycle %0d (expected cycle %0d token %0d)",
+             words_out, cycle, out_cycle_q[0], token_q[0]);
+      for (int lane = 0; lane < LANES; lane++)
+        if (ing_x_out[20*lane+:20] !== x_q[0][20*lane+:20] ||
+            ing_y_out[20*lane+:20] !== y_q[0][20*lane+:20])
+          $display("  lane %0d x seen %h expected %h, y seen %h expected %h", lane,
+                   ing_x_out[20*lane+:20], x_q[0][20*lane+:20], ing_y_out[20*lane+:20],
+                   y_q[0][20*lane+:20]);
+      errors++;
+    end
+    if (ing_token_out === 1'b1) tokens_in_flight--;
+    void'(x_q.pop_front());
+    void'(y_q.pop_front());
+    void'(token_q.pop_front());
+    void'(out_cycle_q.pop_front());
+    words_out++;
+  endtask
+
+  task automatic check_clip();
+    int expected[4];
+    for (int k = 0; k < 4; k++) expected[k] = 0;
+    if (clip_cycle_q.size() != 0 && clip_cycle_q[0] == cycle) begin
+      for (int k = 0; k < 4; k++) expected[k] = clip_q.pop_front();
+      void'(clip_cycle_q.pop_front());
+    end
+    checks++;
+    if (inc_clip_xi !== expected[0][L2:0] || inc_clip_xq !== expected[1][L2:0] ||
+        inc_clip_yi !== expected[2][L2:0] || inc_clip_yq !== expected[3][L2:0]) begin
+      $error("ingress: clip counts %0d %0d %0d %0d in cycle %0d, expected %0d %0d %0d %0d",
+             inc_clip_xi, inc_clip_xq, inc_clip_yi, inc_clip_yq, cycle, expected[0], expected[1],
+             expected[2], expected[3]);
+      errors++;
+    end
+  endtask
+
+  // a window is compared when no later window ended before its check clock
+  task automatic check_power();
+    if (window_end_q.size() == 0 || window_end_q[0] + POWER_LATENCY != cycle) return;
+    if (window_end_q.size() > 1 && window_end_q[1] < cycle) power_skipped++;
+    else begin
+      checks++;
+      power_checks++;
+      los_windows += los_q[0];
+      if (st_ing_power !== power_q[0] || st_los !== los_q[0][0]) begin
+        $error("ingress: power %h los %0d in cycle %0d, expected %h los %0d", st_ing_power, st_los,
+               cycle, power_q[0], los_q[0]);
+        errors++;
+      end
+    end
+    void'(power_q.pop_front());
+    void'(los_q.pop_front());
+    void'(window_end_q.pop_front());
+  endtask
+
+  // after a gap the dc readback may hold any state of the last 14 words
+  task automatic check_dc();
+    bit [63:0] dc;
+    bit found;
+    found = 0;
+    for (int back = 0; back <= 13; back++) begin
+      ldbm_dpi_ing_dc(model, back, dc);
+      if (st_ing_dc === dc) found = 1;
+    end
+    checks++;
+    dc_checks++;
+    if (!found) begin
+      ldbm_dpi_ing_dc(model, 13, dc);
+      $error("ingress: dc readback %h in cycle %0d matches no state from the last 14 words (%h)",
+             st_ing_dc, cycle, dc);
+      errors++;
+    end
+  endtask
+
+  task automatic drive();
+    bit [ADC_W-1:0] junk[4];
+    for (int k = 0; k < 4; k++) junk[k] = ADC_W'({LANES{$urandom}});
+    ing_valid_in <= 1'b0;
+    ing_token_in <= $urandom_range(1);
+    ing_xi_in <= junk[0];
+    ing_xq_in <= junk[1];
+    ing_yi_in <= junk[2];
+    ing_yq_in <= junk[3];
+    commit_now <= 1'b0;
+    if (words_in >= WORDS) return;
+    if (commit_wait > 0) commit_wait--;
+
+    if (gap > 0) begin
+      gap--;
+      if (gap == 1) dc_pending = 1'b1;
+      if (gap == 0 && tokens_in_flight == 0 && commit_wait < 0 && $urandom_range(3) != 0) begin
+        new_shadow();
+        commit_wait = -1;
+        pending_now = 1'b1;
+      end
+      return;
+    end
+
+    if (commit_wait < 0 && tokens_in_flight == 0 && $urandom_range(50) == 0) new_shadow();
+    if ($urandom_range(99) == 0) gap = 40 + $urandom_range(40);
+    else if ($urandom_range(4) != 0) drive_word();
+  endtask
+
+  int adapt;
+  int dc_enable;
+  int iq_enable;
+
+  initial begin
+    clk = 1'b0;
+    rst_n = 1'b0;
+    if (!$value$plusargs("NAME=%s", name)) name = "ingm";
+    if (!$value$plusargs("ADAPT=%d", adapt)) adapt = 1;
+    if (!$value$plusargs("DC_EN=%d", dc_enable)) dc_enable = 1;
+    if (!$value$plusargs("IQ_EN=%d", iq_enable)) iq_enable = 1;
+    model = ldbm_dpi_ing_new(LANES);
+    cfg_ing_ctrl_dc_en = dc_enable[0];
+    cfg_ing_ctrl_iq_en = iq_enable[0];
+    cfg_ing_ctrl_iq_adapt = adapt[0];
+    cfg_ing_ctrl_dc_shift = 4'(2 + $urandom_range(6));
+    cfg_ing_ctrl_iq_shift = 4'(3 + $urandom_range(5));
+    cfg_ing_ctrl_clip_freeze = 8'($urandom_range(6));
+    cfg_ing_pwr_win_log2_words = 4'($urandom_range(4, 5));
+    cfg_ing_los_thresh = 16'h0800;
+    cfg_ing_los_words = 16'($urandom_range(2));
+    cfg_ing_iq_host_x = {4'd0, 12'(uniform(400)), 4'd0, 12'(1600 + $urandom_range(900))};
+    cfg_ing_iq_host_y = {4'd0, 12'(uniform(400)), 4'd0, 12'(1600 + $urandom_range(900))};
+    for (int k = 0; k < 4; k++) begin
+      sh_ing_skew_int[4*k+:4] = 4'd0;
+      for (int j = 0; j < 8; j++) sh_ing_skew_coef[12*(8*k+j)+:12] = (j == 3) ? 12'd1024 : 12'd0;
+    end
+    commit_now = 1'b0;
+    ing_valid_in = 1'b0;
+    ing_token_in = 1'b0;
+    commit_wait = -1;
+    new_segment();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      check_output();
+      check_clip();
+      check_power();
+      if (dc_pending) begin
+        check_dc();
+        dc_pending = 1'b0;
+      end
+      if (pending_now) begin
+        commit_now <= 1'b1;
+        push_model();
+        ldbm_dpi_ing_commit_now(model);
+        immediate_commits++;
+        pending_now = 1'b0;
+      end else drive();
+      if (words_in >= WORDS && out_cycle_q.size() == 0 && cycle - last_valid_cycle > 40)
+        finish_test();
+    end
+    if (cycle > MAX_CYCLES) $fatal(1, "watchdog: cycle %0d", cycle);
+  end
+
+  task automatic finish_test();
+    $display("ingress: %0d words, %0d commits by token, %0d by commit_now, %0d power windows (%0d overlapped, %0d with loss of signal), %0d dc readbacks",
+             words_in, commits, immediate_commits, power_checks, power_skipped, los_windows,
+             dc_checks);
+    if (commits < 5 || immediate_commits < 1 || power_checks < 10 || los_windows < 1) begin
+      $error("ingress: too few commits or power windows compared");
+      errors++;
+    end
+    if (words_out != words_in - 1) begin
+      $error("ingress: %0d words out for %0d words in", words_out, words_in);
+      errors++;
+    end
+    if (errors != 0) $fatal(1, "tb_ingm: %0d errors", errors);
+    $display("PASS %s checks=%0d", name, checks);
+    $finish;
+  endtask
+
+endmodule

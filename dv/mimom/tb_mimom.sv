@@ -1,0 +1,383 @@
+module tb_mimom;
+  parameter int LANES = 16;
+  parameter int WORDS = 1500;
+
+  localparam int SYMS = LANES / 2;
+  localparam int UPD = (LANES / 4 < 16) ? LANES / 4 : 16;
+  localparam int SMP_W = 20 * LANES;
+  localparam int SYM_W = 24 * SYMS;
+  localparam int ERR_W = 24 * UPD;
+  localparam int LATENCY = 10;
+  localparam int QUIET = 30;
+  localparam int MAX_CYCLES = 100000;
+
+  import "DPI-C" function chandle ldbm_dpi_mimo_new(input int lanes);
+  import "DPI-C" function void ldbm_dpi_mimo_cfg(
+    input chandle handle,
+    input int taps,
+    input int mode,
+    input int mu_shift,
+    input int init_spike,
+    input int cma_r2
+  );
+  import "DPI-C" function void ldbm_dpi_mimo_host_write(
+    input chandle handle,
+    input int filter,
+    input int tap,
+    input int value
+  );
+  import "DPI-C" function void ldbm_dpi_mimo_request_init(input chandle handle);
+  import "DPI-C" function void ldbm_dpi_mimo_commit_now(input chandle handle);
+  import "DPI-C" function void ldbm_dpi_mimo_dd_error(
+    input chandle handle,
+    input bit [ERR_W-1:0] err_x,
+    input bit [ERR_W-1:0] err_y
+  );
+  import "DPI-C" function int ldbm_dpi_mimo_step(
+    input chandle handle,
+    input bit [SMP_W-1:0] x_in,
+    input bit [SMP_W-1:0] y_in,
+    input int token_in,
+    output bit [SYM_W-1:0] x_out,
+    output bit [SYM_W-1:0] y_out,
+    output int token_out
+  );
+  import "DPI-C" function int ldbm_dpi_mimo_tap(
+    input chandle handle,
+    input int filter,
+    input int tap
+  );
+
+  logic clk;
+  logic rst_n;
+  always #1 clk = ~clk;
+
+  logic commit_now;
+  logic [3:0] sh_mimo_taps;
+  logic [1:0] cfg_eff_mimo_mode;
+  logic [3:0] cfg_mimo_ctrl_mu_shift;
+  logic cfg_mimo_ctrl_init_spike;
+  logic mimo_init;
+  logic [19:0] cfg_mimo_cma_r2;
+  logic [1:0] cfg_mimo_tap_sel_filter;
+  logic [3:0] cfg_mimo_tap_sel_tap;
+  logic [31:0] cfg_mimo_tap_data;
+  logic mimo_tap_wr;
+  logic [31:0] st_mimo_tap;
+  logic [SMP_W-1:0] mimo_x_in;
+  logic [SMP_W-1:0] mimo_y_in;
+  logic mimo_valid_in;
+  logic mimo_token_in;
+  logic [SYM_W-1:0] mimo_x_out;
+  logic [SYM_W-1:0] mimo_y_out;
+  logic mimo_valid_out;
+  logic mimo_token_out;
+  logic [ERR_W-1:0] mup_dd_err_x;
+  logic [ERR_W-1:0] mup_dd_err_y;
+  logic mup_dd_valid;
+
+  ldb_mimo_eq #(
+    .LANES(LANES)
+  ) u_dut (
+    .clk(clk),
+    .rst_n(rst_n),
+    .commit_now(commit_now),
+    .sh_mimo_taps(sh_mimo_taps),
+    .cfg_eff_mimo_mode(cfg_eff_mimo_mode),
+    .cfg_mimo_ctrl_mu_shift(cfg_mimo_ctrl_mu_shift),
+    .cfg_mimo_ctrl_init_spike(cfg_mimo_ctrl_init_spike),
+    .mimo_init(mimo_init),
+    .cfg_mimo_cma_r2(cfg_mimo_cma_r2),
+    .cfg_mimo_tap_sel_filter(cfg_mimo_tap_sel_filter),
+    .cfg_mimo_tap_sel_tap(cfg_mimo_tap_sel_tap),
+    .cfg_mimo_tap_data(cfg_mimo_tap_data),
+    .mimo_tap_wr(mimo_tap_wr),
+    .st_mimo_tap(st_mimo_tap),
+    .mimo_x_in(mimo_x_in),
+    .mimo_y_in(mimo_y_in),
+    .mimo_valid_in(mimo_valid_in),
+    .mimo_token_in(mimo_token_in),
+    .mimo_x_out(mimo_x_out),
+    .mimo_y_out(mimo_y_out),
+    .mimo_valid_out(mimo_valid_out),
+    .mimo_token_out(mimo_token_out),
+    .mup_dd_err_x(mup_dd_err_x),
+    .mup_dd_err_y(mup_dd_err_y),
+    .mup_dd_valid(mup_dd_valid)
+  );
+
+  chandle model;
+  string name;
+  int cycle;
+  int checks;
+  int errors;
+  int words_in;
+  int words_out;
+  int tokens_in_flight;
+  int commit_wait;
+  int commits;
+  int immediate_commits;
+  int inits;
+  int host_writes;
+  int tap_checks;
+  int gap;
+  int last_valid_cycle;
+  int mode;
+  bit pending_now;
+  bit dd_due;
+  real mix;
+
+  bit [SYM_W-1:0] x_q[$];
+  bit [SYM_W-1:0] y_q[$];
+  int token_q[$];
+  int out_cycle_q[$];
+
+  function automatic int uniform(int limit);
+    return int'($urandom_range(2 * limit)) - limit;
+  endfunction
+
+  function automatic bit [9:0] sample(real value);
+    int rounded;
+    rounded = int'($floor(value + 0.5));
+    if (rounded > 511) rounded = 511;
+    if (rounded < -511) rounded = -511;
+    return 10'(rounded);
+  endfunction
+
+  // two qpsk streams at two samples per symbol, mixed between polarizations
+  task automatic make_words(output bit [SMP_W-1:0] x, output bit [SMP_W-1:0] y);
+    real a_re;
+    real a_im;
+    real b_re;
+    real b_im;
+    for (int s = 0; s < SYMS; s++) begin
+      a_re = ($urandom_range(1) != 0) ? 128.0 : -128.0;
+      a_im = ($urandom_range(1) != 0) ? 128.0 : -128.0;
+      b_re = ($urandom_range(1) != 0) ? 128.0 : -128.0;
+      b_im = ($urandom_range(1) != 0) ? 128.0 : -128.0;
+      for (int half = 0; half < 2; half++) begin
+        x[20*(2*s+half)+:10] = sample($cos(mix) * a_re - $sin(mix) * b_im + real'(uniform(20)));
+        x[20*(2*s+half)+10+:10] = sample($cos(mix) * a_im + $sin(mix) * b_re + real'(uniform(20)));
+        y[20*(2*s+half)+:10] = sample($cos(mix) * b_re - $sin(mix) * a_im + real'(uniform(20)));
+        y[20*(2*s+half)+10+:10] = sample($cos(mix) * b_im + $sin(mix) * a_re + real'(uniform(20)));
+      end
+    end
+  endtask
+
+  task automatic push_cfg();
+    ldbm_dpi_mimo_cfg(model, sh_mimo_taps, cfg_eff_mimo_mode, cfg_mimo_ctrl_mu_shift,
+                      cfg_mimo_ctrl_init_spike, cfg_mimo_cma_r2);
+  endtask
+
+  task automatic drive_word();
+    bit [SMP_W-1:0] x;
+    bit [SMP_W-1:0] y;
+    bit [SYM_W-1:0] x_out;
+    bit [SYM_W-1:0] y_out;
+    int token;
+    int token_out;
+    make_words(x, y);
+    token = (commit_wait == 0 && tokens_in_flight == 0 && words_in % 2 == 0) ? 1 : 0;
+    if (token != 0) begin
+      commit_wait = -1;
+      tokens_in_flight++;
+      commits++;
+    end
+    mimo_x_in <= x;
+    mimo_y_in <= y;
+    mimo_valid_in <= 1'b1;
+    mimo_token_in <= token[0];
+    push_cfg();
+    if (ldbm_dpi_mimo_step(model, x, y, token, x_out, y_out, token_out) != 0) begin
+      x_q.push_back(x_out);
+      y_q.push_back(y_out);
+      token_q.push_back(token_out);
+      out_cycle_q.push_back(cycle + LATENCY);
+    end
+    words_in++;
+    last_valid_cycle = cycle;
+  endtask
+
+  task automatic check_output();
+    if (mimo_valid_out !== 1'b1) return;
+    if (out_cycle_q.size() == 0) begin
+      $error("mimo: unexpected output word in cycle %0d", cycle);
+      errors++;
+      return;
+    end
+    checks++;
+    if (out_cycle_q[0] != cycle || mimo_token_out !== token_q[0][0] || mimo_x_out !== x_q[0] ||
+        mimo_y_out !== y_q[0]) begin
+      $error("mimo: output word %0d mismatch in cycle %0d (expected cycle %0d token %0d)",
+             words_out, cycle, out_cycle_q[0], token_q[0]);
+      for (int s = 0; s < SYMS; s++)
+        if (mimo_x_out[24*s+:24] !== x_q[0][24*s+:24] || mimo_y_out[24*s+:24] !== y_q[0][24*s+:24])
+          $display("  symbol %0d x seen %h expected %h, y seen %h expected %h", s,
+                   mimo_x_out[24*s+:24], x_q[0][24*s+:24], mimo_y_out[24*s+:24], y_q[0][24*s+:24]);
+      errors++;
+    end
+    if (mimo_token_out === 1'b1) tokens_in_flight--;
+    void'(x_q.pop_front());
+    void'(y_q.pop_front());
+    void'(token_q.pop_front());
+    void'(out_cycle_q.pop_front());
+    words_out++;
+    dd_due = 1'b1;
+  endtask
+
+  // the phase recovery stand-in returns one error word per output word
+  task automatic send_dd_error();
+    bit [ERR_W-1:0] err_x;
+    bit [ERR_W-1:0] err_y;
+    mup_dd_valid <= 1'b0;
+    mup_dd_err_x <= {UPD{$urandom}};
+    mup_dd_err_y <= {UPD{$urandom}};
+    if (!dd_due) return;
+    for (int u = 0; u < UPD; u++) begin
+      err_x[24*u+:24] = {12'(uniform(150)), 12'(uniform(150))};
+      err_y[24*u+:24] = {12'(uniform(150)), 12'(uniform(150))};
+    end
+    mup_dd_err_x <= err_x;
+    mup_dd_err_y <= err_y;
+    mup_dd_valid <= 1'b1;
+    ldbm_dpi_mimo_dd_error(model, err_x, err_y);
+    dd_due = 1'b0;
+  endtask
+
+  // stored taps are compared while no word is in flight
+  task automatic check_tap();
+    int expected;
+    if (cycle - last_valid_cycle != QUIET - 3) return;
+    expected = ldbm_dpi_mimo_tap(model, cfg_mimo_tap_sel_filter, cfg_mimo_tap_sel_tap);
+    checks++;
+    tap_checks++;
+    if (st_mimo_tap !== 32'(expected)) begin
+      $error("mimo: tap %0d of filter %0d reads %h in cycle %0d, expected %h", cfg_mimo_tap_sel_tap,
+             cfg_mimo_tap_sel_filter, st_mimo_tap, cycle, 32'(expected));
+      errors++;
+    end
+  endtask
+
+  task automatic drive();
+    mimo_valid_in <= 1'b0;
+    mimo_token_in <= $urandom_range(1);
+    mimo_x_in <= {LANES{$urandom}};
+    mimo_y_in <= {LANES{$urandom}};
+    commit_now <= 1'b0;
+    mimo_init <= 1'b0;
+    mimo_tap_wr <= 1'b0;
+    if (words_in >= WORDS) return;
+    if (commit_wait > 0) commit_wait--;
+
+    if (gap > 0) begin
+      gap--;
+      if (gap == QUIET) begin
+        cfg_mimo_tap_sel_filter <= 2'($urandom_range(3));
+        cfg_mimo_tap_sel_tap <= 4'($urandom_range(15));
+      end
+      if (gap == 0 && tokens_in_flight == 0 && commit_wait < 0 && $urandom_range(2) == 0) begin
+        sh_mimo_taps = 4'($urandom_range(15));
+        commit_wait = -1;
+        pending_now = 1'b1;
+      end
+      return;
+    end
+
+    if (commit_wait < 0 && tokens_in_flight == 0 && $urandom_range(60) == 0) begin
+      sh_mimo_taps = 4'($urandom_range(15));
+      commit_wait = 2;
+    end
+    if ($urandom_range(149) == 0) gap = QUIET + 10 + $urandom_range(20);
+    else if ($urandom_range(4) != 0) drive_word();
+    else if ($urandom_range(15) == 0) begin
+      // host image write, then and now an init that is served by the next word
+      host_write();
+      if ($urandom_range(2) == 0) begin
+        cfg_mimo_ctrl_init_spike = ($urandom_range(1) != 0);
+        mimo_init <= 1'b1;
+        push_cfg();
+        ldbm_dpi_mimo_request_init(model);
+        inits++;
+      end
+    end
+  endtask
+
+  task automatic host_write();
+    bit [31:0] value;
+    int filter;
+    int tap;
+    filter = $urandom_range(3);
+    tap = $urandom_range(15);
+    value = {16'(uniform(3000)), 16'(uniform(3000))};
+    if (tap == 7 && (filter == 0 || filter == 3)) value[15:0] = 16'(7000 + $urandom_range(2000));
+    cfg_mimo_tap_sel_filter <= 2'(filter);
+    cfg_mimo_tap_sel_tap <= 4'(tap);
+    cfg_mimo_tap_data <= value;
+    mimo_tap_wr <= 1'b1;
+    ldbm_dpi_mimo_host_write(model, filter, tap, int'(value));
+    host_writes++;
+  endtask
+
+  initial begin
+    clk = 1'b0;
+    rst_n = 1'b0;
+    if (!$value$plusargs("NAME=%s", name)) name = "mimom";
+    if (!$value$plusargs("MODE=%d", mode)) mode = 1;
+    model = ldbm_dpi_mimo_new(LANES);
+    sh_mimo_taps = 4'd15;
+    cfg_eff_mimo_mode = 2'(mode);
+    cfg_mimo_ctrl_mu_shift = 4'(mode == 3 ? 4 : 9);
+    cfg_mimo_ctrl_init_spike = 1'b1;
+    cfg_mimo_cma_r2 = 20'd524288;
+    cfg_mimo_tap_sel_filter = '0;
+    cfg_mimo_tap_sel_tap = '0;
+    cfg_mimo_tap_data = '0;
+    mimo_tap_wr = 1'b0;
+    mimo_init = 1'b0;
+    commit_now = 1'b0;
+    mimo_valid_in = 1'b0;
+    mimo_token_in = 1'b0;
+    mup_dd_valid = 1'b0;
+    commit_wait = -1;
+    mix = 0.4;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      check_output();
+      check_tap();
+      send_dd_error();
+      if (pending_now) begin
+        commit_now <= 1'b1;
+        push_cfg();
+        ldbm_dpi_mimo_commit_now(model);
+        immediate_commits++;
+        pending_now = 1'b0;
+      end else drive();
+      if (words_in >= WORDS && out_cycle_q.size() == 0 && cycle - last_valid_cycle > QUIET)
+        finish_test();
+    end
+    if (cycle > MAX_CYCLES) $fatal(1, "watchdog: cycle %0d", cycle);
+  end
+
+  task automatic finish_test();
+    $display("mimo: %0d words, %0d commits by token, %0d by commit_now, %0d inits, %0d host writes, %0d tap readbacks",
+             words_in, commits, immediate_commits, inits, host_writes, tap_checks);
+    if (commits < 3 || immediate_commits < 1 || inits < 2 || tap_checks < 5) begin
+      $error("mimo: too few commits, inits or readbacks");
+      errors++;
+    end
+    if (words_out != words_in - 1) begin
+      $error("mimo: %0d words out for %0d words in", words_out, words_in);
+      errors++;
+    end
+    if (errors != 0) $fatal(1, "tb_mimom: %0d errors", errors);
+    $display("PASS %s checks=%0d", name, checks);
+    $finish;
+  endtask
+
+endmodule

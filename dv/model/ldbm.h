@@ -1,0 +1,472 @@
+#ifndef LDBM_H
+#define LDBM_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define LDBM_MAX_LANES 256
+#define LDBM_SECTIONS 6
+#define LDBM_SEC_TAPS 13
+
+typedef struct {
+    int32_t re;
+    int32_t im;
+} ldbm_cplx;
+
+/* one boundary word of both polarizations */
+typedef struct {
+    int valid;
+    int token;
+    ldbm_cplx x[LDBM_MAX_LANES];
+    ldbm_cplx y[LDBM_MAX_LANES];
+} ldbm_word;
+
+/* previous and current word of a unit with one word of look-ahead */
+typedef struct {
+    int count;
+    ldbm_word prev;
+    ldbm_word cur;
+} ldbm_lookahead;
+
+void ldbm_lookahead_init(ldbm_lookahead *hold, int lanes);
+void ldbm_lookahead_advance(ldbm_lookahead *hold, const ldbm_word *in);
+void ldbm_lookahead_drop_token(ldbm_lookahead *hold);
+
+/* arithmetic */
+int32_t ldbm_sat(int64_t value, int width);
+int32_t ldbm_round(int64_t value, int shift, int width);
+int64_t ldbm_asr(int64_t value, int shift);
+int64_t ldbm_sext(uint64_t value, int width);
+ldbm_cplx ldbm_cround(int64_t re, int64_t im, int shift, int width);
+
+/* packed buses: lane l has I at [2*W*l +: W] and Q at [2*W*l+W +: W] */
+void ldbm_unpack_bus(const uint32_t *bus, int lanes, int width, ldbm_cplx *out);
+void ldbm_pack_bus(const ldbm_cplx *in, int lanes, int width, uint32_t *bus);
+uint64_t ldbm_get_bits(const uint32_t *bus, int lsb, int width);
+void ldbm_put_bits(uint32_t *bus, int lsb, int width, uint64_t value);
+
+/* forward and inverse FFT of one polarization */
+#define LDBM_MAX_N (4 * LDBM_MAX_LANES)
+
+typedef struct {
+    int lanes;
+    int odd;
+    int even_token;
+    ldbm_cplx overlap[2 * LDBM_MAX_LANES];
+    ldbm_cplx even[LDBM_MAX_LANES];
+    ldbm_cplx block[LDBM_MAX_N];
+} ldbm_fft;
+
+void ldbm_twiddle(int entry, ldbm_cplx *w);
+void ldbm_fft_block(int n, const ldbm_cplx *x, ldbm_cplx *bins);
+void ldbm_ifft_block(int n, const ldbm_cplx *bins, ldbm_cplx *y);
+void ldbm_fft_init(ldbm_fft *fft, int lanes);
+int ldbm_fft_step(ldbm_fft *fft, const ldbm_cplx *word, int token, ldbm_cplx *bins, int *token_out);
+void ldbm_fft_bin_word(const ldbm_cplx *bins, int lanes, int half, int word, ldbm_cplx *out);
+void ldbm_fft_bin_unword(const ldbm_cplx *in, int lanes, int half, int word, ldbm_cplx *bins);
+
+/* sample ingress */
+#define LDBM_ADC_LANES 4
+#define LDBM_SKEW_TAPS 8
+#define LDBM_DC_DELAY 13
+#define LDBM_IQ_DELAY 19
+#define LDBM_HISTORY 32
+
+typedef struct {
+    int delay[LDBM_ADC_LANES];
+    int32_t coef[LDBM_ADC_LANES][LDBM_SKEW_TAPS];
+} ldbm_ing_shadow;
+
+typedef struct {
+    int dc_en;
+    int iq_en;
+    int iq_adapt;
+    int dc_shift;
+    int iq_shift;
+    int clip_freeze;
+    int log2_words;
+    int los_thresh;
+    int los_words;
+    int host_gain[2];
+    int host_phase[2];
+} ldbm_ing_cfg;
+
+typedef struct {
+    int clip[LDBM_ADC_LANES];
+    int power_ready;
+    int32_t power[LDBM_ADC_LANES];
+    int los;
+} ldbm_ing_status;
+
+typedef struct {
+    int lanes;
+    int log2_lanes;
+    ldbm_ing_shadow active;
+    long words;
+    int32_t d_prev[LDBM_ADC_LANES][LDBM_MAX_LANES];
+    int32_t d_cur[LDBM_ADC_LANES][LDBM_MAX_LANES];
+    int token_cur;
+    int clip_total_cur;
+    int64_t dc[LDBM_ADC_LANES];
+    int64_t dc_after[LDBM_HISTORY][LDBM_ADC_LANES];
+    int64_t gain_acc[2];
+    int64_t phase_acc[2];
+    int64_t gain_after[LDBM_HISTORY][2];
+    int64_t phase_after[LDBM_HISTORY][2];
+    long outputs;
+    int window_words;
+    int window_fill;
+    int64_t power_sum[LDBM_ADC_LANES];
+    int32_t power[LDBM_ADC_LANES];
+    int low_windows;
+    int los;
+} ldbm_ingress;
+
+void ldbm_ing_shadow_reset(ldbm_ing_shadow *shadow);
+void ldbm_ing_cfg_reset(ldbm_ing_cfg *cfg);
+void ldbm_ingress_init(ldbm_ingress *ing, int lanes);
+int ldbm_ingress_step(ldbm_ingress *ing, const ldbm_ing_cfg *cfg, const ldbm_ing_shadow *shadow,
+                      const int32_t raw[LDBM_ADC_LANES][LDBM_MAX_LANES], int token, ldbm_word *out,
+                      ldbm_ing_status *status);
+void ldbm_ingress_commit_now(ldbm_ingress *ing, const ldbm_ing_shadow *shadow);
+int32_t ldbm_ingress_dc_readback(int64_t state);
+
+/* bulk cd compensator */
+#define LDBM_BANK_MAX (2 * LDBM_MAX_LANES + 1)
+
+typedef struct {
+    int trim;
+    int edge;
+} ldbm_cd_shadow;
+
+typedef struct {
+    int lanes;
+    ldbm_fft fft_x;
+    ldbm_fft fft_y;
+    ldbm_cplx bank[2][LDBM_BANK_MAX];
+    int bank_disp[2];
+    int select;
+    int written;
+    int all_pass;
+    int trim;
+    int edge;
+} ldbm_cd;
+
+void ldbm_sincos(int index, ldbm_cplx *value);
+void ldbm_cd_bank_values(int lanes, int disp, ldbm_cplx *bank);
+void ldbm_cd_coefficients(const ldbm_cd *cd, ldbm_cplx *coef);
+void ldbm_cd_init(ldbm_cd *cd, int lanes);
+void ldbm_cd_gen_start(ldbm_cd *cd);
+void ldbm_cd_gen_done(ldbm_cd *cd, int disp);
+void ldbm_cd_commit_now(ldbm_cd *cd, const ldbm_cd_shadow *shadow);
+int ldbm_cd_step(ldbm_cd *cd, const ldbm_cd_shadow *shadow, const ldbm_word *in, ldbm_word out[2],
+                 ldbm_cplx *bins_x, ldbm_cplx *bins_y);
+
+/* carrier phase recovery */
+#define LDBM_MAX_SYMS (LDBM_MAX_LANES / 2)
+#define LDBM_MAX_GROUPS (LDBM_MAX_SYMS / 8)
+#define LDBM_MAX_UPD 64
+#define LDBM_PHASES 32
+
+typedef struct {
+    int cpr_en;
+    int format;
+    int m1;
+} ldbm_cpr_cfg;
+
+typedef struct {
+    int valid;
+    int token;
+    int format;
+    ldbm_cplx sym[2][LDBM_MAX_SYMS];
+    ldbm_cplx rot[LDBM_MAX_UPD];
+    uint32_t group_sum[2][LDBM_MAX_GROUPS][LDBM_PHASES];
+} ldbm_cpr_word;
+
+typedef struct {
+    int lanes;
+    int upd;
+    int upd_first;
+    int rot_shift;
+    int format;
+    int m1;
+    int count;
+    ldbm_cpr_word prev;
+    ldbm_cpr_word cur;
+    uint32_t theta[2];
+    int last_index[2];
+} ldbm_cpr;
+
+void ldbm_cpr_init(ldbm_cpr *cpr, int lanes, int upd, int upd_first, int rot_shift);
+void ldbm_cpr_commit_now(ldbm_cpr *cpr, const ldbm_cpr_cfg *cfg);
+int ldbm_cpr_step(ldbm_cpr *cpr, const ldbm_cpr_cfg *cfg, const ldbm_cplx *x, const ldbm_cplx *y,
+                  const ldbm_cplx *rot, int token, ldbm_cplx *x_out, ldbm_cplx *y_out, int *token_out,
+                  ldbm_cplx *err_x, ldbm_cplx *err_y);
+ldbm_cplx ldbm_slice(ldbm_cplx u, int format);
+
+/* soft demapper and packer */
+#define LDBM_MAX_LLRS (6 * LDBM_MAX_LANES)
+
+typedef struct {
+    int format;
+    int scale;
+} ldbm_demap_cfg;
+
+typedef struct {
+    int lanes;
+    int format;
+    int scale;
+} ldbm_demap;
+
+typedef struct {
+    int lanes;
+    int enabled;
+    int chunks;
+    int first;
+    int8_t beat[LDBM_MAX_LLRS];
+    int partial_drops;
+} ldbm_pack;
+
+void ldbm_demap_init(ldbm_demap *demap, int lanes);
+void ldbm_demap_commit_now(ldbm_demap *demap, const ldbm_demap_cfg *cfg);
+void ldbm_demap_step(ldbm_demap *demap, const ldbm_demap_cfg *cfg, const ldbm_cplx *x, const ldbm_cplx *y,
+                     int token, int8_t *llr, int *format);
+int32_t ldbm_llr(int32_t value, int format, int bit, int scale);
+void ldbm_pack_init(ldbm_pack *pack, int lanes);
+int ldbm_pack_enable(ldbm_pack *pack, int enable);
+int ldbm_pack_step(ldbm_pack *pack, const int8_t *llr, int format, int8_t *beat, int *user);
+
+/* frequency offset */
+#define LDBM_FOE_DELAY 35
+#define LDBM_FOE_QUEUE 64
+
+typedef struct {
+    int foe_en;
+    int log2_avg;
+    int gain_shift;
+    int acq;
+} ldbm_foe_cfg;
+
+typedef struct {
+    int due;
+    int32_t estimate;
+    int32_t difference;
+    int gain_shift;
+} ldbm_foe_update;
+
+typedef struct {
+    int lanes;
+    int upd;
+    long words;
+    uint32_t phase;
+    uint32_t freq;
+    uint32_t freq_used[LDBM_FOE_QUEUE];
+    int32_t estimate;
+    int block_count;
+    int64_t block_sum_re;
+    int64_t block_sum_im;
+    ldbm_cplx last[2];
+    int write_pending;
+    uint32_t write_value;
+    long discard_word;
+    ldbm_foe_update queue[LDBM_FOE_QUEUE];
+    int queued;
+} ldbm_foe;
+
+void ldbm_foe_init(ldbm_foe *foe, int lanes, int upd);
+void ldbm_foe_write(ldbm_foe *foe, uint32_t freq);
+void ldbm_foe_step(ldbm_foe *foe, const ldbm_foe_cfg *cfg, const ldbm_cplx *x, const ldbm_cplx *y,
+                   ldbm_cplx *x_out, ldbm_cplx *y_out, ldbm_cplx *rot);
+int32_t ldbm_cordic_angle(int64_t x, int64_t y);
+
+/* 2x2 mimo equalizer */
+#define LDBM_MIMO_TAPS 15
+#define LDBM_MIMO_CENTRE 7
+#define LDBM_MIMO_D_UPD 103
+#define LDBM_MIMO_DEPTH 128
+#define LDBM_MIMO_MAX_UPD 16
+
+typedef struct {
+    int taps;
+    int mode;
+    int mu_shift;
+    int init_spike;
+    uint32_t cma_r2;
+} ldbm_mimo_cfg;
+
+typedef struct {
+    ldbm_cplx window[2][2 * LDBM_MIMO_MAX_UPD + 13];
+    ldbm_cplx z[2][LDBM_MIMO_MAX_UPD];
+    ldbm_cplx dd[2][LDBM_MIMO_MAX_UPD];
+    int dd_valid;
+} ldbm_mimo_row;
+
+typedef struct {
+    int lanes;
+    int upd;
+    int taps;
+    int count;
+    long outputs;
+    long dd_words;
+    long first_update;
+    int init_pending;
+    ldbm_lookahead hold;
+    int32_t acc_re[4][LDBM_MIMO_TAPS];
+    int32_t acc_im[4][LDBM_MIMO_TAPS];
+    int32_t host_re[4][LDBM_MIMO_TAPS];
+    int32_t host_im[4][LDBM_MIMO_TAPS];
+    ldbm_mimo_row rows[LDBM_MIMO_DEPTH];
+} ldbm_mimo;
+
+int ldbm_mimo_tap_count(int taps);
+void ldbm_mimo_init(ldbm_mimo *mimo, int lanes);
+void ldbm_mimo_request_init(ldbm_mimo *mimo);
+void ldbm_mimo_host_write(ldbm_mimo *mimo, int filter, int tap, uint32_t value);
+void ldbm_mimo_commit_now(ldbm_mimo *mimo, const ldbm_mimo_cfg *cfg);
+void ldbm_mimo_dd_error(ldbm_mimo *mimo, const ldbm_cplx *err_x, const ldbm_cplx *err_y);
+int ldbm_mimo_step(ldbm_mimo *mimo, const ldbm_mimo_cfg *cfg, const ldbm_word *in, ldbm_cplx *x_out,
+                   ldbm_cplx *y_out, int *token_out);
+
+/* timing detector and loop */
+#define LDBM_MAX_BAND (LDBM_MAX_LANES / 4)
+
+typedef struct {
+    int lanes;
+    ldbm_cplx correction[LDBM_MAX_BAND];
+    uint32_t phase;
+    int32_t integrator;
+    int32_t error;
+} ldbm_timing;
+
+void ldbm_timing_init(ldbm_timing *tm, int lanes);
+int ldbm_timing_link_disp(int bulk, const int *sec_disp, const int *bypass);
+void ldbm_timing_load(ldbm_timing *tm, int link_disp);
+int32_t ldbm_timing_detect(ldbm_timing *tm, const ldbm_cplx *bins_x, const ldbm_cplx *bins_y);
+void ldbm_timing_update(ldbm_timing *tm, int32_t error, int kp_shift, int ki_shift);
+void ldbm_timing_write(ldbm_timing *tm, int phase);
+
+/* back-propagation sections */
+typedef struct {
+    int bypass;
+    int taylor2;
+    int smooth_en;
+    int taps;
+    uint32_t gamma;
+    uint32_t smooth;
+    int32_t coef_re[LDBM_SEC_TAPS];
+    int32_t coef_im[LDBM_SEC_TAPS];
+} ldbm_sec_cfg;
+
+typedef struct {
+    ldbm_sec_cfg sec[LDBM_SECTIONS];
+} ldbm_dbp_cfg;
+
+typedef struct {
+    int lanes;
+    ldbm_lookahead hold;
+    uint32_t gamma;
+    int taylor2;
+    int32_t c0, c1, c2;
+} ldbm_nl;
+
+typedef struct {
+    int lanes;
+    ldbm_lookahead hold;
+    int32_t h_re[LDBM_SEC_TAPS];
+    int32_t h_im[LDBM_SEC_TAPS];
+} ldbm_fir;
+
+typedef struct {
+    int lanes;
+    ldbm_nl nl[LDBM_SECTIONS];
+    ldbm_fir fir[LDBM_SECTIONS];
+} ldbm_dbp;
+
+void ldbm_sec_cfg_reset(ldbm_sec_cfg *cfg);
+void ldbm_dbp_cfg_reset(ldbm_dbp_cfg *cfg);
+int ldbm_sec_taps(int taps);
+
+void ldbm_nl_init(ldbm_nl *nl, int lanes);
+void ldbm_nl_load(ldbm_nl *nl, const ldbm_sec_cfg *cfg);
+int ldbm_nl_step(ldbm_nl *nl, const ldbm_sec_cfg *cfg, const ldbm_word *in, ldbm_word *out);
+void ldbm_nl_commit_now(ldbm_nl *nl, const ldbm_sec_cfg *cfg);
+
+void ldbm_fir_init(ldbm_fir *fir, int lanes);
+void ldbm_fir_load(ldbm_fir *fir, const ldbm_sec_cfg *cfg);
+int ldbm_fir_step(ldbm_fir *fir, const ldbm_sec_cfg *cfg, const ldbm_word *in, ldbm_word *out);
+void ldbm_fir_commit_now(ldbm_fir *fir, const ldbm_sec_cfg *cfg);
+
+void ldbm_dbp_init(ldbm_dbp *dbp, int lanes);
+int ldbm_dbp_step(ldbm_dbp *dbp, const ldbm_dbp_cfg *cfg, const ldbm_word *in, ldbm_word *out);
+void ldbm_dbp_commit_now(ldbm_dbp *dbp, const ldbm_dbp_cfg *cfg);
+
+
+/* whole chain */
+typedef struct {
+    ldbm_ing_shadow ing;
+    int cd_disp;
+    ldbm_cd_shadow cd;
+    ldbm_dbp_cfg dbp;
+    int mimo_taps;
+    int cpr_m1;
+    int format;
+    int llr_scale;
+} ldbm_shadow;
+
+typedef struct {
+    ldbm_ing_cfg ing;
+    ldbm_mimo_cfg mimo;
+    ldbm_foe_cfg foe;
+    int cpr_en;
+    int llr_en;
+} ldbm_direct;
+
+typedef struct {
+    int count;
+    ldbm_word word[2];
+} ldbm_boundary;
+
+typedef struct {
+    int lanes;
+    ldbm_ingress ing;
+    ldbm_cd cd;
+    ldbm_dbp dbp;
+    ldbm_mimo mimo;
+    ldbm_foe foe;
+    ldbm_cpr cpr;
+    ldbm_demap demap;
+    ldbm_pack pack;
+    ldbm_shadow shadow;
+    ldbm_direct direct;
+    int cd_active_disp;
+    int commit_pending;
+    long words;
+    int token_left;
+    int partial_dropped;
+    ldbm_ing_status ing_status;
+    ldbm_boundary ing_out;
+    ldbm_boundary cd_out;
+    ldbm_boundary dbp_out;
+    ldbm_boundary mimo_out;
+    ldbm_boundary foe_out;
+    ldbm_boundary cpr_out;
+    int beats;
+    int8_t beat[2][LDBM_MAX_LLRS];
+    int beat_user[2];
+} ldbm_chain;
+
+void ldbm_shadow_reset(ldbm_shadow *shadow, int lanes);
+void ldbm_direct_reset(ldbm_direct *direct);
+void ldbm_chain_init(ldbm_chain *chain, int lanes);
+void ldbm_chain_commit(ldbm_chain *chain);
+void ldbm_chain_commit_now(ldbm_chain *chain);
+int ldbm_chain_step(ldbm_chain *chain, const int32_t raw[LDBM_ADC_LANES][LDBM_MAX_LANES]);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,161 @@
+#include <string.h>
+
+#include "ldbm.h"
+
+void ldbm_shadow_reset(ldbm_shadow *shadow, int lanes)
+{
+    memset(shadow, 0, sizeof(*shadow));
+    ldbm_ing_shadow_reset(&shadow->ing);
+    shadow->cd.edge = 2 * lanes;
+    ldbm_dbp_cfg_reset(&shadow->dbp);
+    shadow->mimo_taps = 15;
+    shadow->cpr_m1 = 7;
+    shadow->llr_scale = 256;
+}
+
+void ldbm_direct_reset(ldbm_direct *direct)
+{
+    memset(direct, 0, sizeof(*direct));
+    ldbm_ing_cfg_reset(&direct->ing);
+    direct->mimo.taps = 15;
+    direct->mimo.mu_shift = 10;
+    direct->mimo.init_spike = 1;
+    direct->mimo.cma_r2 = 524288;
+    direct->foe.log2_avg = 4;
+    direct->foe.gain_shift = 4;
+    direct->foe.acq = 1;
+}
+
+void ldbm_chain_init(ldbm_chain *chain, int lanes)
+{
+    memset(chain, 0, sizeof(*chain));
+    chain->lanes = lanes;
+    ldbm_ingress_init(&chain->ing, lanes);
+    ldbm_cd_init(&chain->cd, lanes);
+    ldbm_dbp_init(&chain->dbp, lanes);
+    ldbm_mimo_init(&chain->mimo, lanes);
+    ldbm_foe_init(&chain->foe, lanes, chain->mimo.upd);
+    ldbm_cpr_init(&chain->cpr, lanes, chain->mimo.upd, 0, 11);
+    ldbm_demap_init(&chain->demap, lanes);
+    ldbm_pack_init(&chain->pack, lanes);
+    ldbm_shadow_reset(&chain->shadow, lanes);
+    ldbm_direct_reset(&chain->direct);
+}
+
+/* the generator runs before the token is placed, so its bank is ready for the token */
+void ldbm_chain_commit(ldbm_chain *chain)
+{
+    if (chain->shadow.cd_disp != chain->cd_active_disp) {
+        ldbm_cd_gen_start(&chain->cd);
+        ldbm_cd_gen_done(&chain->cd, chain->shadow.cd_disp);
+        chain->cd_active_disp = chain->shadow.cd_disp;
+    }
+    chain->commit_pending = 1;
+}
+
+static void cpr_settings(const ldbm_chain *chain, ldbm_cpr_cfg *cfg)
+{
+    cfg->cpr_en = chain->direct.cpr_en;
+    cfg->format = chain->shadow.format;
+    cfg->m1 = chain->shadow.cpr_m1;
+}
+
+static void demap_settings(const ldbm_chain *chain, ldbm_demap_cfg *cfg)
+{
+    cfg->format = chain->shadow.format;
+    cfg->scale = chain->shadow.llr_scale;
+}
+
+void ldbm_chain_commit_now(ldbm_chain *chain)
+{
+    ldbm_mimo_cfg mimo = chain->direct.mimo;
+    ldbm_cpr_cfg cpr;
+    ldbm_demap_cfg demap;
+
+    if (chain->shadow.cd_disp != chain->cd_active_disp) {
+        ldbm_cd_gen_start(&chain->cd);
+        ldbm_cd_gen_done(&chain->cd, chain->shadow.cd_disp);
+        chain->cd_active_disp = chain->shadow.cd_disp;
+    }
+    ldbm_ingress_commit_now(&chain->ing, &chain->shadow.ing);
+    ldbm_cd_commit_now(&chain->cd, &chain->shadow.cd);
+    ldbm_dbp_commit_now(&chain->dbp, &chain->shadow.dbp);
+    mimo.taps = chain->shadow.mimo_taps;
+    ldbm_mimo_commit_now(&chain->mimo, &mimo);
+    cpr_settings(chain, &cpr);
+    ldbm_cpr_commit_now(&chain->cpr, &cpr);
+    demap_settings(chain, &demap);
+    ldbm_demap_commit_now(&chain->demap, &demap);
+    chain->commit_pending = 0;
+}
+
+int ldbm_chain_step(ldbm_chain *chain, const int32_t raw[LDBM_ADC_LANES][LDBM_MAX_LANES])
+{
+    static ldbm_cplx rot[LDBM_MAX_UPD];
+    static ldbm_cplx err_x[LDBM_MAX_UPD];
+    static ldbm_cplx err_y[LDBM_MAX_UPD];
+    static int8_t llr[LDBM_MAX_LLRS];
+    ldbm_mimo_cfg mimo = chain->direct.mimo;
+    ldbm_cpr_cfg cpr;
+    ldbm_demap_cfg demap;
+    int token = 0;
+    int i;
+
+    chain->token_left = 0;
+    chain->partial_dropped = ldbm_pack_enable(&chain->pack, chain->direct.llr_en);
+    chain->ing_out.count = chain->cd_out.count = chain->dbp_out.count = 0;
+    chain->mimo_out.count = chain->foe_out.count = chain->cpr_out.count = 0;
+    chain->beats = 0;
+    mimo.taps = chain->shadow.mimo_taps;
+    cpr_settings(chain, &cpr);
+    demap_settings(chain, &demap);
+
+    /* token on the next even word after a commit */
+    if (chain->commit_pending && chain->words % 2 == 0) {
+        token = 1;
+        chain->commit_pending = 0;
+    }
+    chain->words++;
+
+    chain->ing_out.count = ldbm_ingress_step(&chain->ing, &chain->direct.ing, &chain->shadow.ing, raw, token,
+                                             &chain->ing_out.word[0], &chain->ing_status);
+    if (chain->ing_out.count)
+        chain->cd_out.count =
+            ldbm_cd_step(&chain->cd, &chain->shadow.cd, &chain->ing_out.word[0], chain->cd_out.word, NULL, NULL);
+
+    for (i = 0; i < chain->cd_out.count; i++) {
+        ldbm_word *sections = &chain->dbp_out.word[chain->dbp_out.count];
+        ldbm_word *symbols = &chain->mimo_out.word[chain->mimo_out.count];
+        ldbm_word *derotated;
+        ldbm_word *recovered;
+        int format;
+
+        if (!ldbm_dbp_step(&chain->dbp, &chain->shadow.dbp, &chain->cd_out.word[i], sections))
+            continue;
+        chain->dbp_out.count++;
+
+        if (!ldbm_mimo_step(&chain->mimo, &mimo, sections, symbols->x, symbols->y, &symbols->token))
+            continue;
+        symbols->valid = 1;
+        chain->mimo_out.count++;
+
+        derotated = &chain->foe_out.word[chain->foe_out.count++];
+        ldbm_foe_step(&chain->foe, &chain->direct.foe, symbols->x, symbols->y, derotated->x, derotated->y, rot);
+        derotated->valid = 1;
+        derotated->token = symbols->token;
+
+        recovered = &chain->cpr_out.word[chain->cpr_out.count];
+        if (!ldbm_cpr_step(&chain->cpr, &cpr, derotated->x, derotated->y, rot, derotated->token, recovered->x,
+                           recovered->y, &recovered->token, err_x, err_y))
+            continue;
+        recovered->valid = 1;
+        chain->cpr_out.count++;
+        ldbm_mimo_dd_error(&chain->mimo, err_x, err_y);
+
+        ldbm_demap_step(&chain->demap, &demap, recovered->x, recovered->y, recovered->token, llr, &format);
+        if (ldbm_pack_step(&chain->pack, llr, format, chain->beat[chain->beats], &chain->beat_user[chain->beats]))
+            chain->beats++;
+        chain->token_left |= recovered->token;
+    }
+    return chain->beats;
+}

@@ -1,0 +1,776 @@
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "svdpi.h"
+
+#include "ldbm.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+static FILE *record_file;
+static int record_label;
+
+int ldbm_dpi_record_open(const char *path)
+{
+    if (record_file)
+        fclose(record_file);
+    record_file = fopen(path, "w");
+    return record_file ? 0 : -1;
+}
+
+void ldbm_dpi_record_label(int label)
+{
+    record_label = label;
+}
+
+void ldbm_dpi_record_close(void)
+{
+    if (record_file)
+        fclose(record_file);
+    record_file = NULL;
+}
+
+static void record_values(const char *tag, int n, const ldbm_cplx *values)
+{
+    int i;
+
+    fprintf(record_file, "%s %d %d", tag, record_label, n);
+    for (i = 0; i < n; i++)
+        fprintf(record_file, " %d %d", (int)values[i].re, (int)values[i].im);
+    fputc('\n', record_file);
+}
+
+static void unpack_word(const svBitVecVal *bus, int lanes, int width, ldbm_cplx *out)
+{
+    ldbm_unpack_bus((const uint32_t *)bus, lanes, width, out);
+}
+
+static void pack_word(const ldbm_cplx *in, int lanes, int width, svBitVecVal *bus)
+{
+    ldbm_pack_bus(in, lanes, width, (uint32_t *)bus);
+}
+
+/* forward and inverse FFT */
+
+void *ldbm_dpi_fft_new(int lanes)
+{
+    ldbm_fft *fft = (ldbm_fft *)malloc(sizeof(ldbm_fft));
+
+    ldbm_fft_init(fft, lanes);
+    return fft;
+}
+
+int ldbm_dpi_fft_step(void *handle, const svBitVecVal *word, int token, svBitVecVal *bins0_half0,
+                      svBitVecVal *bins1_half0, svBitVecVal *bins0_half1, svBitVecVal *bins1_half1,
+                      int *token_out)
+{
+    ldbm_fft *fft = (ldbm_fft *)handle;
+    ldbm_cplx in[LDBM_MAX_LANES];
+    ldbm_cplx bins[LDBM_MAX_N];
+    ldbm_cplx out[LDBM_MAX_LANES];
+    int lanes = fft->lanes;
+
+    unpack_word(word, lanes, 10, in);
+    if (!ldbm_fft_step(fft, in, token, bins, token_out))
+        return 0;
+
+    ldbm_fft_bin_word(bins, lanes, 0, 0, out);
+    pack_word(out, lanes, 16, bins0_half0);
+    ldbm_fft_bin_word(bins, lanes, 0, 1, out);
+    pack_word(out, lanes, 16, bins1_half0);
+    ldbm_fft_bin_word(bins, lanes, 1, 0, out);
+    pack_word(out, lanes, 16, bins0_half1);
+    ldbm_fft_bin_word(bins, lanes, 1, 1, out);
+    pack_word(out, lanes, 16, bins1_half1);
+
+    if (record_file) {
+        record_values("FX", 4 * lanes, fft->block);
+        record_values("FB", 4 * lanes, bins);
+    }
+    return 1;
+}
+
+void ldbm_dpi_ifft(int lanes, const svBitVecVal *bins0_half0, const svBitVecVal *bins1_half0,
+                   const svBitVecVal *bins0_half1, const svBitVecVal *bins1_half1, svBitVecVal *word0,
+                   svBitVecVal *word1)
+{
+    ldbm_cplx bins[LDBM_MAX_N];
+    ldbm_cplx word[LDBM_MAX_LANES];
+    ldbm_cplx y[2 * LDBM_MAX_LANES];
+
+    unpack_word(bins0_half0, lanes, 16, word);
+    ldbm_fft_bin_unword(word, lanes, 0, 0, bins);
+    unpack_word(bins1_half0, lanes, 16, word);
+    ldbm_fft_bin_unword(word, lanes, 0, 1, bins);
+    unpack_word(bins0_half1, lanes, 16, word);
+    ldbm_fft_bin_unword(word, lanes, 1, 0, bins);
+    unpack_word(bins1_half1, lanes, 16, word);
+    ldbm_fft_bin_unword(word, lanes, 1, 1, bins);
+
+    ldbm_ifft_block(4 * lanes, bins, y);
+    pack_word(y, lanes, 10, word0);
+    pack_word(y + lanes, lanes, 10, word1);
+
+    if (record_file) {
+        record_values("IB", 4 * lanes, bins);
+        record_values("IY", 2 * lanes, y);
+    }
+}
+
+/* back-propagation chain */
+
+typedef struct {
+    ldbm_dbp dbp;
+    ldbm_dbp_cfg cfg;
+} dpi_dbp;
+
+void *ldbm_dpi_dbp_new(int lanes)
+{
+    dpi_dbp *unit = (dpi_dbp *)malloc(sizeof(dpi_dbp));
+
+    ldbm_dbp_init(&unit->dbp, lanes);
+    ldbm_dbp_cfg_reset(&unit->cfg);
+    return unit;
+}
+
+void ldbm_dpi_dbp_shadow(void *handle, const svBitVecVal *bypass, const svBitVecVal *taylor2,
+                         const svBitVecVal *smooth_en, const svBitVecVal *taps, const svBitVecVal *gamma,
+                         const svBitVecVal *smooth, const svBitVecVal *coef)
+{
+    dpi_dbp *unit = (dpi_dbp *)handle;
+    int s;
+    int j;
+
+    for (s = 0; s < LDBM_SECTIONS; s++) {
+        ldbm_sec_cfg *sec = &unit->cfg.sec[s];
+        sec->bypass = (int)ldbm_get_bits((const uint32_t *)bypass, s, 1);
+        sec->taylor2 = (int)ldbm_get_bits((const uint32_t *)taylor2, s, 1);
+        sec->smooth_en = (int)ldbm_get_bits((const uint32_t *)smooth_en, s, 1);
+        sec->taps = (int)ldbm_get_bits((const uint32_t *)taps, 5 * s, 5);
+        sec->gamma = (uint32_t)ldbm_get_bits((const uint32_t *)gamma, 16 * s, 16);
+        sec->smooth = (uint32_t)ldbm_get_bits((const uint32_t *)smooth, 30 * s, 30);
+        for (j = 0; j < LDBM_SEC_TAPS; j++) {
+            int lsb = 20 * (LDBM_SEC_TAPS * s + j);
+            sec->coef_re[j] = (int32_t)ldbm_sext(ldbm_get_bits((const uint32_t *)coef, lsb, 10), 10);
+            sec->coef_im[j] = (int32_t)ldbm_sext(ldbm_get_bits((const uint32_t *)coef, lsb + 10, 10), 10);
+        }
+    }
+}
+
+int ldbm_dpi_dbp_step(void *handle, const svBitVecVal *x_in, const svBitVecVal *y_in, int token_in,
+                      svBitVecVal *x_out, svBitVecVal *y_out, int *token_out)
+{
+    dpi_dbp *unit = (dpi_dbp *)handle;
+    int lanes = unit->dbp.lanes;
+    static ldbm_word in;
+    static ldbm_word out;
+
+    unpack_word(x_in, lanes, 10, in.x);
+    unpack_word(y_in, lanes, 10, in.y);
+    in.valid = 1;
+    in.token = token_in;
+    if (!ldbm_dbp_step(&unit->dbp, &unit->cfg, &in, &out))
+        return 0;
+    pack_word(out.x, lanes, 10, x_out);
+    pack_word(out.y, lanes, 10, y_out);
+    *token_out = out.token;
+    return 1;
+}
+
+void ldbm_dpi_dbp_commit_now(void *handle)
+{
+    dpi_dbp *unit = (dpi_dbp *)handle;
+
+    ldbm_dbp_commit_now(&unit->dbp, &unit->cfg);
+}
+
+/* sample ingress */
+
+typedef struct {
+    ldbm_ingress ing;
+    ldbm_ing_cfg cfg;
+    ldbm_ing_shadow shadow;
+} dpi_ingress;
+
+void *ldbm_dpi_ing_new(int lanes)
+{
+    dpi_ingress *unit = (dpi_ingress *)malloc(sizeof(dpi_ingress));
+
+    ldbm_ingress_init(&unit->ing, lanes);
+    ldbm_ing_cfg_reset(&unit->cfg);
+    ldbm_ing_shadow_reset(&unit->shadow);
+    return unit;
+}
+
+void ldbm_dpi_ing_cfg(void *handle, int dc_en, int iq_en, int iq_adapt, int dc_shift, int iq_shift,
+                      int clip_freeze, int log2_words, int los_thresh, int los_words,
+                      const svBitVecVal *host_x, const svBitVecVal *host_y)
+{
+    dpi_ingress *unit = (dpi_ingress *)handle;
+    ldbm_ing_cfg *cfg = &unit->cfg;
+
+    cfg->dc_en = dc_en;
+    cfg->iq_en = iq_en;
+    cfg->iq_adapt = iq_adapt;
+    cfg->dc_shift = dc_shift;
+    cfg->iq_shift = iq_shift;
+    cfg->clip_freeze = clip_freeze;
+    cfg->log2_words = log2_words;
+    cfg->los_thresh = los_thresh;
+    cfg->los_words = los_words;
+    cfg->host_gain[0] = (int)ldbm_get_bits((const uint32_t *)host_x, 0, 12);
+    cfg->host_phase[0] = (int)ldbm_get_bits((const uint32_t *)host_x, 16, 12);
+    cfg->host_gain[1] = (int)ldbm_get_bits((const uint32_t *)host_y, 0, 12);
+    cfg->host_phase[1] = (int)ldbm_get_bits((const uint32_t *)host_y, 16, 12);
+}
+
+void ldbm_dpi_ing_shadow(void *handle, const svBitVecVal *skew_int, const svBitVecVal *skew_coef)
+{
+    dpi_ingress *unit = (dpi_ingress *)handle;
+    int k;
+    int j;
+
+    for (k = 0; k < LDBM_ADC_LANES; k++) {
+        unit->shadow.delay[k] = (int)ldbm_get_bits((const uint32_t *)skew_int, 4 * k, 3);
+        for (j = 0; j < LDBM_SKEW_TAPS; j++)
+            unit->shadow.coef[k][j] =
+                (int32_t)ldbm_sext(ldbm_get_bits((const uint32_t *)skew_coef, 12 * (8 * k + j), 12), 12);
+    }
+}
+
+int ldbm_dpi_ing_step(void *handle, const svBitVecVal *xi, const svBitVecVal *xq, const svBitVecVal *yi,
+                      const svBitVecVal *yq, int token, svBitVecVal *x_out, svBitVecVal *y_out,
+                      int *token_out, int *clip, int *power_ready, svBitVecVal *power, int *los)
+{
+    dpi_ingress *unit = (dpi_ingress *)handle;
+    static int32_t raw[LDBM_ADC_LANES][LDBM_MAX_LANES];
+    static ldbm_word out;
+    const svBitVecVal *buses[LDBM_ADC_LANES];
+    ldbm_ing_status status;
+    int lanes = unit->ing.lanes;
+    int produced;
+    int k;
+    int lane;
+
+    buses[0] = xi;
+    buses[1] = xq;
+    buses[2] = yi;
+    buses[3] = yq;
+    for (k = 0; k < LDBM_ADC_LANES; k++)
+        for (lane = 0; lane < lanes; lane++)
+            raw[k][lane] = (int32_t)ldbm_sext(ldbm_get_bits((const uint32_t *)buses[k], 8 * lane, 8), 8);
+
+    produced = ldbm_ingress_step(&unit->ing, &unit->cfg, &unit->shadow, raw, token, &out, &status);
+    for (k = 0; k < LDBM_ADC_LANES; k++) {
+        clip[k] = status.clip[k];
+        ldbm_put_bits((uint32_t *)power, 20 * k, 20, (uint64_t)status.power[k]);
+    }
+    *power_ready = status.power_ready;
+    *los = status.los;
+    if (produced) {
+        pack_word(out.x, lanes, 10, x_out);
+        pack_word(out.y, lanes, 10, y_out);
+        *token_out = out.token;
+    }
+    return produced;
+}
+
+void ldbm_dpi_ing_commit_now(void *handle)
+{
+    dpi_ingress *unit = (dpi_ingress *)handle;
+
+    ldbm_ingress_commit_now(&unit->ing, &unit->shadow);
+}
+
+/* dc readback after the update from the word that lies back words before the last one */
+void ldbm_dpi_ing_dc(void *handle, int back, svBitVecVal *dc)
+{
+    dpi_ingress *unit = (dpi_ingress *)handle;
+    long word = unit->ing.words - 1 - back;
+    int k;
+
+    for (k = 0; k < LDBM_ADC_LANES; k++) {
+        int64_t state = word >= 0 ? unit->ing.dc_after[word % LDBM_HISTORY][k] : 0;
+        ldbm_put_bits((uint32_t *)dc, 16 * k, 16, (uint64_t)(int64_t)ldbm_ingress_dc_readback(state));
+    }
+}
+
+/* bulk cd compensator */
+
+typedef struct {
+    ldbm_cd cd;
+    ldbm_cd_shadow shadow;
+} dpi_cd;
+
+void *ldbm_dpi_cd_new(int lanes)
+{
+    dpi_cd *unit = (dpi_cd *)malloc(sizeof(dpi_cd));
+
+    ldbm_cd_init(&unit->cd, lanes);
+    unit->shadow.trim = 0;
+    unit->shadow.edge = 2 * lanes;
+    return unit;
+}
+
+void ldbm_dpi_cd_shadow(void *handle, const svBitVecVal *trim, const svBitVecVal *edge)
+{
+    dpi_cd *unit = (dpi_cd *)handle;
+
+    unit->shadow.trim = (int)ldbm_sext(ldbm_get_bits((const uint32_t *)trim, 0, 5), 5);
+    unit->shadow.edge = (int)ldbm_get_bits((const uint32_t *)edge, 0, 11);
+}
+
+void ldbm_dpi_cd_gen_start(void *handle)
+{
+    ldbm_cd_gen_start(&((dpi_cd *)handle)->cd);
+}
+
+void ldbm_dpi_cd_gen_done(void *handle, int disp)
+{
+    ldbm_cd_gen_done(&((dpi_cd *)handle)->cd, disp);
+}
+
+void ldbm_dpi_cd_commit_now(void *handle)
+{
+    dpi_cd *unit = (dpi_cd *)handle;
+
+    ldbm_cd_commit_now(&unit->cd, &unit->shadow);
+}
+
+int ldbm_dpi_cd_select(void *handle)
+{
+    return ((dpi_cd *)handle)->cd.select;
+}
+
+/* clock tone band of one clock of a block, slot s holding X(k1) low and X(k2) high */
+static void pack_band(const ldbm_cplx *bins, int lanes, int half, svBitVecVal *band)
+{
+    ldbm_cplx pair[2 * LDBM_MAX_BAND];
+    int n = 4 * lanes;
+    int slot;
+
+    for (slot = 0; slot < lanes / 8; slot++) {
+        int delta = -lanes / 8 + 2 * slot + half;
+        pair[2 * slot] = bins[(n - lanes + delta) % n];
+        pair[2 * slot + 1] = bins[lanes + delta];
+    }
+    pack_word(pair, lanes / 4, 16, band);
+}
+
+int ldbm_dpi_cd_step(void *handle, const svBitVecVal *x_in, const svBitVecVal *y_in, int token_in,
+                     svBitVecVal *x0, svBitVecVal *y0, svBitVecVal *x1, svBitVecVal *y1, int *token_out,
+                     svBitVecVal *band_x0, svBitVecVal *band_y0, svBitVecVal *band_x1, svBitVecVal *band_y1)
+{
+    dpi_cd *unit = (dpi_cd *)handle;
+    int lanes = unit->cd.lanes;
+    static ldbm_word in;
+    static ldbm_word out[2];
+    static ldbm_cplx bins_x[LDBM_MAX_N];
+    static ldbm_cplx bins_y[LDBM_MAX_N];
+
+    unpack_word(x_in, lanes, 10, in.x);
+    unpack_word(y_in, lanes, 10, in.y);
+    in.valid = 1;
+    in.token = token_in;
+    if (!ldbm_cd_step(&unit->cd, &unit->shadow, &in, out, bins_x, bins_y))
+        return 0;
+    pack_word(out[0].x, lanes, 10, x0);
+    pack_word(out[0].y, lanes, 10, y0);
+    pack_word(out[1].x, lanes, 10, x1);
+    pack_word(out[1].y, lanes, 10, y1);
+    pack_band(bins_x, lanes, 0, band_x0);
+    pack_band(bins_y, lanes, 0, band_y0);
+    pack_band(bins_x, lanes, 1, band_x1);
+    pack_band(bins_y, lanes, 1, band_y1);
+    *token_out = out[0].token;
+    return 2;
+}
+
+/* carrier phase recovery */
+
+typedef struct {
+    ldbm_cpr cpr;
+    ldbm_cpr_cfg cfg;
+} dpi_cpr;
+
+void *ldbm_dpi_cpr_new(int lanes, int upd)
+{
+    dpi_cpr *unit = (dpi_cpr *)malloc(sizeof(dpi_cpr));
+
+    ldbm_cpr_init(&unit->cpr, lanes, upd, 0, 11);
+    unit->cfg.cpr_en = 0;
+    unit->cfg.format = 0;
+    unit->cfg.m1 = 7;
+    return unit;
+}
+
+void ldbm_dpi_cpr_cfg(void *handle, int cpr_en, int format, int m1)
+{
+    dpi_cpr *unit = (dpi_cpr *)handle;
+
+    unit->cfg.cpr_en = cpr_en;
+    unit->cfg.format = format;
+    unit->cfg.m1 = m1;
+}
+
+int ldbm_dpi_cpr_step(void *handle, const svBitVecVal *x_in, const svBitVecVal *y_in, const svBitVecVal *rot_in,
+                      int token_in, svBitVecVal *x_out, svBitVecVal *y_out, int *token_out, svBitVecVal *err_x,
+                      svBitVecVal *err_y)
+{
+    dpi_cpr *unit = (dpi_cpr *)handle;
+    int syms = unit->cpr.lanes / 2;
+    int upd = unit->cpr.upd;
+    ldbm_cplx x[LDBM_MAX_SYMS];
+    ldbm_cplx y[LDBM_MAX_SYMS];
+    ldbm_cplx rot[LDBM_MAX_UPD];
+    ldbm_cplx out_x[LDBM_MAX_SYMS];
+    ldbm_cplx out_y[LDBM_MAX_SYMS];
+    ldbm_cplx ex[LDBM_MAX_UPD];
+    ldbm_cplx ey[LDBM_MAX_UPD];
+
+    unpack_word(x_in, syms, 12, x);
+    unpack_word(y_in, syms, 12, y);
+    unpack_word(rot_in, upd, 13, rot);
+    if (!ldbm_cpr_step(&unit->cpr, &unit->cfg, x, y, rot, token_in, out_x, out_y, token_out, ex, ey))
+        return 0;
+    pack_word(out_x, syms, 12, x_out);
+    pack_word(out_y, syms, 12, y_out);
+    pack_word(ex, upd, 12, err_x);
+    pack_word(ey, upd, 12, err_y);
+    return 1;
+}
+
+void ldbm_dpi_cpr_commit_now(void *handle)
+{
+    dpi_cpr *unit = (dpi_cpr *)handle;
+
+    ldbm_cpr_commit_now(&unit->cpr, &unit->cfg);
+}
+
+int ldbm_dpi_cpr_phase(void *handle, int pol)
+{
+    return (int)((dpi_cpr *)handle)->cpr.theta[pol];
+}
+
+/* frequency offset */
+
+typedef struct {
+    ldbm_foe foe;
+    ldbm_foe_cfg cfg;
+} dpi_foe;
+
+void *ldbm_dpi_foe_new(int lanes, int upd)
+{
+    dpi_foe *unit = (dpi_foe *)malloc(sizeof(dpi_foe));
+
+    ldbm_foe_init(&unit->foe, lanes, upd);
+    memset(&unit->cfg, 0, sizeof(unit->cfg));
+    return unit;
+}
+
+void ldbm_dpi_foe_cfg(void *handle, int foe_en, int log2_avg, int gain_shift, int acq)
+{
+    dpi_foe *unit = (dpi_foe *)handle;
+
+    unit->cfg.foe_en = foe_en;
+    unit->cfg.log2_avg = log2_avg;
+    unit->cfg.gain_shift = gain_shift;
+    unit->cfg.acq = acq;
+}
+
+void ldbm_dpi_foe_write(void *handle, int freq)
+{
+    ldbm_foe_write(&((dpi_foe *)handle)->foe, (uint32_t)freq);
+}
+
+void ldbm_dpi_foe_step(void *handle, const svBitVecVal *x_in, const svBitVecVal *y_in, svBitVecVal *x_out,
+                       svBitVecVal *y_out, svBitVecVal *rot_out)
+{
+    dpi_foe *unit = (dpi_foe *)handle;
+    int syms = unit->foe.lanes / 2;
+    ldbm_cplx x[LDBM_MAX_SYMS];
+    ldbm_cplx y[LDBM_MAX_SYMS];
+    ldbm_cplx out_x[LDBM_MAX_SYMS];
+    ldbm_cplx out_y[LDBM_MAX_SYMS];
+    ldbm_cplx rot[LDBM_MAX_UPD];
+
+    unpack_word(x_in, syms, 12, x);
+    unpack_word(y_in, syms, 12, y);
+    ldbm_foe_step(&unit->foe, &unit->cfg, x, y, out_x, out_y, rot);
+    pack_word(out_x, syms, 12, x_out);
+    pack_word(out_y, syms, 12, y_out);
+    pack_word(rot, unit->foe.upd, 13, rot_out);
+}
+
+int ldbm_dpi_foe_estimate(void *handle)
+{
+    return (int)(((dpi_foe *)handle)->foe.estimate & 0xffffff);
+}
+
+int ldbm_dpi_foe_freq(void *handle)
+{
+    return (int)((dpi_foe *)handle)->foe.freq;
+}
+
+/* 2x2 mimo equalizer */
+
+typedef struct {
+    ldbm_mimo mimo;
+    ldbm_mimo_cfg cfg;
+} dpi_mimo;
+
+void *ldbm_dpi_mimo_new(int lanes)
+{
+    dpi_mimo *unit = (dpi_mimo *)malloc(sizeof(dpi_mimo));
+
+    ldbm_mimo_init(&unit->mimo, lanes);
+    unit->cfg.taps = 15;
+    unit->cfg.mode = 0;
+    unit->cfg.mu_shift = 10;
+    unit->cfg.init_spike = 1;
+    unit->cfg.cma_r2 = 524288;
+    return unit;
+}
+
+int ldbm_dpi_mimo_upd(void *handle)
+{
+    return ((dpi_mimo *)handle)->mimo.upd;
+}
+
+void ldbm_dpi_mimo_cfg(void *handle, int taps, int mode, int mu_shift, int init_spike, int cma_r2)
+{
+    dpi_mimo *unit = (dpi_mimo *)handle;
+
+    unit->cfg.taps = taps;
+    unit->cfg.mode = mode;
+    unit->cfg.mu_shift = mu_shift;
+    unit->cfg.init_spike = init_spike;
+    unit->cfg.cma_r2 = (uint32_t)cma_r2;
+}
+
+void ldbm_dpi_mimo_host_write(void *handle, int filter, int tap, int value)
+{
+    ldbm_mimo_host_write(&((dpi_mimo *)handle)->mimo, filter, tap, (uint32_t)value);
+}
+
+void ldbm_dpi_mimo_request_init(void *handle)
+{
+    ldbm_mimo_request_init(&((dpi_mimo *)handle)->mimo);
+}
+
+void ldbm_dpi_mimo_commit_now(void *handle)
+{
+    dpi_mimo *unit = (dpi_mimo *)handle;
+
+    ldbm_mimo_commit_now(&unit->mimo, &unit->cfg);
+}
+
+void ldbm_dpi_mimo_dd_error(void *handle, const svBitVecVal *err_x, const svBitVecVal *err_y)
+{
+    dpi_mimo *unit = (dpi_mimo *)handle;
+    ldbm_cplx ex[LDBM_MAX_UPD];
+    ldbm_cplx ey[LDBM_MAX_UPD];
+
+    unpack_word(err_x, unit->mimo.upd, 12, ex);
+    unpack_word(err_y, unit->mimo.upd, 12, ey);
+    ldbm_mimo_dd_error(&unit->mimo, ex, ey);
+}
+
+int ldbm_dpi_mimo_step(void *handle, const svBitVecVal *x_in, const svBitVecVal *y_in, int token_in,
+                       svBitVecVal *x_out, svBitVecVal *y_out, int *token_out)
+{
+    dpi_mimo *unit = (dpi_mimo *)handle;
+    int lanes = unit->mimo.lanes;
+    static ldbm_word in;
+    ldbm_cplx out_x[LDBM_MAX_SYMS];
+    ldbm_cplx out_y[LDBM_MAX_SYMS];
+
+    unpack_word(x_in, lanes, 10, in.x);
+    unpack_word(y_in, lanes, 10, in.y);
+    in.valid = 1;
+    in.token = token_in;
+    if (!ldbm_mimo_step(&unit->mimo, &unit->cfg, &in, out_x, out_y, token_out))
+        return 0;
+    pack_word(out_x, lanes / 2, 12, x_out);
+    pack_word(out_y, lanes / 2, 12, y_out);
+    return 1;
+}
+
+/* stored tap as MIMO_TAP_DATA reads it */
+int ldbm_dpi_mimo_tap(void *handle, int filter, int tap)
+{
+    dpi_mimo *unit = (dpi_mimo *)handle;
+    uint32_t re;
+    uint32_t im;
+
+    if (tap >= LDBM_MIMO_TAPS)
+        return 0;
+    re = (uint32_t)ldbm_asr(unit->mimo.acc_re[filter][tap], 8) & 0xffff;
+    im = (uint32_t)ldbm_asr(unit->mimo.acc_im[filter][tap], 8) & 0xffff;
+    return (int)(re | (im << 16));
+}
+
+/* soft demapper and packer */
+
+typedef struct {
+    ldbm_demap demap;
+    ldbm_pack pack;
+} dpi_output;
+
+void *ldbm_dpi_out_new(int lanes)
+{
+    dpi_output *unit = (dpi_output *)malloc(sizeof(dpi_output));
+
+    ldbm_demap_init(&unit->demap, lanes);
+    ldbm_pack_init(&unit->pack, lanes);
+    return unit;
+}
+
+static void pack_llrs(const int8_t *llr, int count, svBitVecVal *bus)
+{
+    int i;
+
+    for (i = 0; i < count; i++)
+        ldbm_put_bits((uint32_t *)bus, 5 * i, 5, (uint64_t)(int64_t)llr[i]);
+}
+
+static void unpack_llrs(const svBitVecVal *bus, int count, int8_t *llr)
+{
+    int i;
+
+    for (i = 0; i < count; i++)
+        llr[i] = (int8_t)ldbm_sext(ldbm_get_bits((const uint32_t *)bus, 5 * i, 5), 5);
+}
+
+void ldbm_dpi_demap(void *handle, int format, int scale, const svBitVecVal *x_in, const svBitVecVal *y_in,
+                    int token, svBitVecVal *llr_out, int *format_out)
+{
+    dpi_output *unit = (dpi_output *)handle;
+    int lanes = unit->demap.lanes;
+    ldbm_demap_cfg cfg;
+    ldbm_cplx x[LDBM_MAX_SYMS];
+    ldbm_cplx y[LDBM_MAX_SYMS];
+    int8_t llr[LDBM_MAX_LLRS];
+
+    cfg.format = format;
+    cfg.scale = scale;
+    unpack_word(x_in, lanes / 2, 12, x);
+    unpack_word(y_in, lanes / 2, 12, y);
+    ldbm_demap_step(&unit->demap, &cfg, x, y, token, llr, format_out);
+    pack_llrs(llr, 6 * lanes, llr_out);
+}
+
+void ldbm_dpi_demap_commit_now(void *handle, int format, int scale)
+{
+    ldbm_demap_cfg cfg;
+
+    cfg.format = format;
+    cfg.scale = scale;
+    ldbm_demap_commit_now(&((dpi_output *)handle)->demap, &cfg);
+}
+
+int ldbm_dpi_pack_enable(void *handle, int enable)
+{
+    return ldbm_pack_enable(&((dpi_output *)handle)->pack, enable);
+}
+
+int ldbm_dpi_pack(void *handle, const svBitVecVal *llr_in, int format, svBitVecVal *beat_out, int *user)
+{
+    dpi_output *unit = (dpi_output *)handle;
+    int lanes = unit->pack.lanes;
+    int8_t llr[LDBM_MAX_LLRS];
+    int8_t beat[LDBM_MAX_LLRS];
+
+    unpack_llrs(llr_in, 6 * lanes, llr);
+    if (!ldbm_pack_step(&unit->pack, llr, format, beat, user))
+        return 0;
+    pack_llrs(beat, 6 * lanes, beat_out);
+    return 1;
+}
+
+/* timing detector and loop */
+
+void *ldbm_dpi_tr_new(int lanes)
+{
+    ldbm_timing *tm = (ldbm_timing *)malloc(sizeof(ldbm_timing));
+
+    ldbm_timing_init(tm, lanes);
+    return tm;
+}
+
+int ldbm_dpi_tr_link(int bulk, const svBitVecVal *sec_disp, const svBitVecVal *bypass)
+{
+    int disp[LDBM_SECTIONS];
+    int off[LDBM_SECTIONS];
+    int s;
+
+    for (s = 0; s < LDBM_SECTIONS; s++) {
+        disp[s] = (int)ldbm_sext(ldbm_get_bits((const uint32_t *)sec_disp, 16 * s, 16), 16);
+        off[s] = (int)ldbm_get_bits((const uint32_t *)bypass, s, 1);
+    }
+    return ldbm_timing_link_disp((int)ldbm_sext((uint64_t)bulk, 16), disp, off);
+}
+
+void ldbm_dpi_tr_load(void *handle, int link_disp)
+{
+    ldbm_timing_load((ldbm_timing *)handle, link_disp);
+}
+
+/* band words of the two clocks of a block: slot s holds X(k1) low and X(k2) high */
+int ldbm_dpi_tr_block(void *handle, const svBitVecVal *x0, const svBitVecVal *y0, const svBitVecVal *x1,
+                      const svBitVecVal *y1)
+{
+    ldbm_timing *tm = (ldbm_timing *)handle;
+    int lanes = tm->lanes;
+    int n = 4 * lanes;
+    static ldbm_cplx bins[2][LDBM_MAX_N];
+    const svBitVecVal *band[2][2];
+    int pol;
+    int half;
+    int slot;
+
+    band[0][0] = x0;
+    band[1][0] = y0;
+    band[0][1] = x1;
+    band[1][1] = y1;
+    memset(bins, 0, sizeof(bins));
+    for (pol = 0; pol < 2; pol++)
+        for (half = 0; half < 2; half++) {
+            ldbm_cplx pair[2 * LDBM_MAX_BAND];
+
+            unpack_word(band[pol][half], lanes / 4, 16, pair);
+            for (slot = 0; slot < lanes / 8; slot++) {
+                int delta = -lanes / 8 + 2 * slot + half;
+                bins[pol][(n - lanes + delta) % n] = pair[2 * slot];
+                bins[pol][lanes + delta] = pair[2 * slot + 1];
+            }
+        }
+    return ldbm_timing_detect(tm, bins[0], bins[1]);
+}
+
+void ldbm_dpi_tr_update(void *handle, int error, int kp_shift, int ki_shift)
+{
+    ldbm_timing_update((ldbm_timing *)handle, error, kp_shift, ki_shift);
+}
+
+void ldbm_dpi_tr_write(void *handle, int phase)
+{
+    ldbm_timing_write((ldbm_timing *)handle, phase);
+}
+
+int ldbm_dpi_tr_phase(void *handle)
+{
+    return (int)(((ldbm_timing *)handle)->phase >> 16);
+}
+
+void ldbm_dpi_free(void *handle)
+{
+    free(handle);
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,331 @@
+module tb_outm;
+  parameter int LANES = 16;
+  parameter int WORDS = 3000;
+
+  localparam int SYMS = LANES / 2;
+  localparam int SYM_W = 24 * SYMS;
+  localparam int LLR_W = 30 * LANES;
+  localparam int DEMAP_LATENCY = 4;
+  localparam int MAX_CYCLES = 100000;
+
+  import "DPI-C" function chandle ldbm_dpi_out_new(input int lanes);
+  import "DPI-C" function void ldbm_dpi_demap(
+    input chandle handle,
+    input int format,
+    input int scale,
+    input bit [SYM_W-1:0] x_in,
+    input bit [SYM_W-1:0] y_in,
+    input int token,
+    output bit [LLR_W-1:0] llr_out,
+    output int format_out
+  );
+  import "DPI-C" function void ldbm_dpi_demap_commit_now(
+    input chandle handle,
+    input int format,
+    input int scale
+  );
+  import "DPI-C" function int ldbm_dpi_pack_enable(
+    input chandle handle,
+    input int enable
+  );
+  import "DPI-C" function int ldbm_dpi_pack(
+    input chandle handle,
+    input bit [LLR_W-1:0] llr_in,
+    input int format,
+    output bit [LLR_W-1:0] beat_out,
+    output int user
+  );
+
+  logic clk;
+  logic rst_n;
+  always #1 clk = ~clk;
+
+  logic commit_now;
+  logic [1:0] sh_format;
+  logic [11:0] sh_llr_scale;
+  logic [SYM_W-1:0] dmp_x_in;
+  logic [SYM_W-1:0] dmp_y_in;
+  logic dmp_valid_in;
+  logic dmp_token_in;
+  logic [LLR_W-1:0] dmp_llr_out;
+  logic [1:0] dmp_format_out;
+  logic dmp_valid_out;
+  logic dmp_token_out;
+  logic cfg_eff_llr_en;
+  logic m_axis_tvalid;
+  logic m_axis_tready;
+  logic [LLR_W-1:0] m_axis_tdata;
+  logic [2:0] m_axis_tuser;
+  logic pk_token_out;
+  logic inc_partial;
+  logic inc_overflow;
+
+  ldb_demap #(
+    .LANES(LANES)
+  ) u_demap (
+    .clk(clk),
+    .rst_n(rst_n),
+    .commit_now(commit_now),
+    .sh_format(sh_format),
+    .sh_llr_scale(sh_llr_scale),
+    .dmp_x_in(dmp_x_in),
+    .dmp_y_in(dmp_y_in),
+    .dmp_valid_in(dmp_valid_in),
+    .dmp_token_in(dmp_token_in),
+    .dmp_llr_out(dmp_llr_out),
+    .dmp_format_out(dmp_format_out),
+    .dmp_valid_out(dmp_valid_out),
+    .dmp_token_out(dmp_token_out)
+  );
+
+  ldb_llr_pack #(
+    .LANES(LANES)
+  ) u_pack (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg_eff_llr_en(cfg_eff_llr_en),
+    .pk_llr_in(dmp_llr_out),
+    .pk_format_in(dmp_format_out),
+    .pk_valid_in(dmp_valid_out),
+    .pk_token_in(dmp_token_out),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tdata(m_axis_tdata),
+    .m_axis_tuser(m_axis_tuser),
+    .pk_token_out(pk_token_out),
+    .inc_partial(inc_partial),
+    .inc_overflow(inc_overflow)
+  );
+
+  chandle model;
+  int cycle;
+  int checks;
+  int errors;
+  int words_in;
+  int gap;
+  int last_valid_cycle;
+  int tokens_sent;
+  int tokens_seen;
+  int partial_expected;
+  int partial_seen;
+  int beats_expected;
+  int beats_seen;
+  int enable_toggles;
+  int commit_wait;
+  bit pending_now;
+  int format_words[4];
+  int low_run;
+  int high_run;
+
+  bit [LLR_W-1:0] llr_q[$];
+  int format_q[$];
+  int token_q[$];
+  int arrive_q[$];
+  bit [LLR_W-1:0] beat_q[$];
+  int user_q[$];
+
+  function automatic int uniform(int limit);
+    return int'($urandom_range(2 * limit)) - limit;
+  endfunction
+
+  // constellation points with noise, decision boundaries and the extreme codes
+  function automatic bit [11:0] axis_value(int format);
+    int levels;
+    int grid;
+    int value;
+    levels = (format == 0) ? 1 : ((format == 1) ? 2 : 4);
+    grid = (format == 0) ? 512 : ((format == 1) ? 256 : 128);
+    case ($urandom_range(9))
+      0: value = 2 * grid * uniform(levels);
+      1: value = ($urandom_range(1) != 0) ? 2047 : -2048;
+      2: value = uniform(2047);
+      default:
+      value = (2 * int'($urandom_range(2 * levels - 1)) - 2 * levels + 1) * grid + uniform(grid / 2);
+    endcase
+    return 12'(value);
+  endfunction
+
+  function automatic bit [SYM_W-1:0] make_word(int format);
+    bit [SYM_W-1:0] word;
+    for (int s = 0; s < SYMS; s++) word[24*s+:24] = {axis_value(format), axis_value(format)};
+    return word;
+  endfunction
+
+  task automatic drive_word();
+    bit [SYM_W-1:0] x;
+    bit [SYM_W-1:0] y;
+    bit [LLR_W-1:0] llr;
+    int format;
+    int token;
+    x = make_word(sh_format);
+    y = make_word(sh_format);
+    format_words[sh_format]++;
+    token = (commit_wait == 0) ? 1 : 0;
+    if (token != 0) begin
+      commit_wait = -1;
+      tokens_sent++;
+    end
+    dmp_x_in <= x;
+    dmp_y_in <= y;
+    dmp_valid_in <= 1'b1;
+    dmp_token_in <= token[0];
+    ldbm_dpi_demap(model, sh_format, sh_llr_scale, x, y, token, llr, format);
+    llr_q.push_back(llr);
+    format_q.push_back(format);
+    token_q.push_back(token);
+    arrive_q.push_back(cycle + DEMAP_LATENCY);
+    words_in++;
+    last_valid_cycle = cycle;
+  endtask
+
+  task automatic check_demap();
+    if (dmp_valid_out !== 1'b1) return;
+    if (arrive_q.size() == 0) begin
+      $error("demap: unexpected output word in cycle %0d", cycle);
+      errors++;
+      return;
+    end
+    checks++;
+    if (arrive_q[0] != cycle || dmp_llr_out !== llr_q[0] || dmp_format_out !== format_q[0][1:0] ||
+        dmp_token_out !== token_q[0][0]) begin
+      $error("demap: word mismatch in cycle %0d (expected cycle %0d format %0d token %0d)", cycle,
+             arrive_q[0], format_q[0], token_q[0]);
+      for (int i = 0; i < 6 * LANES; i++)
+        if (dmp_llr_out[5*i+:5] !== llr_q[0][5*i+:5])
+          $display("  llr %0d seen %0d expected %0d", i, $signed(dmp_llr_out[5*i+:5]),
+                   $signed(llr_q[0][5*i+:5]));
+      errors++;
+    end
+  endtask
+
+  // the packer sees the enable of the clock in which a word reaches it
+  task automatic model_packer();
+    bit [LLR_W-1:0] beat;
+    int user;
+    partial_expected += ldbm_dpi_pack_enable(model, cfg_eff_llr_en);
+    if (arrive_q.size() == 0 || arrive_q[0] != cycle) return;
+    if (ldbm_dpi_pack(model, llr_q[0], format_q[0], beat, user) != 0) begin
+      beat_q.push_back(beat);
+      user_q.push_back(user);
+      beats_expected++;
+    end
+    void'(llr_q.pop_front());
+    void'(format_q.pop_front());
+    void'(token_q.pop_front());
+    void'(arrive_q.pop_front());
+  endtask
+
+  task automatic check_stream(bit ready);
+    if (inc_overflow === 1'b1) begin
+      $error("pack: beat dropped at the FIFO in cycle %0d", cycle);
+      errors++;
+    end
+    if (inc_partial === 1'b1) partial_seen++;
+    if (pk_token_out === 1'b1) tokens_seen++;
+    if (m_axis_tvalid !== 1'b1 || !ready) return;
+    checks++;
+    beats_seen++;
+    if (beat_q.size() == 0) begin
+      $error("pack: unexpected beat in cycle %0d", cycle);
+      errors++;
+      return;
+    end
+    if (m_axis_tdata !== beat_q[0] || m_axis_tuser !== user_q[0][2:0]) begin
+      $error("pack: beat %0d mismatch in cycle %0d (user %0d expected %0d)", beats_seen, cycle,
+             m_axis_tuser, user_q[0]);
+      errors++;
+    end
+    void'(beat_q.pop_front());
+    void'(user_q.pop_front());
+  endtask
+
+  task automatic step();
+    bit ready;
+    commit_now <= 1'b0;
+    dmp_valid_in <= 1'b0;
+    dmp_token_in <= $urandom_range(1);
+    dmp_x_in <= {SYMS{$urandom}};
+    dmp_y_in <= {SYMS{$urandom}};
+
+    // enable and a format commit while the output is off
+    if (words_in < WORDS && $urandom_range(120) == 0 && commit_wait < 0) begin
+      cfg_eff_llr_en = ~cfg_eff_llr_en;
+      enable_toggles++;
+      if (!cfg_eff_llr_en) begin
+        sh_format = (sh_format == 2) ? 2'd0 : sh_format + 2'd1;
+        sh_llr_scale = 12'($urandom_range(4095));
+        if ($urandom_range(3) == 0) pending_now = 1'b1;
+        else commit_wait = 6;
+      end
+    end
+    if (commit_wait > 0) commit_wait--;
+
+    // sink duty: one clock in three for qpsk, two in three for 16qam, always for 64qam
+    ready = 1'b1;
+    if (sh_format == 0) ready = (low_run < 2) ? ($urandom_range(3) != 0) : 1'b1;
+    else if (sh_format == 1) ready = (low_run == 0 && high_run >= 2) ? ($urandom_range(3) != 0) : 1'b1;
+    low_run = ready ? 0 : low_run + 1;
+    high_run = ready ? high_run + 1 : 0;
+    m_axis_tready <= ready;
+    check_stream(ready);
+    model_packer();
+
+    if (pending_now && cycle - last_valid_cycle > DEMAP_LATENCY + 2) begin
+      commit_now <= 1'b1;
+      ldbm_dpi_demap_commit_now(model, sh_format, sh_llr_scale);
+      pending_now = 1'b0;
+    end else if (words_in < WORDS && !pending_now) begin
+      if (gap > 0) gap--;
+      else if ($urandom_range(99) == 0) gap = 5 + $urandom_range(20);
+      else if ($urandom_range(5) != 0) drive_word();
+    end
+  endtask
+
+  initial begin
+    clk = 1'b0;
+    rst_n = 1'b0;
+    model = ldbm_dpi_out_new(LANES);
+    sh_format = 2'd0;
+    sh_llr_scale = 12'd256;
+    cfg_eff_llr_en = 1'b1;
+    m_axis_tready = 1'b1;
+    commit_now = 1'b0;
+    dmp_valid_in = 1'b0;
+    dmp_token_in = 1'b0;
+    commit_wait = -1;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      check_demap();
+      step();
+      if (words_in >= WORDS && arrive_q.size() == 0 && beat_q.size() == 0 &&
+          cycle - last_valid_cycle > 20)
+        finish_test();
+    end
+    if (cycle > MAX_CYCLES) $fatal(1, "watchdog: cycle %0d", cycle);
+  end
+
+  task automatic finish_test();
+    $display("output: %0d words, %0d beats, %0d enable changes, %0d tokens, %0d partial beats",
+             words_in, beats_seen, enable_toggles, tokens_sent, partial_expected);
+    if (tokens_seen != tokens_sent || partial_seen != partial_expected) begin
+      $error("pack: %0d tokens left for %0d sent, %0d partial pulses for %0d expected",
+             tokens_seen, tokens_sent, partial_seen, partial_expected);
+      errors++;
+    end
+    if (beats_seen != beats_expected || tokens_sent < 3 || enable_toggles < 4 ||
+        format_words[0] == 0 || format_words[1] == 0 || format_words[2] == 0) begin
+      $error("pack: %0d beats for %0d expected, or too few commits", beats_seen, beats_expected);
+      errors++;
+    end
+    if (errors != 0) $fatal(1, "tb_outm: %0d errors", errors);
+    $display("PASS %s checks=%0d", LANES == 16 ? "outm" : $sformatf("outm_l%0d", LANES), checks);
+    $finish;
+  endtask
+
+endmodule

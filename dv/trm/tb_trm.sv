@@ -1,0 +1,315 @@
+module tb_trm;
+  parameter int LANES = 16;
+  parameter int BLOCKS = 1500;
+
+  localparam int BAND_W = 8 * LANES;
+  localparam int MAX_CYCLES = 100000;
+  localparam int SETTLE = 20;
+  // clock 1 of the block, then four stages, the adder levels, the two-clock sum and e
+  localparam int ERROR_LATENCY = 1 + 4 + $clog2(LANES / 4) + 2;
+
+  import "DPI-C" function chandle ldbm_dpi_tr_new(input int lanes);
+  import "DPI-C" function int ldbm_dpi_tr_link(
+    input int bulk,
+    input bit [95:0] sec_disp,
+    input bit [5:0] bypass
+  );
+  import "DPI-C" function void ldbm_dpi_tr_load(
+    input chandle handle,
+    input int link_disp
+  );
+  import "DPI-C" function int ldbm_dpi_tr_block(
+    input chandle handle,
+    input bit [BAND_W-1:0] x0,
+    input bit [BAND_W-1:0] y0,
+    input bit [BAND_W-1:0] x1,
+    input bit [BAND_W-1:0] y1
+  );
+  import "DPI-C" function void ldbm_dpi_tr_update(
+    input chandle handle,
+    input int error,
+    input int kp_shift,
+    input int ki_shift
+  );
+  import "DPI-C" function void ldbm_dpi_tr_write(
+    input chandle handle,
+    input int phase
+  );
+  import "DPI-C" function int ldbm_dpi_tr_phase(input chandle handle);
+
+  logic clk;
+  logic rst_n;
+  always #1 clk = ~clk;
+
+  logic [BAND_W-1:0] tr_band_x;
+  logic [BAND_W-1:0] tr_band_y;
+  logic tr_bin_valid;
+  logic tr_bin_half;
+  logic tr_bin_token;
+  logic commit_now;
+  logic [15:0] cdc_disp;
+  logic [95:0] sh_sec_disp;
+  logic [5:0] sh_sec_ctrl_bypass;
+  logic cfg_eff_tr_en;
+  logic [4:0] cfg_tr_gain_kp_shift;
+  logic [4:0] cfg_tr_gain_ki_shift;
+  logic [15:0] cfg_tr_phase;
+  logic tr_phase_wr;
+  logic [15:0] tr_phase;
+  logic tr_valid;
+  logic [15:0] st_tr_err;
+
+  ldb_timing #(
+    .LANES(LANES)
+  ) u_dut (
+    .clk(clk),
+    .rst_n(rst_n),
+    .tr_band_x(tr_band_x),
+    .tr_band_y(tr_band_y),
+    .tr_bin_valid(tr_bin_valid),
+    .tr_bin_half(tr_bin_half),
+    .tr_bin_token(tr_bin_token),
+    .commit_now(commit_now),
+    .cdc_disp(cdc_disp),
+    .sh_sec_disp(sh_sec_disp),
+    .sh_sec_ctrl_bypass(sh_sec_ctrl_bypass),
+    .cfg_eff_tr_en(cfg_eff_tr_en),
+    .cfg_tr_gain_kp_shift(cfg_tr_gain_kp_shift),
+    .cfg_tr_gain_ki_shift(cfg_tr_gain_ki_shift),
+    .cfg_tr_phase(cfg_tr_phase),
+    .tr_phase_wr(tr_phase_wr),
+    .tr_phase(tr_phase),
+    .tr_valid(tr_valid),
+    .st_tr_err(st_tr_err)
+  );
+
+  chandle model;
+  int cycle;
+  int checks;
+  int errors;
+  int blocks;
+  int updates;
+  int writes;
+  int cancelled;
+  int commits;
+  int immediate_commits;
+  int half;
+  int gap;
+  int error_latency;
+  int token_cycle;
+  bit [BAND_W-1:0] band[4];
+  bit pending_write;
+  int settings_cycle;
+
+  // blocks whose error has not updated the model yet
+  int block_error_q[$];
+  int block_cycle_q[$];
+  // expected tr_valid events
+  int event_cycle_q[$];
+  int event_phase_q[$];
+  int event_error_q[$];
+  int err_history[int];
+
+  function automatic int uniform(int limit);
+    return int'($urandom_range(2 * limit)) - limit;
+  endfunction
+
+  function automatic bit [BAND_W-1:0] random_band();
+    bit [BAND_W-1:0] value;
+    int limit;
+    limit = ($urandom_range(9) == 0) ? 32767 : 3000;
+    for (int part = 0; part < LANES / 2; part++) value[16*part+:16] = 16'(uniform(limit));
+    return value;
+  endfunction
+
+  function automatic int link_disp();
+    return ldbm_dpi_tr_link(int'(cdc_disp), sh_sec_disp, sh_sec_ctrl_bypass);
+  endfunction
+
+  // the corrections follow the settings a few clocks late, so a commit waits for them
+  task automatic new_settings();
+    settings_cycle = cycle;
+    cdc_disp = 16'(uniform(468));
+    for (int s = 0; s < 6; s++) sh_sec_disp[16*s+:16] = 16'(uniform(150));
+    sh_sec_ctrl_bypass = 6'($urandom);
+  endtask
+
+  // start of a block: both clocks are driven back to back
+  task automatic start_block();
+    int token;
+    int error;
+    for (int part = 0; part < 4; part++) band[part] = random_band();
+    token = (token_cycle < 0 && cycle - settings_cycle > SETTLE && $urandom_range(15) == 0) ? 1 : 0;
+    if (token != 0) begin
+      ldbm_dpi_tr_load(model, link_disp());
+      token_cycle = cycle;
+      commits++;
+    end
+    error = ldbm_dpi_tr_block(model, band[0], band[1], band[2], band[3]);
+    tr_bin_valid <= 1'b1;
+    tr_bin_half <= 1'b0;
+    tr_bin_token <= token[0];
+    tr_band_x <= band[0];
+    tr_band_y <= band[1];
+    block_error_q.push_back(error);
+    block_cycle_q.push_back(cycle);
+    half = 1;
+    blocks++;
+  endtask
+
+  // model loop, clock by clock: updates land two clocks after the error shows
+  task automatic run_model(bit write);
+    int error_cycle;
+    if (error_latency >= 0) begin
+      while (block_cycle_q.size() != 0 && block_cycle_q[0] + error_latency + 2 <= cycle) begin
+        error_cycle = block_cycle_q[0] + error_latency;
+        if (write && error_cycle >= cycle - 2) break;
+        ldbm_dpi_tr_update(model, block_error_q[0], cfg_tr_gain_kp_shift, cfg_tr_gain_ki_shift);
+        event_cycle_q.push_back(error_cycle + 3);
+        event_phase_q.push_back(ldbm_dpi_tr_phase(model));
+        event_error_q.push_back(block_error_q[0]);
+        void'(block_error_q.pop_front());
+        void'(block_cycle_q.pop_front());
+        updates++;
+      end
+    end
+    if (write) begin
+      while (block_cycle_q.size() != 0 && block_cycle_q[0] + error_latency <= cycle) begin
+        void'(block_error_q.pop_front());
+        void'(block_cycle_q.pop_front());
+        cancelled++;
+      end
+      ldbm_dpi_tr_write(model, int'(cfg_tr_phase));
+      event_cycle_q.push_back(cycle + 1);
+      event_phase_q.push_back(ldbm_dpi_tr_phase(model));
+      event_error_q.push_back(-100000);
+      writes++;
+    end
+  endtask
+
+  task automatic check_events();
+    err_history[cycle] = int'($signed(st_tr_err));
+    if (tr_valid !== 1'b1) begin
+      if (event_cycle_q.size() != 0 && event_cycle_q[0] <= cycle) begin
+        $error("timing: no tr_valid in cycle %0d", cycle);
+        errors++;
+        void'(event_cycle_q.pop_front());
+        void'(event_phase_q.pop_front());
+        void'(event_error_q.pop_front());
+      end
+      return;
+    end
+
+    checks++;
+    if (event_cycle_q.size() == 0 || event_cycle_q[0] != cycle ||
+        tr_phase !== 16'(event_phase_q[0])) begin
+      $error("timing: tr_valid in cycle %0d with phase %h, expected cycle %0d phase %h", cycle,
+             tr_phase, event_cycle_q.size() ? event_cycle_q[0] : -1,
+             event_phase_q.size() ? 16'(event_phase_q[0]) : 16'h0);
+      errors++;
+    end else if (event_error_q[0] != -100000 && err_history[cycle-3] != event_error_q[0]) begin
+      $error("timing: TR_ERR %0d in cycle %0d, expected %0d", err_history[cycle-3], cycle - 3,
+             event_error_q[0]);
+      errors++;
+    end
+    if (event_cycle_q.size() != 0) begin
+      void'(event_cycle_q.pop_front());
+      void'(event_phase_q.pop_front());
+      void'(event_error_q.pop_front());
+    end
+  endtask
+
+  task automatic drive();
+    bit write;
+    tr_bin_valid <= 1'b0;
+    tr_bin_half <= $urandom_range(1);
+    tr_bin_token <= $urandom_range(1);
+    tr_band_x <= random_band();
+    tr_band_y <= random_band();
+    tr_phase_wr <= 1'b0;
+    commit_now <= 1'b0;
+
+    // the token block settles before the settings change again
+    if (token_cycle >= 0 && cycle - token_cycle > 60) begin
+      token_cycle = -1;
+      new_settings();
+    end
+
+    write = error_latency >= 0 && $urandom_range(60) == 0;
+    if (write) begin
+      cfg_tr_phase = 16'($urandom);
+      tr_phase_wr <= 1'b1;
+    end
+
+    if (half == 1) begin
+      tr_bin_valid <= 1'b1;
+      tr_bin_half <= 1'b1;
+      tr_bin_token <= 1'b0;
+      tr_band_x <= band[2];
+      tr_band_y <= band[3];
+      half = 0;
+    end else if (blocks < BLOCKS) begin
+      if (gap > 0) begin
+        gap--;
+        if (gap == SETTLE + 1 && token_cycle < 0) new_settings();
+        if (gap == 0 && token_cycle < 0 && block_cycle_q.size() == 0 &&
+            cycle - settings_cycle > SETTLE) begin
+          commit_now <= 1'b1;
+          ldbm_dpi_tr_load(model, link_disp());
+          immediate_commits++;
+        end
+      end else if ($urandom_range(99) == 0 && error_latency >= 0) gap = 40 + $urandom_range(20);
+      else if ($urandom_range(2) != 0) start_block();
+    end
+    if (write) pending_write = 1'b1;
+  endtask
+
+  initial begin
+    clk = 1'b0;
+    rst_n = 1'b0;
+    model = ldbm_dpi_tr_new(LANES);
+    tr_bin_valid = 1'b0;
+    tr_bin_half = 1'b0;
+    tr_bin_token = 1'b0;
+    tr_band_x = '0;
+    tr_band_y = '0;
+    commit_now = 1'b0;
+    cfg_eff_tr_en = 1'b1;
+    cfg_tr_gain_kp_shift = 5'd5;
+    cfg_tr_gain_ki_shift = 5'd12;
+    cfg_tr_phase = '0;
+    tr_phase_wr = 1'b0;
+    error_latency = ERROR_LATENCY;
+    token_cycle = -1;
+    new_settings();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      check_events();
+      drive();
+      run_model(pending_write);
+      pending_write = 1'b0;
+      if (blocks >= BLOCKS && half == 0 && block_cycle_q.size() == 0 && event_cycle_q.size() == 0)
+        finish_test();
+    end
+    if (cycle > MAX_CYCLES) $fatal(1, "watchdog: cycle %0d", cycle);
+  end
+
+  task automatic finish_test();
+    $display("timing: %0d blocks, %0d loop updates, %0d writes cancelling %0d updates, %0d commits by token, %0d by commit_now",
+             blocks, updates, writes, cancelled, commits, immediate_commits);
+    if (updates < 100 || writes < 5 || commits < 5 || immediate_commits < 1) begin
+      $error("timing: too few updates, writes or commits");
+      errors++;
+    end
+    if (errors != 0) $fatal(1, "tb_trm: %0d errors", errors);
+    $display("PASS %s checks=%0d", LANES == 16 ? "trm" : $sformatf("trm_l%0d", LANES), checks);
+    $finish;
+  endtask
+
+endmodule
