@@ -1,0 +1,259 @@
+Timing recovery
+===============
+
+The timing recovery (``ldb_timing``) estimates the sampling error with a
+Godard detector on the forward-FFT bins of the bulk CD compensator, filters
+it with a proportional-integral loop once per valid block, and drives the
+absolute sampling phase ``tr_phase`` to the ADC clock phase interpolator.
+The interpolator is a testbench model, and the loop closes through it in
+clock time. The symbols L, N and A_q and the sine and cosine table are those
+of the bulk CD page. The parts are ``ldb_tr_corr`` (dispersion correction)
+and ``ldb_tr_tree`` (pipelined adder tree).
+
+Detector
+--------
+
+The clock tone of a signal at two samples per symbol lies at ±Rs/2, which is
+bin ±N/4. The detector uses N/8 bins, the N/16 bins around −N/4 and the N/16
+bins around +N/4, and pairs them by the offset δ from the band centre:
+
+    k1(δ) = −L + δ,  k2(δ) = L + δ,  δ = −L/8 to L/8 − 1.
+
+For each polarization and δ the product P(δ) = X(k1)·X*(k2) is corrected by
+c(δ) for the dispersion that is still in the bins, and the error is
+
+    e = Im Σ_pol Σ_δ P(δ)·c(δ).
+
+Bins k and k + 1 with k even share a lane and bin word of the forward FFT and
+differ in the clock (FFT page, Block and bin order), and k1 and k2 of one δ
+lie in the same clock. The band therefore occupies L/8 fixed positions per
+bin pair. Slot s (0 to L/8 − 1) carries δ = −L/8 + 2·s in clock 0 of the
+block and δ = −L/8 + 2·s + 1 in clock 1. The bulk CD unit hands the band over
+on ``cdb_band_x`` and ``cdb_band_y``, slot s with X(k1) in bits
+``[64*s +: 32]`` and X(k2) in bits ``[64*s+32 +: 32]``, real part in the low
+16 bits.
+
+The bins come before the bank multiply, so they carry the whole link
+dispersion D_t, which is the bulk dispersion plus the section sum. A fibre of
+dispersion D turns P(δ) by −A·D·δ/N turns (bulk CD page, Coefficient
+generator), and c(δ) turns it back by the phase index
+
+    θ(δ) = ⌊(A_q·D_t·δ + 2^(13 + log2 N)) / 2^(14 + log2 N)⌋ mod 1024
+
+in units of 2^−10 turn. c(δ) is the (cos, sin) pair of θ(δ) from the table.
+
+D_t is formed as ``cdc_disp`` plus the sum of ``sh_sec_disp`` over the
+sections whose ``sh_sec_ctrl_bypass`` bit is clear, that sum being saturated
+to 16 bits. These are the values that the next commit brings into use, and
+they do not change while a commit is in flight. The unit computes the L/4
+values c(δ) from them continuously and loads them into its active copy at
+the bins of the block whose first word carries the token, or at
+``commit_now``. The active copy is reset to c(δ) = (1024, 0), which is
+D_t = 0.
+
+The computed values follow a change of these inputs in clock t from clock
+t + 7 on. A ``commit_now`` in clock t + 7 or later, or a token block whose
+clock 0 is at ``tr_bin_valid`` in clock t + 6 or later, therefore loads the
+new values. The register block places the token far later than that after
+any change of the shadow bank or of ``cdc_disp``.
+
+Fixed point
+~~~~~~~~~~~
+
+The bins are the 16-bit outputs of the forward FFT, used as they are.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Arithmetic
+     - Result
+   * - Clock tone product
+     - ``pr = ur·vr + ui·vi`` and ``pi = ui·vr − ur·vi`` with u = X(k1)
+       and v = X(k2), exact, then rounded after a shift of 12 − log2(N)
+     - pr, pi, 16 bits
+   * - Correction
+     - ``q = pr·ci + pi·cr``, exact, then rounded after a shift of 10
+     - q, 16 bits
+   * - Sum
+     - Σ q over the slots and both polarizations of each clock, then the
+       sum of the two clocks of the block, exact
+     - S, 16 + log2(L/2) bits
+   * - Error
+     - S rounded after a shift of log2(L) − 3
+     - e, 16 bits
+
+Every rounding is the project rule (add half an LSB, shift, saturate
+symmetrically). The shift of the tone product grows the product for large N,
+because the FFT scales its bins by 32/N. e is shown in TR_ERR and updated once
+per valid block, whether or not the loop is enabled.
+
+Loop filter
+-----------
+
+The loop holds a phase φ (32 bits, unsigned, 2^−32 sample, modulo one
+sample) and an integrator I (32 bits signed, 2^−32 sample per block). The
+gain term of a shift K is
+
+    t(e, K) = ⌊(e·2^16 + h) / 2^K⌋,  h = 2^(K−1) for K ≥ 1, h = 0 for K = 0,
+
+which equals e·2^(16−K) for K up to 16. With CTRL_EFF.TR_EN set, each
+valid block updates
+
+    I ← sat(I + t(e, KI_SHIFT)),  φ ← φ + t(e, KP_SHIFT) + I,
+
+where sat limits to ±(2^31 − 1) and φ uses the new I and wraps. ``tr_phase``
+is φ[31:16]. A block updates the loop if TR_EN is set in the clock in which
+its e first shows in TR_ERR (clock t). I takes its new value at the edge
+that ends clock t + 1 and φ at the edge that ends clock t + 2, and
+``tr_valid`` is high in clock t + 3, the first clock in which ``tr_phase``
+shows the new value. With TR_EN clear, e is still computed and I and φ
+hold. Reset clears φ, I and TR_ERR.
+
+A TR_PHASE write (``tr_phase_wr`` high in clock w) loads φ with
+``cfg_tr_phase``·2^16 and clears I at the edge that ends clock w, and it is
+shown on ``tr_phase`` in clock w + 1 with ``tr_valid`` high. The write
+cancels the whole update of each block whose e first showed in TR_ERR in
+clock w, w − 1 or w − 2, so a write in the clock of a phase step wins.
+
+Sign convention
+---------------
+
+An increase of ``tr_phase`` delays the sampling instant. The ADC takes
+sample n at the time (n + φ_u)·Ts, where φ_u is the unwrapped phase. Each
+change of ``tr_phase`` is taken the short way round (a step of at most half
+a sample) and added to φ_u. When the samples are late by τ, the clock tone
+product turns by −π·τ, so e is negative and the loop reduces φ. The detector
+has a period of two samples (one symbol), so the loop locks to the nearest
+stable point, and a frequency offset moves that point by a constant fraction
+of a sample, which the MIMO equalizer absorbs.
+
+Latency
+-------
+
+The detector has four registers (tone products, rounded tone product,
+correction products, rounded term), log2(L/4) adder levels, one register for
+the sum of the two clocks and one for e. The loop filter takes three more
+registers (gain terms, integrator, phase). ``tr_valid`` rises LF + log2(L) + 8
+clocks after the clock in which input word 2b + 1 entered the bulk CD unit,
+with LF the forward FFT latency of the FFT page, and e shows in TR_ERR three
+clocks earlier. The loop delay is 23 clocks at L = 16 and 35 at L = 256. It
+is counted in clocks, because the loop runs through the ADC.
+
+The active correction is loaded when clock 0 of the token block passes the
+detector, so both clocks of that block and all later blocks use it.
+
+Verification
+------------
+
+The unit tests at L = 16, and one at L = 64, run the bulk CD unit and the
+timing unit against a testbench ADC that resamples a QPSK signal
+(root-raised cosine, roll-off 0.1, optionally dispersed) at the instants set
+by ``tr_phase`` with the sign convention above. Each test starts from a written phase and a symbol timing
+offset, runs 1,000 blocks with KP_SHIFT = 5 and KI_SHIFT = 12, and requires
+the mean timing error over the last 200 blocks within 0.03 sample and every
+value within 0.1 sample. Every loop update is checked for the loop delay.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Dispersion (ps/nm)
+     - Input gaps
+     - Mean error (sample)
+     - Largest error (sample)
+   * - ``tr_lock``
+     - 0
+     - none
+     - 0.020
+     - 0.026
+   * - ``tr_lock_cd``
+     - 234
+     - none
+     - −0.005
+     - 0.012
+   * - ``tr_lock_cd_full``
+     - 468
+     - none
+     - −0.008
+     - 0.030
+   * - ``tr_lock_gap``
+     - 0
+     - 30 %
+     - 0.011
+     - 0.022
+   * - ``tr_lock_kick``
+     - 0
+     - none
+     - −0.017
+     - 0.069
+   * - ``tr_lock_l64`` (L = 64)
+     - 468
+     - none
+     - 0.001
+     - 0.005
+
+``tr_lock_kick`` also writes TR_PHASE 0.375 sample away from the locked
+phase in the clock of a loop update, checks that the written value is shown
+in the next clock, and relocks.
+
+Without the correction, or with its sign reversed, the loop does not lock at
+234 ps/nm. At 468 ps/nm and L = 16 the correction advances about 0.44 turn
+per bin, so a reversed sign nearly aliases onto the right one, and the sign
+is checked at 234 ps/nm.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - Clock and synchronized reset.
+   * - ``tr_band_x``, ``tr_band_y``
+     - in
+     - 8·L
+     - Clock tone bins from ``cdb_band_x`` and ``cdb_band_y``.
+   * - ``tr_bin_valid``, ``tr_bin_half``, ``tr_bin_token``
+     - in
+     - 1
+     - Bin valid, clock of the block and token, from the bulk CD unit.
+   * - ``commit_now``
+     - in
+     - 1
+     - Loads the active correction at once.
+   * - ``cdc_disp``
+     - in
+     - 16
+     - Bulk dispersion to commit, from the register block.
+   * - ``sh_sec_disp``, ``sh_sec_ctrl_bypass``
+     - in
+     - 96, 6
+     - Shadow section dispersions and bypass bits.
+   * - ``cfg_eff_tr_en``
+     - in
+     - 1
+     - Loop enable (CTRL_EFF.TR_EN).
+   * - ``cfg_tr_gain_kp_shift``, ``cfg_tr_gain_ki_shift``
+     - in
+     - 5
+     - TR_GAIN fields.
+   * - ``cfg_tr_phase``, ``tr_phase_wr``
+     - in
+     - 16, 1
+     - TR_PHASE write value and pulse.
+   * - ``tr_phase``, ``tr_valid``
+     - out
+     - 16, 1
+     - Sampling phase and update strobe (interface specification, Timing
+       port).
+   * - ``st_tr_err``
+     - out
+     - 16
+     - TR_ERR.
