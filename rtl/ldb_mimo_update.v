@@ -39,7 +39,6 @@ module ldb_mimo_update (
   localparam integer DD_BUS_W = 2 * MIMO_DD_W * UPD;
   localparam integer ROW_W = 2 * WIN_W + 2 * ERR_BUS_W;
   localparam integer ADDR_W = $clog2(MIMO_DEPTH);
-  localparam integer SLOTS = MIMO_FILTERS * MIMO_NTAPS;
   localparam integer GRAD_STAGES = 7;
   localparam integer SKIP_W = 7;
   localparam integer SKIP_RESET_N = MIMO_D_UPD + 1;

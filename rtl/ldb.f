@@ -1,0 +1,57 @@
++incdir+rtl/include
+rtl/ldb_rst_sync.v
+rtl/ldb_round_sat.v
+rtl/ldb_cmul.v
+rtl/ldb_fifo.v
+rtl/ldb_ram_sp.v
+rtl/ldb_ram_1r1w.v
+rtl/ldb_regs_counter.v
+rtl/ldb_regs_events.v
+rtl/ldb_regs_sections.v
+rtl/ldb_regs_commit.v
+rtl/ldb_regs.v
+rtl/ldb_ing_tree.v
+rtl/ldb_ing_queue.v
+rtl/ldb_ing_skew.v
+rtl/ldb_ing_iq.v
+rtl/ldb_ing_stats.v
+rtl/ldb_ingress.v
+rtl/ldb_fft_bfly.v
+rtl/ldb_fft_twiddle.v
+rtl/ldb_fft_engine.v
+rtl/ldb_fft.v
+rtl/ldb_ifft.v
+rtl/ldb_cd_sincos.v
+rtl/ldb_cd_coef.v
+rtl/ldb_cd_bank.v
+rtl/ldb_cd_cmul.v
+rtl/ldb_cd_mult.v
+rtl/ldb_cd_bulk.v
+rtl/ldb_tr_tree.v
+rtl/ldb_tr_corr.v
+rtl/ldb_timing.v
+rtl/ldb_dbp_nl.v
+rtl/ldb_dbp_fir.v
+rtl/ldb_dbp_chain.v
+rtl/ldb_mimo_tree.v
+rtl/ldb_mimo_sym.v
+rtl/ldb_mimo_filter.v
+rtl/ldb_mimo_grad.v
+rtl/ldb_mimo_update.v
+rtl/ldb_mimo_eq.v
+rtl/ldb_foe_cordic.v
+rtl/ldb_foe_power.v
+rtl/ldb_foe_est.v
+rtl/ldb_foe_rotate.v
+rtl/ldb_foe.v
+rtl/ldb_cpr_slice.v
+rtl/ldb_cpr_argmin.v
+rtl/ldb_cpr_dist.v
+rtl/ldb_cpr_est.v
+rtl/ldb_cpr_derot.v
+rtl/ldb_cpr_dd.v
+rtl/ldb_cpr.v
+rtl/ldb_dmp_axis.v
+rtl/ldb_demap.v
+rtl/ldb_llr_pack.v
+rtl/ldb_top.v

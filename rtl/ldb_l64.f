@@ -1,0 +1,3 @@
+-f rtl/ldb.f
+-y rtl/macros
+-GLANES=64

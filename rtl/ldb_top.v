@@ -1,0 +1,633 @@
+`default_nettype none
+
+module ldb_top #(
+    parameter integer LANES = 256
+) (
+    input  wire                clk,
+    input  wire                rst_n,
+    input  wire                adc_valid,
+    input  wire [ 8*LANES-1:0] adc_xi,
+    input  wire [ 8*LANES-1:0] adc_xq,
+    input  wire [ 8*LANES-1:0] adc_yi,
+    input  wire [ 8*LANES-1:0] adc_yq,
+    output wire [        15:0] tr_phase,
+    output wire                tr_valid,
+    output wire                m_axis_tvalid,
+    input  wire                m_axis_tready,
+    output wire [30*LANES-1:0] m_axis_tdata,
+    output wire [         2:0] m_axis_tuser,
+    input  wire                psel,
+    input  wire                penable,
+    input  wire                pwrite,
+    input  wire [        15:0] paddr,
+    input  wire [        31:0] pwdata,
+    input  wire [         3:0] pstrb,
+    input  wire [         2:0] pprot,
+    output wire [        31:0] prdata,
+    output wire                pready,
+    output wire                pslverr,
+    output wire                irq
+);
+
+  `include "ldb_params.vh"
+
+  localparam integer CLIP_W = $clog2(LANES) + 1;
+  localparam integer UPD = (LANES / 4 < 16) ? LANES / 4 : 16;
+  localparam integer ROT_W = 13;
+  localparam integer DD_BUS_W = 2 * SYM_W * UPD;
+  localparam integer ROT_BUS_W = 2 * ROT_W * UPD;
+
+  // reset
+  wire rst_sync_n;
+
+  ldb_rst_sync u_rst_sync (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_sync_n)
+  );
+
+  // commit control
+  wire ing_token_in;
+  wire commit_now;
+  wire pk_token_out;
+  wire cdc_start;
+  wire [15:0] cdc_disp;
+  wire cdc_busy;
+  wire cdc_done;
+  wire regs_commit_busy;
+  wire regs_stall;
+  wire [15:0] regs_cd_active;
+  wire [15:0] regs_cd_secsum;
+
+  // shadow fields
+  wire [14:0] sh_ing_skew_int;
+  wire [383:0] sh_ing_skew_coef;
+  wire [15:0] sh_cd_disp;
+  wire [4:0] sh_cd_trim;
+  wire [10:0] sh_cd_edge;
+  wire [SECTIONS-1:0] sh_sec_ctrl_bypass;
+  wire [SECTIONS-1:0] sh_sec_ctrl_taylor2;
+  wire [SECTIONS-1:0] sh_sec_ctrl_smooth_en;
+  wire [5*SECTIONS-1:0] sh_sec_ctrl_taps;
+  wire [16*SECTIONS-1:0] sh_sec_disp;
+  wire [16*SECTIONS-1:0] sh_sec_gamma;
+  wire [30*SECTIONS-1:0] sh_sec_smooth;
+  wire [260*SECTIONS-1:0] sh_sec_coef;
+  wire [3:0] sh_mimo_taps;
+  wire [2:0] sh_cpr_win;
+  wire [1:0] sh_format;
+  wire [11:0] sh_llr_scale;
+
+  // effective and direct fields
+  wire cfg_ctrl_auto;
+  wire cfg_eff_llr_en;
+  wire cfg_eff_tr_en;
+  wire cfg_eff_foe_en;
+  wire cfg_eff_cpr_en;
+  wire [1:0] cfg_eff_mimo_mode;
+  wire [15:0] cfg_eff_scan_est;
+  wire cfg_ing_ctrl_dc_en;
+  wire cfg_ing_ctrl_iq_en;
+  wire cfg_ing_ctrl_iq_adapt;
+  wire [3:0] cfg_ing_ctrl_dc_shift;
+  wire [3:0] cfg_ing_ctrl_iq_shift;
+  wire [7:0] cfg_ing_ctrl_clip_freeze;
+  wire [3:0] cfg_ing_pwr_win_log2_words;
+  wire [15:0] cfg_ing_los_thresh;
+  wire [15:0] cfg_ing_los_words;
+  wire [27:0] cfg_ing_iq_host_x;
+  wire [27:0] cfg_ing_iq_host_y;
+  wire [4:0] cfg_tr_gain_kp_shift;
+  wire [4:0] cfg_tr_gain_ki_shift;
+  wire [15:0] cfg_tr_phase;
+  wire tr_phase_wr;
+  wire [3:0] cfg_scan_ctrl_log2_blocks;
+  wire scan_start;
+  wire [15:0] cfg_scan_step_coarse;
+  wire [15:0] cfg_scan_step_fine;
+  wire [3:0] cfg_mimo_ctrl_mu_shift;
+  wire cfg_mimo_ctrl_init_spike;
+  wire mimo_init;
+  wire [19:0] cfg_mimo_cma_r2;
+  wire [15:0] cfg_mimo_sing;
+  wire [1:0] cfg_mimo_tap_sel_filter;
+  wire [3:0] cfg_mimo_tap_sel_tap;
+  wire [31:0] cfg_mimo_tap_data;
+  wire mimo_tap_wr;
+  wire [3:0] cfg_foe_ctrl_log2_avg;
+  wire [3:0] cfg_foe_ctrl_gain_shift;
+  wire cfg_foe_ctrl_acq;
+  wire [23:0] cfg_foe_freq;
+  wire foe_freq_wr;
+  wire [15:0] cfg_cpr_slip;
+  wire [4:0] cfg_pmon_ctrl_log2_symbols;
+  wire [15:0] cfg_pmon_snr_min;
+  wire [15:0] cfg_seq_to_signal;
+  wire [15:0] cfg_seq_to_scan;
+  wire [15:0] cfg_seq_to_timing;
+  wire [15:0] cfg_seq_to_cma;
+  wire [15:0] cfg_seq_to_freq;
+  wire [15:0] cfg_seq_to_radius;
+  wire [15:0] cfg_seq_to_dd;
+  wire [15:0] cfg_seq_slip_max;
+  wire [15:0] cfg_seq_tr_err_max;
+  wire [3:0] cfg_cap_ctrl_tap;
+  wire cfg_cap_ctrl_pol;
+  wire [2:0] cfg_cap_ctrl_trig;
+  wire cap_start;
+  wire [5:0] cfg_cap_addr_word;
+  wire [15:0] cfg_cap_addr_lane;
+
+  // status and counter increments
+  wire [27:0] st_ing_iq_x;
+  wire [27:0] st_ing_iq_y;
+  wire [79:0] st_ing_power;
+  wire [63:0] st_ing_dc;
+  wire st_los;
+  wire st_cd_bank_sel;
+  wire [15:0] st_tr_err;
+  wire [31:0] st_mimo_tap;
+  wire [23:0] st_foe_est;
+  wire [23:0] st_foe_freq;
+  wire [15:0] st_cpr_phase_x;
+  wire [15:0] st_cpr_phase_y;
+  wire [CLIP_W-1:0] inc_clip_xi;
+  wire [CLIP_W-1:0] inc_clip_xq;
+  wire [CLIP_W-1:0] inc_clip_yi;
+  wire [CLIP_W-1:0] inc_clip_yq;
+  wire inc_overflow;
+  wire inc_partial;
+
+  // sequencer not built yet
+  wire seq_llr_en = 1'b0;
+  wire seq_tr_en = 1'b0;
+  wire seq_foe_en = 1'b0;
+  wire seq_cpr_en = 1'b0;
+  wire [1:0] seq_mimo_mode = MIMO_MODE_HOLD;
+  wire [15:0] seq_scan_est = 16'd0;
+  wire [3:0] st_seq_state = 4'd0;
+  wire st_locked = 1'b0;
+  wire inc_reacq = 1'b0;
+  wire ev_lock_lost = 1'b0;
+  wire ev_locked = 1'b0;
+
+  // blind cd scan not built yet
+  wire [31:0] st_scan_cost = 32'd0;
+
+  // performance monitor not built yet
+  wire [31:0] st_pmon_sig_x = 32'd0;
+  wire [31:0] st_pmon_err_x = 32'd0;
+  wire [31:0] st_pmon_sig_y = 32'd0;
+  wire [31:0] st_pmon_err_y = 32'd0;
+
+  // capture buffer not built yet
+  wire st_cap_busy = 1'b0;
+  wire st_cap_done = 1'b0;
+  wire [23:0] st_cap_data = 24'd0;
+  wire ev_cap_done = 1'b0;
+
+  // cpr slip counter and mimo singularity restart not built yet
+  wire [8:0] inc_slip_x = 9'd0;
+  wire [8:0] inc_slip_y = 9'd0;
+  wire inc_cma_restart = 1'b0;
+
+  // registers
+  ldb_regs #(
+      .LANES(LANES)
+  ) u_regs (
+      .clk                       (clk),
+      .rst_n                     (rst_sync_n),
+      .psel                      (psel),
+      .penable                   (penable),
+      .pwrite                    (pwrite),
+      .paddr                     (paddr),
+      .pwdata                    (pwdata),
+      .pstrb                     (pstrb),
+      .pprot                     (pprot),
+      .prdata                    (prdata),
+      .pready                    (pready),
+      .pslverr                   (pslverr),
+      .irq                       (irq),
+      .adc_valid                 (adc_valid),
+      .ing_token_in              (ing_token_in),
+      .commit_now                (commit_now),
+      .pk_token_out              (pk_token_out),
+      .cdc_start                 (cdc_start),
+      .cdc_disp                  (cdc_disp),
+      .cdc_busy                  (cdc_busy),
+      .cdc_done                  (cdc_done),
+      .regs_commit_busy          (regs_commit_busy),
+      .regs_stall                (regs_stall),
+      .regs_cd_active            (regs_cd_active),
+      .regs_cd_secsum            (regs_cd_secsum),
+      .sh_ing_skew_int           (sh_ing_skew_int),
+      .sh_ing_skew_coef          (sh_ing_skew_coef),
+      .sh_cd_disp                (sh_cd_disp),
+      .sh_cd_trim                (sh_cd_trim),
+      .sh_cd_edge                (sh_cd_edge),
+      .sh_sec_ctrl_bypass        (sh_sec_ctrl_bypass),
+      .sh_sec_ctrl_taylor2       (sh_sec_ctrl_taylor2),
+      .sh_sec_ctrl_smooth_en     (sh_sec_ctrl_smooth_en),
+      .sh_sec_ctrl_taps          (sh_sec_ctrl_taps),
+      .sh_sec_disp               (sh_sec_disp),
+      .sh_sec_gamma              (sh_sec_gamma),
+      .sh_sec_smooth             (sh_sec_smooth),
+      .sh_sec_coef               (sh_sec_coef),
+      .sh_mimo_taps              (sh_mimo_taps),
+      .sh_cpr_win                (sh_cpr_win),
+      .sh_format                 (sh_format),
+      .sh_llr_scale              (sh_llr_scale),
+      .cfg_ctrl_auto             (cfg_ctrl_auto),
+      .cfg_eff_llr_en            (cfg_eff_llr_en),
+      .cfg_eff_tr_en             (cfg_eff_tr_en),
+      .cfg_eff_foe_en            (cfg_eff_foe_en),
+      .cfg_eff_cpr_en            (cfg_eff_cpr_en),
+      .cfg_eff_mimo_mode         (cfg_eff_mimo_mode),
+      .cfg_eff_scan_est          (cfg_eff_scan_est),
+      .cfg_ing_ctrl_dc_en        (cfg_ing_ctrl_dc_en),
+      .cfg_ing_ctrl_iq_en        (cfg_ing_ctrl_iq_en),
+      .cfg_ing_ctrl_iq_adapt     (cfg_ing_ctrl_iq_adapt),
+      .cfg_ing_ctrl_dc_shift     (cfg_ing_ctrl_dc_shift),
+      .cfg_ing_ctrl_iq_shift     (cfg_ing_ctrl_iq_shift),
+      .cfg_ing_ctrl_clip_freeze  (cfg_ing_ctrl_clip_freeze),
+      .cfg_ing_pwr_win_log2_words(cfg_ing_pwr_win_log2_words),
+      .cfg_ing_los_thresh        (cfg_ing_los_thresh),
+      .cfg_ing_los_words         (cfg_ing_los_words),
+      .cfg_ing_iq_host_x         (cfg_ing_iq_host_x),
+      .cfg_ing_iq_host_y         (cfg_ing_iq_host_y),
+      .cfg_tr_gain_kp_shift      (cfg_tr_gain_kp_shift),
+      .cfg_tr_gain_ki_shift      (cfg_tr_gain_ki_shift),
+      .cfg_tr_phase              (cfg_tr_phase),
+      .tr_phase_wr               (tr_phase_wr),
+      .cfg_scan_ctrl_log2_blocks (cfg_scan_ctrl_log2_blocks),
+      .scan_start                (scan_start),
+      .cfg_scan_step_coarse      (cfg_scan_step_coarse),
+      .cfg_scan_step_fine        (cfg_scan_step_fine),
+      .cfg_mimo_ctrl_mu_shift    (cfg_mimo_ctrl_mu_shift),
+      .cfg_mimo_ctrl_init_spike  (cfg_mimo_ctrl_init_spike),
+      .mimo_init                 (mimo_init),
+      .cfg_mimo_cma_r2           (cfg_mimo_cma_r2),
+      .cfg_mimo_sing             (cfg_mimo_sing),
+      .cfg_mimo_tap_sel_filter   (cfg_mimo_tap_sel_filter),
+      .cfg_mimo_tap_sel_tap      (cfg_mimo_tap_sel_tap),
+      .cfg_mimo_tap_data         (cfg_mimo_tap_data),
+      .mimo_tap_wr               (mimo_tap_wr),
+      .cfg_foe_ctrl_log2_avg     (cfg_foe_ctrl_log2_avg),
+      .cfg_foe_ctrl_gain_shift   (cfg_foe_ctrl_gain_shift),
+      .cfg_foe_ctrl_acq          (cfg_foe_ctrl_acq),
+      .cfg_foe_freq              (cfg_foe_freq),
+      .foe_freq_wr               (foe_freq_wr),
+      .cfg_cpr_slip              (cfg_cpr_slip),
+      .cfg_pmon_ctrl_log2_symbols(cfg_pmon_ctrl_log2_symbols),
+      .cfg_pmon_snr_min          (cfg_pmon_snr_min),
+      .cfg_seq_to_signal         (cfg_seq_to_signal),
+      .cfg_seq_to_scan           (cfg_seq_to_scan),
+      .cfg_seq_to_timing         (cfg_seq_to_timing),
+      .cfg_seq_to_cma            (cfg_seq_to_cma),
+      .cfg_seq_to_freq           (cfg_seq_to_freq),
+      .cfg_seq_to_radius         (cfg_seq_to_radius),
+      .cfg_seq_to_dd             (cfg_seq_to_dd),
+      .cfg_seq_slip_max          (cfg_seq_slip_max),
+      .cfg_seq_tr_err_max        (cfg_seq_tr_err_max),
+      .cfg_cap_ctrl_tap          (cfg_cap_ctrl_tap),
+      .cfg_cap_ctrl_pol          (cfg_cap_ctrl_pol),
+      .cfg_cap_ctrl_trig         (cfg_cap_ctrl_trig),
+      .cap_start                 (cap_start),
+      .cfg_cap_addr_word         (cfg_cap_addr_word),
+      .cfg_cap_addr_lane         (cfg_cap_addr_lane),
+      .seq_llr_en                (seq_llr_en),
+      .seq_tr_en                 (seq_tr_en),
+      .seq_foe_en                (seq_foe_en),
+      .seq_cpr_en                (seq_cpr_en),
+      .seq_mimo_mode             (seq_mimo_mode),
+      .seq_scan_est              (seq_scan_est),
+      .st_seq_state              (st_seq_state),
+      .st_locked                 (st_locked),
+      .st_los                    (st_los),
+      .st_cd_bank_sel            (st_cd_bank_sel),
+      .st_cap_busy               (st_cap_busy),
+      .st_cap_done               (st_cap_done),
+      .st_cap_data               (st_cap_data),
+      .st_ing_iq_x               (st_ing_iq_x),
+      .st_ing_iq_y               (st_ing_iq_y),
+      .st_ing_power              (st_ing_power),
+      .st_ing_dc                 (st_ing_dc),
+      .st_tr_phase               (tr_phase),
+      .st_tr_err                 (st_tr_err),
+      .st_scan_cost              (st_scan_cost),
+      .st_mimo_tap               (st_mimo_tap),
+      .st_foe_est                (st_foe_est),
+      .st_foe_freq               (st_foe_freq),
+      .st_cpr_phase_x            (st_cpr_phase_x),
+      .st_cpr_phase_y            (st_cpr_phase_y),
+      .st_pmon_sig_x             (st_pmon_sig_x),
+      .st_pmon_err_x             (st_pmon_err_x),
+      .st_pmon_sig_y             (st_pmon_sig_y),
+      .st_pmon_err_y             (st_pmon_err_y),
+      .inc_clip_xi               (inc_clip_xi),
+      .inc_clip_xq               (inc_clip_xq),
+      .inc_clip_yi               (inc_clip_yi),
+      .inc_clip_yq               (inc_clip_yq),
+      .inc_slip_x                (inc_slip_x),
+      .inc_slip_y                (inc_slip_y),
+      .inc_overflow              (inc_overflow),
+      .inc_partial               (inc_partial),
+      .inc_reacq                 (inc_reacq),
+      .inc_cma_restart           (inc_cma_restart),
+      .ev_lock_lost              (ev_lock_lost),
+      .ev_locked                 (ev_locked),
+      .ev_cap_done               (ev_cap_done)
+  );
+
+  // sample ingress
+  wire [SMP_BUS_W-1:0] ing_x_out;
+  wire [SMP_BUS_W-1:0] ing_y_out;
+  wire ing_valid_out;
+  wire ing_token_out;
+
+  ldb_ingress #(
+      .LANES(LANES)
+  ) u_ingress (
+      .clk                       (clk),
+      .rst_n                     (rst_sync_n),
+      .ing_xi_in                 (adc_xi),
+      .ing_xq_in                 (adc_xq),
+      .ing_yi_in                 (adc_yi),
+      .ing_yq_in                 (adc_yq),
+      .ing_valid_in              (adc_valid),
+      .ing_token_in              (ing_token_in),
+      .commit_now                (commit_now),
+      .sh_ing_skew_int           (sh_ing_skew_int),
+      .sh_ing_skew_coef          (sh_ing_skew_coef),
+      .cfg_ing_ctrl_dc_en        (cfg_ing_ctrl_dc_en),
+      .cfg_ing_ctrl_iq_en        (cfg_ing_ctrl_iq_en),
+      .cfg_ing_ctrl_iq_adapt     (cfg_ing_ctrl_iq_adapt),
+      .cfg_ing_ctrl_dc_shift     (cfg_ing_ctrl_dc_shift),
+      .cfg_ing_ctrl_iq_shift     (cfg_ing_ctrl_iq_shift),
+      .cfg_ing_ctrl_clip_freeze  (cfg_ing_ctrl_clip_freeze),
+      .cfg_ing_pwr_win_log2_words(cfg_ing_pwr_win_log2_words),
+      .cfg_ing_los_thresh        (cfg_ing_los_thresh),
+      .cfg_ing_los_words         (cfg_ing_los_words),
+      .cfg_ing_iq_host_x         (cfg_ing_iq_host_x),
+      .cfg_ing_iq_host_y         (cfg_ing_iq_host_y),
+      .ing_x_out                 (ing_x_out),
+      .ing_y_out                 (ing_y_out),
+      .ing_valid_out             (ing_valid_out),
+      .ing_token_out             (ing_token_out),
+      .st_ing_iq_x               (st_ing_iq_x),
+      .st_ing_iq_y               (st_ing_iq_y),
+      .st_ing_power              (st_ing_power),
+      .st_ing_dc                 (st_ing_dc),
+      .st_los                    (st_los),
+      .inc_clip_xi               (inc_clip_xi),
+      .inc_clip_xq               (inc_clip_xq),
+      .inc_clip_yi               (inc_clip_yi),
+      .inc_clip_yq               (inc_clip_yq)
+  );
+
+  // bulk cd
+  wire [SMP_BUS_W-1:0] cdb_x_out;
+  wire [SMP_BUS_W-1:0] cdb_y_out;
+  wire cdb_valid_out;
+  wire cdb_token_out;
+  wire [8*LANES-1:0] cdb_band_x;
+  wire [8*LANES-1:0] cdb_band_y;
+  wire cdb_bin_valid;
+  wire cdb_bin_half;
+  wire cdb_bin_token;
+
+  ldb_cd_bulk #(
+      .LANES(LANES)
+  ) u_cd_bulk (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .cdb_x_in      (ing_x_out),
+      .cdb_y_in      (ing_y_out),
+      .cdb_valid_in  (ing_valid_out),
+      .cdb_token_in  (ing_token_out),
+      .cdb_x_out     (cdb_x_out),
+      .cdb_y_out     (cdb_y_out),
+      .cdb_valid_out (cdb_valid_out),
+      .cdb_token_out (cdb_token_out),
+      .sh_cd_trim    (sh_cd_trim),
+      .sh_cd_edge    (sh_cd_edge),
+      .commit_now    (commit_now),
+      .cdc_start     (cdc_start),
+      .cdc_disp      (cdc_disp),
+      .cdc_busy      (cdc_busy),
+      .cdc_done      (cdc_done),
+      .st_cd_bank_sel(st_cd_bank_sel),
+      .cdb_band_x    (cdb_band_x),
+      .cdb_band_y    (cdb_band_y),
+      .cdb_bin_valid (cdb_bin_valid),
+      .cdb_bin_half  (cdb_bin_half),
+      .cdb_bin_token (cdb_bin_token)
+  );
+
+  // timing recovery
+  ldb_timing #(
+      .LANES(LANES)
+  ) u_timing (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .tr_band_x           (cdb_band_x),
+      .tr_band_y           (cdb_band_y),
+      .tr_bin_valid        (cdb_bin_valid),
+      .tr_bin_half         (cdb_bin_half),
+      .tr_bin_token        (cdb_bin_token),
+      .commit_now          (commit_now),
+      .cdc_disp            (cdc_disp),
+      .sh_sec_disp         (sh_sec_disp),
+      .sh_sec_ctrl_bypass  (sh_sec_ctrl_bypass),
+      .cfg_eff_tr_en       (cfg_eff_tr_en),
+      .cfg_tr_gain_kp_shift(cfg_tr_gain_kp_shift),
+      .cfg_tr_gain_ki_shift(cfg_tr_gain_ki_shift),
+      .cfg_tr_phase        (cfg_tr_phase),
+      .tr_phase_wr         (tr_phase_wr),
+      .tr_phase            (tr_phase),
+      .tr_valid            (tr_valid),
+      .st_tr_err           (st_tr_err)
+  );
+
+  // back-propagation sections
+  wire [SMP_BUS_W-1:0] dbp_x_out;
+  wire [SMP_BUS_W-1:0] dbp_y_out;
+  wire dbp_valid_out;
+  wire dbp_token_out;
+
+  ldb_dbp_chain #(
+      .LANES(LANES)
+  ) u_dbp_chain (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .commit_now           (commit_now),
+      .sh_sec_ctrl_bypass   (sh_sec_ctrl_bypass),
+      .sh_sec_ctrl_taylor2  (sh_sec_ctrl_taylor2),
+      .sh_sec_ctrl_smooth_en(sh_sec_ctrl_smooth_en),
+      .sh_sec_ctrl_taps     (sh_sec_ctrl_taps),
+      .sh_sec_gamma         (sh_sec_gamma),
+      .sh_sec_smooth        (sh_sec_smooth),
+      .sh_sec_coef          (sh_sec_coef),
+      .dbp_x_in             (cdb_x_out),
+      .dbp_y_in             (cdb_y_out),
+      .dbp_valid_in         (cdb_valid_out),
+      .dbp_token_in         (cdb_token_out),
+      .dbp_x_out            (dbp_x_out),
+      .dbp_y_out            (dbp_y_out),
+      .dbp_valid_out        (dbp_valid_out),
+      .dbp_token_out        (dbp_token_out)
+  );
+
+  // mimo equalizer
+  wire [SYM_BUS_W-1:0] mimo_x_out;
+  wire [SYM_BUS_W-1:0] mimo_y_out;
+  wire mimo_valid_out;
+  wire mimo_token_out;
+  wire [DD_BUS_W-1:0] cpr_err_x;
+  wire [DD_BUS_W-1:0] cpr_err_y;
+  wire cpr_err_valid;
+
+  ldb_mimo_eq #(
+      .LANES(LANES),
+      .UPD  (UPD)
+  ) u_mimo (
+      .clk                     (clk),
+      .rst_n                   (rst_sync_n),
+      .commit_now              (commit_now),
+      .sh_mimo_taps            (sh_mimo_taps),
+      .cfg_eff_mimo_mode       (cfg_eff_mimo_mode),
+      .cfg_mimo_ctrl_mu_shift  (cfg_mimo_ctrl_mu_shift),
+      .cfg_mimo_ctrl_init_spike(cfg_mimo_ctrl_init_spike),
+      .mimo_init               (mimo_init),
+      .cfg_mimo_cma_r2         (cfg_mimo_cma_r2),
+      .cfg_mimo_tap_sel_filter (cfg_mimo_tap_sel_filter),
+      .cfg_mimo_tap_sel_tap    (cfg_mimo_tap_sel_tap),
+      .cfg_mimo_tap_data       (cfg_mimo_tap_data),
+      .mimo_tap_wr             (mimo_tap_wr),
+      .st_mimo_tap             (st_mimo_tap),
+      .mimo_x_in               (dbp_x_out),
+      .mimo_y_in               (dbp_y_out),
+      .mimo_valid_in           (dbp_valid_out),
+      .mimo_token_in           (dbp_token_out),
+      .mimo_x_out              (mimo_x_out),
+      .mimo_y_out              (mimo_y_out),
+      .mimo_valid_out          (mimo_valid_out),
+      .mimo_token_out          (mimo_token_out),
+      .mup_dd_err_x            (cpr_err_x),
+      .mup_dd_err_y            (cpr_err_y),
+      .mup_dd_valid            (cpr_err_valid)
+  );
+
+  // frequency offset
+  wire [SYM_BUS_W-1:0] foe_x_out;
+  wire [SYM_BUS_W-1:0] foe_y_out;
+  wire foe_valid_out;
+  wire foe_token_out;
+  wire [ROT_BUS_W-1:0] foe_rot_out;
+
+  ldb_foe #(
+      .LANES(LANES),
+      .UPD  (UPD)
+  ) u_foe (
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .commit_now             (commit_now),
+      .cfg_eff_foe_en         (cfg_eff_foe_en),
+      .cfg_foe_ctrl_log2_avg  (cfg_foe_ctrl_log2_avg),
+      .cfg_foe_ctrl_gain_shift(cfg_foe_ctrl_gain_shift),
+      .cfg_foe_ctrl_acq       (cfg_foe_ctrl_acq),
+      .cfg_foe_freq           (cfg_foe_freq),
+      .foe_freq_wr            (foe_freq_wr),
+      .st_foe_est             (st_foe_est),
+      .st_foe_freq            (st_foe_freq),
+      .foe_x_in               (mimo_x_out),
+      .foe_y_in               (mimo_y_out),
+      .foe_valid_in           (mimo_valid_out),
+      .foe_token_in           (mimo_token_out),
+      .foe_x_out              (foe_x_out),
+      .foe_y_out              (foe_y_out),
+      .foe_valid_out          (foe_valid_out),
+      .foe_token_out          (foe_token_out),
+      .foe_rot_out            (foe_rot_out)
+  );
+
+  // carrier phase recovery
+  wire [SYM_BUS_W-1:0] cpr_x_out;
+  wire [SYM_BUS_W-1:0] cpr_y_out;
+  wire cpr_valid_out;
+  wire cpr_token_out;
+
+  ldb_cpr #(
+      .LANES(LANES),
+      .UPD  (UPD),
+      .ROT_W(ROT_W)
+  ) u_cpr (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .commit_now    (commit_now),
+      .sh_cpr_win    (sh_cpr_win),
+      .sh_format     (sh_format),
+      .cfg_eff_cpr_en(cfg_eff_cpr_en),
+      .cpr_x_in      (foe_x_out),
+      .cpr_y_in      (foe_y_out),
+      .cpr_rot_in    (foe_rot_out),
+      .cpr_valid_in  (foe_valid_out),
+      .cpr_token_in  (foe_token_out),
+      .cpr_x_out     (cpr_x_out),
+      .cpr_y_out     (cpr_y_out),
+      .cpr_valid_out (cpr_valid_out),
+      .cpr_token_out (cpr_token_out),
+      .cpr_err_x     (cpr_err_x),
+      .cpr_err_y     (cpr_err_y),
+      .cpr_err_valid (cpr_err_valid),
+      .st_cpr_phase_x(st_cpr_phase_x),
+      .st_cpr_phase_y(st_cpr_phase_y)
+  );
+
+  // demapper
+  wire [TDATA_W-1:0] dmp_llr_out;
+  wire [1:0] dmp_format_out;
+  wire dmp_valid_out;
+  wire dmp_token_out;
+
+  ldb_demap #(
+      .LANES(LANES)
+  ) u_demap (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .commit_now    (commit_now),
+      .sh_format     (sh_format),
+      .sh_llr_scale  (sh_llr_scale),
+      .dmp_x_in      (cpr_x_out),
+      .dmp_y_in      (cpr_y_out),
+      .dmp_valid_in  (cpr_valid_out),
+      .dmp_token_in  (cpr_token_out),
+      .dmp_llr_out   (dmp_llr_out),
+      .dmp_format_out(dmp_format_out),
+      .dmp_valid_out (dmp_valid_out),
+      .dmp_token_out (dmp_token_out)
+  );
+
+  // llr packer and stream output
+  ldb_llr_pack #(
+      .LANES(LANES)
+  ) u_llr_pack (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .cfg_eff_llr_en(cfg_eff_llr_en),
+      .pk_llr_in     (dmp_llr_out),
+      .pk_format_in  (dmp_format_out),
+      .pk_valid_in   (dmp_valid_out),
+      .pk_token_in   (dmp_token_out),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tuser  (m_axis_tuser),
+      .pk_token_out  (pk_token_out),
+      .inc_partial   (inc_partial),
+      .inc_overflow  (inc_overflow)
+  );
+
+endmodule
+
+`default_nettype wire
