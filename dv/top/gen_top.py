@@ -1,0 +1,160 @@
+#!/usr/bin/env python3
+"""Writes the top-level cases of dv/tests/cases/top_*.txt into build/cases/top."""
+
+import glob
+import os
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
+sys.path.insert(0, os.path.join(ROOT, "dv", "py"))
+import channel  # noqa: E402
+import coefs  # noqa: E402
+import waveform as wf  # noqa: E402
+
+OUT = os.path.join(ROOT, "build", "cases", "top")
+
+ING_CTRL = 0x0100
+ING_SKEW_INT = 0x0140
+ING_SKEW_COEF = 0x0180
+CD_DISP = 0x0200
+CD_TRIM = 0x0204
+CD_EDGE = 0x0208
+TR_GAIN = 0x0220
+SEC_BASE = 0x0400
+SEC_STRIDE = 0x80
+MIMO_CTRL = 0x0800
+MIMO_TAPS = 0x0804
+MIMO_CMA_R2 = 0x0808
+FOE_CTRL = 0x0900
+CPR_WIN = 0x0A00
+FORMAT = 0x0B00
+LLR_SCALE = 0x0B04
+
+SPARE_SYMBOLS = 256
+
+
+def read_case(path):
+    case = {}
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#")[0].strip()
+            if line:
+                key, value = line.split("=", 1)
+                case[key.strip()] = value.strip()
+    return case
+
+
+def floats(text):
+    return [float(v) for v in text.split(",")]
+
+
+def section_writes(section, disp, taps, gamma, bypass):
+    base = SEC_BASE + SEC_STRIDE * section
+    writes = [(base + 0x00, (0 if not bypass else 1) | (taps << 8)),
+              (base + 0x04, int(coefs.round_half_up(disp)) & 0xFFFF),
+              (base + 0x08, gamma)]
+    if bypass:
+        codes = np.zeros((13, 2), dtype=np.int64)
+        codes[0, 0] = coefs.COEF_ONE
+    else:
+        codes = coefs.quantize_sec_coef(coefs.lsco_taps(disp, taps), taps)
+    for j, word in enumerate(coefs.sec_coef_words(codes)):
+        writes.append((base + 0x40 + 4 * j, word))
+    return writes
+
+
+def register_plan(case, lanes):
+    disp = float(case["disp"])
+    section_disp = float(case["section_disp"])
+    taps = int(case["section_taps"])
+    gamma = int(case["section_gamma"])
+    active = int(case.get("sections", 1))
+    skew_word, skew_codes = coefs.skew_registers(floats(case["skew"]))
+
+    first = [(ING_CTRL, 1 | 2 | 4 | (10 << 4) | (12 << 8) | (4 << 16)),
+             (ING_SKEW_INT, skew_word)]
+    for lane in range(4):
+        for tap in range(coefs.SKEW_TAPS):
+            first.append((ING_SKEW_COEF + 4 * (8 * lane + tap), int(skew_codes[lane, tap]) & 0xFFF))
+    first += [(CD_DISP, int(coefs.round_half_up(disp - active * section_disp)) & 0xFFFF),
+              (CD_TRIM, 0),
+              (CD_EDGE, coefs.band_edge(lanes)),
+              (TR_GAIN, 5 | (12 << 8))]
+    for section in range(coefs.SECTIONS):
+        if section < active:
+            first += section_writes(section, section_disp, taps, gamma, False)
+        else:
+            first += section_writes(section, 0.0, 25, 0, True)
+    first += [(MIMO_TAPS, 15),
+              (MIMO_CTRL, int(case.get("mu_shift", 7)) | (1 << 9)),
+              (MIMO_CMA_R2, 524288),
+              (FOE_CTRL, 4 | (4 << 8) | (1 << 16)),
+              (CPR_WIN, 7),
+              (FORMAT, wf.FORMATS[case["format"]]["code"]),
+              (LLR_SCALE, 256)]
+
+    # moves dispersion from the section to the bulk filter, same total
+    swap_bulk = float(case["swap_bulk"])
+    second = [(CD_DISP, int(coefs.round_half_up(swap_bulk)) & 0xFFFF)]
+    second += section_writes(0, disp - swap_bulk - (active - 1) * section_disp, taps, gamma, False)
+    return first, second
+
+
+def write_case(name, case):
+    lanes = int(case["lanes"])
+    words = int(case["words"])
+    fmt = case["format"]
+    symbols = words * lanes // wf.SPS + SPARE_SYMBOLS
+    jones = wf.rotation_matrix(np.random.default_rng(int(case["jones_seed"])))
+    link = channel.LinearChannel(fmt, float(case["disp"]), float(case["snr_db"]), float(case["offset_hz"]),
+                                 0.0, jones, int(case["seed"]))
+    # files are written under a temporary name and renamed, because a run may be reading them
+    base = os.path.join(OUT, name)
+    temporary = os.path.join(OUT, ".%s.%d" % (name, os.getpid()))
+    channel.write_record(temporary, link, symbols)
+
+    first, second = register_plan(case, lanes)
+    with open(temporary + ".regs", "w") as handle:
+        for phase, writes in ((1, first), (2, second)):
+            for address, data in writes:
+                handle.write("%d %04x %08x\n" % (phase, address, data))
+
+    bursts = case.get("clip_bursts", "")
+    with open(temporary + ".cfg", "w") as handle:
+        handle.write("lanes=%d\nwords=%d\nsamples=%d\n" % (lanes, words, symbols * wf.SPS))
+        handle.write("format=%d\nbits_per_symbol=%d\n" % (wf.FORMATS[fmt]["code"],
+                                                          2 * wf.FORMATS[fmt]["bits_per_axis"]))
+        handle.write("rms=%s\n" % case["rms"])
+        for index, value in enumerate(floats(case["skew"])):
+            handle.write("skew%d=%r\n" % (index, value))
+        for index, value in enumerate(floats(case["dc"])):
+            handle.write("dc%d=%r\n" % (index, value))
+        for pol, value in enumerate(floats(case["q_gain"])):
+            handle.write("q_gain%d=%r\n" % (pol, value))
+        for pol, value in enumerate(floats(case["q_phase_deg"])):
+            handle.write("q_phase%d=%.12g\n" % (pol, np.deg2rad(value)))
+        handle.write("clip_gain=%s\n" % case.get("clip_gain", "1"))
+        for key in ("ctrl", "tr_start", "reset_words", "measure_words", "mimo_init"):
+            if key in case:
+                handle.write("%s=%s\n" % (key, case[key]))
+        for index, burst in enumerate(b for b in bursts.split(",") if b):
+            start, length = burst.split(":")
+            handle.write("burst%d_start=%s\nburst%d_words=%s\n" % (index, start, index, length))
+    for suffix in (".c64", ".bits", ".regs", ".cfg"):
+        os.replace(temporary + suffix, base + suffix)
+
+
+def main():
+    os.makedirs(OUT, exist_ok=True)
+    paths = sys.argv[1:] or sorted(glob.glob(os.path.join(ROOT, "dv", "tests", "cases", "top_*.txt")))
+    for path in paths:
+        name = os.path.splitext(os.path.basename(path))[0]
+        write_case(name, read_case(path))
+        print("wrote %s" % os.path.join(OUT, name))
+
+
+if __name__ == "__main__":
+    main()

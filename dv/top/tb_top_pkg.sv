@@ -1,0 +1,94 @@
+package tb_top_pkg;
+
+  localparam int MAX_LANES = 256;
+  localparam int ADC_BUS_MAX = 8 * MAX_LANES;
+  localparam int WORD_BUS_MAX = 20 * MAX_LANES;
+  localparam int BEAT_BUS_MAX = 30 * MAX_LANES;
+
+  localparam int B_ING = 0;
+  localparam int B_CDB = 1;
+  localparam int B_DBP = 2;
+  localparam int B_MIMO = 3;
+  localparam int B_FOE = 4;
+  localparam int B_CPR = 5;
+  localparam int Q_TR = 7;
+
+  // adc model
+  import "DPI-C" function int adc_open(input string base);
+  import "DPI-C" function int adc_cfg_int(
+    input string key,
+    input int fallback
+  );
+  import "DPI-C" function void adc_restart();
+  import "DPI-C" function void adc_next(
+    input int tr_phase,
+    output bit [ADC_BUS_MAX-1:0] xi,
+    output bit [ADC_BUS_MAX-1:0] xq,
+    output bit [ADC_BUS_MAX-1:0] yi,
+    output bit [ADC_BUS_MAX-1:0] yq
+  );
+
+  // chain model
+  import "DPI-C" function chandle top_model_new(input int lanes);
+  import "DPI-C" function void top_model_reset(input chandle model);
+  import "DPI-C" function void top_model_write(
+    input chandle model,
+    input int address,
+    input int data
+  );
+  import "DPI-C" function void top_model_commit(input chandle model);
+  import "DPI-C" function int top_model_step(
+    input chandle model,
+    input bit [ADC_BUS_MAX-1:0] xi,
+    input bit [ADC_BUS_MAX-1:0] xq,
+    input bit [ADC_BUS_MAX-1:0] yi,
+    input bit [ADC_BUS_MAX-1:0] yq
+  );
+  import "DPI-C" function string top_model_message(input chandle model);
+  import "DPI-C" function int top_model_pending(
+    input chandle model,
+    input int which
+  );
+  import "DPI-C" function int top_model_check_word(
+    input chandle model,
+    input int which,
+    input bit [WORD_BUS_MAX-1:0] x,
+    input bit [WORD_BUS_MAX-1:0] y,
+    input int token
+  );
+  import "DPI-C" function int top_model_check_beat(
+    input chandle model,
+    input bit [BEAT_BUS_MAX-1:0] data,
+    input int user
+  );
+  import "DPI-C" function int top_model_tr_next(input chandle model);
+  import "DPI-C" function int top_model_load_bits(
+    input string base,
+    input int bits_per_symbol
+  );
+  import "DPI-C" function int top_model_analyse(
+    input chandle model,
+    input int which,
+    input int first_word,
+    input int last_word,
+    output real snr_db,
+    output int errors,
+    output int bits
+  );
+
+  chandle model;
+  // low until the first reset, while the design runs from its power-up state
+  bit scoreboard_on;
+  longint checks;
+  int errors;
+
+  // set by the testbench around a TR_PHASE write
+  bit tr_write_pending;
+  int tr_write_value;
+
+  function automatic void fail(input string what);
+    errors++;
+    $error("tb_top: %s", what);
+  endfunction
+
+endpackage

@@ -1,0 +1,18 @@
+-f rtl/ldb_sim.f
+dv/checkers/ldb_apb_chk.sv
+dv/checkers/ldb_axis_chk.sv
+dv/model/ldbm_common.c
+dv/model/ldbm_fft.c
+dv/model/ldbm_cd.c
+dv/model/ldbm_dbp.c
+dv/model/ldbm_ingress.c
+dv/model/ldbm_mimo.c
+dv/model/ldbm_foe.c
+dv/model/ldbm_cpr.c
+dv/model/ldbm_output.c
+dv/model/ldbm_chain.c
+dv/top/adc_model.c
+dv/top/top_model.c
+dv/top/tb_top_pkg.sv
+dv/top/tb_top_mon.sv
+dv/top/tb_top.sv

@@ -1,0 +1,806 @@
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "svdpi.h"
+
+#include "adc_model.h"
+#include "../model/ldbm.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define BOUNDARIES 6
+#define QUEUE_WORDS 1024
+#define WORD_U32 (2 * LDBM_MAX_LANES * 20 / 32)
+#define BEAT_U32 (6 * LDBM_MAX_LANES * 5 / 32)
+#define TR_QUEUE 1024
+#define TR_SHIFT_BASE 12
+
+static const int boundary_width[BOUNDARIES] = {10, 10, 10, 12, 12, 12};
+static const char *const boundary_name[BOUNDARIES] = {"ing", "cdb", "dbp", "mimo", "foe", "cpr"};
+
+typedef struct {
+    uint32_t x[WORD_U32];
+    uint32_t y[WORD_U32];
+    int token;
+    long index;
+} queued_word;
+
+typedef struct {
+    queued_word *slot;
+    int head;
+    int count;
+    long pushed;
+} word_queue;
+
+typedef struct {
+    uint32_t data[BEAT_U32];
+    int user;
+} queued_beat;
+
+/* symbols and hard bits of one source (rtl or model) */
+typedef struct {
+    long words;
+    long capacity;
+    ldbm_cplx *symbol;
+    long llr_count;
+    long llr_capacity;
+    int8_t *llr;
+} record;
+
+typedef struct {
+    int lanes;
+    int log2_lanes;
+    ldbm_chain chain;
+    int sec_disp[LDBM_SECTIONS];
+    int mimo_filter;
+    int mimo_tap;
+
+    word_queue queue[BOUNDARIES];
+    queued_beat beat[QUEUE_WORDS];
+    int beat_head;
+    int beat_count;
+
+    ldbm_fft tone_x;
+    ldbm_fft tone_y;
+    int tr_en;
+    int kp_shift;
+    int ki_shift;
+    uint32_t phi;
+    int32_t integ;
+    int active_disp;
+    int tr_value[TR_QUEUE];
+    int tr_head;
+    int tr_count;
+    int last_error;
+
+    record source[2];
+    char message[512];
+    int dumped[BOUNDARIES];
+} top_model;
+
+static int log2_of(int n)
+{
+    int bits = 0;
+
+    while ((1 << bits) < n)
+        bits++;
+    return bits;
+}
+
+static int sext(uint32_t value, int width)
+{
+    return (int)ldbm_sext(value, width);
+}
+
+static void push_word(word_queue *queue, const ldbm_word *word, int lanes, int width, top_model *model, int which)
+{
+    queued_word *slot;
+
+    if (queue->count == QUEUE_WORDS) {
+        snprintf(model->message, sizeof(model->message), "%s queue overflow: the design emits no words",
+                 boundary_name[which]);
+        return;
+    }
+    slot = &queue->slot[(queue->head + queue->count) % QUEUE_WORDS];
+    memset(slot, 0, sizeof(*slot));
+    ldbm_pack_bus(word->x, lanes, width, slot->x);
+    ldbm_pack_bus(word->y, lanes, width, slot->y);
+    slot->token = word->token;
+    slot->index = queue->pushed++;
+    queue->count++;
+}
+
+static void clear_queues(top_model *model)
+{
+    int b;
+
+    for (b = 0; b < BOUNDARIES; b++) {
+        model->queue[b].head = 0;
+        model->queue[b].count = 0;
+        model->queue[b].pushed = 0;
+    }
+    model->beat_head = 0;
+    model->beat_count = 0;
+    model->tr_head = 0;
+    model->tr_count = 0;
+}
+
+static void clear_record(record *rec)
+{
+    rec->words = 0;
+    rec->llr_count = 0;
+}
+
+void top_model_reset(void *handle)
+{
+    top_model *model = (top_model *)handle;
+    int s;
+
+    ldbm_chain_init(&model->chain, model->lanes);
+    for (s = 0; s < LDBM_SECTIONS; s++)
+        model->sec_disp[s] = 0;
+    model->mimo_filter = 0;
+    model->mimo_tap = 0;
+    ldbm_fft_init(&model->tone_x, model->lanes);
+    ldbm_fft_init(&model->tone_y, model->lanes);
+    model->tr_en = 0;
+    model->kp_shift = 6;
+    model->ki_shift = 14;
+    model->phi = 0;
+    model->integ = 0;
+    model->active_disp = 0;
+    model->last_error = 0;
+    memset(model->dumped, 0, sizeof(model->dumped));
+    clear_queues(model);
+    clear_record(&model->source[0]);
+    clear_record(&model->source[1]);
+    model->message[0] = 0;
+}
+
+void *top_model_new(int lanes)
+{
+    top_model *model = (top_model *)calloc(1, sizeof(top_model));
+    int b;
+
+    model->lanes = lanes;
+    model->log2_lanes = log2_of(lanes);
+    for (b = 0; b < BOUNDARIES; b++)
+        model->queue[b].slot = (queued_word *)calloc(QUEUE_WORDS, sizeof(queued_word));
+    top_model_reset(model);
+    return model;
+}
+
+/* register writes as the interface specification defines them, full strobes only */
+void top_model_write(void *handle, int address, int data)
+{
+    top_model *model = (top_model *)handle;
+    ldbm_chain *chain = &model->chain;
+    ldbm_ing_cfg *ing = &chain->direct.ing;
+    uint32_t d = (uint32_t)data;
+
+    if (address >= 0x0180 && address < 0x0200) {
+        int entry = (address - 0x0180) / 4;
+        chain->shadow.ing.coef[entry / 8][entry % 8] = sext(d & 0xfff, 12);
+        return;
+    }
+    if (address >= 0x0400 && address < 0x0700) {
+        int s = (address - 0x0400) / 0x80;
+        int offset = (address - 0x0400) % 0x80;
+        ldbm_sec_cfg *sec = &chain->shadow.dbp.sec[s];
+
+        if (offset == 0x00) {
+            sec->bypass = d & 1;
+            sec->taylor2 = (d >> 1) & 1;
+            sec->smooth_en = (d >> 2) & 1;
+            sec->taps = (d >> 8) & 31;
+        } else if (offset == 0x04) {
+            model->sec_disp[s] = sext(d & 0xffff, 16);
+        } else if (offset == 0x08) {
+            sec->gamma = d & 0xffff;
+        } else if (offset == 0x0c) {
+            sec->smooth = d & 0x3fffffff;
+        } else if (offset >= 0x40 && offset < 0x40 + 4 * LDBM_SEC_TAPS) {
+            int j = (offset - 0x40) / 4;
+            sec->coef_re[j] = sext(d & 0x3ff, 10);
+            sec->coef_im[j] = sext((d >> 16) & 0x3ff, 10);
+        }
+        return;
+    }
+
+    switch (address) {
+    case 0x0008:
+        chain->direct.llr_en = (d >> 1) & 1;
+        model->tr_en = (d >> 2) & 1;
+        chain->direct.foe.foe_en = (d >> 3) & 1;
+        chain->direct.cpr_en = (d >> 4) & 1;
+        chain->direct.mimo.mode = (d >> 5) & 3;
+        break;
+    case 0x0100:
+        ing->dc_en = d & 1;
+        ing->iq_en = (d >> 1) & 1;
+        ing->iq_adapt = (d >> 2) & 1;
+        ing->dc_shift = (d >> 4) & 15;
+        ing->iq_shift = (d >> 8) & 15;
+        ing->clip_freeze = (d >> 16) & 255;
+        break;
+    case 0x0104:
+        ing->log2_words = d & 15;
+        break;
+    case 0x0108:
+        ing->los_thresh = d & 0xffff;
+        ing->los_words = (d >> 16) & 0xffff;
+        break;
+    case 0x0110:
+    case 0x0114:
+        ing->host_gain[(address - 0x0110) / 4] = d & 0xfff;
+        ing->host_phase[(address - 0x0110) / 4] = (d >> 16) & 0xfff;
+        break;
+    case 0x0140: {
+        int k;
+        for (k = 0; k < LDBM_ADC_LANES; k++)
+            chain->shadow.ing.delay[k] = (d >> (4 * k)) & 7;
+        break;
+    }
+    case 0x0200:
+        chain->shadow.cd_disp = sext(d & 0xffff, 16);
+        break;
+    case 0x0204:
+        chain->shadow.cd.trim = sext(d & 31, 5);
+        break;
+    case 0x0208:
+        chain->shadow.cd.edge = d & 0x7ff;
+        break;
+    case 0x0220:
+        model->kp_shift = d & 31;
+        model->ki_shift = (d >> 8) & 31;
+        break;
+    case 0x0224:
+        model->phi = (d & 0xffff) << 16;
+        model->integ = 0;
+        break;
+    case 0x0800:
+        chain->direct.mimo.mu_shift = d & 15;
+        chain->direct.mimo.init_spike = (d >> 9) & 1;
+        if ((d >> 8) & 1)
+            ldbm_mimo_request_init(&chain->mimo);
+        break;
+    case 0x0804:
+        chain->shadow.mimo_taps = d & 15;
+        break;
+    case 0x0808:
+        chain->direct.mimo.cma_r2 = d & 0xfffff;
+        break;
+    case 0x0810:
+        model->mimo_filter = d & 3;
+        model->mimo_tap = (d >> 8) & 15;
+        break;
+    case 0x0814:
+        ldbm_mimo_host_write(&chain->mimo, model->mimo_filter, model->mimo_tap, d);
+        break;
+    case 0x0900:
+        chain->direct.foe.log2_avg = d & 15;
+        chain->direct.foe.gain_shift = (d >> 8) & 15;
+        chain->direct.foe.acq = (d >> 16) & 1;
+        break;
+    case 0x0904:
+        ldbm_foe_write(&chain->foe, d & 0xffffff);
+        break;
+    case 0x0a00:
+        chain->shadow.cpr_m1 = d & 7;
+        break;
+    case 0x0b00:
+        chain->shadow.format = d & 3;
+        break;
+    case 0x0b04:
+        chain->shadow.llr_scale = d & 0xfff;
+        break;
+    default:
+        break;
+    }
+}
+
+void top_model_commit(void *handle)
+{
+    ldbm_chain_commit(&((top_model *)handle)->chain);
+}
+
+static int link_disp(const top_model *model)
+{
+    int64_t sum = 0;
+    int s;
+
+    for (s = 0; s < LDBM_SECTIONS; s++)
+        if (!model->chain.shadow.dbp.sec[s].bypass)
+            sum += model->sec_disp[s];
+    if (sum > 32767)
+        sum = 32767;
+    if (sum < -32767)
+        sum = -32767;
+    return model->chain.shadow.cd_disp + (int)sum;
+}
+
+static int64_t gain_term(int error, int shift)
+{
+    int64_t h = shift >= 1 ? (int64_t)1 << (shift - 1) : 0;
+
+    return ldbm_asr(((int64_t)error << 16) + h, shift);
+}
+
+/* godard detector and loop filter of the timing page, once per block */
+static void timing_block(top_model *model, const ldbm_cplx *bins_x, const ldbm_cplx *bins_y)
+{
+    int lanes = model->lanes;
+    int n = 4 * lanes;
+    int log2_n = log2_of(n);
+    int64_t sum = 0;
+    int delta;
+    int pol;
+    int error;
+    int64_t integ;
+
+    for (delta = -lanes / 8; delta < lanes / 8; delta++) {
+        int64_t angle = ((int64_t)1015068 * model->active_disp * delta + ((int64_t)1 << (13 + log2_n)));
+        int theta = (int)(ldbm_asr(angle, 14 + log2_n) & 1023);
+        ldbm_cplx c;
+
+        ldbm_sincos(theta, &c);
+        for (pol = 0; pol < 2; pol++) {
+            const ldbm_cplx *bins = pol ? bins_y : bins_x;
+            ldbm_cplx u = bins[(n - lanes + delta) % n];
+            ldbm_cplx v = bins[(n + lanes + delta) % n];
+            int32_t pr = ldbm_round((int64_t)u.re * v.re + (int64_t)u.im * v.im, TR_SHIFT_BASE - log2_n, 16);
+            int32_t pi = ldbm_round((int64_t)u.im * v.re - (int64_t)u.re * v.im, TR_SHIFT_BASE - log2_n, 16);
+
+            sum += ldbm_round((int64_t)pr * c.im + (int64_t)pi * c.re, 10, 16);
+        }
+    }
+    error = ldbm_round(sum, model->log2_lanes - 3, 16);
+    model->last_error = error;
+    if (!model->tr_en)
+        return;
+
+    integ = (int64_t)model->integ + gain_term(error, model->ki_shift);
+    if (integ > 2147483647LL)
+        integ = 2147483647LL;
+    if (integ < -2147483647LL)
+        integ = -2147483647LL;
+    model->integ = (int32_t)integ;
+    model->phi = (uint32_t)((int64_t)model->phi + gain_term(error, model->kp_shift) + model->integ);
+    if (model->tr_count < TR_QUEUE) {
+        model->tr_value[(model->tr_head + model->tr_count) % TR_QUEUE] = (int)(model->phi >> 16);
+        model->tr_count++;
+    }
+}
+
+static void record_symbols(record *rec, const ldbm_cplx *x, const ldbm_cplx *y, int syms)
+{
+    if (rec->words == rec->capacity) {
+        rec->capacity = rec->capacity ? 2 * rec->capacity : 4096;
+        rec->symbol = (ldbm_cplx *)realloc(rec->symbol, sizeof(ldbm_cplx) * 2 * syms * rec->capacity);
+    }
+    memcpy(rec->symbol + 2 * syms * rec->words, x, sizeof(ldbm_cplx) * syms);
+    memcpy(rec->symbol + 2 * syms * rec->words + syms, y, sizeof(ldbm_cplx) * syms);
+    rec->words++;
+}
+
+static void record_llrs(record *rec, const uint32_t *beat, int count)
+{
+    int i;
+
+    if (rec->llr_count + count > rec->llr_capacity) {
+        rec->llr_capacity = rec->llr_capacity ? 2 * rec->llr_capacity : 1 << 18;
+        rec->llr = (int8_t *)realloc(rec->llr, (size_t)rec->llr_capacity);
+    }
+    for (i = 0; i < count; i++)
+        rec->llr[rec->llr_count++] = (int8_t)ldbm_sext(ldbm_get_bits(beat, 5 * i, 5), 5);
+}
+
+/* one ADC word, returns the beats it completes */
+int top_model_step(void *handle, const svBitVecVal *xi, const svBitVecVal *xq, const svBitVecVal *yi,
+                   const svBitVecVal *yq)
+{
+    top_model *model = (top_model *)handle;
+    ldbm_chain *chain = &model->chain;
+    static int32_t raw[LDBM_ADC_LANES][LDBM_MAX_LANES];
+    static ldbm_cplx bins_x[LDBM_MAX_N];
+    static ldbm_cplx bins_y[LDBM_MAX_N];
+    const svBitVecVal *bus[LDBM_ADC_LANES];
+    int lanes = model->lanes;
+    int beats;
+    int k;
+    int l;
+    int i;
+
+    bus[0] = xi;
+    bus[1] = xq;
+    bus[2] = yi;
+    bus[3] = yq;
+    for (k = 0; k < LDBM_ADC_LANES; k++)
+        for (l = 0; l < lanes; l++)
+            raw[k][l] = (int32_t)ldbm_sext(ldbm_get_bits((const uint32_t *)bus[k], 8 * l, 8), 8);
+
+    beats = ldbm_chain_step(chain, raw);
+
+    if (chain->ing_out.count) {
+        const ldbm_word *word = &chain->ing_out.word[0];
+        int token_x;
+        int token_y;
+
+        ldbm_fft_step(&model->tone_y, word->y, word->token, bins_y, &token_y);
+        if (ldbm_fft_step(&model->tone_x, word->x, word->token, bins_x, &token_x)) {
+            if (token_x)
+                model->active_disp = link_disp(model);
+            timing_block(model, bins_x, bins_y);
+        }
+    }
+
+    for (i = 0; i < chain->ing_out.count; i++)
+        push_word(&model->queue[0], &chain->ing_out.word[i], lanes, 10, model, 0);
+    for (i = 0; i < chain->cd_out.count; i++)
+        push_word(&model->queue[1], &chain->cd_out.word[i], lanes, 10, model, 1);
+    for (i = 0; i < chain->dbp_out.count; i++)
+        push_word(&model->queue[2], &chain->dbp_out.word[i], lanes, 10, model, 2);
+    for (i = 0; i < chain->mimo_out.count; i++)
+        push_word(&model->queue[3], &chain->mimo_out.word[i], lanes / 2, 12, model, 3);
+    for (i = 0; i < chain->foe_out.count; i++)
+        push_word(&model->queue[4], &chain->foe_out.word[i], lanes / 2, 12, model, 4);
+    for (i = 0; i < chain->cpr_out.count; i++) {
+        push_word(&model->queue[5], &chain->cpr_out.word[i], lanes / 2, 12, model, 5);
+        record_symbols(&model->source[1], chain->cpr_out.word[i].x, chain->cpr_out.word[i].y, lanes / 2);
+    }
+
+    for (i = 0; i < beats; i++) {
+        queued_beat *slot;
+        int j;
+
+        if (model->beat_count == QUEUE_WORDS) {
+            snprintf(model->message, sizeof(model->message), "beat queue overflow: the design sends no beats");
+            break;
+        }
+        slot = &model->beat[(model->beat_head + model->beat_count) % QUEUE_WORDS];
+        memset(slot, 0, sizeof(*slot));
+        for (j = 0; j < 6 * lanes; j++)
+            ldbm_put_bits(slot->data, 5 * j, 5, (uint64_t)(int64_t)chain->beat[i][j]);
+        slot->user = chain->beat_user[i];
+        model->beat_count++;
+        record_llrs(&model->source[1], slot->data, 6 * lanes);
+    }
+    return beats;
+}
+
+const char *top_model_message(void *handle)
+{
+    return ((top_model *)handle)->message;
+}
+
+int top_model_pending(void *handle, int which)
+{
+    top_model *model = (top_model *)handle;
+
+    if (which < BOUNDARIES)
+        return model->queue[which].count;
+    if (which == BOUNDARIES)
+        return model->beat_count;
+    return model->tr_count;
+}
+
+static void dump_word(int which, const queued_word *expect, const svBitVecVal *x, const svBitVecVal *y, int lanes,
+                      int width)
+{
+    int pol;
+    int l;
+
+    for (pol = 0; pol < 2; pol++) {
+        const uint32_t *seen = (const uint32_t *)(pol ? y : x);
+        const uint32_t *want = pol ? expect->y : expect->x;
+
+        printf("first mismatch %s word %ld %s design:", boundary_name[which], expect->index, pol ? "Y" : "X");
+        for (l = 0; l < lanes; l++)
+            printf(" %d%+dj", sext((uint32_t)ldbm_get_bits(seen, 2 * width * l, width), width),
+                   sext((uint32_t)ldbm_get_bits(seen, 2 * width * l + width, width), width));
+        printf("\nfirst mismatch %s word %ld %s model: ", boundary_name[which], expect->index, pol ? "Y" : "X");
+        for (l = 0; l < lanes; l++)
+            printf(" %d%+dj", sext((uint32_t)ldbm_get_bits(want, 2 * width * l, width), width),
+                   sext((uint32_t)ldbm_get_bits(want, 2 * width * l + width, width), width));
+        printf("\n");
+    }
+}
+
+/* 0 when the design word equals the next model word, else 1 with a message */
+int top_model_check_word(void *handle, int which, const svBitVecVal *x, const svBitVecVal *y, int token)
+{
+    top_model *model = (top_model *)handle;
+    word_queue *queue = &model->queue[which];
+    int width = boundary_width[which];
+    int lanes = which < 3 ? model->lanes : model->lanes / 2;
+    queued_word *expect;
+    int pol;
+    int l;
+
+    if (queue->count == 0) {
+        snprintf(model->message, sizeof(model->message), "%s: word with no model word pending",
+                 boundary_name[which]);
+        return 1;
+    }
+    expect = &queue->slot[queue->head];
+    queue->head = (queue->head + 1) % QUEUE_WORDS;
+    queue->count--;
+
+    if (which == 5) {
+        ldbm_cplx sx[LDBM_MAX_SYMS];
+        ldbm_cplx sy[LDBM_MAX_SYMS];
+
+        ldbm_unpack_bus((const uint32_t *)x, lanes, width, sx);
+        ldbm_unpack_bus((const uint32_t *)y, lanes, width, sy);
+        record_symbols(&model->source[0], sx, sy, lanes);
+    }
+
+    if (token != expect->token) {
+        snprintf(model->message, sizeof(model->message), "%s word %ld: token %d, model %d", boundary_name[which],
+                 expect->index, token, expect->token);
+        return 1;
+    }
+    for (pol = 0; pol < 2; pol++) {
+        const uint32_t *seen = (const uint32_t *)(pol ? y : x);
+        const uint32_t *want = pol ? expect->y : expect->x;
+
+        for (l = 0; l < lanes; l++) {
+            int si = sext((uint32_t)ldbm_get_bits(seen, 2 * width * l, width), width);
+            int sq = sext((uint32_t)ldbm_get_bits(seen, 2 * width * l + width, width), width);
+            int wi = sext((uint32_t)ldbm_get_bits(want, 2 * width * l, width), width);
+            int wq = sext((uint32_t)ldbm_get_bits(want, 2 * width * l + width, width), width);
+
+            if (si != wi || sq != wq) {
+                if (!model->dumped[which])
+                    dump_word(which, expect, x, y, lanes, width);
+                model->dumped[which] = 1;
+                snprintf(model->message, sizeof(model->message),
+                         "%s word %ld %s lane %d: design (%d, %d), model (%d, %d)", boundary_name[which],
+                         expect->index, pol ? "Y" : "X", l, si, sq, wi, wq);
+                return 1;
+            }
+        }
+    }
+    return 0;
+}
+
+int top_model_check_beat(void *handle, const svBitVecVal *data, int user)
+{
+    top_model *model = (top_model *)handle;
+    int count = 6 * model->lanes;
+    queued_beat *expect;
+    int i;
+
+    record_llrs(&model->source[0], (const uint32_t *)data, count);
+    if (model->beat_count == 0) {
+        snprintf(model->message, sizeof(model->message), "beat with no model beat pending");
+        return 1;
+    }
+    expect = &model->beat[model->beat_head];
+    model->beat_head = (model->beat_head + 1) % QUEUE_WORDS;
+    model->beat_count--;
+
+    if (user != expect->user) {
+        snprintf(model->message, sizeof(model->message), "TUSER %d, model %d", user, expect->user);
+        return 1;
+    }
+    for (i = 0; i < count; i++) {
+        int seen = sext((uint32_t)ldbm_get_bits((const uint32_t *)data, 5 * i, 5), 5);
+        int want = sext((uint32_t)ldbm_get_bits(expect->data, 5 * i, 5), 5);
+
+        if (seen != want) {
+            snprintf(model->message, sizeof(model->message), "LLR %d: design %d, model %d", i, seen, want);
+            return 1;
+        }
+    }
+    return 0;
+}
+
+/* next tr_phase of the loop model, -1 when none is pending */
+int top_model_tr_next(void *handle)
+{
+    top_model *model = (top_model *)handle;
+    int value;
+
+    if (model->tr_count == 0)
+        return -1;
+    value = model->tr_value[model->tr_head];
+    model->tr_head = (model->tr_head + 1) % TR_QUEUE;
+    model->tr_count--;
+    return value;
+}
+
+int top_model_tr_error(void *handle)
+{
+    return ((top_model *)handle)->last_error;
+}
+
+/* transmitted bits of one symbol, i bits then q bits, as the generator wrote them */
+static int8_t *sent_bits;
+static long sent_symbols;
+static int sent_per_symbol;
+
+int top_model_load_bits(const char *base, int bits_per_symbol)
+{
+    char path[600];
+    FILE *file;
+    long size;
+
+    snprintf(path, sizeof(path), "%s.bits", base);
+    file = fopen(path, "rb");
+    if (!file)
+        return -1;
+    fseek(file, 0, SEEK_END);
+    size = ftell(file);
+    fseek(file, 0, SEEK_SET);
+    free(sent_bits);
+    sent_bits = (int8_t *)malloc((size_t)size);
+    if (fread(sent_bits, 1, (size_t)size, file) != (size_t)size) {
+        fclose(file);
+        return -2;
+    }
+    fclose(file);
+    sent_per_symbol = bits_per_symbol;
+    sent_symbols = size / (2 * bits_per_symbol);
+    return 0;
+}
+
+static int sent_bit(long symbol, int pol, int bit)
+{
+    return sent_bits[(symbol * 2 + pol) * sent_per_symbol + bit];
+}
+
+/* rotate a decided qpsk symbol (bits i, q) by quarter turns */
+static void rotate_bits(int i_bit, int q_bit, int quarter, int *ri, int *rq)
+{
+    int re = i_bit ? -1 : 1;
+    int im = q_bit ? -1 : 1;
+    int k;
+
+    for (k = 0; k < quarter; k++) {
+        int t = re;
+        re = -im;
+        im = t;
+    }
+    *ri = re < 0;
+    *rq = im < 0;
+}
+
+/*
+ * qpsk only: for every output polarization the sent polarization, symbol lag
+ * and quarter turn are found on the first symbols of the window, then snr
+ * (demapper input against the sent symbols) and ber (llr signs) are taken
+ * over the window.
+ */
+int top_model_analyse(void *handle, int which, int first_word, int last_word, double *snr_db, int *errors,
+                      int *bits)
+{
+    top_model *model = (top_model *)handle;
+    record *rec = &model->source[which];
+    int syms = model->lanes / 2;
+    long first = (long)first_word * syms;
+    long last = (long)last_word * syms;
+    double signal = 0.0;
+    double noise = 0.0;
+    int pol;
+
+    *errors = 0;
+    *bits = 0;
+    if (sent_per_symbol != 2 || last_word > rec->words || 2 * (long)last_word * model->lanes > rec->llr_count ||
+        first_word >= last_word) {
+        printf("analysis %s: words %d to %d asked, %ld symbol words and %ld llrs held, %d bits per symbol\n",
+               which ? "model" : "design", first_word, last_word, rec->words, rec->llr_count, sent_per_symbol);
+        return -1;
+    }
+
+    for (pol = 0; pol < 2; pol++) {
+        int best_match = -1;
+        int best_pol = 0;
+        int best_lag = 0;
+        int best_quarter = 0;
+        int tx;
+        int lag;
+        int quarter;
+        long m;
+        double cr = 0.0;
+        double ci = 0.0;
+        double power = 0.0;
+        double a_re;
+        double a_im;
+
+        for (tx = 0; tx < 2; tx++)
+            for (lag = -syms - 64; lag <= syms + 64; lag++)
+                for (quarter = 0; quarter < 4; quarter++) {
+                    int match = 0;
+
+                    for (m = first; m < first + 512 && m < last; m++) {
+                        long s = m + lag;
+                        long word = m / syms;
+                        long at = 2 * model->lanes * word + 2 * ((m % syms) + pol * syms);
+                        int ri;
+                        int rq;
+
+                        if (s < 0 || s >= sent_symbols)
+                            continue;
+                        rotate_bits(rec->llr[at] < 0, rec->llr[at + 1] < 0, quarter, &ri, &rq);
+                        match += (ri == sent_bit(s, tx, 0)) + (rq == sent_bit(s, tx, 1));
+                    }
+                    if (match > best_match) {
+                        best_match = match;
+                        best_pol = tx;
+                        best_lag = lag;
+                        best_quarter = quarter;
+                    }
+                }
+
+        /* least-squares gain of the rotated symbols against the sent ones */
+        for (m = first; m < last; m++) {
+            long s = m + best_lag;
+            long word = m / syms;
+            ldbm_cplx z = rec->symbol[2 * syms * word + pol * syms + m % syms];
+            double zr = z.re;
+            double zi = z.im;
+            double tr;
+            double ti;
+            long at = 2 * model->lanes * word + 2 * ((m % syms) + pol * syms);
+            int ri;
+            int rq;
+            int k;
+
+            if (s < 0 || s >= sent_symbols)
+                continue;
+            for (k = 0; k < best_quarter; k++) {
+                double t = zr;
+                zr = -zi;
+                zi = t;
+            }
+            tr = sent_bit(s, best_pol, 0) ? -1.0 : 1.0;
+            ti = sent_bit(s, best_pol, 1) ? -1.0 : 1.0;
+            cr += zr * tr + zi * ti;
+            ci += zi * tr - zr * ti;
+            power += tr * tr + ti * ti;
+
+            rotate_bits(rec->llr[at] < 0, rec->llr[at + 1] < 0, best_quarter, &ri, &rq);
+            *errors += (ri != sent_bit(s, best_pol, 0)) + (rq != sent_bit(s, best_pol, 1));
+            *bits += 2;
+        }
+        a_re = cr / power;
+        a_im = ci / power;
+        for (m = first; m < last; m++) {
+            long s = m + best_lag;
+            long word = m / syms;
+            ldbm_cplx z = rec->symbol[2 * syms * word + pol * syms + m % syms];
+            double zr = z.re;
+            double zi = z.im;
+            double tr;
+            double ti;
+            int k;
+
+            if (s < 0 || s >= sent_symbols)
+                continue;
+            for (k = 0; k < best_quarter; k++) {
+                double t = zr;
+                zr = -zi;
+                zi = t;
+            }
+            tr = sent_bit(s, best_pol, 0) ? -1.0 : 1.0;
+            ti = sent_bit(s, best_pol, 1) ? -1.0 : 1.0;
+            zr -= a_re * tr - a_im * ti;
+            zi -= a_re * ti + a_im * tr;
+            noise += zr * zr + zi * zi;
+        }
+        signal += (a_re * a_re + a_im * a_im) * power;
+        printf("analysis %s pol %c: sent pol %c, lag %d symbols, quarter turns %d\n", which ? "model" : "design",
+               pol ? 'Y' : 'X', best_pol ? 'Y' : 'X', best_lag, best_quarter);
+    }
+    *snr_db = noise > 0.0 ? 10.0 * log10(signal / noise) : 99.0;
+    return 0;
+}
+
+#ifdef __cplusplus
+}
+#endif
