@@ -27,6 +27,22 @@ static void load_spike(ldbm_mimo *mimo)
     mimo->acc_re[FILTER_YY][LDBM_MIMO_CENTRE] = 8192 << 8;
 }
 
+static void load_taps(ldbm_mimo *mimo, const ldbm_mimo_cfg *cfg)
+{
+    int filter;
+    int j;
+
+    if (cfg->init_spike) {
+        load_spike(mimo);
+        return;
+    }
+    for (filter = 0; filter < 4; filter++)
+        for (j = 0; j < LDBM_MIMO_TAPS; j++) {
+            mimo->acc_re[filter][j] = mimo->host_re[filter][j] * 256;
+            mimo->acc_im[filter][j] = mimo->host_im[filter][j] * 256;
+        }
+}
+
 void ldbm_mimo_init(ldbm_mimo *mimo, int lanes)
 {
     memset(mimo, 0, sizeof(*mimo));
@@ -150,7 +166,13 @@ int ldbm_mimo_step(ldbm_mimo *mimo, const ldbm_mimo_cfg *cfg, const ldbm_word *i
     int k;
     int j;
 
+    /* an init served at input word 0 forms no window, and the update from output word 0 is kept */
     if (!mimo->hold.count) {
+        if (mimo->init_pending) {
+            load_taps(mimo, cfg);
+            mimo->init_pending = 0;
+            mimo->first_update = 0;
+        }
         ldbm_lookahead_advance(&mimo->hold, in);
         return 0;
     }
@@ -159,16 +181,7 @@ int ldbm_mimo_step(ldbm_mimo *mimo, const ldbm_mimo_cfg *cfg, const ldbm_word *i
     if (cur->token)
         mimo->taps = ldbm_mimo_tap_count(cfg->taps);
     if (mimo->init_pending) {
-        int filter;
-
-        if (cfg->init_spike)
-            load_spike(mimo);
-        else
-            for (filter = 0; filter < 4; filter++)
-                for (j = 0; j < LDBM_MIMO_TAPS; j++) {
-                    mimo->acc_re[filter][j] = mimo->host_re[filter][j] * 256;
-                    mimo->acc_im[filter][j] = mimo->host_im[filter][j] * 256;
-                }
+        load_taps(mimo, cfg);
         mimo->init_pending = 0;
         mimo->first_update = word + 1;
     } else if (word - LDBM_MIMO_D_UPD >= mimo->first_update) {
