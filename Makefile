@@ -3,6 +3,7 @@ BUILD ?= build
 T ?=
 
 include tools/tools.mk
+include syn/synth.mk
 
 LINT_LANES := 64 256
 VERILATOR_LINT := verilator --lint-only -Wall --top-module ldb_top

@@ -1,0 +1,361 @@
+Synthesis
+=========
+
+Lorne-DBP is synthesized unit by unit for the ASAP7 PDK at the slow corner
+(SS NLDM libraries, regular threshold), against one clock ``clk`` of
+2.083 ns (480 MHz). The platform's don't-use cells are barred, and RAM
+macros are taken from their Liberty views. Every register keeps the polarity
+of the RTL so that the netlist can be checked for equivalence register by
+register. The tool, its version and its options are listed in
+``tools/README.rst``.
+
+Constraints
+-----------
+
+The constraints are in ``syn/ldb.sdc``. They are the same for every unit and
+for the top, and are written for layout as well. Times are in picoseconds, the unit of the ASAP7
+libraries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Value
+     - Reason
+   * - Clock ``clk``
+     - 2083 ps
+     - 122.88 GS/s per polarization divided by the 256-sample word.
+   * - Maximum input delay, all inputs but ``clk``
+     - 416.6 ps (a fifth of the period)
+     - Every input is driven by a register on ``clk`` in the neighbouring
+       unit or in the logic around the block. This covers its
+       clock-to-output delay and the route between the blocks.
+   * - Maximum output delay, all outputs
+     - 416.6 ps
+     - Every output is captured by a register on ``clk`` in the next unit or
+       outside the block. This covers its setup time and the route.
+   * - Minimum input and output delay
+     - 0 ps
+     - The far register is assumed to change right at the clock edge and to
+       need no more hold time than a register inside the block, so hold is
+       repaired inside the block.
+
+``rst_n`` carries the same input delays as the data inputs because its
+release from the reset synchronizer must meet recovery at every register.
+There are no false paths or multicycle paths.
+
+Running
+-------
+
+A run is started from the repository root.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - What it runs
+   * - ``make synth UNIT=<module> LANES=<n>``
+     - One module at one width. ``UNIT`` defaults to ``ldb_top``.
+   * - ``make synth-units``
+     - The list ``SYN_UNITS`` in ``syn/synth.mk``, one unit after the other.
+       Every unit is run, and the target fails at the end if any unit
+       failed.
+
+The design is read from ``syn/synth.f``, which is ``rtl/ldb.f`` plus
+``syn/ldb_dbp_section.v``. That wrapper holds one back-propagation section
+(``ldb_dbp_nl`` followed by ``ldb_dbp_fir``), which ``ldb_dbp_chain``
+repeats six times. Each run writes its results into
+``build/syn/<module>_l<LANES>/``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``netlist.v``
+     - Gate netlist.
+   * - ``cells.txt``
+     - Cell count and area by cell.
+   * - ``timing.txt``
+     - Cells, registers, area and slack.
+   * - ``worst_path.txt``
+     - The worst path of each kind, with every cell on it.
+   * - ``result.txt``
+     - Cells, registers, area, worst setup slack and the ends of the worst
+       path, one ``name=value`` per line.
+
+Every run prints one line ``synth <module> LANES=<n> cells=<c> wns=<ps> ps``,
+followed by the ends of the worst path when the clock is missed. A run fails
+when synthesis fails, when the netlist or the timing estimate is missing or
+cannot be parsed, or when the worst setup slack is negative.
+
+The worst setup slack is the synthesis tool's estimate after layout, which
+includes wire loads, the clock tree and the buffers at the ports. The
+netlist leaves the buffering of high fan-out nets to layout, so the timing
+of the netlist as written (ideal clocks, no buffers) is far more negative on
+those nets. That figure is kept in ``timing.txt`` for reference and does not
+decide a run. Hold is not timed in synthesis. The minimum delays of the SDC
+take effect in layout.
+
+Results
+-------
+
+The table was measured with the commands given in its last column, on one
+machine with 8 threads. The slack is near zero wherever the clock is met,
+because synthesis trades every picosecond to spare for area.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - LANES
+     - Cells
+     - Worst setup slack (ps)
+     - Worst path start
+     - Worst path end
+     - Measured by
+   * - ``ldb_regs``
+     - 256
+     - 14,393
+     - 12
+     - ``paddr[3]``
+     - ``mimo_init``
+     - ``make synth-units``
+   * - ``ldb_ingress``
+     - 16
+     - 211,861
+     - 5
+     - ``u_skew.coef_act[73]``
+     - ``u_skew.pair[478]``
+     - ``make synth-units``
+   * - ``ldb_fft``
+     - 16
+     - 68,743
+     - 1
+     - ``s1_half_q``
+     - ``g_stage1[14].u_twiddle_bot.g_multiply.re_re_q[28]``
+     - ``make synth-units``
+   * - ``ldb_ifft``
+     - 16
+     - 79,101
+     - 39
+     - ``half_pipe_q[5]``
+     - ``g_stage1[13].u_twiddle1.g_multiply.re_re_q[29]``
+     - ``make synth-units``
+   * - ``ldb_cd_bulk``
+     - 16
+     - 485,972
+     - 13
+     - ``u_ifft_y.half_pipe_q[5]``
+     - ``u_ifft_y.g_stage1[9].u_twiddle1.g_multiply.re_im_q[29]``
+     - ``make synth-units``
+   * - ``ldb_timing``
+     - 16
+     - 16,915
+     - 13
+     - ``tr_band_y[1]``
+     - ``gen_slot[0].gen_pol[1].prod_rr[30]``
+     - ``make synth-units``
+   * - ``ldb_dbp_section``
+     - 16
+     - 522,508
+     - -1
+     - ``u_fir.g_lane[11].g_tap[1].x_ri_s3[2]``
+     - ``u_fir.g_lane[11].x_ri_s4[23]``
+     - ``make synth-units``
+   * - ``ldb_mimo_eq``
+     - 16
+     - 1,383,969
+     - -280
+     - ``cfg_eff_mimo_mode[1]``
+     - ``u_update.g_filter[2].g_tap[5].u_grad.g_sym[2].rr[24]``
+     - ``make synth-units``
+   * - ``ldb_foe``
+     - 16
+     - 112,700
+     - -39
+     - ``foe_x_in[85]``
+     - ``u_est.g_pol[0].g_sym[4].u_power.zq_ii[22]``
+     - ``make synth-units``
+   * - ``ldb_foe``
+     - 64
+     - 417,176
+     - -119
+     - ``foe_y_in[181]``
+     - ``u_est.g_pol[1].g_sym[8].u_power.zq_ii[22]``
+     - ``make synth-units``
+   * - ``ldb_cpr``
+     - 16
+     - 332,523
+     - 9
+     - ``u_line.g_macros.rrow_sel_q``
+     - ``u_derot_x.g_sym[7].qc_s21[23]``
+     - ``make synth-units``
+   * - ``ldb_demap``
+     - 16
+     - 40,996
+     - 21
+     - ``scale_s2[2]``
+     - ``g_axis[6].g_bit[1].product[25]``
+     - ``make synth-units``
+   * - ``ldb_llr_pack``
+     - 16
+     - 9,953
+     - 176
+     - ``cfg_eff_llr_en``
+     - ``held[0][114]``
+     - ``make synth-units``
+   * - ``ldb_timing``
+     - 256
+     - 259,333
+     - 29
+     - ``tr_band_x[83]``
+     - ``gen_slot[1].gen_pol[0].prod_ir[30]``
+     - ``make synth UNIT=ldb_timing LANES=256``
+   * - ``ldb_ingress``
+     - 64
+     - 754,634
+     - 21
+     - ``u_skew.coef_act[182]``
+     - ``u_skew.pair[6430]``
+     - ``make synth UNIT=ldb_ingress LANES=64``
+   * - ``ldb_dbp_section``
+     - 64
+     - 2,117,565
+     - 15
+     - ``u_nl.nl_gamma_active[2]``
+     - ``u_nl.g_lane[52].gamma_product_s7[31]``
+     - ``make synth UNIT=ldb_dbp_section LANES=64``
+   * - ``ldb_cd_bulk``
+     - 64
+     - 2,355,657
+     - -214
+     - ``u_ifft_x.half_pipe_q[9]``
+     - ``u_ifft_x.g_stage1[6].u_twiddle1.g_multiply.im_im_q[27]``
+     - ``make synth UNIT=ldb_cd_bulk LANES=64``
+   * - ``ldb_cpr``
+     - 64
+     - 1,434,925
+     - -34
+     - ``u_dd_x.g_upd[8].table_s25[14]``
+     - ``u_dd_x.g_upd[12].ic_s26[23]``
+     - ``make synth UNIT=ldb_cpr LANES=64``
+   * - ``ldb_fft``
+     - 256
+     - 1,982,962
+     - 6
+     - ``s1_half_q``
+     - ``g_stage1[133].u_twiddle_bot.g_multiply.im_re_q[27]``
+     - ``make synth UNIT=ldb_fft LANES=256``
+   * - ``ldb_ifft``
+     - 256
+     - 2,204,101
+     - -150
+     - ``half_pipe_q[13]``
+     - ``g_stage1[168].u_twiddle1.g_multiply.re_re_q[29]``
+     - ``make synth UNIT=ldb_ifft LANES=256``
+   * - ``ldb_demap``
+     - 256
+     - 706,231
+     - 27
+     - ``scale_s2[2]``
+     - ``g_axis[174].g_bit[0].product[24]``
+     - ``make synth UNIT=ldb_demap LANES=256``
+   * - ``ldb_llr_pack``
+     - 256
+     - 165,642
+     - 155
+     - ``cfg_eff_llr_en``
+     - ``held[0][834]``
+     - ``make synth UNIT=ldb_llr_pack LANES=256``
+
+``make synth-units`` took four and a half minutes and at most 4 GB of
+memory. The largest single runs above (two million cells) took under two and
+a half minutes and 8 GB.
+
+Units that miss the clock
+-------------------------
+
+Each case gives the file, the path and the slack. The RTL is left as it is
+until its owner has changed it, and the slack figures will move with any
+change of the text.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and width
+     - Worst path
+     - Slack (ps)
+     - Cause and likely fix
+   * - ``ldb_mimo_eq`` at 16
+     - ``cfg_eff_mimo_mode`` to ``u_update.g_filter[2].g_tap[5].u_grad.g_sym[2].rr``
+     - -280
+     - ``mup_use_dd`` is decoded from the port in ``rtl/ldb_mimo_update.v``
+       (line 235) and selects the error of every gradient product in the
+       same clock as the multiply in ``rtl/ldb_mimo_grad.v``. The decoded
+       select should be registered. Inside the filter, the tap mask
+       (``mimo_mask_used``) in front of the tap products of
+       ``ldb_mimo_sym`` is also about 35 ps late by the per-module
+       estimate.
+   * - ``ldb_foe`` at 16 and 64
+     - ``foe_x_in`` and ``foe_y_in`` to ``u_est.g_pol[*].g_sym[*].u_power.zq_ii``
+     - -39 and -119
+     - ``rtl/ldb_foe_est.v`` (lines 93 to 113) feeds the input word through
+       the previous-symbol select straight into the products of
+       ``ldb_foe_power``. The input budget leaves too little of the clock
+       for the multiply, and the loss grows with LANES. The input words
+       should be registered before the products.
+   * - ``ldb_dbp_section`` at 16
+     - ``u_fir.g_lane[11].g_tap[1].x_ri_s3`` to ``u_fir.g_lane[11].x_ri_s4``
+     - -1
+     - ``rtl/ldb_dbp_fir.v`` (lines 221 to 236) adds the 13 tap products in
+       one clock. At 64 lanes the same path meets the clock with 15 ps to
+       spare, so the margin is at the level of the scatter between runs.
+       Splitting the tap sum over two clocks would give it room.
+   * - ``ldb_cpr`` at 64
+     - ``u_dd_x.g_upd[8].table_s25`` to ``u_dd_x.g_upd[12].ic_s26``
+     - -34
+     - In ``rtl/ldb_cpr_dd.v`` (lines 71 to 116) one table word drives the
+       products of several lanes, and its fan-out grows with LANES. The
+       same unit meets the clock at 16 lanes. Copies of ``table_s25`` per
+       group of lanes would shorten the path.
+   * - ``ldb_ifft`` at 256, ``ldb_cd_bulk`` at 64
+     - ``half_pipe_q`` to ``g_stage1[*].u_twiddle1.g_multiply``
+     - -150 and -214
+     - In ``rtl/ldb_ifft.v`` (lines 80 to 97) one bit of ``half_pipe_q``
+       selects the twiddle of every first-stage multiplier. At 256 lanes its
+       fan-out tree alone takes about 330 ps. Inside ``ldb_cd_bulk`` the die
+       is larger, so the same path misses at 64 lanes. The forward FFT
+       registers the select next to its use (``s1_half_q``) and meets the
+       clock at 256 lanes. The same change, or one copy of the select per
+       group of lanes, would fix the inverse FFT.
+
+``ldb_regs`` meets the clock, but its worst path is combinational from the
+APB address (``paddr``) to ``mimo_init`` (``rtl/ldb_regs.v``, line 848).
+At the top that output sets ``mup_init_req`` in ``ldb_mimo_update`` after
+little logic, so the whole path should fit, but it crosses a unit boundary
+and no unit run times it as one path.
+
+Not run
+-------
+
+The following has not been run, and these gaps stand as known issues.
+
+* The assembled top (``make synth`` of ``ldb_top`` at LANES = 256 and
+  480 MHz) is still owed. Runs of single units at reduced width hide the
+  widest fan-out paths and never time the paths between units. The inverse
+  FFT shows the first effect, since it meets the clock at 16 lanes and is
+  150 ps late at 256. The full-width top is to be timed from synthesized
+  lane slices and must fail when a unit is missing or narrower. That flow
+  is not built. By the sizes measured above, a flat run of ``ldb_top`` at 16
+  lanes holds about 5.7 million cells and would need about 22 GB, close to
+  the 24 GiB of one machine. At full width it is far beyond that.
+* Full width is measured only for ``ldb_regs``, ``ldb_timing``,
+  ``ldb_fft``, ``ldb_ifft``, ``ldb_demap`` and ``ldb_llr_pack``. The other
+  units grow about linearly with LANES (one section takes 8 GB at 64
+  lanes, and ``ldb_mimo_eq`` has 1.4 million cells at 16), so their
+  full-width runs are expected to exceed one machine as well.
+* ``ldb_dbp_chain`` is timed through one section. Six sections in one run
+  were not synthesized.
+* Hold is not timed in synthesis, and the netlists have been neither
+  simulated nor checked for equivalence against the RTL.

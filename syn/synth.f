@@ -1,0 +1,2 @@
+-f rtl/ldb.f
+syn/ldb_dbp_section.v
