@@ -1,0 +1,185 @@
+`default_nettype none
+
+module ldb_cpr_est #(
+    parameter integer LANES = 256
+) (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire [ 24*(LANES/2)-1:0] sym_in,
+    input  wire [              1:0] format_s2,
+    input  wire                     valid_s6,
+    input  wire [              7:0] term_en_s6,
+    input  wire                     prev_en_s6,
+    input  wire                     next_en_s6,
+    input  wire                     valid_s13,
+    input  wire                     valid_s18,
+    output wire [16*(LANES/16)-1:0] theta_s19,
+    output wire [             15:0] theta_carry
+);
+
+  localparam integer SYMS = LANES / 2;
+  localparam integer GROUPS = SYMS / 8;
+  localparam integer PHASES = 32;
+  localparam integer DIST_W = 13;
+  localparam integer GROUP_W = 16;
+  localparam integer SUM_W = 19;
+  localparam integer PAIR_W = 17;
+  localparam integer STEP_W = 7;
+  localparam integer PREFIX_LEVELS = 4;
+
+  // distances, stage 4
+  wire [PHASES*DIST_W-1:0] dist_s4[0:SYMS-1];
+
+  genvar s, k, b, t, l;
+  generate
+    for (s = 0; s < SYMS; s = s + 1) begin : g_sym
+      ldb_cpr_dist u_dist (
+          .clk      (clk),
+          .z_i      (sym_in[24*s+:12]),
+          .z_q      (sym_in[24*s+12+:12]),
+          .format_s2(format_s2),
+          .dist_s4  (dist_s4[s])
+      );
+    end
+  endgenerate
+
+  // group sums, stages 5 and 6
+  reg [GROUP_W-1:0] group_s6[0:GROUPS-1][0:PHASES-1];
+  reg [GROUP_W-1:0] hist0[0:GROUPS-1][0:PHASES-1];
+  reg [GROUP_W-1:0] hist1[0:GROUPS-1][0:PHASES-1];
+
+  generate
+    for (k = 0; k < GROUPS; k = k + 1) begin : g_group
+      for (b = 0; b < PHASES; b = b + 1) begin : g_phase
+        reg [DIST_W:0] pair_s5[0:3];
+        integer p;
+
+        always @(posedge clk) begin
+          for (p = 0; p < 4; p = p + 1) begin
+            pair_s5[p] <= {1'b0, dist_s4[8*k+2*p][DIST_W*b+:DIST_W]} +
+                {1'b0, dist_s4[8*k+2*p+1][DIST_W*b+:DIST_W]};
+          end
+        end
+
+        always @(posedge clk) begin
+          group_s6[k][b] <= {2'b00, pair_s5[0]} + {2'b00, pair_s5[1]} + {2'b00, pair_s5[2]} +
+              {2'b00, pair_s5[3]};
+        end
+
+        always @(posedge clk) begin
+          if (valid_s6) begin
+            hist1[k][b] <= hist0[k][b];
+            hist0[k][b] <= group_s6[k][b];
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // window sums, stages 7 and 8
+  wire [PHASES*SUM_W-1:0] window_s8[0:GROUPS-1];
+
+  generate
+    for (k = 0; k < GROUPS; k = k + 1) begin : g_window
+      for (b = 0; b < PHASES; b = b + 1) begin : g_phase
+        wire [GROUP_W-1:0] term[0:7];
+
+        for (t = 0; t < 8; t = t + 1) begin : g_term
+          localparam integer J = k + t - 3;
+          if (J < 0 && J + GROUPS >= 0) begin : g_prev
+            assign term[t] = (term_en_s6[t] && prev_en_s6) ? hist1[J+GROUPS][b] : {GROUP_W{1'b0}};
+          end else if (J >= 0 && J < GROUPS) begin : g_this
+            assign term[t] = term_en_s6[t] ? hist0[J][b] : {GROUP_W{1'b0}};
+          end else if (J >= GROUPS && J < 2 * GROUPS) begin : g_next
+            assign term[t] = (term_en_s6[t] && next_en_s6) ? group_s6[J-GROUPS][b] : {GROUP_W{1'b0}};
+          end else begin : g_none
+            assign term[t] = {GROUP_W{1'b0}};
+          end
+        end
+
+        reg [PAIR_W-1:0] pair_s7[0:3];
+        reg [SUM_W-1:0] sum_s8;
+        integer p;
+
+        always @(posedge clk) begin
+          for (p = 0; p < 4; p = p + 1) begin
+            pair_s7[p] <= {1'b0, term[2*p]} + {1'b0, term[2*p+1]};
+          end
+          sum_s8 <= {2'b00, pair_s7[0]} + {2'b00, pair_s7[1]} + {2'b00, pair_s7[2]} +
+              {2'b00, pair_s7[3]};
+        end
+
+        assign window_s8[k][SUM_W*b+:SUM_W] = sum_s8;
+      end
+    end
+  endgenerate
+
+  // first phase index, stage 13
+  wire [4:0] index_s13[0:GROUPS-1];
+
+  generate
+    for (k = 0; k < GROUPS; k = k + 1) begin : g_argmin
+      ldb_cpr_argmin #(
+          .SUM_W(SUM_W)
+      ) u_argmin (
+          .clk  (clk),
+          .sums (window_s8[k]),
+          .index(index_s13[k])
+      );
+    end
+  endgenerate
+
+  // wrapped steps, stage 14
+  reg [4:0] index_last;
+  reg [STEP_W-1:0] prefix[0:PREFIX_LEVELS][0:GROUPS-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) index_last <= 5'd16;
+    else if (valid_s13) index_last <= index_s13[GROUPS-1];
+  end
+
+  generate
+    for (k = 0; k < GROUPS; k = k + 1) begin : g_step
+      wire [4:0] index_before = (k == 0) ? index_last : index_s13[(k+GROUPS-1)%GROUPS];
+      wire [4:0] step = index_s13[k] - index_before;
+
+      // a step of 16 counts as -16
+      always @(posedge clk) begin
+        prefix[0][k] <= {{(STEP_W - 5) {step[4]}}, step};
+      end
+    end
+
+    // prefix, stages 15 to 18
+    for (l = 0; l < PREFIX_LEVELS; l = l + 1) begin : g_prefix
+      for (k = 0; k < GROUPS; k = k + 1) begin : g_node
+        always @(posedge clk) begin
+          if (k >= (1 << l)) prefix[l+1][k] <= prefix[l][k] + prefix[l][k-(1<<l)];
+          else prefix[l+1][k] <= prefix[l][k];
+        end
+      end
+    end
+  endgenerate
+
+  // group phases and carried phase, stage 19
+  reg [15:0] carry;
+  reg [15:0] theta [0:GROUPS-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) carry <= 16'd0;
+    else if (valid_s18) carry <= carry + {prefix[PREFIX_LEVELS][GROUPS-1], 9'd0};
+  end
+
+  generate
+    for (k = 0; k < GROUPS; k = k + 1) begin : g_theta
+      always @(posedge clk) begin
+        theta[k] <= carry + {prefix[PREFIX_LEVELS][k], 9'd0};
+      end
+      assign theta_s19[16*k+:16] = theta[k];
+    end
+  endgenerate
+
+  assign theta_carry = carry;
+
+endmodule
+
+`default_nettype wire

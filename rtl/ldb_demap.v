@@ -1,0 +1,167 @@
+`default_nettype none
+
+module ldb_demap #(
+    parameter integer LANES = 256
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    commit_now,
+    input  wire [             1:0] sh_format,
+    input  wire [            11:0] sh_llr_scale,
+    input  wire [24*(LANES/2)-1:0] dmp_x_in,
+    input  wire [24*(LANES/2)-1:0] dmp_y_in,
+    input  wire                    dmp_valid_in,
+    input  wire                    dmp_token_in,
+    output wire [    30*LANES-1:0] dmp_llr_out,
+    output reg  [             1:0] dmp_format_out,
+    output reg                     dmp_valid_out,
+    output reg                     dmp_token_out
+);
+
+  `include "ldb_params.vh"
+
+  localparam integer AXES = 2 * LANES;
+  localparam integer METRIC_W = 14;
+  localparam integer PROD_W = 27;
+
+  // active copies, taken with the token at the input
+  reg  [ 1:0] format_active;
+  reg  [11:0] scale_active;
+  wire [ 1:0] format_s0 = dmp_token_in ? sh_format : format_active;
+  wire [11:0] scale_s0 = dmp_token_in ? sh_llr_scale : scale_active;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      format_active <= FMT_QPSK;
+      scale_active  <= 12'd256;
+    end else if (commit_now || (dmp_valid_in && dmp_token_in)) begin
+      format_active <= sh_format;
+      scale_active  <= sh_llr_scale;
+    end
+  end
+
+  // word tags
+  reg [ 3:1] valid_tag;
+  reg [ 3:1] token_tag;
+  reg [ 1:0] format_s1;
+  reg [ 1:0] format_s2;
+  reg [ 1:0] format_s3;
+  reg [11:0] scale_s1;
+  reg [11:0] scale_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_tag <= 3'b000;
+      token_tag <= 3'b000;
+      format_s1 <= FMT_QPSK;
+      format_s2 <= FMT_QPSK;
+      format_s3 <= FMT_QPSK;
+      scale_s1 <= 12'd0;
+      scale_s2 <= 12'd0;
+      dmp_valid_out <= 1'b0;
+      dmp_token_out <= 1'b0;
+      dmp_format_out <= FMT_QPSK;
+    end else begin
+      valid_tag[1] <= dmp_valid_in;
+      token_tag[1] <= dmp_valid_in && dmp_token_in && !commit_now;
+      format_s1 <= format_s0;
+      scale_s1 <= scale_s0;
+      valid_tag[2] <= valid_tag[1];
+      token_tag[2] <= token_tag[1] && !commit_now;
+      format_s2 <= format_s1;
+      scale_s2 <= scale_s1;
+      valid_tag[3] <= valid_tag[2];
+      token_tag[3] <= token_tag[2] && !commit_now;
+      format_s3 <= format_s2;
+      dmp_valid_out <= valid_tag[3];
+      dmp_token_out <= token_tag[3] && !commit_now;
+      dmp_format_out <= format_s3;
+    end
+  end
+
+  // metrics, then scaled metrics of every axis
+  wire [AXES*3*PROD_W-1:0] scaled_s3;
+  wire [12*AXES-1:0] axis_in = {dmp_y_in, dmp_x_in};
+
+  genvar a, p;
+  generate
+    for (a = 0; a < AXES; a = a + 1) begin : g_axis
+      wire signed [METRIC_W-1:0] metric[0:2];
+
+      ldb_dmp_axis u_axis (
+          .clk       (clk),
+          .format_s1 (format_s1),
+          .value     (axis_in[12*a+:12]),
+          .metric0_s2(metric[0]),
+          .metric1_s2(metric[1]),
+          .metric2_s2(metric[2])
+      );
+
+      for (p = 0; p < 3; p = p + 1) begin : g_bit
+        reg signed [PROD_W-1:0] product;
+        always @(posedge clk) product <= metric[p] * $signed({1'b0, scale_s2});
+        assign scaled_s3[PROD_W*(3*a+p)+:PROD_W] = product;
+      end
+    end
+  endgenerate
+
+  // round, saturate and place densely
+  reg [3:0] llr_shift;
+  always @(*) begin
+    case (format_s3)
+      2'd1: llr_shift = 4'd14;
+      2'd2: llr_shift = 4'd13;
+      default: llr_shift = 4'd15;
+    endcase
+  end
+
+  wire [AXES*3*LLR_W-1:0] llr_s3;
+
+  generate
+    for (a = 0; a < 3 * AXES; a = a + 1) begin : g_llr
+      wire signed [PROD_W:0] half = $signed({{PROD_W{1'b0}}, 1'b1} << (llr_shift - 4'd1));
+      wire signed [PROD_W:0] rounded = $signed(scaled_s3[PROD_W*a+:PROD_W]) + half;
+      wire signed [PROD_W:0] shifted = rounded >>> llr_shift;
+      assign llr_s3[LLR_W*a+:LLR_W] = (shifted > 15) ? 5'sd15 :
+          (shifted < -15) ? -5'sd15 : shifted[LLR_W-1:0];
+    end
+
+    // LLR k of symbol s comes from axis 2s (I) or 2s+1 (Q)
+    for (p = 0; p < LLR_BEAT; p = p + 1) begin : g_place
+      localparam integer QAM64_AXIS = 2 * (p / 6) + ((p % 6) / 3);
+      localparam integer QAM64_BIT = (p % 6) % 3;
+      wire [LLR_W-1:0] qpsk;
+      wire [LLR_W-1:0] qam16;
+      wire [LLR_W-1:0] qam64 = llr_s3[LLR_W*(3*QAM64_AXIS+QAM64_BIT)+:LLR_W];
+
+      if (p < 2 * LANES) begin : g_qpsk
+        assign qpsk = llr_s3[LLR_W*(3*p)+:LLR_W];
+      end else begin : g_qpsk_none
+        assign qpsk = {LLR_W{1'b0}};
+      end
+
+      if (p < 4 * LANES) begin : g_qam16
+        localparam integer QAM16_AXIS = 2 * (p / 4) + ((p % 4) / 2);
+        localparam integer QAM16_BIT = (p % 4) % 2;
+        assign qam16 = llr_s3[LLR_W*(3*QAM16_AXIS+QAM16_BIT)+:LLR_W];
+      end else begin : g_qam16_none
+        assign qam16 = {LLR_W{1'b0}};
+      end
+
+      reg [LLR_W-1:0] llr_out;
+
+      always @(posedge clk) begin
+        case (format_s3)
+          2'd1: llr_out <= qam16;
+          2'd2: llr_out <= qam64;
+          default: llr_out <= qpsk;
+        endcase
+      end
+
+      assign dmp_llr_out[LLR_W*p+:LLR_W] = llr_out;
+    end
+  endgenerate
+
+endmodule
+
+`default_nettype wire
