@@ -168,7 +168,7 @@ normally sets ``C0 + 2·C1 + 2·C2 = 512``.
 
 SEC_GAMMA (G) is unsigned 16 bits. Before rounding the phase is
 ``φ ≈ G·(|X|² + |Y|²) / 2^33`` rad with the power in squared 10-bit LSB,
-so the host writes ``G = round(2^33 · (8/9) · γ · L_eff / A)``, where A is
+so the host writes ``G = round(2^33 · (8/9) · γ · L_eff · A)``, where A is
 the power in W of one squared LSB and L_eff the effective length of the
 step. The Manakov factor 8/9 is part of G and nowhere else.
 
