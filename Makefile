@@ -9,25 +9,32 @@ LINT_LANES := 64 256
 VERILATOR_LINT := verilator --lint-only -Wall --top-module ldb_top
 SLANG := slang --top ldb_top -q
 
-.PHONY: all lint cases test elab clean
+.PHONY: all check lint cases pyselftest test elab clean
 
 # test inputs are generated into build/cases, never kept in git
 CASE_GENERATORS := $(sort $(wildcard dv/*/gen_*.py))
 
 all: lint test elab
 
-lint:
-	@for l in $(LINT_LANES); do \
-	  echo "lint LANES=$$l"; \
-	  $(VERILATOR_LINT) -f rtl/ldb_l$$l.f rtl/lint_waivers.vlt || exit 1; \
-	  $(SLANG) -f rtl/ldb_l$$l.f || exit 1; \
-	done
+lint: $(addprefix lint-,$(LINT_LANES))
+
+lint-%:
+	@echo "lint LANES=$*"
+	@$(VERILATOR_LINT) -f rtl/ldb_l$*.f rtl/lint_waivers.vlt
+	@$(SLANG) -f rtl/ldb_l$*.f
 
 cases:
 	@for g in $(CASE_GENERATORS); do python3 $$g >/dev/null || { echo "case generator $$g failed"; exit 1; }; done
 
-test: cases
+pyselftest:
+	@python3 dv/py/selftest.py
+
+test: cases $(if $(T),,pyselftest)
 	@dv/run_tests.sh $(SIM_HOOK) $(BUILD)/test $(T)
+
+# the CI entry: everything in parallel, the test summary repeated last
+check: lint elab test
+	@tail -n 1 $(BUILD)/test/summary.txt
 
 elab:
 	@for l in $(LINT_LANES); do \

@@ -33,10 +33,11 @@ while read -r name flist top seed args; do
   fi
 done <"$list"
 
+mkdir -p "$build"
 if [[ $ran -eq 0 ]]; then
   echo "no test matched '${only}'"
   exit 1
 fi
 echo "known failures: $known_fail"
-echo "tests: $passed passed, $failed failed"
+echo "tests: $passed passed, $failed failed" | tee "$build/summary.txt"
 [[ $failed -eq 0 ]]
