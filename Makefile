@@ -9,7 +9,7 @@ LINT_LANES := 64 256
 VERILATOR_LINT := verilator --lint-only -Wall --top-module ldb_top
 SLANG := slang --top ldb_top -q
 
-.PHONY: all check lint cases pyselftest test elab clean
+.PHONY: all check lint cases pyselftest test elab sweep dbp-gain clean
 
 # test inputs are generated into build/cases, never kept in git
 CASE_GENERATORS := $(sort $(wildcard dv/*/gen_*.py))
@@ -40,6 +40,13 @@ elab:
 	@for l in $(LINT_LANES); do \
 	  $(ELAB_HOOK) rtl/ldb.f ldb_top $$l $(BUILD)/elab_l$$l || exit 1; \
 	done
+
+# double-precision measurements; SWEEP_ARGS=--long for the full grids
+sweep:
+	@python3 dv/py/sweep.py $(SWEEP_ARGS)
+
+dbp-gain:
+	@python3 dv/py/dbp_gain.py $(SWEEP_ARGS)
 
 clean:
 	rm -rf $(BUILD)

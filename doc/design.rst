@@ -152,6 +152,15 @@ result, so the most negative code never appears. Where a unit page says
 only where a unit page says so. Angles are fractions of a turn in two's
 complement, so they wrap for free.
 
+The boundary widths were checked against the accuracy target by running the
+double-precision chain with each width applied (``make sweep
+SWEEP_ARGS=--long``, 10 to 20 dB in 1 dB steps, every format). The largest
+penalty against the unquantized chain was 0.012 dB for the 10-bit samples,
+0.001 dB for the 12-bit symbols and 0.031 dB for all widths together, on the
+rows without cycle slips. The 5-bit LLRs cost 0.13 dB at LLR_SCALE 256 and
+0.06 dB at 512. The internal widths of each unit are given on its page, and
+the accuracy of the whole bit-true chain is given in ``accuracy.rst``.
+
 Commit token
 ------------
 
