@@ -1213,6 +1213,17 @@ module tb_regs #(
 
   task automatic test_stall;
     int nows;
+
+    // commit before the first valid word after reset
+    traffic_on = 1'b0;
+    reset_and_wait();
+    wr(16'h001C, 32'd40);
+    stall_setting = 40;
+    nows = commit_nows;
+    commit_ok();
+    wait_commit_done();
+    check(commit_nows == nows + 1, "commit before any valid word ends through commit_now");
+
     reset_and_wait();
     traffic_on = 1'b1;
     pk_words   = 4;
@@ -1281,6 +1292,16 @@ module tb_regs #(
     rd(16'h0210, 32'd1930);
     rd(16'h0214, 32'd70);
     check(regs_cd_secsum == 16'd70, "CD_SECSUM output");
+
+    // a bypass change with the estimate unchanged still moves the bulk filter
+    wr(16'h0400, 32'h1901);
+    starts = gen_starts;
+    commit_ok();
+    wait_commit_done();
+    check(gen_starts == starts + 1 && gen_disp == 16'd2030, "bypass change writes a new bank");
+    rd(16'h0210, 32'd2030);
+    rd(16'h0214, 32'hFFE2);
+    wr(16'h0400, 32'h1900);
 
     // a restart whose start meets the done of the run it replaces
     starts = gen_starts;
