@@ -372,3 +372,162 @@ estimated at about 850 ps of slack. The worst path starts with the buffer
 tree of the active G, which drives the multipliers of every lane, so its
 fan-out at LANES = 256 is 16 times larger. About 81 % of the cells are in
 the FIR, so a section at LANES = 256 is roughly 8 million cells.
+
+Linear invariant
+----------------
+
+With SEC_GAMMA at zero in every section, the bulk filter and the sections
+form one linear filter. The chain must then equal the compensating response
+``exp(−j·2π·A·D·(f/fs)²)`` of the summed dispersion D, which is CD_DISP plus
+the dispersion of every active section, delayed by LANES + CD_TRIM samples.
+This is checked at the top level on ``ldb_top`` at LANES = 16, where the bulk
+filter covers ±468 ps/nm and each section up to 150 ps/nm.
+
+Each case programs manual mode with every loop off, the ingress DC and IQ
+correction off, CD_TRIM = 0, CD_EDGE = 19 (the signal band plus 2.5 GHz),
+SEC_GAMMA = 0 and the 10-bit LS-CO taps of each active section for its
+dispersion and tap count. The other sections are bypassed. All settings take
+effect with one commit. The ADC ports are driven with 1,600 words of noiseless
+QPSK at 2 samples per symbol (RRC roll-off 0.1) that carries the summed
+dispersion, at 24 ADC codes RMS per part, which is 96 LSB at the ingress
+output. Most cases leave random gaps in ``adc_valid``.
+
+A monitor bound to ``ldb_top`` records every word at ``ing_*_out`` and at
+``dbp_*_out``. After the simulation a NumPy checker filters the recorded
+ingress words with the ideal response over the whole record and compares the
+result with the section output. The comparison starts 16 words after the
+commit token plus the spread of the response, and it ends where the ingress
+record can no longer supply the response. About 24,700 complex samples per
+polarization are compared. The SNR is the power of the ideal output over the
+power of the error, taken over both polarizations.
+
+Bound
+~~~~~
+
+The error power may be at most 1.25 times the error of a double-precision
+model of the same settings, plus twice the rounding noise of the chain. The
+model runs the overlap-save of the bulk CD page (N = 4·LANES, bins above
+CD_EDGE zeroed) and the section FIRs with the 10-bit taps as programmed. Its
+error is the overlap-save floor together with the LS-CO fit error of the
+sections. The rounding noise is 0.41 LSB² per complex sample for the bulk
+filter at L = 16 (bulk CD page, Verification) and 1/6 LSB² for the output
+rounding of each active FIR. The operator adds none, because with G = 0 it
+returns its input unchanged. The case generator computes the bound from the
+field before the simulation, so it never depends on the design output.
+
+Note that the band edge matters. With every bin kept (CD_EDGE = 32), the
+double-precision SNR at +468 ps/nm falls from 25.3 dB to 18.9 dB, because
+the ideal response is all-pass and the overlap-save error is largest at the
+highest bins.
+
+The checker also requires the following, each as a check of its own:
+
+- consecutive word indices at both boundaries, and 13 fewer words at the
+  section output than at the ingress output (held in look-ahead),
+- exactly one token at each boundary, on the same even word,
+- no code −512 at either boundary,
+- the best alignment within ±3 samples at the stated delay of LANES + CD_TRIM,
+- an error of at most twice the rounding noise against the double-precision
+  model run on the recorded ingress words.
+
+Results
+~~~~~~~
+
+Each figure was measured with ``make test T=<name>``. Section settings are
+given as section, dispersion in ps/nm and taps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - CD_DISP (ps/nm)
+     - Active sections
+     - D (ps/nm)
+     - Double precision (dB)
+     - Bound (dB)
+     - Design (dB)
+     - Against double precision (LSB²)
+   * - ``inv_bulk_p468``
+     - 468
+     - none
+     - 468
+     - 25.08
+     - 24.06
+     - 25.07
+     - 0.25 (0.82 allowed)
+   * - ``inv_bulk_m468``
+     - −468
+     - none
+     - −468
+     - 25.26
+     - 24.24
+     - 25.25
+     - 0.25 (0.82 allowed)
+   * - ``inv_one_p``
+     - 234
+     - 0: 150, 25
+     - 384
+     - 32.95
+     - 31.58
+     - 32.89
+     - 0.37 (1.15 allowed)
+   * - ``inv_one_m``
+     - −234
+     - 3: −150, 25
+     - −384
+     - 33.02
+     - 31.63
+     - 32.94
+     - 0.37 (1.15 allowed)
+   * - ``inv_three_p``
+     - 468
+     - 0: 150, 25. 2: 100, 17. 5: 75, 13
+     - 793
+     - 25.79
+     - 24.69
+     - 25.74
+     - 0.60 (1.82 allowed)
+   * - ``inv_three_m``
+     - −234
+     - 1: −150, 25. 3: −150, 21. 4: −120, 15
+     - −654
+     - 31.27
+     - 29.87
+     - 31.15
+     - 0.61 (1.82 allowed)
+   * - ``inv_six_p``
+     - 468
+     - all six: 150, 25
+     - 1368
+     - 23.26
+     - 22.18
+     - 23.18
+     - 0.87 (2.82 allowed)
+   * - ``inv_six_m``
+     - −468
+     - all six: −150, 25
+     - −1368
+     - 23.19
+     - 22.11
+     - 23.09
+     - 0.88 (2.82 allowed)
+   * - ``inv_six_mix``
+     - −234
+     - 150, −100, 50, −150, 120, −75 with 25, 17, 9, 25, 21 and 13 taps
+     - −239
+     - 33.00
+     - 31.08
+     - 32.52
+     - 0.93 (2.82 allowed)
+
+The double-precision column is that of the generator, which the bound is
+taken from. Every test passes, and each simulation takes 4 to 14 s. The
+design stays within 0.5 dB of the double-precision model in every case, so
+the fixed-point chain adds little to the overlap-save floor and the fit
+error. Six identical sections lose about 2 dB against the bulk filter alone,
+because their fit errors add.
+
+The testbench is ``dv/inv/tb_inv.sv`` with the file list ``dv/inv/inv.f``.
+The cases are ``dv/tests/cases/inv_*.txt``, the generator
+``dv/inv/gen_inv.py`` writes into ``build/cases/inv/`` and the checker
+``dv/inv/check_inv.py`` reads the words from ``build/inv/<name>/``.
