@@ -9,7 +9,7 @@ LINT_LANES := 64 256
 VERILATOR_LINT := verilator --lint-only -Wall --top-module ldb_top
 SLANG := slang --top ldb_top -q
 
-.PHONY: all check lint cases pyselftest test elab sweep dbp-gain clean
+.PHONY: all check lint cases pyselftest test elab sweep dbp-gain accuracy clean
 
 # test inputs are generated into build/cases, never kept in git
 CASE_GENERATORS := $(sort $(wildcard dv/*/gen_*.py))
@@ -47,6 +47,10 @@ sweep:
 
 dbp-gain:
 	@python3 dv/py/dbp_gain.py $(SWEEP_ARGS)
+
+# bit-true chain against double precision; fails while a row misses 0.3 dB
+accuracy:
+	@python3 dv/acc/accuracy.py $(ACC_ARGS)
 
 clean:
 	rm -rf $(BUILD)

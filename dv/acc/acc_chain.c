@@ -1,0 +1,163 @@
+#include <stdlib.h>
+#include <string.h>
+
+#include "../model/ldbm.h"
+
+typedef struct {
+    ldbm_chain chain;
+    int32_t raw[LDBM_ADC_LANES][LDBM_MAX_LANES];
+} acc_handle;
+
+void *acc_new(int lanes)
+{
+    acc_handle *handle;
+
+    if (lanes < 16 || lanes > LDBM_MAX_LANES || (lanes & (lanes - 1)))
+        return NULL;
+    handle = (acc_handle *)calloc(1, sizeof(acc_handle));
+    if (handle)
+        ldbm_chain_init(&handle->chain, lanes);
+    return handle;
+}
+
+void acc_free(void *handle)
+{
+    free(handle);
+}
+
+/* fields the measurement programs, by register and field name */
+static int *field(ldbm_chain *chain, const char *name)
+{
+    const struct {
+        const char *name;
+        int *slot;
+    } fields[] = {
+        {"CD_DISP", &chain->shadow.cd_disp},
+        {"CD_TRIM", &chain->shadow.cd.trim},
+        {"CD_EDGE", &chain->shadow.cd.edge},
+        {"MIMO_TAPS", &chain->shadow.mimo_taps},
+        {"CPR_WIN", &chain->shadow.cpr_m1},
+        {"FORMAT", &chain->shadow.format},
+        {"LLR_SCALE", &chain->shadow.llr_scale},
+        {"CTRL.LLR_EN", &chain->direct.llr_en},
+        {"CTRL.FOE_EN", &chain->direct.foe.foe_en},
+        {"CTRL.CPR_EN", &chain->direct.cpr_en},
+        {"CTRL.MIMO_MODE", &chain->direct.mimo.mode},
+        {"MIMO_CTRL.MU_SHIFT", &chain->direct.mimo.mu_shift},
+        {"MIMO_CTRL.INIT_SPIKE", &chain->direct.mimo.init_spike},
+        {"FOE_CTRL.LOG2_AVG", &chain->direct.foe.log2_avg},
+        {"FOE_CTRL.GAIN_SHIFT", &chain->direct.foe.gain_shift},
+        {"FOE_CTRL.ACQ", &chain->direct.foe.acq},
+        {"ING_CTRL.DC_EN", &chain->direct.ing.dc_en},
+        {"ING_CTRL.IQ_EN", &chain->direct.ing.iq_en},
+        {"ING_CTRL.IQ_ADAPT", &chain->direct.ing.iq_adapt},
+        {"ING_CTRL.DC_SHIFT", &chain->direct.ing.dc_shift},
+        {"ING_CTRL.IQ_SHIFT", &chain->direct.ing.iq_shift},
+        {"ING_CTRL.CLIP_FREEZE", &chain->direct.ing.clip_freeze},
+    };
+    size_t i;
+
+    for (i = 0; i < sizeof(fields) / sizeof(fields[0]); i++)
+        if (strcmp(fields[i].name, name) == 0)
+            return fields[i].slot;
+    return NULL;
+}
+
+int acc_set(void *handle, const char *name, int value)
+{
+    int *slot = field(&((acc_handle *)handle)->chain, name);
+
+    if (!slot)
+        return -1;
+    *slot = value;
+    return 0;
+}
+
+int acc_set_r2(void *handle, unsigned value)
+{
+    ((acc_handle *)handle)->chain.direct.mimo.cma_r2 = value & 0xfffff;
+    return 0;
+}
+
+/* one section of the shadow bank, taps j = 0 to 12 in 256 = 1.0 */
+int acc_section(void *handle, int section, int bypass, int taylor2, int taps, int gamma, const int *coef_re,
+                const int *coef_im)
+{
+    ldbm_sec_cfg *sec;
+    int j;
+
+    if (section < 0 || section >= LDBM_SECTIONS)
+        return -1;
+    sec = &((acc_handle *)handle)->chain.shadow.dbp.sec[section];
+    sec->bypass = bypass;
+    sec->taylor2 = taylor2;
+    sec->smooth_en = 0;
+    sec->taps = taps;
+    sec->gamma = (uint32_t)gamma & 0xffff;
+    for (j = 0; j < LDBM_SEC_TAPS; j++) {
+        sec->coef_re[j] = coef_re[j];
+        sec->coef_im[j] = coef_im[j];
+    }
+    return 0;
+}
+
+void acc_mimo_tap(void *handle, int filter, int tap, int re, int im)
+{
+    ldbm_mimo_host_write(&((acc_handle *)handle)->chain.mimo, filter, tap,
+                         ((uint32_t)re & 0xffff) | (((uint32_t)im & 0xffff) << 16));
+}
+
+void acc_mimo_init(void *handle)
+{
+    ldbm_mimo_request_init(&((acc_handle *)handle)->chain.mimo);
+}
+
+void acc_foe_write(void *handle, int freq)
+{
+    ldbm_foe_write(&((acc_handle *)handle)->chain.foe, (uint32_t)freq & 0xffffff);
+}
+
+void acc_commit_now(void *handle)
+{
+    ldbm_chain_commit_now(&((acc_handle *)handle)->chain);
+}
+
+/* codes are words x (XI, XQ, YI, YQ) x LANES, out is CPR words x (X, Y) x S x (I, Q) */
+long acc_run(void *handle, const signed char *codes, long words, short *out, long out_words)
+{
+    acc_handle *acc = (acc_handle *)handle;
+    ldbm_chain *chain = &acc->chain;
+    int lanes = chain->lanes;
+    int syms = lanes / 2;
+    long produced = 0;
+    long w;
+    int k;
+    int l;
+    int i;
+
+    for (w = 0; w < words; w++) {
+        const signed char *word = codes + (size_t)w * LDBM_ADC_LANES * lanes;
+
+        for (k = 0; k < LDBM_ADC_LANES; k++)
+            for (l = 0; l < lanes; l++)
+                acc->raw[k][l] = word[k * lanes + l];
+        ldbm_chain_step(chain, acc->raw);
+
+        for (i = 0; i < chain->cpr_out.count; i++) {
+            const ldbm_word *recovered = &chain->cpr_out.word[i];
+            short *slot = out + (size_t)produced * 4 * syms;
+            int s;
+
+            if (produced == out_words)
+                return -1;
+            for (s = 0; s < syms; s++) {
+                slot[2 * s] = (short)recovered->x[s].re;
+                slot[2 * s + 1] = (short)recovered->x[s].im;
+                slot[2 * syms + 2 * s] = (short)recovered->y[s].re;
+                slot[2 * syms + 2 * s + 1] = (short)recovered->y[s].im;
+            }
+            produced++;
+        }
+    }
+    return produced;
+}
