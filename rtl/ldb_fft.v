@@ -197,6 +197,18 @@ module ldb_fft (
     end
   end
 
+  // twiddle select, one copy per lane
+  reg [LANES-1:0] s1_twiddle_half_q;
+
+  // A single select bit for every stage 1 multiplier missed the clock inside the bulk CD
+  // compensator at 64 lanes on its fan-out alone. The keep stops synthesis from joining the
+  // copies again.
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) s1_twiddle_half_q <= {LANES{1'b0}};
+    else s1_twiddle_half_q <= {LANES{second_q}};
+  end
+
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_stage1
       ldb_fft_bfly #(
@@ -216,7 +228,7 @@ module ldb_fft (
           .CONJ (0)
       ) u_twiddle_top (
           .clk (clk),
-          .sel (s1_half_q),
+          .sel (s1_twiddle_half_q[lane]),
           .din (s1_top[WORD_W*lane+:WORD_W]),
           .dout(engine0_in[WORD_W*lane+:WORD_W])
       );
@@ -227,7 +239,7 @@ module ldb_fft (
           .CONJ (0)
       ) u_twiddle_bot (
           .clk (clk),
-          .sel (s1_half_q),
+          .sel (s1_twiddle_half_q[lane]),
           .din (s1_bot[WORD_W*lane+:WORD_W]),
           .dout(engine1_in[WORD_W*lane+:WORD_W])
       );

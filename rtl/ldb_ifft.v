@@ -92,10 +92,20 @@ module ldb_ifft (
     end
   end
 
-  wire twiddle_half = half_pipe_q[ENGINE_LATENCY-1];
   wire s1_valid = valid_pipe_q[CTRL_DEPTH-1];
   wire s1_half = half_pipe_q[CTRL_DEPTH-1];
   wire s1_token = token_pipe_q[CTRL_DEPTH-1];
+
+  // twiddle select, one copy per lane
+  reg [LANES-1:0] twiddle_half_q;
+
+  // A single select bit for every first-stage multiplier missed the clock at 256 lanes on its
+  // fan-out alone. The keep stops synthesis from joining the copies again.
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) twiddle_half_q <= {LANES{1'b0}};
+    else twiddle_half_q <= {LANES{half_pipe_q[ENGINE_LATENCY-2]}};
+  end
 
   // engines
   wire [BIN_BUS_W-1:0] engine0_out;
@@ -135,7 +145,7 @@ module ldb_ifft (
           .CONJ (1)
       ) u_twiddle0 (
           .clk (clk),
-          .sel (twiddle_half),
+          .sel (twiddle_half_q[lane]),
           .din (engine0_out[WORD_W*lane+:WORD_W]),
           .dout(twiddled0[WORD_W*lane+:WORD_W])
       );
@@ -146,7 +156,7 @@ module ldb_ifft (
           .CONJ (1)
       ) u_twiddle1 (
           .clk (clk),
-          .sel (twiddle_half),
+          .sel (twiddle_half_q[lane]),
           .din (engine1_out[WORD_W*lane+:WORD_W]),
           .dout(twiddled1[WORD_W*lane+:WORD_W])
       );
