@@ -73,13 +73,18 @@ module ldb_foe_est (
     end
   end
 
-  // last symbol of the previous word
+  // input words, with the last symbol of the word before
+  reg [SYM_BUS_W-1:0] est_x_word, est_y_word;
   reg [2*SYM_W-1:0] est_x_prev, est_y_prev;
 
+  // The words are registered here and the first products of the power stage are formed
+  // behind this register. Fed straight from the ports, the products missed the clock.
   always @(posedge clk) begin
     if (advance) begin
-      est_x_prev <= foe_x_in[SYM_BUS_W-1-:2*SYM_W];
-      est_y_prev <= foe_y_in[SYM_BUS_W-1-:2*SYM_W];
+      est_x_word <= foe_x_in;
+      est_y_word <= foe_y_in;
+      est_x_prev <= est_have_prev ? est_x_word[SYM_BUS_W-1-:2*SYM_W] : {2 * SYM_W{1'b0}};
+      est_y_prev <= est_have_prev ? est_y_word[SYM_BUS_W-1-:2*SYM_W] : {2 * SYM_W{1'b0}};
     end
   end
 
@@ -90,7 +95,7 @@ module ldb_foe_est (
 
   generate
     for (pol = 0; pol < 2; pol = pol + 1) begin : g_pol
-      wire [SYM_BUS_W-1:0] word = (pol == 0) ? foe_x_in : foe_y_in;
+      wire [SYM_BUS_W-1:0] word = (pol == 0) ? est_x_word : est_y_word;
       wire [  2*SYM_W-1:0] carried = (pol == 0) ? est_x_prev : est_y_prev;
 
       for (sym = 0; sym < SYMS; sym = sym + 1) begin : g_sym
@@ -99,7 +104,7 @@ module ldb_foe_est (
         wire [POWER_W-1:0] power_re, power_im;
 
         if (sym == 0) begin : g_first
-          assign prev = est_have_prev ? carried : {2 * SYM_W{1'b0}};
+          assign prev = carried;
         end else begin : g_inner
           assign prev = word[2*SYM_W*(sym-1)+:2*SYM_W];
         end

@@ -29,7 +29,10 @@ module ldb_foe_power (
   wire signed [SYM_W-1:0] q_im = prev[SYM_W+:SYM_W];
 
   // z times conj(q)
-  reg signed [DIFF_PROD_W-1:0] zq_rr, zq_ii, zq_ir, zq_ri;
+  wire signed [DIFF_PROD_W-1:0] zq_rr = z_re * q_re;
+  wire signed [DIFF_PROD_W-1:0] zq_ii = z_im * q_im;
+  wire signed [DIFF_PROD_W-1:0] zq_ir = z_im * q_re;
+  wire signed [DIFF_PROD_W-1:0] zq_ri = z_re * q_im;
   wire signed [DIFF_PROD_W:0] diff_re_wide =
       {zq_rr[DIFF_PROD_W-1], zq_rr} + {zq_ii[DIFF_PROD_W-1], zq_ii};
   wire signed [DIFF_PROD_W:0] diff_im_wide =
@@ -109,10 +112,6 @@ module ldb_foe_power (
 
   always @(posedge clk) begin
     if (advance) begin
-      zq_rr <= z_re * q_re;
-      zq_ii <= z_im * q_im;
-      zq_ir <= z_im * q_re;
-      zq_ri <= z_re * q_im;
       diff_re <= diff_re_next;
       diff_im <= diff_im_next;
       dd_rr <= diff_re * diff_re;

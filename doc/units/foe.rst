@@ -216,9 +216,9 @@ first that uses the new frequency.
    * - Valid word of the clock
      - Work
    * - n
-     - Products of v.
+     - Input word and the last symbol of the word before registered.
    * - n + 1
-     - v rounded.
+     - Products of v, v rounded.
    * - n + 2, n + 3
      - Products of w, w rounded.
    * - n + 4, n + 5
