@@ -138,14 +138,25 @@ module ldb_mimo_filter (
 
   // taps are copied one clock after the window is formed, when the update of that clock has landed
   reg [WINDOW_W-1:0] mimo_x_used, mimo_y_used;
-  reg [MIMO_TAP_BUS_W-1:0] mimo_taps_used;
-  reg [MIMO_NTAPS-1:0] mimo_mask_used;
+  reg  [MIMO_TAP_BUS_W-1:0] mimo_taps_used;
+  wire [MIMO_TAP_BUS_W-1:0] mimo_taps_masked;
+
+  // the mask is applied ahead of the copy, because behind it the masked taps were late for the
+  // products
+  genvar slot;
+
+  generate
+    for (slot = 0; slot < MIMO_FILTERS * MIMO_NTAPS; slot = slot + 1) begin : g_masked
+      assign mimo_taps_masked[2*MIMO_TAP_W*slot+:2*MIMO_TAP_W] =
+          mimo_mask_form[slot%MIMO_NTAPS] ? mimo_taps[2*MIMO_TAP_W*slot+:2*MIMO_TAP_W] :
+          {2 * MIMO_TAP_W{1'b0}};
+    end
+  endgenerate
 
   always @(posedge clk) begin
     mimo_x_used <= mimo_x_window;
     mimo_y_used <= mimo_y_window;
-    mimo_taps_used <= mimo_taps;
-    mimo_mask_used <= mimo_mask_form;
+    mimo_taps_used <= mimo_taps_masked;
   end
 
   // one butterfly per output symbol
@@ -156,13 +167,12 @@ module ldb_mimo_filter (
       ldb_mimo_sym #(
           .LANES(LANES)
       ) u_sym (
-          .clk     (clk),
-          .win_x   (mimo_x_used[2*SMP_W*2*sym+:SYM_WIN_W]),
-          .win_y   (mimo_y_used[2*SMP_W*2*sym+:SYM_WIN_W]),
-          .taps    (mimo_taps_used),
-          .tap_mask(mimo_mask_used),
-          .sym_x   (mimo_x_out[2*SYM_W*sym+:2*SYM_W]),
-          .sym_y   (mimo_y_out[2*SYM_W*sym+:2*SYM_W])
+          .clk  (clk),
+          .win_x(mimo_x_used[2*SMP_W*2*sym+:SYM_WIN_W]),
+          .win_y(mimo_y_used[2*SMP_W*2*sym+:SYM_WIN_W]),
+          .taps (mimo_taps_used),
+          .sym_x(mimo_x_out[2*SYM_W*sym+:2*SYM_W]),
+          .sym_y(mimo_y_out[2*SYM_W*sym+:2*SYM_W])
       );
     end
   endgenerate

@@ -5,7 +5,6 @@ module ldb_mimo_sym (
     win_x,
     win_y,
     taps,
-    tap_mask,
     sym_x,
     sym_y
 );
@@ -30,7 +29,6 @@ module ldb_mimo_sym (
   input wire [WIN_W-1:0] win_x;
   input wire [WIN_W-1:0] win_y;
   input wire [MIMO_TAP_BUS_W-1:0] taps;
-  input wire [MIMO_NTAPS-1:0] tap_mask;
   output wire [2*SYM_W-1:0] sym_x;
   output wire [2*SYM_W-1:0] sym_y;
 
@@ -51,10 +49,8 @@ module ldb_mimo_sym (
 
           wire signed [SMP_W-1:0] s_re = win[2*SMP_W*(MIMO_NTAPS-1-tap)+:SMP_W];
           wire signed [SMP_W-1:0] s_im = win[2*SMP_W*(MIMO_NTAPS-1-tap)+SMP_W+:SMP_W];
-          wire signed [MIMO_TAP_W-1:0] h_re =
-              tap_mask[tap] ? taps[2*MIMO_TAP_W*SLOT+:MIMO_TAP_W] : {MIMO_TAP_W{1'b0}};
-          wire signed [MIMO_TAP_W-1:0] h_im =
-              tap_mask[tap] ? taps[2*MIMO_TAP_W*SLOT+MIMO_TAP_W+:MIMO_TAP_W] : {MIMO_TAP_W{1'b0}};
+          wire signed [MIMO_TAP_W-1:0] h_re = taps[2*MIMO_TAP_W*SLOT+:MIMO_TAP_W];
+          wire signed [MIMO_TAP_W-1:0] h_im = taps[2*MIMO_TAP_W*SLOT+MIMO_TAP_W+:MIMO_TAP_W];
           reg signed [PROD_W-1:0] rr, ii_neg, ri, ir;
 
           always @(posedge clk) begin

@@ -40,6 +40,7 @@ module ldb_mimo_update (
   localparam integer ROW_W = 2 * WIN_W + 2 * ERR_BUS_W;
   localparam integer ADDR_W = $clog2(MIMO_DEPTH);
   localparam integer GRAD_STAGES = 7;
+  localparam integer MODE_STAGES = GRAD_STAGES + 1;
   localparam integer SKIP_W = 7;
   localparam integer SKIP_RESET_N = MIMO_D_UPD + 1;
   localparam integer SKIP_INIT_N = MIMO_D_UPD;
@@ -180,8 +181,6 @@ module ldb_mimo_update (
   reg [ADDR_W-1:0] mup_read_addr;
   wire [ROW_W-1:0] mup_row_read;
   wire [DD_BUS_W*2-1:0] mup_dd_read;
-  reg [ROW_W-1:0] mup_row;
-  reg [DD_BUS_W*2-1:0] mup_dd_row;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -221,44 +220,50 @@ module ldb_mimo_update (
       .rdata(mup_dd_read)
   );
 
-  // read data is registered on the next valid word, ahead of the multipliers
-  always @(posedge clk) begin
-    if (mup_in_valid) begin
-      mup_row <= mup_row_read;
-      mup_dd_row <= mup_dd_read;
-    end
-  end
-
   // error of the mode
-  reg [1:0] mup_mode_pipe[1:GRAD_STAGES];
+  reg [1:0] mup_mode_pipe[1:MODE_STAGES];
   reg [3:0] mup_mu_pipe[1:GRAD_STAGES-1];
   wire mup_use_dd = (cfg_eff_mimo_mode == MIMO_MODE_DD);
-  wire [ERR_BUS_W-1:0] mup_x_err;
-  wire [ERR_BUS_W-1:0] mup_y_err;
+  wire [ERR_BUS_W-1:0] mup_x_err_next;
+  wire [ERR_BUS_W-1:0] mup_y_err_next;
+  reg [2*WIN_W-1:0] mup_row;
+  reg [ERR_BUS_W-1:0] mup_x_err;
+  reg [ERR_BUS_W-1:0] mup_y_err;
 
   generate
     for (part = 0; part < 2 * UPD; part = part + 1) begin : g_err
-      wire [ MIMO_DD_W-1:0] dd_x = mup_dd_row[MIMO_DD_W*part+:MIMO_DD_W];
-      wire [ MIMO_DD_W-1:0] dd_y = mup_dd_row[DD_BUS_W+MIMO_DD_W*part+:MIMO_DD_W];
-      wire [MIMO_ERR_W-1:0] cma_x = mup_row[2*WIN_W+MIMO_ERR_W*part+:MIMO_ERR_W];
-      wire [MIMO_ERR_W-1:0] cma_y = mup_row[2*WIN_W+ERR_BUS_W+MIMO_ERR_W*part+:MIMO_ERR_W];
+      wire [ MIMO_DD_W-1:0] dd_x = mup_dd_read[MIMO_DD_W*part+:MIMO_DD_W];
+      wire [ MIMO_DD_W-1:0] dd_y = mup_dd_read[DD_BUS_W+MIMO_DD_W*part+:MIMO_DD_W];
+      wire [MIMO_ERR_W-1:0] cma_x = mup_row_read[2*WIN_W+MIMO_ERR_W*part+:MIMO_ERR_W];
+      wire [MIMO_ERR_W-1:0] cma_y = mup_row_read[2*WIN_W+ERR_BUS_W+MIMO_ERR_W*part+:MIMO_ERR_W];
 
-      assign mup_x_err[MIMO_ERR_W*part+:MIMO_ERR_W] =
+      assign mup_x_err_next[MIMO_ERR_W*part+:MIMO_ERR_W] =
           mup_use_dd ? {{(MIMO_ERR_W - MIMO_DD_W) {dd_x[MIMO_DD_W-1]}}, dd_x} : cma_x;
-      assign mup_y_err[MIMO_ERR_W*part+:MIMO_ERR_W] =
+      assign mup_y_err_next[MIMO_ERR_W*part+:MIMO_ERR_W] =
           mup_use_dd ? {{(MIMO_ERR_W - MIMO_DD_W) {dd_y[MIMO_DD_W-1]}}, dd_y} : cma_y;
     end
   endgenerate
 
+  // The error is selected on its way into the row register, by the mode of the same valid
+  // word, so the multipliers read it straight from a register. A select in front of them
+  // missed the clock.
+  always @(posedge clk) begin
+    if (mup_in_valid) begin
+      mup_row   <= mup_row_read[2*WIN_W-1:0];
+      mup_x_err <= mup_x_err_next;
+      mup_y_err <= mup_y_err_next;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (stage = 1; stage <= GRAD_STAGES; stage = stage + 1)
+      for (stage = 1; stage <= MODE_STAGES; stage = stage + 1)
       mup_mode_pipe[stage] <= MIMO_MODE_HOLD;
       for (stage = 1; stage < GRAD_STAGES; stage = stage + 1) mup_mu_pipe[stage] <= 4'd0;
     end else if (mup_in_valid) begin
       mup_mode_pipe[1] <= cfg_eff_mimo_mode;
       mup_mu_pipe[1]   <= cfg_mimo_ctrl_mu_shift;
-      for (stage = 2; stage <= GRAD_STAGES; stage = stage + 1)
+      for (stage = 2; stage <= MODE_STAGES; stage = stage + 1)
       mup_mode_pipe[stage] <= mup_mode_pipe[stage-1];
       for (stage = 2; stage < GRAD_STAGES; stage = stage + 1)
       mup_mu_pipe[stage] <= mup_mu_pipe[stage-1];
@@ -269,8 +274,8 @@ module ldb_mimo_update (
   reg mup_init_req;
   reg [SKIP_W-1:0] mup_skip;
   wire mup_init_now = mup_in_valid & mup_init_req;
-  wire mup_mode_adapts = (mup_mode_pipe[GRAD_STAGES] == MIMO_MODE_CMA) ||
-      (mup_mode_pipe[GRAD_STAGES] == MIMO_MODE_DD);
+  wire mup_mode_adapts = (mup_mode_pipe[MODE_STAGES] == MIMO_MODE_CMA) ||
+      (mup_mode_pipe[MODE_STAGES] == MIMO_MODE_DD);
   wire mup_apply = mup_in_valid & ~mup_init_req & (mup_skip == {SKIP_W{1'b0}}) & mup_mode_adapts;
 
   always @(posedge clk or negedge rst_n) begin

@@ -208,8 +208,8 @@ Filter pipeline
      - Window of output word n formed when input word n+1 arrives, with the
        tap mask of word n.
    * - 1
-     - Window and taps copied. The taps are those after the update of the
-       clock of stage 0.
+     - Window and taps copied, with the tap mask applied to the taps on the
+       way in. The taps are those after the update of the clock of stage 0.
    * - 2
      - Real products, the ``s_im·h_im`` terms negated.
    * - 3 to 8
@@ -308,12 +308,12 @@ the step grows with U and the loop carries D_UPD words of delay.
      - Delay line and error queue read at n mod 128.
    * - Row
      - n + 96
-     - Read data registered.
+     - Read data registered, with the error selected by MIMO_MODE on its
+       way in. MIMO_MODE is taken in this clock.
    * - G1
      - n + 97
-     - Error selected by MIMO_MODE, real products ``e·s`` registered, the
-       ``e_re·s_im`` terms negated. MIMO_MODE and MU_SHIFT are taken in
-       this clock.
+     - Real products ``e·s`` registered, the ``e_re·s_im`` terms negated.
+       MU_SHIFT is taken in this clock.
    * - G2 to G6
      - n + 98 to n + 102
      - Sums of pairs (2U terms to 1, five levels for every U), with the
@@ -329,9 +329,11 @@ the step grows with U and the loop carries D_UPD words of delay.
 A valid word of the clock means the clock in which that input word is at
 ``mimo_valid_in``. The stages hold between valid words.
 
-The update is applied only when the mode taken at G1 is 1 (CMA) or 3
-(decision-directed). Mode 0 holds the taps. Mode 2 (radius-directed) is not
-built yet and also holds them.
+The update is applied only when the mode taken at the row stage is 1 (CMA)
+or 3 (decision-directed). The update from output word n takes the mode that
+is at ``cfg_eff_mimo_mode`` in the clock of valid input word n + 96, and its
+error and its apply decision both follow that mode. Mode 0 holds the taps.
+Mode 2 (radius-directed) is not built yet and also holds them.
 
 Initialisation and read-back
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -6,7 +6,7 @@
 #define NTAPS 15
 #define CENTRE 7
 #define FILTERS 4
-#define MODE_DELAY 97
+#define MODE_DELAY 96
 #define D_UPD 103
 #define SKIP_RESET (D_UPD + 1)
 #define SKIP_INIT D_UPD
