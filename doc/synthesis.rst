@@ -130,25 +130,25 @@ because synthesis trades every picosecond to spare for area.
      - ``make synth-units``
    * - ``ldb_fft``
      - 16
-     - 68,743
-     - 1
-     - ``s1_half_q``
-     - ``g_stage1[14].u_twiddle_bot.g_multiply.re_re_q[28]``
-     - ``make synth-units``
+     - 68,886
+     - 7
+     - ``s1_twiddle_half_q[9]``
+     - ``g_stage1[9].u_twiddle_bot.g_multiply.im_re_q[29]``
+     - ``make synth UNIT=ldb_fft LANES=16``
    * - ``ldb_ifft``
      - 16
-     - 79,101
-     - 39
-     - ``half_pipe_q[5]``
-     - ``g_stage1[13].u_twiddle1.g_multiply.re_re_q[29]``
-     - ``make synth-units``
+     - 78,980
+     - 26
+     - ``u_engine0.g_inverse.g_stage[0].g_position[6].g_bfly.u_bfly.top[16]``
+     - ``g_stage1[6].u_twiddle0.g_multiply.im_re_q[28]``
+     - ``make synth UNIT=ldb_ifft LANES=16``
    * - ``ldb_cd_bulk``
      - 16
-     - 485,972
-     - 13
-     - ``u_ifft_y.half_pipe_q[5]``
-     - ``u_ifft_y.g_stage1[9].u_twiddle1.g_multiply.re_im_q[29]``
-     - ``make synth-units``
+     - 481,176
+     - 8
+     - ``u_mult.gen_word[1].gen_lane[8].coef_im_b[5]``
+     - ``u_mult.gen_word[1].gen_lane[8].u_mul_y.prod_ii[26]``
+     - ``make synth UNIT=ldb_cd_bulk LANES=16``
    * - ``ldb_timing``
      - 16
      - 16,915
@@ -165,25 +165,25 @@ because synthesis trades every picosecond to spare for area.
      - ``make synth-units``
    * - ``ldb_mimo_eq``
      - 16
-     - 1,383,969
-     - -280
-     - ``cfg_eff_mimo_mode[1]``
-     - ``u_update.g_filter[2].g_tap[5].u_grad.g_sym[2].rr[24]``
-     - ``make synth-units``
+     - 1,285,538
+     - -31
+     - ``u_update.mup_row[371]``
+     - ``u_update.g_filter[0].g_tap[2].u_grad.g_sym[3].ri[24]``
+     - ``make synth UNIT=ldb_mimo_eq LANES=16``
    * - ``ldb_foe``
      - 16
-     - 112,700
-     - -39
-     - ``foe_x_in[85]``
-     - ``u_est.g_pol[0].g_sym[4].u_power.zq_ii[22]``
-     - ``make synth-units``
+     - 108,177
+     - 5
+     - ``u_est.g_pol[0].g_sym[0].u_power.square_im[3]``
+     - ``u_est.g_pol[0].g_sym[0].u_power.ss_ri[30]``
+     - ``make synth UNIT=ldb_foe LANES=16``
    * - ``ldb_foe``
      - 64
-     - 417,176
-     - -119
-     - ``foe_y_in[181]``
-     - ``u_est.g_pol[1].g_sym[8].u_power.zq_ii[22]``
-     - ``make synth-units``
+     - 398,989
+     - 5
+     - ``u_est.g_pol[1].g_sym[20].u_power.square_im[5]``
+     - ``u_est.g_pol[1].g_sym[20].u_power.ss_ri[30]``
+     - ``make synth UNIT=ldb_foe LANES=64``
    * - ``ldb_cpr``
      - 16
      - 332,523
@@ -228,10 +228,10 @@ because synthesis trades every picosecond to spare for area.
      - ``make synth UNIT=ldb_dbp_section LANES=64``
    * - ``ldb_cd_bulk``
      - 64
-     - 2,355,657
-     - -214
-     - ``u_ifft_x.half_pipe_q[9]``
-     - ``u_ifft_x.g_stage1[6].u_twiddle1.g_multiply.im_im_q[27]``
+     - 2,348,813
+     - 28
+     - ``u_coef.delta[2][7]``
+     - ``u_coef.delta[2][39]``
      - ``make synth UNIT=ldb_cd_bulk LANES=64``
    * - ``ldb_cpr``
      - 64
@@ -242,17 +242,17 @@ because synthesis trades every picosecond to spare for area.
      - ``make synth UNIT=ldb_cpr LANES=64``
    * - ``ldb_fft``
      - 256
-     - 1,982,962
-     - 6
-     - ``s1_half_q``
-     - ``g_stage1[133].u_twiddle_bot.g_multiply.im_re_q[27]``
+     - 1,964,703
+     - 16
+     - ``u_engine0.g_forward.g_stage[3].g_position[34].g_bfly.u_bfly.bot[16]``
+     - ``u_engine0.g_forward.g_stage[3].g_position[50].g_twiddle.u_twiddle.g_multiply.im_re_q[27]``
      - ``make synth UNIT=ldb_fft LANES=256``
    * - ``ldb_ifft``
      - 256
-     - 2,204,101
-     - -150
-     - ``half_pipe_q[13]``
-     - ``g_stage1[168].u_twiddle1.g_multiply.re_re_q[29]``
+     - 2,184,593
+     - 18
+     - ``twiddle_half_q[125]``
+     - ``g_stage1[125].u_twiddle1.g_multiply.im_im_q[29]``
      - ``make synth UNIT=ldb_ifft LANES=256``
    * - ``ldb_demap``
      - 256
@@ -288,23 +288,15 @@ change of the text.
      - Slack (ps)
      - Cause and likely fix
    * - ``ldb_mimo_eq`` at 16
-     - ``cfg_eff_mimo_mode`` to ``u_update.g_filter[2].g_tap[5].u_grad.g_sym[2].rr``
-     - -280
-     - ``mup_use_dd`` is decoded from the port in ``rtl/ldb_mimo_update.v``
-       (line 235) and selects the error of every gradient product in the
-       same clock as the multiply in ``rtl/ldb_mimo_grad.v``. The decoded
-       select should be registered. Inside the filter, the tap mask
-       (``mimo_mask_used``) in front of the tap products of
-       ``ldb_mimo_sym`` is also about 35 ps late by the per-module
-       estimate.
-   * - ``ldb_foe`` at 16 and 64
-     - ``foe_x_in`` and ``foe_y_in`` to ``u_est.g_pol[*].g_sym[*].u_power.zq_ii``
-     - -39 and -119
-     - ``rtl/ldb_foe_est.v`` (lines 93 to 113) feeds the input word through
-       the previous-symbol select straight into the products of
-       ``ldb_foe_power``. The input budget leaves too little of the clock
-       for the multiply, and the loss grows with LANES. The input words
-       should be registered before the products.
+     - ``u_update.mup_row`` to ``u_update.g_filter[*].g_tap[*].u_grad.g_sym[*].ri``
+     - -31
+     - The error is selected on its way into the row register of
+       ``rtl/ldb_mimo_update.v``, and the tap mask is applied before the tap
+       copy in ``rtl/ldb_mimo_filter.v``. That took the miss from -280 ps
+       to -31 ps. What is left is the wire and fan-out from the row
+       register into the gradient products of ``ldb_mimo_grad``, which
+       synthesis builds with about 5 ps to spare at ideal inputs. A copy of
+       the row register per filter was tried and gave -69 ps.
    * - ``ldb_dbp_section`` at 16
      - ``u_fir.g_lane[11].g_tap[1].x_ri_s3`` to ``u_fir.g_lane[11].x_ri_s4``
      - -1
@@ -319,16 +311,6 @@ change of the text.
        products of several lanes, and its fan-out grows with LANES. The
        same unit meets the clock at 16 lanes. Copies of ``table_s25`` per
        group of lanes would shorten the path.
-   * - ``ldb_ifft`` at 256, ``ldb_cd_bulk`` at 64
-     - ``half_pipe_q`` to ``g_stage1[*].u_twiddle1.g_multiply``
-     - -150 and -214
-     - In ``rtl/ldb_ifft.v`` (lines 80 to 97) one bit of ``half_pipe_q``
-       selects the twiddle of every first-stage multiplier. At 256 lanes its
-       fan-out tree alone takes about 330 ps. Inside ``ldb_cd_bulk`` the die
-       is larger, so the same path misses at 64 lanes. The forward FFT
-       registers the select next to its use (``s1_half_q``) and meets the
-       clock at 256 lanes. The same change, or one copy of the select per
-       group of lanes, would fix the inverse FFT.
 
 ``ldb_regs`` meets the clock, but its worst path is combinational from the
 APB address (``paddr``) to ``mimo_init`` (``rtl/ldb_regs.v``, line 848).
@@ -344,8 +326,8 @@ The following has not been run, and these gaps stand as known issues.
 * The assembled top (``make synth`` of ``ldb_top`` at LANES = 256 and
   480 MHz) is still owed. Runs of single units at reduced width hide the
   widest fan-out paths and never time the paths between units. The inverse
-  FFT shows the first effect, since it meets the clock at 16 lanes and is
-  150 ps late at 256. The full-width top is to be timed from synthesized
+  FFT showed the first effect, since its single twiddle select met the
+  clock at 16 lanes and was 150 ps late at 256. The full-width top is to be timed from synthesized
   lane slices and must fail when a unit is missing or narrower. That flow
   is not built. By the sizes measured above, a flat run of ``ldb_top`` at 16
   lanes holds about 5.7 million cells and would need about 22 GB, close to
