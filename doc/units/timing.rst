@@ -192,6 +192,23 @@ value within 0.1 sample. Every loop update is checked for the loop delay.
      - none
      - 0.001
      - 0.005
+   * - ``tr_lock_sfo`` (+50 ppm)
+     - 0
+     - none
+     - 0.019
+     - 0.026
+   * - ``tr_lock_sfo_neg`` (−80 ppm)
+     - 0
+     - none
+     - 0.019
+     - 0.026
+
+The two ``sfo`` tests add a sampling frequency offset, so the true sampling
+delay grows linearly with time. The loop has two integrations, so it tracks
+the ramp with no steady-state phase error once its integrator holds the
+drift, and the same bounds apply. They also require the mean error of the
+last 100 blocks to differ from that of the 100 before by less than 0.02
+sample, which an integrator that has not caught up fails.
 
 ``tr_lock_kick`` also writes TR_PHASE 0.375 sample away from the locked
 phase in the clock of a loop update, checks that the written value is shown

@@ -19,6 +19,7 @@ module tb_timing_body #(
   integer disp_case;
   integer phase_start;
   integer tau_milli;
+  integer drift_ppm;
   integer gap_percent;
   integer kp_shift;
   integer ki_shift;
@@ -138,6 +139,11 @@ module tb_timing_body #(
     return wrapped;
   endfunction
 
+  // true sampling delay at sample time t, the clock offset as a delay ramp
+  function automatic real true_delay(input real t);
+    return tau_milli / 1000.0 + drift_ppm * 1.0e-6 * t;
+  endfunction
+
   function automatic logic [9:0] quantize(input real value);
     integer code;
     code = $rtoi($floor(value + 0.5));
@@ -150,7 +156,7 @@ module tb_timing_body #(
     real tau;
     real acc_x_re, acc_x_im, acc_y_re, acc_y_im;
     integer first, last;
-    tau = tau_milli / 1000.0;
+    tau = true_delay(t);
     acc_x_re = 0.0;
     acc_x_im = 0.0;
     acc_y_re = 0.0;
@@ -233,12 +239,15 @@ module tb_timing_body #(
     integer block;
     real error_sum;
     real error_max;
+    real error_early;
+    real error_late;
     integer measured;
 
     if (!$value$plusargs("NAME=%s", name)) name = "tr_lock";
     if (!$value$plusargs("DISP=%d", disp_case)) disp_case = 0;
     if (!$value$plusargs("PHASE=%d", phase_start)) phase_start = 40000;
     if (!$value$plusargs("TAU=%d", tau_milli)) tau_milli = 300;
+    if (!$value$plusargs("DRIFT=%d", drift_ppm)) drift_ppm = 0;
     if (!$value$plusargs("GAP=%d", gap_percent)) gap_percent = 0;
     if (!$value$plusargs("KP=%d", kp_shift)) kp_shift = 5;
     if (!$value$plusargs("KI=%d", ki_shift)) ki_shift = 12;
@@ -289,6 +298,8 @@ module tb_timing_body #(
     state = seed * 3 + 1;
     error_sum = 0.0;
     error_max = 0.0;
+    error_early = 0.0;
+    error_late = 0.0;
     measured = 0;
     for (block = 0; block < blocks; block++) begin
       for (int half = 0; half < 2; half++) begin
@@ -327,7 +338,7 @@ module tb_timing_body #(
             block,
             phase_unwrapped,
             wrap_two(
-                phase_unwrapped - tau_milli / 1000.0
+                phase_unwrapped - true_delay(sample_index)
             ),
             $signed(
                 tr_err
@@ -335,8 +346,10 @@ module tb_timing_body #(
         );
       if (block >= blocks - 200) begin
         real e;
-        e = wrap_two(phase_unwrapped - tau_milli / 1000.0);
+        e = wrap_two(phase_unwrapped - true_delay(sample_index));
         error_sum += e;
+        if (block < blocks - 100) error_early += e;
+        else error_late += e;
         if ((e < 0 ? -e : e) > error_max) error_max = (e < 0 ? -e : e);
         measured++;
       end
@@ -351,6 +364,23 @@ module tb_timing_body #(
     checks++;
     $display("%s: mean error %0.4f max %0.4f sample over %0d blocks", name, error_sum / measured,
              error_max, measured);
+
+    // integrator settled on the drift
+    // The phase and integrator accumulators leave no steady-state error on a delay ramp once I
+    // holds the drift per block, so the lock bounds above apply unchanged. An integrator still
+    // short of the drift shows as a ramp of the error, limited here to 0.02 sample per 100 blocks,
+    // an eighth of the 50 ppm ramp at L = 16.
+    if (drift_ppm != 0) begin
+      real creep;
+      creep = (error_late - error_early) / 100.0;
+      if (creep > 0.02 || creep < -0.02) begin
+        errors++;
+        $error("%s: error moves %0.4f sample per 100 blocks, integrator not settled", name, creep);
+      end
+      checks++;
+      $display("%s: drift %0d ppm, error moved %0.4f sample per 100 blocks", name, drift_ppm,
+               creep);
+    end
     if (delay_checks == 0) begin
       errors++;
       $error("%s: no loop update seen", name);
