@@ -28,6 +28,7 @@ cases:
 
 pyselftest:
 	@python3 dv/py/selftest.py
+	@python3 dv/regs/check_regmap.py
 
 test: cases $(if $(T),,pyselftest)
 	@dv/run_tests.sh $(SIM_HOOK) $(BUILD)/test $(T)
