@@ -28,8 +28,10 @@ known-issues list in the README carries it.
      - Each bin is multiplied by (−j)^k for a delay of N/4 and by the
        linear phase of a programmed trim, and bins beyond a programmed band
        edge are zeroed.
-     - Bulk CD unit test: overlap-save against linear convolution at 0,
-       ±half range and ±full range, with and without a 2.5 GHz offset.
+     - Bulk CD unit test (``cd_bulk``): overlap-save against linear
+       convolution at 0, ±half range and ±full range, with and without a
+       2.5 GHz offset. The linear invariant tests (``inv_*``) at the top
+       level.
    * - R2
      - With ping-pong banks and one select per commit, a commit of an
        unrelated field brought back the previous CD bank (0 ps/nm after a
@@ -38,7 +40,8 @@ known-issues list in the README carries it.
      - One host shadow bank and a per-unit active copy loaded by the
        token. The CD bank has its own select, toggled only for a commit that
        wrote a new bank.
-     - Bulk CD unit test: a commit of an unrelated field keeps the bank.
+     - Bulk CD unit test (``cd_bulk``): a commit of an unrelated field
+       keeps the bank.
    * - R3
      - A shadow write or a second commit while a token travels is loaded
        by some units and not others.
@@ -46,8 +49,8 @@ known-issues list in the README carries it.
      - COMMIT_BUSY from the commit until the token leaves the last unit.
        Shadow writes and COMMIT are refused with PSLVERR meanwhile, and a
        commit during an input stall completes through ``commit_now``.
-     - Register test: two commits two clocks apart, a dispersion write two
-       clocks after a commit, a commit during an input stall.
+     - Register test (``regs``): two commits two clocks apart, a dispersion
+       write two clocks after a commit, a commit during an input stall.
    * - R4
      - CMA converged to x = s_x(n) and y = s_x(n−1). The zero-lag
        cross-correlation stays small, so a correlation test takes no
@@ -63,8 +66,9 @@ known-issues list in the README carries it.
      - high
      - The error is rotated by the exact conjugate of the applied FOE and
        CPR rotations, with the same table values.
-     - CPR unit test of the error return. Planned: DD convergence at ±2 GHz
-       with 16QAM and 64QAM.
+     - CPR unit test of the error return (``cpr``, ``cprm``) and the MIMO
+       DD path (``mimo_dd``). Planned: DD convergence at ±2 GHz with 16QAM
+       and 64QAM.
    * - R6
      - Bulk 7,500 plus six sections of 150 gives 8,400 ps/nm, outside a
        ±7,500 scan. Enabling sections while locked left the bulk 750 ps/nm
@@ -81,19 +85,21 @@ known-issues list in the README carries it.
      - Every feedback is defined in valid words, and early results wait in
        a queue.
      - Unit tests with random ``adc_valid`` gaps compared word for word
-       with the gap-free run.
+       with the gap-free run (``ing_skew``, ``cd_bulk``, ``mimo_cma``,
+       ``mimo_dd_gaps``, ``cpr``, the model comparisons and ``top_qpsk``).
    * - R8
      - At 64QAM one TREADY-low clock fills the four-beat FIFO for good.
      - medium
      - The interface states the sink's TREADY duty for each format.
-     - Packer unit test: minimum duty for QPSK and 16QAM drops nothing,
-       64QAM with sparse TREADY drops are counted and interrupt.
+     - Packer unit test (``output``): minimum duty for QPSK and 16QAM drops
+       nothing, 64QAM with sparse TREADY drops are counted and interrupt.
    * - R9
      - Look-ahead units switching at their input filter old word n with new
        coefficients.
      - medium
      - A unit loads its active copy when the token reaches its output.
-     - Unit tests of a commit under traffic in every unit with settings.
+     - Unit tests of a commit under traffic in every unit with settings
+       (``ing_commit``, ``dbp_commit``, ``mimo_t15``, ``cpr``, ``output``).
    * - R10
      - Two 20-bit adder levels take about 2.2 ns, over the 2.08 ns clock,
        and the section latency grew past its budget.
@@ -101,7 +107,7 @@ known-issues list in the README carries it.
      - One multiplier or one carry-propagate add per stage, carry-save
        ahead of it. Budgets recomputed.
      - Synthesis of one section and of the FFT at reduced LANES at the slow
-       corner.
+       corner (``make synth-units``, ``doc/synthesis.rst``).
    * - R11
      - A second phase search for 64QAM needs more multipliers than the
        whole FIR bank.
@@ -121,7 +127,8 @@ known-issues list in the README carries it.
      - medium
      - A commit that changes the format is refused while LLRs are enabled,
        and the packer restarts whenever LLRs are enabled.
-     - Register test of the refusal. Packer unit test of the restart.
+     - Register test of the refusal (``regs``). Packer unit test of the
+       restart (``output``).
    * - L1
      - The text had the bulk absorb the first half step of the last
        section.
