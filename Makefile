@@ -14,7 +14,7 @@ SLANG := slang --top ldb_top -q
 # test inputs are generated into build/cases, never kept in git
 CASE_GENERATORS := $(sort $(wildcard dv/*/gen_*.py))
 
-all: lint test elab
+all: check
 
 lint: $(addprefix lint-,$(LINT_LANES))
 

@@ -33,7 +33,6 @@ while read -r name flist top seed args; do
   fi
 done <"$list"
 
-mkdir -p "$build"
 if [[ $ran -eq 0 ]]; then
   echo "no test matched '${only}'"
   exit 1
