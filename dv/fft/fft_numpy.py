@@ -8,10 +8,15 @@ TWIDDLE_SIZE = 1024
 EXPONENT_OF_QUARTER = (0, 2, 1, 3)
 
 # forward and round-trip SNR in dB for sigma = 64, from the accuracy table
-ACCURACY_SNR = {64: (45.3, 53.7), 256: (39.1, 43.0)}
+ACCURACY_SNR = {64: (48.8, 50.2), 256: (42.7, 41.2)}
 # 100 blocks keep the spread of the SNR estimate near 0.15 dB
 SNR_MARGIN = 0.5
 MIN_GAUSS_BLOCKS = 100
+# a full-scale tone comes back within this many LSB at every sample, because
+# the butterflies round ties to even and leave no bias at time zero
+TONE_BOUND = 2.0
+LABEL_GAUSS = 1
+LABEL_TONE = 2
 
 
 def twiddle_table():
@@ -90,6 +95,7 @@ def main():
     f_bound = forward_bound(n)
     worst = {"forward": 0.0, "inverse": 0.0, "round trip": 0.0}
     gauss = {"fs": 0.0, "fe": 0.0, "rs": 0.0, "re": 0.0, "blocks": 0}
+    tone = {"blocks": 0, "worst": 0.0, "sample": 0}
     skipped = 0
     last_x = last_bins = None
 
@@ -105,7 +111,7 @@ def main():
             if error.max() > f_bound:
                 failures += 1
                 print("forward block %d: error %.2f over bound %.2f" % (index, error.max(), f_bound))
-            if label == 1:
+            if label == LABEL_GAUSS:
                 gauss["fs"] += np.sum(np.abs(reference) ** 2)
                 gauss["fe"] += np.sum(error**2)
         elif tag == "IB":
@@ -122,10 +128,19 @@ def main():
                 if error.max() > bound:
                     failures += 1
                     print("round trip %d: error %.2f over bound %.2f" % (index, error.max(), bound))
-                if label == 1:
+                if label == LABEL_GAUSS:
                     gauss["rs"] += np.sum(np.abs(expected) ** 2)
                     gauss["re"] += np.sum(error**2)
                     gauss["blocks"] += 1
+                if label == LABEL_TONE:
+                    tone["blocks"] += 1
+                    checks += 1
+                    if error.max() > tone["worst"]:
+                        tone["worst"], tone["sample"] = error.max(), int(np.argmax(error))
+                    if error.max() > TONE_BOUND:
+                        failures += 1
+                        print("tone round trip %d: error %.2f at sample %d over %.1f"
+                              % (index, error.max(), 2 * lanes + int(np.argmax(error)), TONE_BOUND))
             peak = np.sum(np.abs(bins)) * 1.001 + 4 * n
             if peak > 32767:
                 skipped += 1
@@ -141,6 +156,13 @@ def main():
     print("forward bound %.2f LSB, worst %.2f" % (f_bound, worst["forward"]))
     print("inverse worst %.2f, round trip worst %.2f, %d saturating blocks not compared"
           % (worst["inverse"], worst["round trip"], skipped))
+
+    if tone["blocks"] == 0:
+        failures += 1
+        print("no full-scale tone block in the records")
+    else:
+        print("full-scale tone blocks %d: round trip worst %.2f LSB at sample %d"
+              % (tone["blocks"], tone["worst"], 2 * lanes + tone["sample"]))
 
     if lanes in ACCURACY_SNR:
         forward_table, trip_table = ACCURACY_SNR[lanes]

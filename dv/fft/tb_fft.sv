@@ -226,7 +226,7 @@ module tb_fft;
       for (int step = 0; step < 4; step++) begin
         word = make_word(pattern, source_tone, source_sample);
         source_sample += LANES;
-        if (step == 3) ldbm_dpi_record_label(pattern == PAT_GAUSS ? 1 : 0);
+        if (step == 3) ldbm_dpi_record_label(pattern == PAT_GAUSS ? 1 : (pattern == PAT_TONE ? 2 : 0));
         void'(ldbm_dpi_fft_step(source_model, word, 0, inv_bins[0], inv_bins[1], inv_bins[2],
                                 inv_bins[3], token_dummy));
       end

@@ -41,6 +41,8 @@ int32_t ldbm_round(int64_t value, int shift, int width);
 int64_t ldbm_asr(int64_t value, int shift);
 int64_t ldbm_sext(uint64_t value, int width);
 ldbm_cplx ldbm_cround(int64_t re, int64_t im, int shift, int width);
+int32_t ldbm_round_even(int64_t value, int shift, int width);
+ldbm_cplx ldbm_cround_even(int64_t re, int64_t im, int shift, int width);
 
 /* packed buses: lane l has I at [2*W*l +: W] and Q at [2*W*l+W +: W] */
 void ldbm_unpack_bus(const uint32_t *bus, int lanes, int width, ldbm_cplx *out);

@@ -61,7 +61,7 @@ void ldbm_cd_bank_values(int lanes, int disp, ldbm_cplx *bank)
 {
     int fraction = 24 + 2 * log2_of(4 * lanes);
     uint64_t mask = ((uint64_t)1 << fraction) - 1;
-    uint64_t a = (uint64_t)((int64_t)-disp * DISP_CONSTANT) & mask;
+    uint64_t a = (uint64_t)((int64_t)disp * DISP_CONSTANT) & mask;
     uint64_t offset = (uint64_t)1 << (fraction - 11);
     int k;
 

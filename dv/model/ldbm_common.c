@@ -28,6 +28,22 @@ int32_t ldbm_round(int64_t value, int shift, int width)
     return ldbm_sat(ldbm_asr(value, shift), width);
 }
 
+int32_t ldbm_round_even(int64_t value, int shift, int width)
+{
+    if (shift > 0)
+        value += ((int64_t)1 << (shift - 1)) - 1 + (ldbm_asr(value, shift) & 1);
+    return ldbm_sat(ldbm_asr(value, shift), width);
+}
+
+ldbm_cplx ldbm_cround_even(int64_t re, int64_t im, int shift, int width)
+{
+    ldbm_cplx out;
+
+    out.re = ldbm_round_even(re, shift, width);
+    out.im = ldbm_round_even(im, shift, width);
+    return out;
+}
+
 ldbm_cplx ldbm_cround(int64_t re, int64_t im, int shift, int width)
 {
     ldbm_cplx out;

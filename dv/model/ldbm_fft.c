@@ -103,8 +103,8 @@ void ldbm_fft_block(int n, const ldbm_cplx *x, ldbm_cplx *bins)
             if (m % (2 * span) < span) {
                 ldbm_cplx a = v[m];
                 ldbm_cplx b = v[m + span];
-                v[m] = ldbm_cround((int64_t)a.re + b.re, (int64_t)a.im + b.im, 1, 16);
-                v[m + span] = ldbm_cround((int64_t)a.re - b.re, (int64_t)a.im - b.im, 1, 16);
+                v[m] = ldbm_cround_even((int64_t)a.re + b.re, (int64_t)a.im + b.im, 1, 16);
+                v[m + span] = ldbm_cround_even((int64_t)a.re - b.re, (int64_t)a.im - b.im, 1, 16);
             }
         }
 
@@ -162,7 +162,7 @@ void ldbm_ifft_block(int n, const ldbm_cplx *bins, ldbm_cplx *y)
     for (m = 3 * n / 4; m < n; m++)
         v[m] = times_plus_j(v[m]);
     for (m = 0; m < half; m++)
-        y[m] = ldbm_cround((int64_t)v[m].re - v[m + half].re, (int64_t)v[m].im - v[m + half].im, 5, 10);
+        y[m] = ldbm_cround_even((int64_t)v[m].re - v[m + half].re, (int64_t)v[m].im - v[m + half].im, 5, 10);
 }
 
 void ldbm_fft_init(ldbm_fft *fft, int lanes)

@@ -61,6 +61,81 @@ static void test_rounding(void)
     expect(ldbm_round(-65536, 1, 16) == -32767, "most negative code never appears");
     expect(ldbm_round(65535, 1, 16) == 32767, "positive saturation");
     expect(ldbm_round(-512, 0, 10) == -511, "ten-bit symmetric saturation");
+
+    expect(ldbm_round_even(1, 1, 16) == 0, "re(1, 1) is 0");
+    expect(ldbm_round_even(3, 1, 16) == 2, "re(3, 1) is 2");
+    expect(ldbm_round_even(5, 1, 16) == 2, "re(5, 1) is 2");
+    expect(ldbm_round_even(-1, 1, 16) == 0, "re(-1, 1) is 0");
+    expect(ldbm_round_even(-3, 1, 16) == -2, "re(-3, 1) is -2");
+    expect(ldbm_round_even(-5, 1, 16) == -2, "re(-5, 1) is -2");
+    expect(ldbm_round_even(48, 5, 10) == 2, "re(48, 5) is 2");
+    expect(ldbm_round_even(80, 5, 10) == 2, "re(80, 5) is 2");
+    expect(ldbm_round_even(-48, 5, 10) == -2, "re(-48, 5) is -2");
+    expect(ldbm_round_even(47, 5, 10) == 1, "re(47, 5) is 1");
+    expect(ldbm_round_even(49, 5, 10) == 2, "re(49, 5) is 2");
+    expect(ldbm_round_even(65535, 1, 16) == 32767, "re positive saturation");
+    expect(ldbm_round_even(-65536, 1, 16) == -32767, "re negative saturation");
+    expect(ldbm_round_even(40000, 5, 10) == 511, "re ten-bit saturation");
+}
+
+/* ties to even against the bit formula (z + 2^(k-1) - 1 + bit k of z) >> k */
+static void test_round_even_formula(void)
+{
+    int good = 1;
+    int shift;
+    int64_t z;
+
+    for (shift = 1; shift <= 5; shift += 4)
+        for (z = -70000; z <= 70000; z++) {
+            int64_t bit = ldbm_asr(z, shift) & 1;
+            int64_t formula = ldbm_asr(z + ((int64_t)1 << (shift - 1)) - 1 + bit, shift);
+            double exact = (double)z / (double)((int64_t)1 << shift);
+            double nearest = floor(exact + 0.5);
+
+            if (nearest - exact == 0.5 && fmod(nearest, 2.0) != 0)
+                nearest -= 1.0;
+            good &= ldbm_round_even(z, shift, 24) == (int32_t)formula;
+            good &= formula == (int64_t)nearest;
+        }
+    expect(good, "ties-to-even rounding against its bit formula and nearest-even");
+}
+
+/* the register holds the link dispersion, so the bank turns bin k by +A*D*(k/N)^2 */
+static void test_dispersion_sign(int lanes)
+{
+    const double turns_per_psnm = 1015068.0 / 16777216.0;
+    const int values[4] = {4250, -4250, 1, -7500};
+    static ldbm_cplx bank[2 * LDBM_MAX_LANES + 1];
+    static ldbm_timing tm;
+    int n = 4 * lanes;
+    int good = 1;
+    int v;
+    int k;
+    int slot;
+
+    for (v = 0; v < 4; v++) {
+        int disp = values[v] * lanes / 256;
+
+        ldbm_cd_bank_values(lanes, disp, bank);
+        for (k = 0; k <= 2 * lanes; k++) {
+            double turns = turns_per_psnm * disp * ((double)k / n) * ((double)k / n);
+            double re = 1024.0 * cos(6.283185307179586 * turns);
+            double im = 1024.0 * sin(6.283185307179586 * turns);
+
+            good &= fabs(bank[k].re - re) < 8.0 && fabs(bank[k].im - im) < 8.0;
+        }
+
+        ldbm_timing_init(&tm, lanes);
+        ldbm_timing_load(&tm, disp);
+        for (slot = 0; slot < lanes / 4; slot++) {
+            double turns = -turns_per_psnm * disp * (slot - lanes / 8) / n;
+            double re = 1024.0 * cos(6.283185307179586 * turns);
+            double im = 1024.0 * sin(6.283185307179586 * turns);
+
+            good &= fabs(tm.correction[slot].re - re) < 8.0 && fabs(tm.correction[slot].im - im) < 8.0;
+        }
+    }
+    expect(good, "bank and timing correction follow the sign of the link dispersion");
 }
 
 /* a section whose fir keeps only a centre tap c gives rnd(c*x, 8) two words later */
@@ -258,11 +333,14 @@ int ldbm_selftest(void)
     checks = 0;
     failures = 0;
     test_rounding();
+    test_round_even_formula();
+    test_dispersion_sign(16);
+    test_dispersion_sign(256);
     test_fir_centre(16);
     test_fir_centre(64);
     test_bypass(16);
-    test_round_trip(64, 53.7);
-    test_round_trip(256, 43.0);
+    test_round_trip(64, 50.2);
+    test_round_trip(256, 41.2);
     test_ingress_identity(16);
     test_ingress_identity(256);
     test_chain(16);

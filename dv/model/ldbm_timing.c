@@ -40,7 +40,7 @@ void ldbm_timing_load(ldbm_timing *tm, int link_disp)
 
     for (slot = 0; slot < lanes / 4; slot++) {
         int64_t delta = slot - lanes / 8;
-        int64_t numerator = (int64_t)DISP_CONSTANT * link_disp * delta + ((int64_t)1 << (13 + bits));
+        int64_t numerator = -(int64_t)DISP_CONSTANT * link_disp * delta + ((int64_t)1 << (13 + bits));
         int index = (int)(ldbm_asr(numerator, 14 + bits) & 1023);
 
         ldbm_sincos(index, &tm->correction[slot]);

@@ -40,7 +40,7 @@ def fir_response(half_taps, freq):
 
 def dispersion_target(disp_psnm, freq):
     """Compensating response of register dispersion D at normalized frequency."""
-    return np.exp(-2j * np.pi * wf.turns_per_psnm() * disp_psnm * np.asarray(freq) ** 2)
+    return np.exp(2j * np.pi * wf.turns_per_psnm() * disp_psnm * np.asarray(freq) ** 2)
 
 
 def lsco_taps(disp_psnm, taps, band=None, stop_weight=3e-4, grid=2048):

@@ -14,8 +14,8 @@ MANAKOV = 8.0 / 9.0
 
 # self-phase modulation adds positive phase here, because the section rotation
 # exp(-j*phi) undoes that sign. a span of D*L ps/nm then turns the bins as a
-# register dispersion of -D*L does.
-REGISTER_SIGN = -1.0
+# register dispersion of +D*L does.
+REGISTER_SIGN = 1.0
 
 
 def neper_per_km(alpha_db):

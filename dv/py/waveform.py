@@ -31,7 +31,7 @@ def turns_per_psnm(sample_rate=SAMPLE_RATE):
 def dispersion_response(disp_psnm, size, sample_rate=SAMPLE_RATE):
     """Bin response of a link of register dispersion D (numpy bin order)."""
     freq = np.fft.fftfreq(size)
-    return np.exp(2j * np.pi * turns_per_psnm(sample_rate) * disp_psnm * freq ** 2)
+    return np.exp(-2j * np.pi * turns_per_psnm(sample_rate) * disp_psnm * freq ** 2)
 
 
 def raised_cosine(freq_hz, baud=BAUD, rolloff=ROLLOFF):

@@ -343,7 +343,7 @@ static void timing_block(top_model *model, const ldbm_cplx *bins_x, const ldbm_c
     int64_t integ;
 
     for (delta = -lanes / 8; delta < lanes / 8; delta++) {
-        int64_t angle = ((int64_t)1015068 * model->active_disp * delta + ((int64_t)1 << (13 + log2_n)));
+        int64_t angle = (-(int64_t)1015068 * model->active_disp * delta + ((int64_t)1 << (13 + log2_n)));
         int theta = (int)(ldbm_asr(angle, 14 + log2_n) & 1023);
         ldbm_cplx c;
 
