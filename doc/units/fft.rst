@@ -201,7 +201,8 @@ input, rounded and clipped to ±511.
      - 52.1
 
 The forward SNR is measured against (32/N)·X. The round trip includes the
-rounding of the output to 10 bits.
+rounding of the output to 10 bits. No SNR figure is specified at L = 16 and
+32, where only the error bounds below apply.
 
 The error of a single bin or sample is bounded as follows, in LSB of the
 result and as a complex magnitude. A forward butterfly adds at most 0.71.

@@ -188,7 +188,10 @@ saturation. The state runs with DC_EN clear as well, and DC_EN only selects
 whether it is subtracted. ``E_k`` is reset to 0.
 
 ``st_ing_dc`` carries ``sat_16(rnd(E_k, 16))`` for every lane (ADC LSB with
-8 fraction bits), taken from the state of the previous clock.
+8 fraction bits), taken from the state of the previous clock. During an input
+gap it shows the state that the next word will use. With word n the last word
+received, that is the state after the updates from words 0 to n − D_DC + 1,
+and the updates of the later words wait in the queue until more words arrive.
 
 Skew
 ----

@@ -9,6 +9,7 @@ module tb_ingm;
   localparam int CLIP_LATENCY = L2 + 1;
   localparam int POWER_LATENCY = L2 + 8;
   localparam int MAX_CYCLES = 100000;
+  localparam int DC_DELAY = 13;
 
   import "DPI-C" function chandle ldbm_dpi_ing_new(input int lanes);
   import "DPI-C" function void ldbm_dpi_ing_cfg(
@@ -346,21 +347,14 @@ module tb_ingm;
     void'(window_end_q.pop_front());
   endtask
 
-  // after a gap the dc readback may hold any state of the last 14 words
+  // in a gap the readback is the state the next word uses, after words 0 to n - D_DC + 1
   task automatic check_dc();
     bit [63:0] dc;
-    bit found;
-    found = 0;
-    for (int back = 0; back <= 13; back++) begin
-      ldbm_dpi_ing_dc(model, back, dc);
-      if (st_ing_dc === dc) found = 1;
-    end
+    ldbm_dpi_ing_dc(model, DC_DELAY - 1, dc);
     checks++;
     dc_checks++;
-    if (!found) begin
-      ldbm_dpi_ing_dc(model, 13, dc);
-      $error("ingress: dc readback %h in cycle %0d matches no state from the last 14 words (%h)",
-             st_ing_dc, cycle, dc);
+    if (st_ing_dc !== dc) begin
+      $error("ingress: dc readback %h in cycle %0d, expected %h", st_ing_dc, cycle, dc);
       errors++;
     end
   endtask
