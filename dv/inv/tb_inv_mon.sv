@@ -13,6 +13,7 @@ module tb_inv_mon #(
     input logic                dbp_token_out
 );
 
+  import ldb_tb_pkg::*;
   import tb_inv_pkg::*;
 
   longint ing_words;

@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/common
 rtl/ldb_round_sat.v
 rtl/ldb_rst_sync.v
 rtl/ldb_regs_counter.v
@@ -8,4 +9,5 @@ rtl/ldb_regs_events.v
 rtl/ldb_regs.v
 dv/checkers/ldb_apb_chk.sv
 dv/checkers/ldb_commit_chk.sv
+dv/common/ldb_tb_pkg.sv
 dv/regs/tb_regs.sv

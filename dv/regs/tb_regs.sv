@@ -2,6 +2,8 @@ module tb_regs #(
     parameter int LANES = 16
 );
 
+  import ldb_tb_pkg::*;
+
   localparam int GEN_CLOCKS = 40;
   localparam int NEVER = 32'h7FFF_FFFF;
   localparam int WATCHDOG_CLOCKS = 200000;
@@ -294,15 +296,10 @@ module tb_regs #(
 
   // bookkeeping
   string test_name;
-  int checks = 0;
   int cycle = 0;
   int first_clock_after_reset = -1;
   logic rst_n_seen = 1'b0;
 
-  task automatic check(input bit ok, input string what);
-    checks++;
-    if (!ok) $error("check failed: %s", what);
-  endtask
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -469,29 +466,13 @@ module tb_regs #(
   logic last_err;
   int last_edge;
 
+  `include "ldb_tb_apb.svh"
+
   task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
                      input logic [3:0] strb);
-    @(negedge clk);
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = addr;
-    pwdata = data;
-    pstrb = write ? strb : 4'h0;
-    @(negedge clk);
-    penable = 1'b1;
-    #4;
-    while (!pready) begin
-      @(negedge clk);
-      #4;
-    end
-    last_rdata = prdata;
-    last_err   = pslverr;
-    @(posedge clk);
+    apb_transfer(write, addr, data, strb, last_rdata, last_err);
     #1;
     last_edge = cycle;
-    psel = 1'b0;
-    penable = 1'b0;
   endtask
 
   task automatic wr(input logic [15:0] addr, input logic [31:0] data, input bit expect_err = 1'b0,
@@ -1390,6 +1371,8 @@ module tb_regs #(
   endtask
 
   initial begin
+    if (!$value$plusargs("NAME=%s", test_name)) test_name = "regs";
+    bench = test_name;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -1459,7 +1442,6 @@ module tb_regs #(
     test_reset_in_traffic();
 
     check(tokens > 0 && commit_nows > 0 && completions > 0, "commit paths exercised");
-    if (!$value$plusargs("NAME=%s", test_name)) test_name = "regs";
     $display("PASS %s checks=%0d", test_name, checks);
     $finish;
   end

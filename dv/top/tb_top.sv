@@ -1,76 +1,20 @@
 module tb_top;
 
+  import ldb_tb_pkg::*;
   import tb_top_pkg::*;
 
   parameter int LANES = 16;
 
-  localparam int ADC_W = 8 * LANES;
-  localparam int BEAT_W = 30 * LANES;
-
-  localparam logic [15:0] A_ID = 16'h0000;
-  localparam logic [15:0] A_PARAMS = 16'h0004;
-  localparam logic [15:0] A_CTRL = 16'h0008;
-  localparam logic [15:0] A_COMMIT = 16'h000C;
-  localparam logic [15:0] A_STATUS = 16'h0010;
-  localparam logic [15:0] A_IRQ_STATUS = 16'h0014;
-  localparam logic [15:0] A_STALL_CLOCKS = 16'h001C;
-  localparam logic [15:0] A_CTRL_EFF = 16'h0020;
-  localparam logic [15:0] A_CNT_CLIP = 16'h0080;
-  localparam logic [15:0] A_CNT_OVERFLOW = 16'h0090;
-  localparam logic [15:0] A_CNT_PARTIAL = 16'h0094;
-  localparam logic [15:0] A_TR_PHASE = 16'h0224;
-  localparam logic [15:0] A_MIMO_CTRL = 16'h0800;
-  localparam logic [15:0] A_FOE_FREQ = 16'h0904;
-  localparam logic [15:0] A_CPR_WIN = 16'h0A00;
-  localparam logic [15:0] A_FORMAT = 16'h0B00;
   localparam logic [15:0] A_UNMAPPED = 16'h3000;
 
-  localparam logic [31:0] BLOCK_ID = 32'h4C44_4250;
-
-  // sink patterns
-  localparam int READY_ALWAYS = 0;
-  localparam int READY_RANDOM = 1;
-  localparam int READY_MIN_DUTY = 2;
-
-  logic clk;
-  logic rst_n;
-  logic adc_valid;
-  logic [ADC_W-1:0] adc_xi;
-  logic [ADC_W-1:0] adc_xq;
-  logic [ADC_W-1:0] adc_yi;
-  logic [ADC_W-1:0] adc_yq;
-  wire [15:0] tr_phase;
-  wire tr_valid;
-  wire m_axis_tvalid;
-  logic m_axis_tready;
-  wire [BEAT_W-1:0] m_axis_tdata;
-  wire [2:0] m_axis_tuser;
-  logic psel;
-  logic penable;
-  logic pwrite;
-  logic [15:0] paddr;
-  logic [31:0] pwdata;
-  logic [3:0] pstrb;
-  logic [2:0] pprot;
-  wire [31:0] prdata;
-  wire pready;
-  wire pslverr;
-  wire irq;
+  `include "ldb_tb_top.svh"
 
   // test state
   string name;
   string case_base;
-  longint cycle;
-  longint watchdog_limit;
-  bit traffic_on;
   bit model_on;
-  int gap_percent;
-  int ready_mode;
-  int ready_low_run;
-  int words_sent;
   int segment;
   longint clipped_samples;
-  longint beats_taken;
   longint accept_cycle[$];
   int accept_segment[$];
   longint latency_min;
@@ -78,150 +22,6 @@ module tb_top;
   longint segment_clocks;
   longint segment_beats;
   longint segment_words;
-
-  task automatic clear_state();
-    watchdog_limit = 64'd1000000;
-    checks = 0;
-    errors = 0;
-    scoreboard_on = 1'b0;
-    tr_write_pending = 1'b0;
-    cycle = 0;
-    traffic_on = 1'b0;
-    model_on = 1'b0;
-    gap_percent = 0;
-    ready_mode = READY_ALWAYS;
-    ready_low_run = 0;
-    words_sent = 0;
-    segment = 0;
-    clipped_samples = 0;
-    beats_taken = 0;
-    segment_clocks = 0;
-    segment_beats = 0;
-    segment_words = 0;
-    clk = 1'b0;
-    rst_n = 1'b1;
-    adc_valid = 1'b0;
-    adc_xi = '0;
-    adc_xq = '0;
-    adc_yi = '0;
-    adc_yq = '0;
-    m_axis_tready = 1'b0;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = '0;
-    pwdata = '0;
-    pstrb = '0;
-    pprot = '0;
-  endtask
-
-  always #1.0416 clk = ~clk;
-
-  ldb_top #(
-      .LANES(LANES)
-  ) dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .adc_valid    (adc_valid),
-      .adc_xi       (adc_xi),
-      .adc_xq       (adc_xq),
-      .adc_yi       (adc_yi),
-      .adc_yq       (adc_yq),
-      .tr_phase     (tr_phase),
-      .tr_valid     (tr_valid),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tuser (m_axis_tuser),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .paddr        (paddr),
-      .pwdata       (pwdata),
-      .pstrb        (pstrb),
-      .pprot        (pprot),
-      .prdata       (prdata),
-      .pready       (pready),
-      .pslverr      (pslverr),
-      .irq          (irq)
-  );
-
-  // a synchronizer that powers up at zero gives the registers no reset edge, so
-  // they clear only at the first clock, which the checkers therefore skip
-  logic checker_clk;
-  logic checkers_on;
-
-  initial begin
-    checkers_on = 1'b0;
-    @(posedge clk);
-    @(negedge clk);
-    checkers_on = 1'b1;
-  end
-
-  assign checker_clk = clk & checkers_on;
-
-  ldb_apb_chk u_apb_chk (
-      .clk    (checker_clk),
-      .rst_n  (rst_n),
-      .psel   (psel),
-      .penable(penable),
-      .pwrite (pwrite),
-      .paddr  (paddr),
-      .pwdata (pwdata),
-      .pstrb  (pstrb),
-      .pprot  (pprot),
-      .prdata (prdata),
-      .pready (pready),
-      .pslverr(pslverr)
-  );
-
-  ldb_axis_chk #(
-      .DATA_W(BEAT_W),
-      .USER_W(3)
-  ) u_axis_chk (
-      .clk   (checker_clk),
-      .rst_n (rst_n),
-      .tvalid(m_axis_tvalid),
-      .tready(m_axis_tready),
-      .tdata (m_axis_tdata),
-      .tuser (m_axis_tuser)
-  );
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > watchdog_limit) $fatal(1, "tb_top: watchdog after %0d clocks", cycle);
-  end
-
-  // adc driver
-  always @(negedge clk) begin
-    bit [ADC_BUS_MAX-1:0] xi, xq, yi, yq;
-    bit send;
-    send = traffic_on && ($urandom_range(99) >= gap_percent);
-    if (traffic_on && segment == 2) begin
-      segment_clocks++;
-      if (send) segment_words++;
-    end
-    if (send) begin
-      adc_next(int'(tr_phase), xi, xq, yi, yq);
-      adc_xi <= xi[ADC_W-1:0];
-      adc_xq <= xq[ADC_W-1:0];
-      adc_yi <= yi[ADC_W-1:0];
-      adc_yq <= yq[ADC_W-1:0];
-      adc_valid <= 1'b1;
-      words_sent++;
-      if (model_on && rst_n) begin
-        int beats;
-        clipped_samples += 64'(count_clipped(xi, xq, yi, yq));
-        beats = top_model_step(model, xi, xq, yi, yq);
-        for (int b = 0; b < beats; b++) begin
-          accept_cycle.push_back(cycle + 1);
-          accept_segment.push_back(segment);
-        end
-      end
-    end else begin
-      adc_valid <= 1'b0;
-    end
-  end
 
   function automatic int count_clipped(
       input bit [ADC_BUS_MAX-1:0] xi, input bit [ADC_BUS_MAX-1:0] xq,
@@ -236,132 +36,62 @@ module tb_top;
     return count;
   endfunction
 
-  // sink, never more than two clocks without TREADY
-  always @(negedge clk) begin
-    bit ready;
-    case (ready_mode)
-      READY_ALWAYS: ready = 1'b1;
-      READY_MIN_DUTY: ready = (cycle % 3) == 0;
-      default: ready = ($urandom_range(1) == 1) || (ready_low_run >= 2);
-    endcase
-    ready_low_run = ready ? 0 : ready_low_run + 1;
-    m_axis_tready <= ready;
-  end
-
-  always @(posedge clk) begin
-    if (scoreboard_on && rst_n && m_axis_tvalid && m_axis_tready) begin
-      if (top_model_check_beat(model, BEAT_BUS_MAX'(m_axis_tdata), int'(m_axis_tuser)) != 0)
-        fail($sformatf("beat %0d: %s", beats_taken, top_model_message(model)));
-      checks++;
-      beats_taken++;
-      if (segment == 2) segment_beats++;
-      if (accept_cycle.size() == 0) begin
-        fail("beat with no accepted word behind it");
-      end else begin
-        longint entered;
-        int from_segment;
-        entered = accept_cycle.pop_front();
-        from_segment = accept_segment.pop_front();
-        // the word was taken at the edge ending clock entered, the beat at this edge
-        if (from_segment == 2 && ready_mode == READY_ALWAYS) begin
-          if (cycle + 1 - entered < latency_min) latency_min = cycle + 1 - entered;
-          if (cycle + 1 - entered > latency_max) latency_max = cycle + 1 - entered;
-        end
-      end
+  function automatic void adc_word_sent(
+      input bit [ADC_BUS_MAX-1:0] xi, input bit [ADC_BUS_MAX-1:0] xq,
+      input bit [ADC_BUS_MAX-1:0] yi, input bit [ADC_BUS_MAX-1:0] yq);
+    int beats;
+    if (segment == 2) segment_words++;
+    if (!model_on || !rst_n) return;
+    clipped_samples += 64'(count_clipped(xi, xq, yi, yq));
+    beats = top_model_step(model, xi, xq, yi, yq);
+    for (int b = 0; b < beats; b++) begin
+      accept_cycle.push_back(cycle + 1);
+      accept_segment.push_back(segment);
     end
-  end
+  endfunction
 
-  // apb driver
-  task automatic apb_access(input bit write, input logic [15:0] address, input logic [31:0] data,
-                            output logic [31:0] read_data, output bit error);
-    @(negedge clk);
-    psel <= 1'b1;
-    penable <= 1'b0;
-    pwrite <= write;
-    paddr <= address;
-    pwdata <= write ? data : 32'h0;
-    pstrb <= write ? 4'hF : 4'h0;
-    pprot <= 3'(($urandom_range(7)));
-    @(negedge clk);
-    penable <= 1'b1;
-    do @(posedge clk); while (!pready);
-    read_data = prdata;
-    error = pslverr;
-    @(negedge clk);
-    psel <= 1'b0;
-    penable <= 1'b0;
-  endtask
+  function automatic void register_written(input logic [15:0] address, input logic [31:0] data);
+    top_model_write(model, int'(address), int'(data));
+  endfunction
 
-  task automatic apb_write(input logic [15:0] address, input logic [31:0] data,
-                           input bit expect_error = 1'b0);
-    logic [31:0] unused;
-    bit error;
-    apb_access(1'b1, address, data, unused, error);
+  function automatic void beat_taken(input logic [BEAT_W-1:0] data, input logic [2:0] user);
+    longint entered;
+    int from_segment;
+    if (!scoreboard_on) return;
+    if (top_model_check_beat(model, BEAT_BUS_MAX'(data), int'(user)) != 0)
+      fail($sformatf("beat %0d: %s", beats_taken - 1, top_model_message(model)));
     checks++;
-    if (error !== expect_error)
-      fail($sformatf("write %h to %h: PSLVERR %0b, expected %0b", data, address, error, expect_error
-           ));
-    if (!error) top_model_write(model, int'(address), int'(data));
-  endtask
+    if (segment == 2) segment_beats++;
+    if (accept_cycle.size() == 0) begin
+      fail("beat with no accepted word behind it");
+      return;
+    end
+    entered = accept_cycle.pop_front();
+    from_segment = accept_segment.pop_front();
+    // the word was taken at the edge ending clock entered, the beat at this edge
+    if (from_segment == 2 && ready_mode == READY_ALWAYS) begin
+      if (cycle + 1 - entered < latency_min) latency_min = cycle + 1 - entered;
+      if (cycle + 1 - entered > latency_max) latency_max = cycle + 1 - entered;
+    end
+  endfunction
 
-  task automatic apb_read(input logic [15:0] address, output logic [31:0] data,
-                          input bit expect_error = 1'b0);
-    bit error;
-    apb_access(1'b0, address, 32'h0, data, error);
-    checks++;
-    if (error !== expect_error)
-      fail($sformatf("read of %h: PSLVERR %0b, expected %0b", address, error, expect_error));
-    if ($isunknown(data)) fail($sformatf("read of %h returned unknown bits", address));
-  endtask
+  always @(negedge clk) if (adc_on && segment == 2) segment_clocks++;
 
-  task automatic apb_expect(input logic [15:0] address, input logic [31:0] mask,
-                            input logic [31:0] value);
-    logic [31:0] data;
-    apb_read(address, data);
-    if ((data & mask) !== (value & mask))
-      fail($sformatf("register %h reads %h, expected %h under mask %h", address, data, value, mask
-           ));
-  endtask
-
-  task automatic wait_clocks(input int count);
-    repeat (count) @(posedge clk);
-  endtask
-
-  task automatic run_words(input int count, input int gaps, input int ready);
-    int target;
-    gap_percent = gaps;
+  task automatic run_segment(input int count, input int gaps, input int ready);
     ready_mode = ready;
-    target = words_sent + count;
-    traffic_on = 1'b1;
-    while (words_sent < target) @(negedge clk);
-    traffic_on = 1'b0;
+    run_words(count, gaps);
   endtask
 
   task automatic wait_generator();
     logic [31:0] status;
     wait_clocks(4);
-    do apb_read(A_STATUS, status); while (status[1]);
-  endtask
-
-  // register plan of the case, lines "phase address data"
-  task automatic load_registers(input int phase);
-    int file;
-    int line_phase;
-    int address;
-    int data;
-    file = $fopen({case_base, ".regs"}, "r");
-    if (file == 0) $fatal(1, "tb_top: cannot open %s.regs", case_base);
-    while ($fscanf(
-        file, "%d %h %h", line_phase, address, data
-    ) == 3)
-      if (line_phase == phase) apb_write(16'(address), 32'(data));
-    $fclose(file);
+    do apb_read(ADDR_STATUS, status); while (status[1]);
   endtask
 
   task automatic commit();
     logic [31:0] unused;
-    bit error;
-    apb_access(1'b1, A_COMMIT, 32'h1, unused, error);
+    logic error;
+    apb_transfer(1'b1, ADDR_COMMIT, 32'h1, 4'hF, unused, error);
     checks++;
     if (error) fail("COMMIT refused");
     else top_model_commit(model);
@@ -370,10 +100,10 @@ module tb_top;
   // the token leaves the packer only while words flow behind it
   task automatic wait_commit_done(input int gaps);
     logic [31:0] status;
-    gap_percent = gaps;
-    traffic_on  = 1'b1;
-    do apb_read(A_STATUS, status); while (status[0]);
-    traffic_on = 1'b0;
+    adc_gap_percent = gaps;
+    adc_on = 1'b1;
+    do apb_read(ADDR_STATUS, status); while (status[0]);
+    adc_on = 1'b0;
   endtask
 
   // everything before the first word, so direct settings need no alignment with the words
@@ -382,49 +112,49 @@ module tb_top;
     int ctrl;
     ctrl = adc_cfg_int("ctrl", 32'h3E);
     // the set-up takes several hundred clocks without a word, which must not count as a stall
-    apb_write(A_STALL_CLOCKS, 32'hFFFF);
-    apb_expect(A_ID, 32'hFFFF_FFFF, BLOCK_ID);
-    apb_expect(A_PARAMS, 32'h0000_01FF, 32'(LANES));
-    load_registers(1);
+    apb_write(ADDR_STALL_CLOCKS, 32'hFFFF);
+    apb_expect(ADDR_ID, 32'hFFFF_FFFF, RST_ID);
+    apb_expect(ADDR_PARAMS, 32'h0000_01FF, 32'(LANES));
+    load_registers({case_base, ".regs"}, 1);
 
     tr_write_value   = tr_start;
     tr_write_pending = 1'b1;
-    apb_write(A_TR_PHASE, 32'(tr_start));
+    apb_write(ADDR_TR_PHASE, 32'(tr_start));
     wait_clocks(2);
     if (tr_write_pending) fail("no tr_valid after the TR_PHASE write");
     tr_write_pending = 1'b0;
 
     // the taps start from the centre spike that reset loads, so INIT is optional
-    apb_write(A_FOE_FREQ, 32'h0);
+    apb_write(ADDR_FOE_FREQ, 32'h0);
     if (adc_cfg_int("mimo_init", 0) != 0) begin
-      apb_read(A_MIMO_CTRL, data);
-      apb_write(A_MIMO_CTRL, data | 32'h100);
+      apb_read(ADDR_MIMO_CTRL, data);
+      apb_write(ADDR_MIMO_CTRL, data | 32'h100);
     end
     commit();
 
     // requests that meet a pending commit
-    apb_write(A_CPR_WIN, 32'h7, 1'b1);
-    apb_write(A_COMMIT, 32'h1, 1'b1);
-    apb_write(A_FORMAT, 32'h3, 1'b1);
-    apb_write(A_ID, 32'h0, 1'b1);
+    apb_write(ADDR_CPR_WIN, 32'h7, 1'b1);
+    apb_write(ADDR_COMMIT, 32'h1, 1'b1);
+    apb_write(ADDR_FORMAT, 32'h3, 1'b1);
+    apb_write(ADDR_ID, 32'h0, 1'b1);
     apb_write(A_UNMAPPED, 32'h0, 1'b1);
     apb_read(A_UNMAPPED, data, 1'b1);
-    apb_expect(A_STATUS, 32'h1, 32'h1);
+    apb_expect(ADDR_STATUS, 32'h1, 32'h1);
     wait_generator();
 
     // llr, timing, frequency and phase loops on, cma
-    apb_write(A_CTRL, 32'(ctrl));
-    apb_expect(A_CTRL_EFF, 32'h7E, 32'(ctrl));
+    apb_write(ADDR_CTRL, 32'(ctrl));
+    apb_expect(ADDR_CTRL_EFF, 32'h7E, 32'(ctrl));
   endtask
 
   task automatic reset_in_traffic();
     int waited;
-    traffic_on  = 1'b1;
-    gap_percent = 20;
+    adc_on = 1'b1;
+    adc_gap_percent = 20;
     wait_clocks(3);
 
     // assert the reset while a beat is offered, which must be withdrawn at once
-    ready_mode = READY_MIN_DUTY;
+    ready_mode = READY_DUTY;
     waited = 0;
     do begin
       @(negedge clk);
@@ -448,7 +178,7 @@ module tb_top;
             "in reset: PREADY %b TVALID %b tr_valid %b irq %b", pready, m_axis_tvalid, tr_valid, irq
             ));
     end
-    traffic_on = 1'b0;
+    adc_on = 1'b0;
     @(negedge clk);
     top_model_reset(model);
     adc_restart();
@@ -457,7 +187,7 @@ module tb_top;
 
     // a read held in its access phase across the release completes in the first clock after it
     psel   <= 1'b1;
-    paddr  <= A_ID;
+    paddr  <= ADDR_ID;
     pwrite <= 1'b0;
     pstrb  <= 4'h0;
     @(negedge clk);
@@ -472,7 +202,7 @@ module tb_top;
     checks++;
     if (waited != 3 || !pready)
       fail($sformatf("first access after the release took %0d clocks", waited));
-    else if (prdata !== BLOCK_ID || pslverr !== 1'b0)
+    else if (prdata !== RST_ID || pslverr !== 1'b0)
       fail($sformatf("first access after reset: %h PSLVERR %b", prdata, pslverr));
     if (tr_phase !== 16'h0) fail($sformatf("tr_phase %h after reset", tr_phase));
     $display("reset release: first access completed %0d clocks after rst_n rose", waited);
@@ -505,13 +235,13 @@ module tb_top;
              ));
     end
 
-    apb_expect(A_CNT_OVERFLOW, 32'hFFFF_FFFF, 32'h0);
-    apb_expect(A_CNT_PARTIAL, 32'hFFFF_FFFF, 32'h0);
-    apb_expect(A_STATUS, 32'h1, 32'h0);
-    apb_expect(A_IRQ_STATUS, 32'h100, 32'h100);
+    apb_expect(ADDR_CNT_OVERFLOW, 32'hFFFF_FFFF, 32'h0);
+    apb_expect(ADDR_CNT_PARTIAL, 32'hFFFF_FFFF, 32'h0);
+    apb_expect(ADDR_STATUS, 32'h1, 32'h0);
+    apb_expect(ADDR_IRQ_STATUS, 32'h100, 32'h100);
     clip_count = 0;
     for (int lane = 0; lane < 4; lane++) begin
-      apb_read(A_CNT_CLIP + 16'(4 * lane), data);
+      apb_read(ADDR_CNT_CLIP_XI + 16'(4 * lane), data);
       clip_count += 64'(data);
     end
     checks++;
@@ -566,8 +296,8 @@ module tb_top;
     int tr_start;
     int swap_at;
 
-    clear_state();
     if (!$value$plusargs("NAME=%s", name)) name = "top_qpsk";
+    bench = name;
     if (!$value$plusargs("CASE=%s", case_base)) case_base = {"build/cases/top/", name};
     if (adc_open(case_base) != 0) $fatal(1, "tb_top: cannot read the case %s", case_base);
     if (adc_cfg_int("lanes", 0) != LANES)
@@ -591,39 +321,36 @@ module tb_top;
     model = top_model_new(LANES);
     model_on = 1'b1;
 
-    #0.1 rst_n = 1'b0;
     scoreboard_on = 1'b1;
-    wait_clocks(5);
-    @(negedge clk);
-    rst_n = 1'b1;
+    reset_block(6);
     start_phase(tr_start);
     segment = 0;
-    run_words(phase_a_words, 30, READY_RANDOM);
+    run_segment(phase_a_words, 30, READY_RANDOM);
     reset_in_traffic();
 
     // the case proper
-    words_sent = 0;
+    adc_words_sent = 0;
     clipped_samples = 0;
     start_phase(tr_start);
     swap_at = words / 3;
     segment = 1;
-    run_words(swap_at, 30, READY_RANDOM);
+    run_segment(swap_at, 30, READY_RANDOM);
 
     // dispersion moved between bulk filter and section under traffic
     wait_commit_done(30);
-    load_registers(2);
+    load_registers({case_base, ".regs"}, 2);
     commit();
     wait_generator();
-    run_words(words / 6, 15, READY_RANDOM);
+    run_segment(words / 6, 15, READY_RANDOM);
 
     segment = 2;
-    run_words(words / 6, 0, READY_ALWAYS);
+    run_segment(words / 6, 0, READY_ALWAYS);
     wait_clocks(500);
 
     segment = 3;
-    run_words(words / 6, 0, READY_MIN_DUTY);
+    run_segment(words / 6, 0, READY_DUTY);
     segment = 4;
-    run_words(words - words_sent, 10, READY_RANDOM);
+    run_segment(words - int'(adc_words_sent), 10, READY_RANDOM);
 
     report_and_check();
     if (errors != 0 || checks == 0) $fatal(1, "tb_top: %0d errors", errors);

@@ -31,6 +31,7 @@ module tb_top_mon #(
     input logic                tr_valid
 );
 
+  import ldb_tb_pkg::*;
   import tb_top_pkg::*;
 
   // clocks from the odd word entering the bulk cd unit to tr_valid

@@ -1,9 +1,6 @@
 package tb_top_pkg;
 
-  localparam int MAX_LANES = 256;
-  localparam int ADC_BUS_MAX = 8 * MAX_LANES;
-  localparam int WORD_BUS_MAX = 20 * MAX_LANES;
-  localparam int BEAT_BUS_MAX = 30 * MAX_LANES;
+  import ldb_tb_pkg::*;
 
   localparam int B_ING = 0;
   localparam int B_CDB = 1;
@@ -12,21 +9,6 @@ package tb_top_pkg;
   localparam int B_FOE = 4;
   localparam int B_CPR = 5;
   localparam int Q_TR = 7;
-
-  // adc model
-  import "DPI-C" function int adc_open(input string base);
-  import "DPI-C" function int adc_cfg_int(
-    input string key,
-    input int fallback
-  );
-  import "DPI-C" function void adc_restart();
-  import "DPI-C" function void adc_next(
-    input int tr_phase,
-    output bit [ADC_BUS_MAX-1:0] xi,
-    output bit [ADC_BUS_MAX-1:0] xq,
-    output bit [ADC_BUS_MAX-1:0] yi,
-    output bit [ADC_BUS_MAX-1:0] yq
-  );
 
   // chain model
   import "DPI-C" function chandle top_model_new(input int lanes);
@@ -79,16 +61,9 @@ package tb_top_pkg;
   chandle model;
   // low until the first reset, while the design runs from its power-up state
   bit scoreboard_on;
-  longint checks;
-  int errors;
 
   // set by the testbench around a TR_PHASE write
   bit tr_write_pending;
   int tr_write_value;
-
-  function automatic void fail(input string what);
-    errors++;
-    $error("tb_top: %s", what);
-  endfunction
 
 endpackage

@@ -1,6 +1,8 @@
 -f rtl/ldb_sim.f
++incdir+dv/common
 dv/checkers/ldb_apb_chk.sv
 dv/checkers/ldb_axis_chk.sv
+dv/checkers/ldb_commit_chk.sv
 dv/model/ldbm_common.c
 dv/model/ldbm_fft.c
 dv/model/ldbm_cd.c
@@ -13,6 +15,7 @@ dv/model/ldbm_output.c
 dv/model/ldbm_chain.c
 dv/top/adc_model.c
 dv/top/top_model.c
+dv/common/ldb_tb_pkg.sv
 dv/top/tb_top_pkg.sv
 dv/top/tb_top_mon.sv
 dv/top/tb_top.sv

@@ -1,5 +1,8 @@
 -f rtl/ldb_sim.f
++incdir+dv/common
 dv/checkers/ldb_apb_chk.sv
 dv/checkers/ldb_commit_chk.sv
 dv/checkers/ldb_axis_chk.sv
+dv/top/adc_model.c
+dv/common/ldb_tb_pkg.sv
 dv/top/tb_top_smoke.sv
