@@ -313,7 +313,7 @@ change of the text.
        group of lanes would shorten the path.
 
 ``ldb_regs`` meets the clock, but its worst path is combinational from the
-APB address (``paddr``) to ``mimo_init`` (``rtl/ldb_regs.v``, line 848).
+APB address (``paddr``) to ``mimo_init`` (the write pulses in ``rtl/ldb_regs.v``).
 At the top that output sets ``mup_init_req`` in ``ldb_mimo_update`` after
 little logic, so the whole path should fit, but it crosses a unit boundary
 and no unit run times it as one path.

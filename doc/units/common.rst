@@ -15,7 +15,10 @@ index 0 in the low bits. The register addresses, field positions and reset
 values are in ``rtl/include/ldb_regmap.vh``, and the same map for software is
 in ``sw/ldb_regs.h``.
 
-The block is split into five modules.
+The block is split along its register groups. Each group module holds the
+storage of its registers and decodes its own read words, and the read mux
+takes the one group that answers or, failing that, the counters and the
+section and skew storage.
 
 .. list-table::
    :header-rows: 1
@@ -23,9 +26,23 @@ The block is split into five modules.
    * - Module
      - Contents
    * - ``ldb_regs``
-     - Decode, access rules, direct registers and read data.
+     - APB decode, access rules, write pulses and the group instances.
+   * - ``ldb_regs_ctrl``
+     - ID, PARAMS, CTRL, COMMIT, STATUS, IRQ_ENABLE, STALL_CLOCKS and
+       CTRL_EFF, with the effective sequencer fields.
+   * - ``ldb_regs_ingress``
+     - The ING_* registers except ING_SKEW_COEF, and the lane power and DC
+       readback.
+   * - ``ldb_regs_cd``
+     - The CD_*, TR_* and SCAN_* registers.
+   * - ``ldb_regs_recovery``
+     - The MIMO_*, FOE_*, CPR_*, FORMAT and LLR_SCALE registers.
+   * - ``ldb_regs_monitor``
+     - The PMON_*, SEQ_* and CAP_* registers.
    * - ``ldb_regs_sections``
      - The SEC_* and ING_SKEW_COEF shadow storage.
+   * - ``ldb_regs_read``
+     - Read mux, with the section, skew coefficient and counter readback.
    * - ``ldb_regs_events``
      - The counters and IRQ_STATUS.
    * - ``ldb_regs_counter``
