@@ -116,11 +116,11 @@ because synthesis trades every picosecond to spare for area.
      - Measured by
    * - ``ldb_regs``
      - 256
-     - 14,393
-     - 12
-     - ``paddr[3]``
-     - ``mimo_init``
-     - ``make synth-units``
+     - 14,419
+     - 5
+     - ``paddr[8]``
+     - ``prdata[11]``
+     - ``make synth UNIT=ldb_regs LANES=256``
    * - ``ldb_ingress``
      - 16
      - 211,861
@@ -313,10 +313,10 @@ change of the text.
        group of lanes would shorten the path.
 
 ``ldb_regs`` meets the clock, but its worst path is combinational from the
-APB address (``paddr``) to ``mimo_init`` (the write pulses in ``rtl/ldb_regs.v``).
-At the top that output sets ``mup_init_req`` in ``ldb_mimo_update`` after
-little logic, so the whole path should fit, but it crosses a unit boundary
-and no unit run times it as one path.
+APB address (``paddr``) to the read data (``prdata``) through the group
+decoders and the read mux. The APB outputs and the write pulses such as
+``mimo_init`` cross a unit boundary at the top, and no unit run times those
+paths as one.
 
 Not run
 -------
