@@ -51,9 +51,9 @@ def floats(text):
     return [float(v) for v in text.split(",")]
 
 
-def section_writes(section, disp, taps, gamma, bypass):
+def section_writes(section, disp, taps, gamma, bypass, taylor=0):
     base = SEC_BASE + SEC_STRIDE * section
-    writes = [(base + 0x00, (0 if not bypass else 1) | (taps << 8)),
+    writes = [(base + 0x00, (0 if not bypass else 1) | (taylor << 1) | (taps << 8)),
               (base + 0x04, int(coefs.round_half_up(disp)) & 0xFFFF),
               (base + 0x08, gamma)]
     if bypass:
@@ -66,12 +66,53 @@ def section_writes(section, disp, taps, gamma, bypass):
     return writes
 
 
+def per_section(case, key, count, kind):
+    """A list of count values from a single value or a comma list of the case."""
+    values = [kind(float(v)) for v in str(case[key]).split(",") if v.strip()]
+    if len(values) == 1:
+        values = values * count
+    if len(values) < count:
+        raise ValueError("%s has %d values for %d sections" % (key, len(values), count))
+    return values[:count]
+
+
+def random_case(case):
+    """Fills the run-time settings of a case from its random_seed, within the ranges of the pages."""
+    rng = np.random.default_rng(int(case["random_seed"]))
+    lanes = int(case["lanes"])
+    fmt = case.get("format") or str(rng.choice(["qpsk", "16qam", "64qam"]))
+    limit = 7500.0 * lanes / 256
+    active = int(rng.integers(0, coefs.SECTIONS + 1))
+    section_disp = [float(rng.uniform(-coefs.SECTION_LIMIT_PSNM, coefs.SECTION_LIMIT_PSNM)) for _ in range(active)]
+    # the bulk filter keeps the rest inside its own range
+    bulk_limit = limit - abs(sum(section_disp))
+    disp = float(rng.uniform(-bulk_limit, bulk_limit)) + sum(section_disp)
+    filled = {
+        "format": fmt,
+        "disp": "%.1f" % disp,
+        "sections": str(active),
+        "section_disp": ",".join("%.1f" % d for d in section_disp) or "0",
+        "section_taps": ",".join(str(int(2 * rng.integers(2, 13) + 1)) for _ in range(active)) or "25",
+        "section_gamma": ",".join(str(int(rng.integers(0, 400))) for _ in range(active)) or "0",
+        "taylor": ",".join(str(int(rng.integers(0, 2))) for _ in range(active)) or "0",
+        "mimo_taps": str(int(2 * rng.integers(3, 8) + 1)),
+        "cpr_win": str(int(rng.integers(0, 8))),
+        "swap_bulk": "%.1f" % (disp - sum(section_disp)),
+        "snr_db": {"qpsk": "15", "16qam": "21", "64qam": "27"}[fmt],
+        "mu_shift": {"qpsk": "10", "16qam": "11", "64qam": "12"}[fmt],
+    }
+    for key, value in filled.items():
+        case.setdefault(key, value)
+    return case
+
+
 def register_plan(case, lanes):
     disp = float(case["disp"])
-    section_disp = float(case["section_disp"])
-    taps = int(case["section_taps"])
-    gamma = int(case["section_gamma"])
     active = int(case.get("sections", 1))
+    taps = per_section(case, "section_taps", max(active, 1), int)
+    gamma = per_section(case, "section_gamma", max(active, 1), int)
+    taylor = per_section(case, "taylor", max(active, 1), int) if "taylor" in case else [0] * max(active, 1)
+    section_disp = per_section(case, "section_disp", max(active, 1), float)[:active]
     skew_word, skew_codes = coefs.skew_registers(floats(case["skew"]))
 
     first = [(ING_CTRL, 1 | 2 | 4 | (10 << 4) | (12 << 8) | (4 << 16)),
@@ -79,31 +120,37 @@ def register_plan(case, lanes):
     for lane in range(4):
         for tap in range(coefs.SKEW_TAPS):
             first.append((ING_SKEW_COEF + 4 * (8 * lane + tap), int(skew_codes[lane, tap]) & 0xFFF))
-    first += [(CD_DISP, int(coefs.round_half_up(disp - active * section_disp)) & 0xFFFF),
+    first += [(CD_DISP, int(coefs.round_half_up(disp - sum(section_disp))) & 0xFFFF),
               (CD_TRIM, 0),
               (CD_EDGE, coefs.band_edge(lanes)),
               (TR_GAIN, 5 | (12 << 8))]
     for section in range(coefs.SECTIONS):
         if section < active:
-            first += section_writes(section, section_disp, taps, gamma, False)
+            first += section_writes(section, section_disp[section], taps[section], gamma[section], False,
+                                    taylor[section])
         else:
             first += section_writes(section, 0.0, 25, 0, True)
-    first += [(MIMO_TAPS, 15),
+    first += [(MIMO_TAPS, int(case.get("mimo_taps", 15))),
               (MIMO_CTRL, int(case.get("mu_shift", 7)) | (1 << 9)),
               (MIMO_CMA_R2, 524288),
               (FOE_CTRL, 4 | (4 << 8) | (1 << 16)),
-              (CPR_WIN, 7),
+              (CPR_WIN, int(case.get("cpr_win", 7))),
               (FORMAT, wf.FORMATS[case["format"]]["code"]),
               (LLR_SCALE, 256)]
 
-    # moves dispersion from the section to the bulk filter, same total
+    # new banks for the bulk filter and every active section, same total dispersion
     swap_bulk = float(case["swap_bulk"])
     second = [(CD_DISP, int(coefs.round_half_up(swap_bulk)) & 0xFFFF)]
-    second += section_writes(0, disp - swap_bulk - (active - 1) * section_disp, taps, gamma, False)
+    if active:
+        moved = (disp - swap_bulk) / active
+        for section in range(active):
+            second += section_writes(section, moved, taps[section], gamma[section], False, taylor[section])
     return first, second
 
 
 def write_case(name, case):
+    if "random_seed" in case:
+        case = random_case(case)
     lanes = int(case["lanes"])
     words = int(case["words"])
     fmt = case["format"]
@@ -137,7 +184,8 @@ def write_case(name, case):
         for pol, value in enumerate(floats(case["q_phase_deg"])):
             handle.write("q_phase%d=%.12g\n" % (pol, np.deg2rad(value)))
         handle.write("clip_gain=%s\n" % case.get("clip_gain", "1"))
-        for key in ("ctrl", "tr_start", "reset_words", "measure_words", "mimo_init"):
+        for key in ("ctrl", "tr_start", "reset_words", "measure_words", "mimo_init", "swaps", "reset_idle",
+                    "swap_gap", "converge", "ready_test"):
             if key in case:
                 handle.write("%s=%s\n" % (key, case[key]))
         for index, burst in enumerate(b for b in bursts.split(",") if b):

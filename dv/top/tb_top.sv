@@ -22,6 +22,8 @@ module tb_top;
   longint segment_clocks;
   longint segment_beats;
   longint segment_words;
+  bit sparse_sink;
+  longint dropped_beats;
 
   function automatic int count_clipped(
       input bit [ADC_BUS_MAX-1:0] xi, input bit [ADC_BUS_MAX-1:0] xq,
@@ -58,8 +60,20 @@ module tb_top;
     longint entered;
     int from_segment;
     if (!scoreboard_on) return;
-    if (top_model_check_beat(model, BEAT_BUS_MAX'(data), int'(user)) != 0)
+    if (sparse_sink) begin
+      int dropped;
+      if (top_model_check_beat_dropping(model, BEAT_BUS_MAX'(data), int'(user), dropped) != 0)
+        fail($sformatf("beat %0d: %s", beats_taken - 1, top_model_message(model)));
+      dropped_beats += dropped;
+      repeat (dropped) begin
+        if (accept_cycle.size() != 0) begin
+          void'(accept_cycle.pop_front());
+          void'(accept_segment.pop_front());
+        end
+      end
+    end else if (top_model_check_beat(model, BEAT_BUS_MAX'(data), int'(user)) != 0) begin
       fail($sformatf("beat %0d: %s", beats_taken - 1, top_model_message(model)));
+    end
     checks++;
     if (segment == 2) segment_beats++;
     if (accept_cycle.size() == 0) begin
@@ -147,20 +161,27 @@ module tb_top;
     apb_expect(ADDR_CTRL_EFF, 32'h7E, 32'(ctrl));
   endtask
 
-  task automatic reset_in_traffic();
+  task automatic reset_in_traffic(input bit with_traffic);
     int waited;
-    adc_on = 1'b1;
-    adc_gap_percent = 20;
-    wait_clocks(3);
+    if (with_traffic) begin
+      adc_on = 1'b1;
+      adc_gap_percent = 20;
+      wait_clocks(3);
 
-    // assert the reset while a beat is offered, which must be withdrawn at once
-    ready_mode = READY_DUTY;
-    waited = 0;
-    do begin
+      // assert the reset while a beat is offered, which must be withdrawn at once
+      ready_mode = READY_DUTY;
+      waited = 0;
+      do begin
+        @(negedge clk);
+        waited++;
+      end while (!m_axis_tvalid && waited < 2000);
+      if (!m_axis_tvalid) fail("no beat was offered before the reset");
+    end else begin
+      // idle: the chain drains and the sink stays ready
+      ready_mode = READY_ALWAYS;
+      wait_clocks(600);
       @(negedge clk);
-      waited++;
-    end while (!m_axis_tvalid && waited < 2000);
-    if (!m_axis_tvalid) fail("no beat was offered before the reset");
+    end
     rst_n = 1'b0;
     model_on = 1'b0;
     #0.5;
@@ -205,7 +226,8 @@ module tb_top;
     else if (prdata !== RST_ID || pslverr !== 1'b0)
       fail($sformatf("first access after reset: %h PSLVERR %b", prdata, pslverr));
     if (tr_phase !== 16'h0) fail($sformatf("tr_phase %h after reset", tr_phase));
-    $display("reset release: first access completed %0d clocks after rst_n rose", waited);
+    $display("reset release%s: first access completed %0d clocks after rst_n rose",
+             with_traffic ? " in traffic" : " when idle", waited);
     @(negedge clk);
     psel <= 1'b0;
     penable <= 1'b0;
@@ -223,6 +245,7 @@ module tb_top;
 
     // drain, then every model word must have been seen
     wait_clocks(600);
+    if (sparse_sink) dropped_beats += top_model_drop_pending_beats(model);
     for (int which = 0; which <= Q_TR; which++) begin
       checks++;
       if (top_model_pending(model, which) != 0)
@@ -235,7 +258,18 @@ module tb_top;
              ));
     end
 
-    apb_expect(ADDR_CNT_OVERFLOW, 32'hFFFF_FFFF, 32'h0);
+    apb_expect(ADDR_CNT_OVERFLOW, 32'hFFFF_FFFF, 32'(dropped_beats));
+    if (sparse_sink) begin
+      $display("result %s: %0d beats dropped under the sparse sink", name, dropped_beats);
+      checks++;
+      if (dropped_beats == 0) fail("the sparse sink dropped no beat");
+      apb_expect(ADDR_IRQ_STATUS, 32'(1) << IRQ_OVERFLOW_BIT, 32'(1) << IRQ_OVERFLOW_BIT);
+      checks++;
+      if (irq !== 1'b1) fail("irq low with IRQ_STATUS.OVERFLOW set and enabled");
+      apb_write(ADDR_IRQ_STATUS, 32'(1) << IRQ_OVERFLOW_BIT);
+      apb_expect(ADDR_IRQ_STATUS, 32'(1) << IRQ_OVERFLOW_BIT, 32'h0);
+      apb_write(ADDR_IRQ_ENABLE, 32'h0);
+    end
     apb_expect(ADDR_CNT_PARTIAL, 32'hFFFF_FFFF, 32'h0);
     apb_expect(ADDR_STATUS, 32'h1, 32'h0);
     apb_expect(ADDR_IRQ_STATUS, 32'h100, 32'h100);
@@ -251,16 +285,19 @@ module tb_top;
 
     total_words = adc_cfg_int("words", 0);
     measure_words = adc_cfg_int("measure_words", total_words / 4);
-    result = top_model_analyse(
-        model,
-        0,
-        total_words - measure_words - 32,
-        total_words - 32,
-        snr_design,
-        err_design,
-        bits_design
-    );
-    if (result != 0) fail("analysis of the design output failed");
+    // dropped beats leave holes in the design stream, whose beats were compared one by one
+    if (dropped_beats == 0) begin
+      result = top_model_analyse(
+          model,
+          0,
+          total_words - measure_words - 32,
+          total_words - 32,
+          snr_design,
+          err_design,
+          bits_design
+      );
+      if (result != 0) fail("analysis of the design output failed");
+    end
     result = top_model_analyse(
         model,
         1,
@@ -271,6 +308,12 @@ module tb_top;
         bits_model
     );
     if (result != 0) fail("analysis of the model output failed");
+    if (dropped_beats != 0) begin
+      snr_design = snr_model;
+      err_design = err_model;
+      bits_design = bits_model;
+      $display("result %s: design stream has dropped beats, figures of the model only", name);
+    end
 
     $display("result %s: design SNR %0.2f dB, BER %0d/%0d; model SNR %0.2f dB, BER %0d/%0d", name,
              snr_design, err_design, bits_design, snr_model, err_model, bits_model);
@@ -279,7 +322,7 @@ module tb_top;
         name, latency_min, latency_max, segment_words, segment_clocks, segment_beats);
     checks++;
     if (snr_design != snr_model || err_design != err_model) fail("design and model figures differ");
-    if (snr_design < 10.0 || err_design * 1000 > bits_design)
+    if (adc_cfg_int("converge", 1) != 0 && (snr_design < 10.0 || err_design * 1000 > bits_design))
       fail($sformatf(
            "chain did not converge: SNR %0.2f dB, %0d errors in %0d bits",
            snr_design,
@@ -295,6 +338,8 @@ module tb_top;
     int phase_a_words;
     int tr_start;
     int swap_at;
+    int swaps;
+    int swap_gap;
 
     if (!$value$plusargs("NAME=%s", name)) name = "top_qpsk";
     bench = name;
@@ -316,6 +361,8 @@ module tb_top;
     phase_a_words = adc_cfg_int("reset_words", 400);
     tr_start = adc_cfg_int("tr_start", 32'h6000);
     watchdog_limit = 64'(words + phase_a_words) * 4 + 200000;
+    dropped_beats = 0;
+    sparse_sink = 1'b0;
     latency_min = 64'h7FFF_FFFF;
     latency_max = 0;
     model = top_model_new(LANES);
@@ -326,7 +373,8 @@ module tb_top;
     start_phase(tr_start);
     segment = 0;
     run_segment(phase_a_words, 30, READY_RANDOM);
-    reset_in_traffic();
+    reset_in_traffic(1'b1);
+    if (adc_cfg_int("reset_idle", 0) != 0) reset_in_traffic(1'b0);
 
     // the case proper
     adc_words_sent = 0;
@@ -336,19 +384,33 @@ module tb_top;
     segment = 1;
     run_segment(swap_at, 30, READY_RANDOM);
 
-    // dispersion moved between bulk filter and section under traffic
-    wait_commit_done(30);
-    load_registers({case_base, ".regs"}, 2);
-    commit();
-    wait_generator();
-    run_segment(words / 6, 15, READY_RANDOM);
+    // new banks for the bulk filter and the sections under traffic, alternating between the two plans
+    swaps = adc_cfg_int("swaps", 1);
+    swap_gap = adc_cfg_int("swap_gap", 30);
+    for (int swap = 0; swap < swaps; swap++) begin
+      wait_commit_done(swap_gap);
+      load_registers({case_base, ".regs"}, (swap % 2 == 0) ? 2 : 1);
+      commit();
+      wait_generator();
+      run_segment(words / (6 * swaps), 15, READY_RANDOM);
+    end
 
     segment = 2;
     run_segment(words / 6, 0, READY_ALWAYS);
     wait_clocks(500);
 
+    // the sink at the smallest duty the format allows, or sparse for the overflow count
     segment = 3;
-    run_segment(words / 6, 0, READY_DUTY);
+    sparse_sink = adc_cfg_int("ready_test", 0) != 0;
+    if (sparse_sink) begin
+      ready_percent = 40;
+      apb_write(ADDR_IRQ_ENABLE, 32'(1) << IRQ_OVERFLOW_BIT);
+      run_segment(words / 6, 0, READY_SPARSE);
+    end else begin
+      ready_period = 3;
+      ready_high = adc_cfg_int("bits_per_symbol", 2) / 2;
+      run_segment(words / 6, 0, READY_DUTY);
+    end
     segment = 4;
     run_segment(words - int'(adc_words_sent), 10, READY_RANDOM);
 

@@ -43,6 +43,13 @@ package tb_top_pkg;
     input bit [BEAT_BUS_MAX-1:0] data,
     input int user
   );
+  import "DPI-C" function int top_model_check_beat_dropping(
+    input chandle model,
+    input bit [BEAT_BUS_MAX-1:0] data,
+    input int user,
+    output int dropped
+  );
+  import "DPI-C" function int top_model_drop_pending_beats(input chandle model);
   import "DPI-C" function int top_model_tr_next(input chandle model);
   import "DPI-C" function int top_model_load_bits(
     input string base,

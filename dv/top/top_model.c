@@ -600,6 +600,46 @@ int top_model_check_beat(void *handle, const svBitVecVal *data, int user)
     return 0;
 }
 
+/* a beat where the sink lets whole beats drop: the model beats before the first match are counted as dropped */
+int top_model_check_beat_dropping(void *handle, const svBitVecVal *data, int user, int *dropped)
+{
+    top_model *model = (top_model *)handle;
+    int count = 6 * model->lanes;
+    int k;
+
+    *dropped = 0;
+    for (k = 0; k < model->beat_count; k++) {
+        queued_beat *candidate = &model->beat[(model->beat_head + k) % QUEUE_WORDS];
+        int i;
+
+        if (candidate->user != user)
+            continue;
+        for (i = 0; i < count; i++)
+            if (ldbm_get_bits(candidate->data, 5 * i, 5) != ldbm_get_bits((const uint32_t *)data, 5 * i, 5))
+                break;
+        if (i == count) {
+            model->beat_head = (model->beat_head + k) % QUEUE_WORDS;
+            model->beat_count -= k;
+            *dropped = k;
+            return top_model_check_beat(handle, data, user);
+        }
+    }
+    snprintf(model->message, sizeof(model->message), "beat matches none of the %d model beats pending",
+             model->beat_count);
+    return 1;
+}
+
+/* model beats still pending, dropped at the end of a run with a sparse sink */
+int top_model_drop_pending_beats(void *handle)
+{
+    top_model *model = (top_model *)handle;
+    int count = model->beat_count;
+
+    model->beat_head = (model->beat_head + count) % QUEUE_WORDS;
+    model->beat_count = 0;
+    return count;
+}
+
 /* next tr_phase of the loop model, -1 when none is pending */
 int top_model_tr_next(void *handle)
 {
