@@ -50,7 +50,7 @@ int ready_mode;
 int ready_period;
 int ready_high;
 int ready_percent;
-int ready_low_run;
+bit [1:0] ready_history;
 longint beats_taken;
 
 initial begin
@@ -79,7 +79,7 @@ initial begin
   ready_period = 3;
   ready_high = 1;
   ready_percent = 50;
-  ready_low_run = 0;
+  ready_history = 2'b11;
   beats_taken = 0;
 end
 
@@ -220,16 +220,19 @@ task automatic run_words(input int count, input int gap_percent);
   adc_on = 1'b0;
 endtask
 
-// llr sink, READY_RANDOM never holds TREADY low for more than two clocks
+// llr sink, READY_RANDOM keeps TREADY high in at least ready_high of any three clocks
 always @(negedge clk) begin
   bit ready;
   case (ready_mode)
     READY_ALWAYS: ready = 1'b1;
     READY_DUTY: ready = (cycle % ready_period) < ready_high;
     READY_SPARSE: ready = $urandom_range(99) < ready_percent;
-    default: ready = ($urandom_range(1) == 1) || (ready_low_run >= 2);
+    default: begin
+      ready = $urandom_range(1) == 1;
+      if (int'(ready_history[0]) + int'(ready_history[1]) + int'(ready) < ready_high) ready = 1'b1;
+    end
   endcase
-  ready_low_run = ready ? 0 : ready_low_run + 1;
+  ready_history = {ready_history[0], ready};
   m_axis_tready <= ready;
 end
 

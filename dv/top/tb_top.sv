@@ -111,6 +111,21 @@ module tb_top;
     else top_model_commit(model);
   endtask
 
+  // A commit that changes the format holds CTRL_EFF.LLR_EN low until its token has left the
+  // packer, so before the first word it is completed by commit_now in an input stall instead.
+  task automatic commit_in_stall();
+    logic [31:0] status;
+    logic [31:0] unused;
+    logic error;
+    apb_write(ADDR_STALL_CLOCKS, 32'(RST_STALL_CLOCKS));
+    apb_transfer(1'b1, ADDR_COMMIT, 32'h1, 4'hF, unused, error);
+    checks++;
+    if (error) fail("COMMIT refused");
+    do apb_read(ADDR_STATUS, status); while (status[0]);
+    top_model_commit_now(model);
+    apb_write(ADDR_STALL_CLOCKS, 32'hFFFF);
+  endtask
+
   // the token leaves the packer only while words flow behind it
   task automatic wait_commit_done(input int gaps);
     logic [31:0] status;
@@ -144,16 +159,20 @@ module tb_top;
       apb_read(ADDR_MIMO_CTRL, data);
       apb_write(ADDR_MIMO_CTRL, data | 32'h100);
     end
-    commit();
+    if (adc_cfg_int("format", 0) != 0) begin
+      commit_in_stall();
+    end else begin
+      commit();
 
-    // requests that meet a pending commit
-    apb_write(ADDR_CPR_WIN, 32'h7, 1'b1);
-    apb_write(ADDR_COMMIT, 32'h1, 1'b1);
-    apb_write(ADDR_FORMAT, 32'h3, 1'b1);
-    apb_write(ADDR_ID, 32'h0, 1'b1);
-    apb_write(A_UNMAPPED, 32'h0, 1'b1);
-    apb_read(A_UNMAPPED, data, 1'b1);
-    apb_expect(ADDR_STATUS, 32'h1, 32'h1);
+      // requests that meet a pending commit
+      apb_write(ADDR_CPR_WIN, 32'h7, 1'b1);
+      apb_write(ADDR_COMMIT, 32'h1, 1'b1);
+      apb_write(ADDR_FORMAT, 32'h3, 1'b1);
+      apb_write(ADDR_ID, 32'h0, 1'b1);
+      apb_write(A_UNMAPPED, 32'h0, 1'b1);
+      apb_read(A_UNMAPPED, data, 1'b1);
+      apb_expect(ADDR_STATUS, 32'h1, 32'h1);
+    end
     wait_generator();
 
     // llr, timing, frequency and phase loops on, cma
@@ -283,6 +302,15 @@ module tb_top;
       fail($sformatf(
            "clip counters sum to %0d, the accepted words hold %0d", clip_count, clipped_samples));
 
+    // the symbol analysis of the model knows the QPSK labels only
+    if (adc_cfg_int("bits_per_symbol", 2) != 2) begin
+      $display("result %s: no SNR analysis for %0d bits per symbol, every LLR compared", name,
+               adc_cfg_int("bits_per_symbol", 2));
+      checks++;
+      if (latency_max - latency_min > 1) fail("latency varies by more than the block parity");
+      return;
+    end
+
     total_words = adc_cfg_int("words", 0);
     measure_words = adc_cfg_int("measure_words", total_words / 4);
     // dropped beats leave holes in the design stream, whose beats were compared one by one
@@ -363,6 +391,9 @@ module tb_top;
     watchdog_limit = 64'(words + phase_a_words) * 4 + 200000;
     dropped_beats = 0;
     sparse_sink = 1'b0;
+    // every sink pattern keeps the duty that the interface asks of the format
+    ready_period = 3;
+    ready_high = adc_cfg_int("bits_per_symbol", 2) / 2;
     latency_min = 64'h7FFF_FFFF;
     latency_max = 0;
     model = top_model_new(LANES);
@@ -407,8 +438,6 @@ module tb_top;
       apb_write(ADDR_IRQ_ENABLE, 32'(1) << IRQ_OVERFLOW_BIT);
       run_segment(words / 6, 0, READY_SPARSE);
     end else begin
-      ready_period = 3;
-      ready_high = adc_cfg_int("bits_per_symbol", 2) / 2;
       run_segment(words / 6, 0, READY_DUTY);
     end
     segment = 4;

@@ -19,6 +19,7 @@ package tb_top_pkg;
     input int data
   );
   import "DPI-C" function void top_model_commit(input chandle model);
+  import "DPI-C" function void top_model_commit_now(input chandle model);
   import "DPI-C" function int top_model_step(
     input chandle model,
     input bit [ADC_BUS_MAX-1:0] xi,

@@ -308,6 +308,16 @@ void top_model_commit(void *handle)
     ldbm_chain_commit(&((top_model *)handle)->chain);
 }
 
+static int link_disp(const top_model *model);
+
+void top_model_commit_now(void *handle)
+{
+    top_model *model = (top_model *)handle;
+
+    model->active_disp = link_disp(model);
+    ldbm_chain_commit_now(&model->chain);
+}
+
 static int link_disp(const top_model *model)
 {
     int64_t sum = 0;
