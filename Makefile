@@ -9,7 +9,7 @@ LINT_LANES := 64 256
 VERILATOR_LINT := verilator --lint-only -Wall --top-module ldb_top
 SLANG := slang --top ldb_top -q
 
-.PHONY: all check lint cases pyselftest test elab sweep dbp-gain accuracy clean
+.PHONY: all check lint cases pyselftest test elab sweep dbp-gain accuracy vl-top clean
 
 # test inputs are generated into build/cases, never kept in git
 CASE_GENERATORS := $(sort $(wildcard dv/*/gen_*.py))
@@ -52,6 +52,15 @@ dbp-gain:
 # bit-true chain against double precision; fails while a row misses 0.3 dB
 accuracy:
 	@python3 dv/acc/accuracy.py $(ACC_ARGS)
+
+# top-level tests of dv/tests.list in Verilator, VL_COV=1 adds line and branch coverage of the RTL
+VT ?= top_qpsk
+VL_COV ?= 0
+VL_THREADS ?= 4
+VL_MEM ?= 12000000000
+
+vl-top: cases
+	@prlimit --as=$(VL_MEM) dv/vl/run_vl.sh $(BUILD)/vl $(VL_COV) $(VL_THREADS) $(VT)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,104 @@
+#!/usr/bin/env bash
+# usage: dv/vl/run_vl.sh BUILD_DIR COVERAGE(0|1) THREADS TEST_NAME...
+# builds the named top-level tests of dv/tests.list in Verilator and runs them
+set -uo pipefail
+build=$1 coverage=$2 threads=$3
+shift 3
+list=dv/tests.list
+known=dv/known_failures.list
+mkdir -p "$build"
+passed=0 failed=0 known_fail=0
+failures=()
+
+if [[ $# -eq 0 ]]; then
+  echo "no test named, give VT=\"name ...\""
+  exit 1
+fi
+
+# one model per testbench, LANES and coverage setting
+build_model() {
+  local flist=$1 top=$2 lanes=$3 dir=$4
+  local model_threads=1
+  [[ $lanes -ge 256 ]] && model_threads=$threads
+  local cov_flags=()
+  [[ $coverage == 1 ]] && cov_flags=(--coverage-line --coverage-user)
+  if [[ -x $dir/V$top && $dir/V$top -nt $flist ]] && ! find rtl dv/common dv/top dv/model dv/checkers \
+      -newer "$dir/V$top" -type f | grep -q .; then
+    return 0
+  fi
+  mkdir -p "$dir"
+  verilator --binary --timing --assert -j 4 --threads "$model_threads" \
+    --top-module "$top" -GLANES="$lanes" --x-initial unique --timescale 1ns/1ps \
+    -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN "${cov_flags[@]}" \
+    -CFLAGS "-I$PWD/dv/model -I$PWD/dv/top" -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" \
+    --Mdir "$dir" -o "V$top" \
+    -f "$flist" >"$dir/build.log" 2>&1
+}
+
+for name in "$@"; do
+  line=$(awk -v n="$name" '$1 == n' "$list")
+  if [[ -z $line ]]; then
+    echo "FAIL  $name: not in $list"
+    failed=$((failed + 1))
+    failures+=("$name")
+    continue
+  fi
+  read -r _ flist top seed args <<<"$line"
+  lanes=16
+  plusargs=()
+  for arg in $args; do
+    case $arg in
+      -GLANES=*) lanes=${arg#-GLANES=} ;;
+      +*) plusargs+=("$arg") ;;
+    esac
+  done
+  suffix=l$lanes
+  [[ $coverage == 1 ]] && suffix=${suffix}_cov
+  dir=$build/obj_${top}_$suffix
+  out=$build/$name
+  mkdir -p "$out"
+  start=$(date +%s)
+  if ! build_model "$flist" "$top" "$lanes" "$dir"; then
+    echo "FAIL  $name: Verilator build failed, log $dir/build.log"
+    tail -n 20 "$dir/build.log" | sed 's/^/      /'
+    failed=$((failed + 1))
+    failures+=("$name")
+    continue
+  fi
+  "$dir/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+    +verilator+coverage+file+"$out/coverage.dat" "${plusargs[@]}" >"$out/sim.log" 2>&1
+  rc=$?
+  secs=$(($(date +%s) - start))
+  if [[ $rc -eq 0 ]] && grep -qE "^PASS $name checks=[1-9][0-9]*" "$out/sim.log"; then
+    passed=$((passed + 1))
+    echo "pass  $name (${secs}s) $(grep -oE 'checks=[0-9]+' "$out/sim.log" | tail -n 1)"
+  elif [[ -f $known ]] && grep -qE "^$name[[:space:]]" "$known"; then
+    known_fail=$((known_fail + 1))
+    echo "known $name (${secs}s) rc=$rc, listed in $known"
+  else
+    failed=$((failed + 1))
+    failures+=("$name")
+    echo "FAIL  $name (${secs}s) rc=$rc, log $out/sim.log"
+    tail -n 15 "$out/sim.log" | sed 's/^/      /'
+  fi
+done
+
+echo "known failures: $known_fail"
+echo "verilator tests: $passed passed, $failed failed" | tee "$build/summary.txt"
+
+python3 dv/vl/top_report.py --logs "$build" "$@" | tee "$build/report.txt"
+[[ ${PIPESTATUS[0]} -eq 0 ]] || failed=$((failed + 1))
+
+if [[ $coverage == 1 ]]; then
+  mapfile -t dats < <(for name in "$@"; do [[ -f $build/$name/coverage.dat ]] && echo "$build/$name/coverage.dat"; done)
+  if [[ ${#dats[@]} -eq 0 ]]; then
+    echo "no coverage data written"
+    failed=$((failed + 1))
+  else
+    verilator_coverage --write "$build/coverage.dat" "${dats[@]}" &&
+      verilator_coverage --write-info "$build/coverage.info" "$build/coverage.dat" &&
+      python3 dv/vl/coverage_summary.py "$build/coverage.dat" rtl/ | tee "$build/coverage.txt"
+    [[ ${PIPESTATUS[0]} -eq 0 ]] || failed=$((failed + 1))
+  fi
+fi
+[[ $failed -eq 0 ]]
