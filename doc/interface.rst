@@ -434,6 +434,12 @@ increment as the new value.
    * - 0x00A4
      - CNT_SLIP_Y
      - Cycle slips on Y.
+   * - 0x00A8
+     - CNT_MIMO_DROP
+     - MIMO centering shifts that dropped one symbol per polarization.
+   * - 0x00AC
+     - CNT_MIMO_REPEAT
+     - MIMO centering shifts that repeated one symbol per polarization.
 
 Sample ingress
 ~~~~~~~~~~~~~~
@@ -862,7 +868,8 @@ MIMO equalizer
      - THRESH
      - RW
      - 4096
-     - Singularity threshold, fraction of 2^16.
+     - CMA singularity threshold on |det|² over the product of the row
+       energies, in units of 2^-16. 0 turns the check off.
    * - 0x0810
      - MIMO_TAP_SEL
      - 1:0
@@ -892,6 +899,21 @@ MIMO equalizer
      - RW
      - 0
      - Imaginary part.
+   * - 0x0818
+     - MIMO_CENTRE
+     - 7:0
+     - THRESH
+     - RW
+     - 16
+     - Tap centering threshold on the offset of the centre of gravity of
+       the tap energy, in units of 1/8 tap.
+   * -
+     -
+     - 8
+     - EN
+     - RW
+     - 1
+     - Tap centering on in CMA and radius-directed modes.
 
 Frequency offset and carrier phase
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -11,6 +11,14 @@ from U symbols of the word, with a fixed delay of D_UPD valid words between
 the word that an update is computed from and the first word that uses it.
 ``ldb_mimo_eq`` connects the two and is the module placed in the chain.
 
+The taps adapt by one of three errors, chosen by CTRL_EFF.MIMO_MODE: the
+constant-modulus (CMA) error, the radius-directed error against the nearest
+ring of the format, and the decision-directed error returned by the carrier
+phase recovery. Acquisition uses them in that order. Two checks run on the
+taps themselves. Tap centering shifts all four filters by one symbol when the
+tap energy drifts off centre, and the singularity check reloads the Y row
+when CMA has steered both outputs towards one polarization.
+
 Two outputs are formed from the two inputs,
 
 .. code-block:: text
@@ -61,6 +69,12 @@ The constants of the unit are in ``rtl/include/ldb_mimo_params.vh``.
    * - ``MIMO_DD_DEADLINE``
      - 82
      - Clocks allowed for the decision-directed error (see `Error port`_).
+   * - ``MIMO_CHECK_DELAY``
+     - 14
+     - Valid words from the tap snapshot of a check to its action.
+   * - ``MIMO_COPY_SYMS``
+     - 16
+     - Output symbols served by one copy of the taps in the filter.
 
 Ports
 -----
@@ -87,6 +101,10 @@ Ports
      - in
      - 4
      - MIMO_TAPS as written.
+   * - ``sh_format``
+     - in
+     - 2
+     - FORMAT as written.
    * - ``cfg_eff_mimo_mode``
      - in
      - 2
@@ -107,6 +125,14 @@ Ports
      - in
      - 20
      - MIMO_CMA_R2.
+   * - ``cfg_mimo_sing``
+     - in
+     - 16
+     - MIMO_SING.THRESH.
+   * - ``cfg_mimo_centre_thresh``, ``cfg_mimo_centre_en``
+     - in
+     - 8, 1
+     - MIMO_CENTRE fields.
    * - ``cfg_mimo_tap_sel_filter``, ``cfg_mimo_tap_sel_tap``
      - in
      - 2, 4
@@ -143,6 +169,15 @@ Ports
      - in
      - 1
      - The error words are valid.
+   * - ``inc_cma_restart``
+     - out
+     - 1
+     - A singularity restart was taken in this clock.
+   * - ``inc_mimo_drop``, ``inc_mimo_repeat``
+     - out
+     - 1
+     - A centering shift that drops or repeats one symbol was taken in this
+       clock.
 
 ``ldb_mimo_filter`` and ``ldb_mimo_update`` are connected inside
 ``ldb_mimo_eq`` by the taps in use (60 complex taps of 16 bits), the tap mask
@@ -209,7 +244,9 @@ Filter pipeline
        tap mask of word n.
    * - 1
      - Window and taps copied, with the tap mask applied to the taps on the
-       way in. The taps are those after the update of the clock of stage 0.
+       way in. The taps are those after the change of the clock of stage 0.
+       There is one tap copy for every ``MIMO_COPY_SYMS`` output symbols,
+       all holding the same value.
    * - 2
      - Real products, the ``s_im·h_im`` terms negated.
    * - 3 to 8
@@ -246,8 +283,9 @@ Error
 ~~~~~
 
 The error of update symbol k is e (16 bits per part), in the units of the
-output symbols. It is e = z·(R2 − |z|²) scaled for CMA and the returned
-error â − z for the decision-directed mode.
+output symbols. It is e = z·(ρ − |z|²) scaled, where ρ is MIMO_CMA_R2 for
+CMA and the squared radius of the nearest ring for the radius-directed
+error, and it is the returned error â − z for the decision-directed mode.
 
 .. list-table::
    :header-rows: 1
@@ -258,18 +296,55 @@ error â − z for the decision-directed mode.
    * - Power
      - ``p = z_re² + z_im²``, exact
      - 23 bits
+   * - Radius
+     - ρ = R2 (MIMO_CMA_R2) for a CMA row, ρ = ``RING[i]`` for a
+       radius-directed row
+     - 21 bits, unsigned
    * - Radius error
-     - ``round_sat(R2 − p, 8, 16)``, R2 from MIMO_CMA_R2
+     - ``round_sat(ρ − p, 8, 16)``
      - d, 16 bits
-   * - CMA error
+   * - CMA or radius-directed error
      - ``round_sat(z_re·d, 10, 16)`` and ``round_sat(z_im·d, 10, 16)``
      - e, 16 bits
    * - DD error
      - the 12-bit error of the error port, sign-extended
      - e, 16 bits
 
-R2 is the value of MIMO_CMA_R2 in the clock after output word n leaves the
-filter.
+The rings are those of the nominal constellation of the format (see the
+design description, Word format), with squared radii in output LSB². The
+ring index i is the number of thresholds ``THR`` that p reaches
+(``p ≥ THR[t]``), so p goes to the ring of nearest radius and a tie goes to
+the outer ring. QPSK has one ring, so its radius-directed error equals the
+CMA error with R2 = 524,288.
+
+.. list-table::
+   :header-rows: 1
+
+   * - FORMAT
+     - ``RING[0..]``
+     - ``THR[0..]``
+   * - QPSK (0)
+     - 524288
+     - none
+   * - 16QAM (1)
+     - 131072, 655360, 1179648
+     - 343151, 898381
+   * - 64QAM (2)
+     - 32768, 163840, 294912, 425984, 557056, 819200, 950272, 1212416,
+       1605632
+     - 85788, 224596, 357445, 489326, 681829, 883521, 1077358, 1402132
+
+``THR[t]`` is the smallest integer at or above the square of the mean of the
+radii of rings t and t+1.
+
+Every row of the delay line holds the CMA or the radius-directed error of
+its output word, never both, and a kind bit that says which. The kind, R2
+and the format are taken in the clock after output word n leaves the filter:
+the row holds the radius-directed error when ``cfg_eff_mimo_mode`` is 2 in
+that clock and the CMA error otherwise. The format is the unit's own active
+copy of FORMAT, which is loaded when the output word that carries the token
+leaves, and by ``commit_now``, so the word with the token and every later
+word use the new format.
 
 Gradient and tap update
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -312,12 +387,12 @@ the step grows with U and the loop carries D_UPD words of delay.
        way in. MIMO_MODE is taken in this clock.
    * - G1
      - n + 97
-     - Real products ``e·s`` registered, the ``e_re·s_im`` terms negated.
-       MU_SHIFT is taken in this clock.
+     - Real products ``e·s`` registered. MU_SHIFT is taken in this clock.
    * - G2 to G6
      - n + 98 to n + 102
-     - Sums of pairs (2U terms to 1, five levels for every U), with the
-       rounding half of MU_SHIFT added at G6.
+     - Sums of pairs (2U terms to 1, five levels for every U), the
+       ``e_re·s_im`` terms subtracted at G2, with the rounding half of
+       MU_SHIFT added at G6.
    * - G7
      - n + 103
      - Shift by MU_SHIFT and saturation to 24 bits.
@@ -329,11 +404,119 @@ the step grows with U and the loop carries D_UPD words of delay.
 A valid word of the clock means the clock in which that input word is at
 ``mimo_valid_in``. The stages hold between valid words.
 
-The update is applied only when the mode taken at the row stage is 1 (CMA)
-or 3 (decision-directed). The update from output word n takes the mode that
-is at ``cfg_eff_mimo_mode`` in the clock of valid input word n + 96, and its
-error and its apply decision both follow that mode. Mode 0 holds the taps.
-Mode 2 (radius-directed) is not built yet and also holds them.
+Modes
+~~~~~
+
+The update from output word n takes the mode that is at
+``cfg_eff_mimo_mode`` in the clock of valid input word n + 96 (the row
+stage), and its error and its apply decision both follow that mode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode at the row stage
+     - Error used
+     - Applied when
+   * - 0, taps held
+     - none
+     - never
+   * - 1, CMA
+     - the row's error
+     - the row holds a CMA error
+   * - 2, radius-directed
+     - the row's error
+     - the row holds a radius-directed error
+   * - 3, decision-directed
+     - the error queue
+     - always
+
+Acquisition runs CMA, then radius-directed (16QAM and 64QAM), then
+decision-directed. A mode change takes effect at a valid word, and no update
+mixes two kinds of error. After a change between modes 1 and 2, the rows
+still in flight hold the error of the old mode, and their updates are
+discarded. The first update applied in the new mode is then the one from the
+first output word that left the filter under it, about 96 valid words after
+the change. A change to mode 3 uses the error queue from the next update on.
+A change from mode 3 back to mode 1 applies the rows in flight, which hold
+CMA errors, and a change from mode 3 to mode 2 discards them until rows with
+radius-directed errors arrive.
+
+Tap checks
+~~~~~~~~~~
+
+Both checks work on a snapshot of the 60 stored taps (``a >>> 8``, all 15
+positions whatever the tap count) taken in the clock of every valid input
+word m, before the change of that clock. The check of snapshot m acts in the
+clock of valid input word w = m + 14. The stages between advance only on
+valid words, so gaps do not change the pairing. MIMO_SING.THRESH and
+MIMO_CENTRE.THRESH are taken in the clock of valid word m + 12.
+
+A check acts only when, in the clock of word w, no INIT is served and no
+discard is pending, that is the count of valid words left before updates are
+applied is zero (see `Initialisation and read-back`_). The mode that decides is the one that the update of that
+clock was taken with. A singularity restart is taken in mode 1, and a
+centering shift in modes 1 and 2 while MIMO_CENTRE.EN is set. When both are
+due, the restart is taken and the shift is not. Either action replaces the
+update of that clock, and the updates from output words w−1 and earlier are
+discarded as after INIT: none is applied with the next 103 valid words, and
+the first update applied is the one from output word w. Output word w−1,
+whose window is formed in the clock of word w, is the first computed with the
+changed taps. No check acts in those 103 valid words, so the next check sees
+the changed taps.
+
+Centering uses the energy of the two principal filters,
+
+.. code-block:: text
+
+   E[j] = (xx_re[j]² + xx_im[j]² + yy_re[j]² + yy_im[j]²) >> 16     j = 0 .. 14
+   S    = Σ_j E[j]
+   M    = Σ_j (j − 7)·E[j]
+
+E is 17 bits, S 21 bits unsigned and M 23 bits signed, all exact after the
+truncating shift. The centre of gravity is 7 + M/S taps. With THRESH in units
+of 1/8 tap (reset 16, one symbol), the taps are off centre late when
+``8·M > THRESH·S`` and off centre early when ``−8·M > THRESH·S``. A late set
+is shifted down, ``a[j] ← a[j+2]`` with ``a[13]`` and ``a[14]`` cleared, so one
+symbol per polarization is dropped between output words w−2 and w−1 and
+``inc_mimo_drop`` is pulsed. An early set is shifted up, ``a[j] ← a[j−2]``
+with ``a[0]`` and ``a[1]`` cleared, so one symbol per polarization is
+repeated and ``inc_mimo_repeat`` is pulsed. All four filters shift together,
+real and imaginary accumulators with their fraction bits. The counters
+CNT_MIMO_DROP and CNT_MIMO_REPEAT count the shifts.
+
+The singularity check works on the response at DC, the tap sums
+``H_f = Σ_j h_f[j]`` (20 bits, exact), and on the complex products of
+16-bit parts:
+
+.. code-block:: text
+
+   s_f  = sat16(H_f >>> 1)                       f = xx, xy, yx, yy, per part
+   det  = s_xx·s_yy − s_xy·s_yx                  exact, complex
+   p_x  = |s_xx|² + |s_xy|²,  p_y = |s_yx|² + |s_yy|²    exact
+   d    = sat16(det >>> 12)                      per part
+   q_x  = min(p_x >> 12, 65535),  q_y = min(p_y >> 12, 65535)
+   n    = d_re² + d_im²                          32 bits
+   q    = (q_x·q_y) >> 16                        16 bits
+   singular when n < THRESH·q
+
+``sat16`` limits to ±32,767. This tests ``|det|² < (THRESH/2^16)·p_x·p_y``
+without a divide. The truncations cost little while every tap sum part stays
+below 65,536 (eight times the centre spike), which holds for the input
+levels of the chain. With all taps zero, q is zero and no restart is taken.
+THRESH = 0 turns the check off.
+
+On a restart the Y row is reloaded from the X row with the taps reversed
+about the centre tap and conjugated, on the whole accumulators:
+
+.. code-block:: text
+
+   a_yx[j] = −conj(a_xy[14 − j])
+   a_yy[j] =  conj(a_xx[14 − j])       j = 0 .. 14
+
+The X row keeps its taps. The new response at DC has orthogonal rows, and
+CMA continues from it. ``inc_cma_restart`` is pulsed in the clock of the
+restart, which counts CNT_CMA_RESTART and sets IRQ_STATUS.CMA_RESTART in the
+register block.
 
 Initialisation and read-back
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -392,10 +575,11 @@ clears the token of every word inside the unit.
 Reset
 -----
 
-Control state is reset: the active tap count (15), the accumulators (centre
-spike), the host image (zero), the word counters, the count of valid words
-left before updates are applied (104), the INIT request and the valid and
-token bits of every stage. Sample, product and sum registers, the delay line
+Control state is reset: the active tap count (15), the active format
+(QPSK), the accumulators (centre spike), the host image (zero), the word
+counters, the count of valid words left before updates are applied (104),
+the INIT request, the check decisions and the valid and token bits of every
+stage. Sample, product and sum registers, the delay line
 and the error queue are not reset, and no output or update uses them before
 a valid word has written them.
 
@@ -411,8 +595,8 @@ Memories
      - At LANES = 256
    * - Update delay line
      - 128
-     - (2U+13)·40 + 64·U
-     - 128 x 2,824
+     - (2U+13)·40 + 64·U + 1
+     - 128 x 2,825
    * - Error queue
      - 128
      - 48·U
@@ -466,3 +650,16 @@ taps in use are read back through ``st_mimo_tap`` at the end of each run.
      - The same with 30% gaps and the errors returned after 30 clocks.
    * - ``mimo_cma_reset``, ``mimo_t7_reset``
      - A reset while words and updates are in flight, then a full run.
+   * - ``mimo_rde16``, ``mimo_rde64``
+     - 16QAM and 64QAM, CMA then radius-directed mode, with gaps.
+   * - ``mimo_modes``
+     - 16QAM through modes 1, 2, 3 and back to 1 under traffic, with the
+       updates in flight at each change.
+   * - ``mimo_centre_late``, ``mimo_centre_early``
+     - Host taps two symbols late or early, brought to the centre by two
+       shifts at a threshold of one tap (THRESH = 8) with gaps, the shifts
+       counted.
+   * - ``mimo_sing0``, ``mimo_sing1``
+     - A singular start with both outputs on X, at zero lag and with Y one
+       symbol late. The restart is taken, counted and both polarizations
+       are recovered.
