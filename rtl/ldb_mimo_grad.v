@@ -32,7 +32,7 @@ module ldb_mimo_grad (
   output reg signed [DELTA_W-1:0] delta_re;
   output reg signed [DELTA_W-1:0] delta_im;
 
-  // products e times conj(s), real terms at 2k and 2k+1
+  // products e times conj(s), real terms at 2k and 2k+1, the e_re*s_im term subtracted in the tree
   wire [2*UPD*PROD_W-1:0] re_terms;
   wire [2*UPD*PROD_W-1:0] im_terms;
   genvar sym;
@@ -50,7 +50,7 @@ module ldb_mimo_grad (
           rr <= e_re * s_re;
           ii <= e_im * s_im;
           ir <= e_im * s_re;
-          ri <= -(e_re * s_im);
+          ri <= e_re * s_im;
         end
       end
 
@@ -77,9 +77,10 @@ module ldb_mimo_grad (
   );
 
   ldb_mimo_tree #(
-      .N     (2 * UPD),
-      .IN_W  (PROD_W),
-      .LEVELS(LEVELS)
+      .N      (2 * UPD),
+      .IN_W   (PROD_W),
+      .LEVELS (LEVELS),
+      .SUB_ODD(1)
   ) u_tree_im (
       .clk    (clk),
       .advance(advance),

@@ -11,6 +11,7 @@ module ldb_mimo_tree (
   parameter integer N = 4;
   parameter integer IN_W = 16;
   parameter integer LEVELS = 2;
+  parameter integer SUB_ODD = 0;
 
   localparam integer OUT_W = IN_W + LEVELS;
 
@@ -51,14 +52,21 @@ module ldb_mimo_tree (
           assign b = {PREV_W{1'b0}};
         end
 
+        wire [NEXT_W-1:0] b_wide = {b[PREV_W-1], b};
+        wire subtract = (SUB_ODD != 0) && (level == 1) && (2 * pair + 1 < IN_COUNT);
+
         if (level == LEVELS) begin : g_half
           assign extra = half;
         end else begin : g_plain
           assign extra = {NEXT_W{1'b0}};
         end
 
+        // subtract here rather than negate the product, which missed the clock ahead of the tree
         always @(posedge clk) begin
-          if (advance) total <= {a[PREV_W-1], a} + {b[PREV_W-1], b} + extra;
+          if (advance) begin
+            if (subtract) total <= {a[PREV_W-1], a} - b_wide + extra;
+            else total <= {a[PREV_W-1], a} + b_wide + extra;
+          end
         end
 
         assign bus[NEXT_W*pair+:NEXT_W] = total;
