@@ -5,11 +5,15 @@ module ldb_mimo_eq (
     rst_n,
     commit_now,
     sh_mimo_taps,
+    sh_format,
     cfg_eff_mimo_mode,
     cfg_mimo_ctrl_mu_shift,
     cfg_mimo_ctrl_init_spike,
     mimo_init,
     cfg_mimo_cma_r2,
+    cfg_mimo_sing,
+    cfg_mimo_centre_thresh,
+    cfg_mimo_centre_en,
     cfg_mimo_tap_sel_filter,
     cfg_mimo_tap_sel_tap,
     cfg_mimo_tap_data,
@@ -25,7 +29,10 @@ module ldb_mimo_eq (
     mimo_token_out,
     mup_dd_err_x,
     mup_dd_err_y,
-    mup_dd_valid
+    mup_dd_valid,
+    inc_cma_restart,
+    inc_mimo_drop,
+    inc_mimo_repeat
 );
 
   parameter integer LANES = 256;
@@ -42,11 +49,15 @@ module ldb_mimo_eq (
   input wire rst_n;
   input wire commit_now;
   input wire [3:0] sh_mimo_taps;
+  input wire [1:0] sh_format;
   input wire [1:0] cfg_eff_mimo_mode;
   input wire [3:0] cfg_mimo_ctrl_mu_shift;
   input wire cfg_mimo_ctrl_init_spike;
   input wire mimo_init;
   input wire [19:0] cfg_mimo_cma_r2;
+  input wire [15:0] cfg_mimo_sing;
+  input wire [7:0] cfg_mimo_centre_thresh;
+  input wire cfg_mimo_centre_en;
   input wire [1:0] cfg_mimo_tap_sel_filter;
   input wire [3:0] cfg_mimo_tap_sel_tap;
   input wire [31:0] cfg_mimo_tap_data;
@@ -63,6 +74,9 @@ module ldb_mimo_eq (
   input wire [DD_BUS_W-1:0] mup_dd_err_x;
   input wire [DD_BUS_W-1:0] mup_dd_err_y;
   input wire mup_dd_valid;
+  output wire inc_cma_restart;
+  output wire inc_mimo_drop;
+  output wire inc_mimo_repeat;
 
   wire [MIMO_TAP_BUS_W-1:0] mimo_taps;
   wire [MIMO_NTAPS-1:0] mimo_tap_mask;
@@ -97,11 +111,16 @@ module ldb_mimo_eq (
   ) u_update (
       .clk                     (clk),
       .rst_n                   (rst_n),
+      .commit_now              (commit_now),
+      .sh_format               (sh_format),
       .cfg_eff_mimo_mode       (cfg_eff_mimo_mode),
       .cfg_mimo_ctrl_mu_shift  (cfg_mimo_ctrl_mu_shift),
       .cfg_mimo_ctrl_init_spike(cfg_mimo_ctrl_init_spike),
       .mimo_init               (mimo_init),
       .cfg_mimo_cma_r2         (cfg_mimo_cma_r2),
+      .cfg_mimo_sing           (cfg_mimo_sing),
+      .cfg_mimo_centre_thresh  (cfg_mimo_centre_thresh),
+      .cfg_mimo_centre_en      (cfg_mimo_centre_en),
       .cfg_mimo_tap_sel_filter (cfg_mimo_tap_sel_filter),
       .cfg_mimo_tap_sel_tap    (cfg_mimo_tap_sel_tap),
       .cfg_mimo_tap_data       (cfg_mimo_tap_data),
@@ -114,10 +133,14 @@ module ldb_mimo_eq (
       .mup_win_x               (mimo_win_x),
       .mup_win_y               (mimo_win_y),
       .mup_out_valid           (mimo_valid_out),
+      .mup_out_token           (mimo_token_out),
       .mup_dd_err_x            (mup_dd_err_x),
       .mup_dd_err_y            (mup_dd_err_y),
       .mup_dd_valid            (mup_dd_valid),
-      .mup_taps                (mimo_taps)
+      .mup_taps                (mimo_taps),
+      .inc_cma_restart         (inc_cma_restart),
+      .inc_mimo_drop           (inc_mimo_drop),
+      .inc_mimo_repeat         (inc_mimo_repeat)
   );
 
 endmodule

@@ -137,9 +137,12 @@ module ldb_mimo_filter (
   end
 
   // taps are copied one clock after the window is formed, when the update of that clock has landed
+  localparam integer COPIES = (SYMS + MIMO_COPY_SYMS - 1) / MIMO_COPY_SYMS;
+
   reg [WINDOW_W-1:0] mimo_x_used, mimo_y_used;
-  reg  [MIMO_TAP_BUS_W-1:0] mimo_taps_used;
+  reg [MIMO_TAP_BUS_W-1:0] mimo_taps_used[0:COPIES-1];
   wire [MIMO_TAP_BUS_W-1:0] mimo_taps_masked;
+  integer copy;
 
   // the mask is applied ahead of the copy, because behind it the masked taps were late for the
   // products
@@ -156,7 +159,13 @@ module ldb_mimo_filter (
   always @(posedge clk) begin
     mimo_x_used <= mimo_x_window;
     mimo_y_used <= mimo_y_window;
-    mimo_taps_used <= mimo_taps_masked;
+  end
+
+  // One tap copy for all 128 butterflies of the full width is too large a fan-out for the
+  // clock. The keep stops synthesis from joining the copies again.
+  (* keep *)
+  always @(posedge clk) begin
+    for (copy = 0; copy < COPIES; copy = copy + 1) mimo_taps_used[copy] <= mimo_taps_masked;
   end
 
   // one butterfly per output symbol
@@ -170,7 +179,7 @@ module ldb_mimo_filter (
           .clk  (clk),
           .win_x(mimo_x_used[2*SMP_W*2*sym+:SYM_WIN_W]),
           .win_y(mimo_y_used[2*SMP_W*2*sym+:SYM_WIN_W]),
-          .taps (mimo_taps_used),
+          .taps (mimo_taps_used[sym/MIMO_COPY_SYMS]),
           .sym_x(mimo_x_out[2*SYM_W*sym+:2*SYM_W]),
           .sym_y(mimo_y_out[2*SYM_W*sym+:2*SYM_W])
       );

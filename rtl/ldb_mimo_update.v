@@ -3,11 +3,16 @@
 module ldb_mimo_update (
     clk,
     rst_n,
+    commit_now,
+    sh_format,
     cfg_eff_mimo_mode,
     cfg_mimo_ctrl_mu_shift,
     cfg_mimo_ctrl_init_spike,
     mimo_init,
     cfg_mimo_cma_r2,
+    cfg_mimo_sing,
+    cfg_mimo_centre_thresh,
+    cfg_mimo_centre_en,
     cfg_mimo_tap_sel_filter,
     cfg_mimo_tap_sel_tap,
     cfg_mimo_tap_data,
@@ -20,10 +25,14 @@ module ldb_mimo_update (
     mup_win_x,
     mup_win_y,
     mup_out_valid,
+    mup_out_token,
     mup_dd_err_x,
     mup_dd_err_y,
     mup_dd_valid,
-    mup_taps
+    mup_taps,
+    inc_cma_restart,
+    inc_mimo_drop,
+    inc_mimo_repeat
 );
 
   parameter integer LANES = 256;
@@ -37,7 +46,8 @@ module ldb_mimo_update (
   localparam integer UPD_SYM_W = 2 * SYM_W * UPD;
   localparam integer ERR_BUS_W = 2 * MIMO_ERR_W * UPD;
   localparam integer DD_BUS_W = 2 * MIMO_DD_W * UPD;
-  localparam integer ROW_W = 2 * WIN_W + 2 * ERR_BUS_W;
+  localparam integer ROW_W = 2 * WIN_W + 2 * ERR_BUS_W + 1;
+  localparam integer ERR_STAGES = 6;
   localparam integer ADDR_W = $clog2(MIMO_DEPTH);
   localparam integer GRAD_STAGES = 7;
   localparam integer MODE_STAGES = GRAD_STAGES + 1;
@@ -49,20 +59,22 @@ module ldb_mimo_update (
   localparam [SKIP_W-1:0] SKIP_INIT = SKIP_INIT_N[SKIP_W-1:0];
   localparam [ADDR_W-1:0] READ_OFFSET = READ_OFFSET_N[ADDR_W-1:0];
   localparam integer R2_W = 20;
-  localparam integer POWER_W = 2 * SYM_W;
-  localparam integer RADIUS_W = POWER_W + 2;
-  localparam integer CMA_PROD_W = SYM_W + MIMO_ERR_W;
   localparam integer SPIKE = 1 << (MIMO_TAP_W - 3 + MIMO_ACC_FRAC);
   localparam signed [MIMO_ACC_W:0] ACC_MAX = (1 << (MIMO_ACC_W - 1)) - 1;
   localparam signed [MIMO_ACC_W:0] ACC_MIN = -ACC_MAX;
 
   input wire clk;
   input wire rst_n;
+  input wire commit_now;
+  input wire [1:0] sh_format;
   input wire [1:0] cfg_eff_mimo_mode;
   input wire [3:0] cfg_mimo_ctrl_mu_shift;
   input wire cfg_mimo_ctrl_init_spike;
   input wire mimo_init;
   input wire [R2_W-1:0] cfg_mimo_cma_r2;
+  input wire [15:0] cfg_mimo_sing;
+  input wire [7:0] cfg_mimo_centre_thresh;
+  input wire cfg_mimo_centre_en;
   input wire [1:0] cfg_mimo_tap_sel_filter;
   input wire [3:0] cfg_mimo_tap_sel_tap;
   input wire [31:0] cfg_mimo_tap_data;
@@ -75,105 +87,73 @@ module ldb_mimo_update (
   input wire [WIN_W-1:0] mup_win_x;
   input wire [WIN_W-1:0] mup_win_y;
   input wire mup_out_valid;
+  input wire mup_out_token;
   input wire [DD_BUS_W-1:0] mup_dd_err_x;
   input wire [DD_BUS_W-1:0] mup_dd_err_y;
   input wire mup_dd_valid;
   output wire [MIMO_TAP_BUS_W-1:0] mup_taps;
+  output wire inc_cma_restart;
+  output wire inc_mimo_drop;
+  output wire inc_mimo_repeat;
 
-  // cma error, one stage per step
-  reg [4:1] mup_cma_valid;
-  reg [WIN_W-1:0] mup_x_win_pipe[1:4];
-  reg [WIN_W-1:0] mup_y_win_pipe[1:4];
+  // format of the output words, loaded with the token
+  reg [1:0] mup_format;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mup_format <= FMT_QPSK;
+    else if (commit_now || (mup_out_valid && mup_out_token)) mup_format <= sh_format;
+  end
+
+  // cma or radius-directed error, with the window and the kind alongside
+  reg [ERR_STAGES:1] mup_cma_valid;
+  reg [ERR_STAGES:2] mup_ring_pipe;
+  reg [WIN_W-1:0] mup_x_win_pipe[1:ERR_STAGES];
+  reg [WIN_W-1:0] mup_y_win_pipe[1:ERR_STAGES];
   wire [ERR_BUS_W-1:0] mup_x_cma;
   wire [ERR_BUS_W-1:0] mup_y_cma;
+  wire mup_ring = (cfg_eff_mimo_mode == MIMO_MODE_RDE);
   integer stage;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) mup_cma_valid <= 4'd0;
-    else mup_cma_valid <= {mup_cma_valid[3:1], mup_out_valid};
+    if (!rst_n) mup_cma_valid <= {ERR_STAGES{1'b0}};
+    else mup_cma_valid <= {mup_cma_valid[ERR_STAGES-1:1], mup_out_valid};
   end
 
   always @(posedge clk) begin
     mup_x_win_pipe[1] <= mup_win_x;
     mup_y_win_pipe[1] <= mup_win_y;
-    for (stage = 2; stage <= 4; stage = stage + 1) begin
+    mup_ring_pipe[2]  <= mup_ring;
+    for (stage = 2; stage <= ERR_STAGES; stage = stage + 1) begin
       mup_x_win_pipe[stage] <= mup_x_win_pipe[stage-1];
       mup_y_win_pipe[stage] <= mup_y_win_pipe[stage-1];
     end
+    for (stage = 3; stage <= ERR_STAGES; stage = stage + 1)
+    mup_ring_pipe[stage] <= mup_ring_pipe[stage-1];
   end
 
-  genvar pol, sym, part;
+  ldb_mimo_err #(
+      .LANES(LANES),
+      .UPD  (UPD)
+  ) u_err_x (
+      .clk   (clk),
+      .sym   (mup_x_sym),
+      .r2    (cfg_mimo_cma_r2),
+      .ring  (mup_ring),
+      .format(mup_format),
+      .err   (mup_x_cma)
+  );
 
-  generate
-    for (pol = 0; pol < 2; pol = pol + 1) begin : g_cma_pol
-      wire [UPD_SYM_W-1:0] syms = (pol == 0) ? mup_x_sym : mup_y_sym;
-      wire [ERR_BUS_W-1:0] errs;
-
-      for (sym = 0; sym < UPD; sym = sym + 1) begin : g_cma_sym
-        wire signed [SYM_W-1:0] z_re = syms[2*SYM_W*sym+:SYM_W];
-        wire signed [SYM_W-1:0] z_im = syms[2*SYM_W*sym+SYM_W+:SYM_W];
-        reg signed [SYM_W-1:0] z1_re, z1_im, z2_re, z2_im;
-        reg signed [POWER_W-1:0] power_re, power_im;
-        reg signed [MIMO_ERR_W-1:0] radius;
-        reg signed [CMA_PROD_W-1:0] prod_re, prod_im;
-        reg signed [MIMO_ERR_W-1:0] err_re, err_im;
-        wire signed [RADIUS_W-1:0] radius_wide = $signed(
-            {{(RADIUS_W - R2_W) {1'b0}}, cfg_mimo_cma_r2}
-        ) - {{2{power_re[POWER_W-1]}}, power_re} - {{2{power_im[POWER_W-1]}}, power_im};
-        wire signed [MIMO_ERR_W-1:0] radius_next;
-        wire signed [MIMO_ERR_W-1:0] err_re_next, err_im_next;
-
-        ldb_round_sat #(
-            .IN_W (RADIUS_W),
-            .SHIFT(8),
-            .OUT_W(MIMO_ERR_W)
-        ) u_radius (
-            .din (radius_wide),
-            .dout(radius_next)
-        );
-
-        ldb_round_sat #(
-            .IN_W (CMA_PROD_W),
-            .SHIFT(10),
-            .OUT_W(MIMO_ERR_W)
-        ) u_err_re (
-            .din (prod_re),
-            .dout(err_re_next)
-        );
-
-        ldb_round_sat #(
-            .IN_W (CMA_PROD_W),
-            .SHIFT(10),
-            .OUT_W(MIMO_ERR_W)
-        ) u_err_im (
-            .din (prod_im),
-            .dout(err_im_next)
-        );
-
-        always @(posedge clk) begin
-          power_re <= z_re * z_re;
-          power_im <= z_im * z_im;
-          z1_re <= z_re;
-          z1_im <= z_im;
-          radius <= radius_next;
-          z2_re <= z1_re;
-          z2_im <= z1_im;
-          prod_re <= z2_re * radius;
-          prod_im <= z2_im * radius;
-          err_re <= err_re_next;
-          err_im <= err_im_next;
-        end
-
-        assign errs[2*MIMO_ERR_W*sym+:2*MIMO_ERR_W] = {err_im, err_re};
-      end
-
-      if (pol == 0) begin : g_x
-        assign mup_x_cma = errs;
-      end else begin : g_y
-        assign mup_y_cma = errs;
-      end
-    end
-  endgenerate
+  ldb_mimo_err #(
+      .LANES(LANES),
+      .UPD  (UPD)
+  ) u_err_y (
+      .clk   (clk),
+      .sym   (mup_y_sym),
+      .r2    (cfg_mimo_cma_r2),
+      .ring  (mup_ring),
+      .format(mup_format),
+      .err   (mup_y_cma)
+  );
 
   // delay line and error queue, both at address word mod depth
   reg [ADDR_W-1:0] mup_row_addr;
@@ -188,7 +168,7 @@ module ldb_mimo_update (
       mup_dd_addr   <= {ADDR_W{1'b0}};
       mup_read_addr <= READ_OFFSET;
     end else begin
-      if (mup_cma_valid[4]) mup_row_addr <= mup_row_addr + 1'b1;
+      if (mup_cma_valid[ERR_STAGES]) mup_row_addr <= mup_row_addr + 1'b1;
       if (mup_dd_valid) mup_dd_addr <= mup_dd_addr + 1'b1;
       if (mup_in_valid) mup_read_addr <= mup_read_addr + 1'b1;
     end
@@ -198,11 +178,17 @@ module ldb_mimo_update (
       .DEPTH(MIMO_DEPTH),
       .WIDTH(ROW_W)
   ) u_delay_line (
-      .clk  (clk),
-      .we   (mup_cma_valid[4]),
+      .clk(clk),
+      .we(mup_cma_valid[ERR_STAGES]),
       .waddr(mup_row_addr),
-      .wdata({mup_y_cma, mup_x_cma, mup_y_win_pipe[4], mup_x_win_pipe[4]}),
-      .re   (mup_in_valid),
+      .wdata({
+        mup_ring_pipe[ERR_STAGES],
+        mup_y_cma,
+        mup_x_cma,
+        mup_y_win_pipe[ERR_STAGES],
+        mup_x_win_pipe[ERR_STAGES]
+      }),
+      .re(mup_in_valid),
       .raddr(mup_read_addr),
       .rdata(mup_row_read)
   );
@@ -221,7 +207,9 @@ module ldb_mimo_update (
   );
 
   // error of the mode
+  genvar part;
   reg [1:0] mup_mode_pipe[1:MODE_STAGES];
+  reg [MODE_STAGES:1] mup_kind_pipe;
   reg [3:0] mup_mu_pipe[1:GRAD_STAGES-1];
   wire mup_use_dd = (cfg_eff_mimo_mode == MIMO_MODE_DD);
   wire [ERR_BUS_W-1:0] mup_x_err_next;
@@ -260,9 +248,11 @@ module ldb_mimo_update (
       for (stage = 1; stage <= MODE_STAGES; stage = stage + 1)
       mup_mode_pipe[stage] <= MIMO_MODE_HOLD;
       for (stage = 1; stage < GRAD_STAGES; stage = stage + 1) mup_mu_pipe[stage] <= 4'd0;
+      mup_kind_pipe <= {MODE_STAGES{1'b0}};
     end else if (mup_in_valid) begin
       mup_mode_pipe[1] <= cfg_eff_mimo_mode;
       mup_mu_pipe[1]   <= cfg_mimo_ctrl_mu_shift;
+      mup_kind_pipe    <= {mup_kind_pipe[MODE_STAGES-1:1], mup_row_read[ROW_W-1]};
       for (stage = 2; stage <= MODE_STAGES; stage = stage + 1)
       mup_mode_pipe[stage] <= mup_mode_pipe[stage-1];
       for (stage = 2; stage < GRAD_STAGES; stage = stage + 1)
@@ -270,13 +260,41 @@ module ldb_mimo_update (
     end
   end
 
-  // init request and the words left before updates apply
+  // init request, tap checks and the words left before updates apply
   reg mup_init_req;
   reg [SKIP_W-1:0] mup_skip;
+  wire chk_late, chk_early, chk_singular;
+  wire [1:0] mup_apply_mode = mup_mode_pipe[MODE_STAGES];
+  wire mup_apply_ring = mup_kind_pipe[MODE_STAGES];
   wire mup_init_now = mup_in_valid & mup_init_req;
-  wire mup_mode_adapts = (mup_mode_pipe[MODE_STAGES] == MIMO_MODE_CMA) ||
-      (mup_mode_pipe[MODE_STAGES] == MIMO_MODE_DD);
-  wire mup_apply = mup_in_valid & ~mup_init_req & (mup_skip == {SKIP_W{1'b0}}) & mup_mode_adapts;
+  wire mup_free = mup_in_valid & ~mup_init_req & (mup_skip == {SKIP_W{1'b0}});
+  wire mup_mode_adapts = ((mup_apply_mode == MIMO_MODE_CMA) && !mup_apply_ring) ||
+      ((mup_apply_mode == MIMO_MODE_RDE) && mup_apply_ring) || (mup_apply_mode == MIMO_MODE_DD);
+  wire mup_restart = mup_free & chk_singular & (mup_apply_mode == MIMO_MODE_CMA);
+  wire mup_centre_on = mup_free & ~mup_restart & cfg_mimo_centre_en &
+      ((mup_apply_mode == MIMO_MODE_CMA) || (mup_apply_mode == MIMO_MODE_RDE));
+  wire mup_drop = mup_centre_on & chk_late;
+  wire mup_repeat = mup_centre_on & chk_early;
+  wire mup_apply = mup_free & mup_mode_adapts & ~mup_restart & ~mup_drop & ~mup_repeat;
+  wire mup_discard = mup_init_now | mup_restart | mup_drop | mup_repeat;
+
+  assign inc_cma_restart = mup_restart;
+  assign inc_mimo_drop   = mup_drop;
+  assign inc_mimo_repeat = mup_repeat;
+
+  ldb_mimo_check #(
+      .LANES(LANES)
+  ) u_check (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .advance               (mup_in_valid),
+      .taps                  (mup_taps),
+      .cfg_mimo_sing         (cfg_mimo_sing),
+      .cfg_mimo_centre_thresh(cfg_mimo_centre_thresh),
+      .chk_late              (chk_late),
+      .chk_early             (chk_early),
+      .chk_singular          (chk_singular)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -286,7 +304,7 @@ module ldb_mimo_update (
       if (mimo_init) mup_init_req <= 1'b1;
       else if (mup_init_now) mup_init_req <= 1'b0;
 
-      if (mup_init_now) mup_skip <= SKIP_INIT;
+      if (mup_discard) mup_skip <= SKIP_INIT;
       else if (mup_in_valid && mup_skip != {SKIP_W{1'b0}}) mup_skip <= mup_skip - 1'b1;
     end
   end
@@ -302,7 +320,9 @@ module ldb_mimo_update (
   end
 
   // gradient and accumulators, one per complex tap
-  genvar filter, tap;
+  genvar filter, tap, sym;
+  wire [MIMO_FILTERS*MIMO_NTAPS*MIMO_ACC_W-1:0] mup_acc_re_bus;
+  wire [MIMO_FILTERS*MIMO_NTAPS*MIMO_ACC_W-1:0] mup_acc_im_bus;
 
   generate
     for (filter = 0; filter < MIMO_FILTERS; filter = filter + 1) begin : g_filter
@@ -322,6 +342,25 @@ module ldb_mimo_update (
             {acc_re[MIMO_ACC_W-1], acc_re} + {delta_re[MIMO_ACC_W-1], delta_re};
         wire signed [MIMO_ACC_W:0] sum_im =
             {acc_im[MIMO_ACC_W-1], acc_im} + {delta_im[MIMO_ACC_W-1], delta_im};
+        localparam integer MIRROR_SLOT =
+            (filter < 2) ? SLOT : (3 - filter) * MIMO_NTAPS + MIMO_NTAPS - 1 - tap;
+        localparam integer LATE_OK = (tap + 2 < MIMO_NTAPS) ? 1 : 0;
+        localparam integer EARLY_OK = (tap >= 2) ? 1 : 0;
+        localparam integer LATE_SLOT = (LATE_OK != 0) ? SLOT + 2 : SLOT;
+        localparam integer EARLY_SLOT = (EARLY_OK != 0) ? SLOT - 2 : SLOT;
+
+        wire signed [MIMO_ACC_W-1:0] mirror_re = mup_acc_re_bus[MIMO_ACC_W*MIRROR_SLOT+:MIMO_ACC_W];
+        wire signed [MIMO_ACC_W-1:0] mirror_im = mup_acc_im_bus[MIMO_ACC_W*MIRROR_SLOT+:MIMO_ACC_W];
+        wire signed [MIMO_ACC_W-1:0] restart_re = (filter == 2) ? -mirror_re : mirror_re;
+        wire signed [MIMO_ACC_W-1:0] restart_im = (filter == 2) ? mirror_im : -mirror_im;
+        wire [MIMO_ACC_W-1:0] late_re =
+            (LATE_OK != 0) ? mup_acc_re_bus[MIMO_ACC_W*LATE_SLOT+:MIMO_ACC_W] : {MIMO_ACC_W{1'b0}};
+        wire [MIMO_ACC_W-1:0] late_im =
+            (LATE_OK != 0) ? mup_acc_im_bus[MIMO_ACC_W*LATE_SLOT+:MIMO_ACC_W] : {MIMO_ACC_W{1'b0}};
+        wire [MIMO_ACC_W-1:0] early_re =
+            (EARLY_OK != 0) ? mup_acc_re_bus[MIMO_ACC_W*EARLY_SLOT+:MIMO_ACC_W] : {MIMO_ACC_W{1'b0}};
+        wire [MIMO_ACC_W-1:0] early_im =
+            (EARLY_OK != 0) ? mup_acc_im_bus[MIMO_ACC_W*EARLY_SLOT+:MIMO_ACC_W] : {MIMO_ACC_W{1'b0}};
         wire [31:0] image = mup_image[32*SLOT+:32];
         wire [MIMO_TAP_W-1:0] image_re = image[15:0];
         wire [MIMO_TAP_W-1:0] image_im = image[31:16];
@@ -357,11 +396,25 @@ module ldb_mimo_update (
               acc_re <= {image_re, {MIMO_ACC_FRAC{1'b0}}};
               acc_im <= {image_im, {MIMO_ACC_FRAC{1'b0}}};
             end
+          end else if (mup_restart) begin
+            if (filter >= 2) begin
+              acc_re <= restart_re;
+              acc_im <= restart_im;
+            end
+          end else if (mup_drop) begin
+            acc_re <= late_re;
+            acc_im <= late_im;
+          end else if (mup_repeat) begin
+            acc_re <= early_re;
+            acc_im <= early_im;
           end else if (mup_apply) begin
             acc_re <= mup_tap_mask[tap] ? limit(sum_re) : {MIMO_ACC_W{1'b0}};
             acc_im <= mup_tap_mask[tap] ? limit(sum_im) : {MIMO_ACC_W{1'b0}};
           end
         end
+
+        assign mup_acc_re_bus[MIMO_ACC_W*SLOT+:MIMO_ACC_W] = acc_re;
+        assign mup_acc_im_bus[MIMO_ACC_W*SLOT+:MIMO_ACC_W] = acc_im;
 
         assign mup_taps[2*MIMO_TAP_W*SLOT+:2*MIMO_TAP_W] = {
           acc_im[MIMO_ACC_W-1-:MIMO_TAP_W], acc_re[MIMO_ACC_W-1-:MIMO_TAP_W]

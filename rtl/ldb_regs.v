@@ -79,6 +79,8 @@ module ldb_regs #(
     output wire                   mimo_init,
     output wire [           19:0] cfg_mimo_cma_r2,
     output wire [           15:0] cfg_mimo_sing,
+    output wire [            7:0] cfg_mimo_centre_thresh,
+    output wire                   cfg_mimo_centre_en,
     output wire [            1:0] cfg_mimo_tap_sel_filter,
     output wire [            3:0] cfg_mimo_tap_sel_tap,
     output wire [           31:0] cfg_mimo_tap_data,
@@ -148,6 +150,8 @@ module ldb_regs #(
     input  wire                   inc_partial,
     input  wire                   inc_reacq,
     input  wire                   inc_cma_restart,
+    input  wire                   inc_mimo_drop,
+    input  wire                   inc_mimo_repeat,
     input  wire                   ev_lock_lost,
     input  wire                   ev_locked,
     input  wire                   ev_cap_done
@@ -158,7 +162,7 @@ module ldb_regs #(
   `include "ldb_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer COUNTERS = 10;
+  localparam integer COUNTERS = 12;
   localparam [2:0] LAST_SECTION = 3'd5;
   localparam [3:0] LAST_SEC_TAP = 4'd12;
 
@@ -194,7 +198,7 @@ module ldb_regs #(
   wire [6:0] sec_coef_index = 7'd13 * sec_index + {3'd0, sec_word[3:0]};
   wire skew_coef_hit = (paddr[15:7] == ADDR_ING_SKEW_COEF[15:7]);
   wire [4:0] skew_coef_index = paddr[6:2];
-  wire counter_hit = (word >= ADDR_CNT_CLIP_XI[15:2]) && (word <= ADDR_CNT_SLIP_Y[15:2]);
+  wire counter_hit = (word >= ADDR_CNT_CLIP_XI[15:2]) && (word <= ADDR_CNT_MIMO_REPEAT[15:2]);
   wire [3:0] counter_index = word[3:0];
 
   wire hit_commit = (word == ADDR_COMMIT[15:2]);
@@ -354,6 +358,8 @@ module ldb_regs #(
       .mimo_taps      (sh_mimo_taps),
       .mimo_cma_r2    (cfg_mimo_cma_r2),
       .mimo_sing      (cfg_mimo_sing),
+      .centre_thresh  (cfg_mimo_centre_thresh),
+      .centre_en      (cfg_mimo_centre_en),
       .mimo_tap_filter(cfg_mimo_tap_sel_filter),
       .mimo_tap_index (cfg_mimo_tap_sel_tap),
       .foe_log2_avg   (cfg_foe_ctrl_log2_avg),
@@ -520,6 +526,8 @@ module ldb_regs #(
       .inc_partial    (inc_partial),
       .inc_reacq      (inc_reacq),
       .inc_cma_restart(inc_cma_restart),
+      .inc_mimo_drop  (inc_mimo_drop),
+      .inc_mimo_repeat(inc_mimo_repeat),
       .ev_lock_lost   (ev_lock_lost),
       .ev_locked      (ev_locked),
       .ev_cap_done    (ev_cap_done),

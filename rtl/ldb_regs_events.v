@@ -16,12 +16,14 @@ module ldb_regs_events (
     input  wire         inc_partial,
     input  wire         inc_reacq,
     input  wire         inc_cma_restart,
+    input  wire         inc_mimo_drop,
+    input  wire         inc_mimo_repeat,
     input  wire         ev_lock_lost,
     input  wire         ev_locked,
     input  wire         ev_cap_done,
     input  wire         st_los,
     input  wire         commit_done,
-    output wire [319:0] counter_values,
+    output wire [383:0] counter_values,
     output reg  [  8:0] irq_status
 );
 
@@ -30,12 +32,16 @@ module ldb_regs_events (
   `include "ldb_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer COUNTERS = 10;
+  localparam integer COUNTERS = 12;
 
   reg los_q;
 
   // counters in map order
   wire [COUNTERS*9-1:0] counter_incs = {
+    8'd0,
+    inc_mimo_repeat,
+    8'd0,
+    inc_mimo_drop,
     inc_slip_y,
     inc_slip_x,
     8'd0,

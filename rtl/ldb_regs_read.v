@@ -10,7 +10,7 @@ module ldb_regs_read (
     input  wire [   4:0] skew_coef_index,
     input  wire          counter_hit,
     input  wire [   3:0] counter_index,
-    input  wire [ 319:0] counter_values,
+    input  wire [ 383:0] counter_values,
     input  wire [   5:0] sec_bypass,
     input  wire [   5:0] sec_taylor2,
     input  wire [   5:0] sec_smooth_en,
@@ -52,7 +52,7 @@ module ldb_regs_read (
   localparam integer SECTIONS = 6;
   localparam integer SKEW_COEF_W = 12;
   localparam integer COEF_W = 20;
-  localparam integer COUNTERS = 10;
+  localparam integer COUNTERS = 12;
 
   // read copies padded to the index range, so no select runs past the end
   wire [7:0] read_bypass = {2'd0, sec_bypass};

@@ -16,6 +16,8 @@ module ldb_regs_recovery (
     output reg  [ 3:0] mimo_taps,
     output reg  [19:0] mimo_cma_r2,
     output reg  [15:0] mimo_sing,
+    output reg  [ 7:0] centre_thresh,
+    output reg         centre_en,
     output reg  [ 1:0] mimo_tap_filter,
     output reg  [ 3:0] mimo_tap_index,
     output reg  [ 3:0] foe_log2_avg,
@@ -56,6 +58,7 @@ module ldb_regs_recovery (
       end
       ADDR_MIMO_CMA_R2[15:2]: read_value = {12'd0, mimo_cma_r2};
       ADDR_MIMO_SING[15:2]: read_value = {16'd0, mimo_sing};
+      ADDR_MIMO_CENTRE[15:2]: read_value = {23'd0, centre_en, centre_thresh};
       ADDR_MIMO_TAP_SEL[15:2]: read_value = image_mimo_tap_sel;
       ADDR_MIMO_TAP_DATA[15:2]: read_value = st_mimo_tap;
 
@@ -99,6 +102,8 @@ module ldb_regs_recovery (
       mimo_taps       <= RST_MIMO_TAPS;
       mimo_cma_r2     <= RST_MIMO_CMA_R2;
       mimo_sing       <= RST_MIMO_SING;
+      centre_thresh   <= RST_MIMO_CENTRE_THRESH;
+      centre_en       <= RST_MIMO_CENTRE_EN;
       mimo_tap_filter <= 2'd0;
       mimo_tap_index  <= 4'd0;
       foe_log2_avg    <= RST_FOE_LOG2_AVG;
@@ -117,6 +122,10 @@ module ldb_regs_recovery (
         ADDR_MIMO_TAPS[15:2]:   mimo_taps <= merged[3:0];
         ADDR_MIMO_CMA_R2[15:2]: mimo_cma_r2 <= merged[19:0];
         ADDR_MIMO_SING[15:2]:   mimo_sing <= merged[15:0];
+        ADDR_MIMO_CENTRE[15:2]: begin
+          centre_thresh <= merged[7:0];
+          centre_en     <= merged[MIMO_CENTRE_EN_BIT];
+        end
         ADDR_MIMO_TAP_SEL[15:2]: begin
           mimo_tap_filter <= merged[1:0];
           mimo_tap_index  <= merged[MIMO_TAP_SEL_TAP_LSB+:4];

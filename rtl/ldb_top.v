@@ -110,6 +110,8 @@ module ldb_top #(
   wire mimo_init;
   wire [19:0] cfg_mimo_cma_r2;
   wire [15:0] cfg_mimo_sing;
+  wire [7:0] cfg_mimo_centre_thresh;
+  wire cfg_mimo_centre_en;
   wire [1:0] cfg_mimo_tap_sel_filter;
   wire [3:0] cfg_mimo_tap_sel_tap;
   wire [31:0] cfg_mimo_tap_data;
@@ -186,10 +188,12 @@ module ldb_top #(
   wire [23:0] st_cap_data = 24'd0;
   wire ev_cap_done = 1'b0;
 
-  // cpr slip counter and mimo singularity restart not built yet
+  // cpr slip counter not built yet
   wire [8:0] inc_slip_x = 9'd0;
   wire [8:0] inc_slip_y = 9'd0;
-  wire inc_cma_restart = 1'b0;
+  wire inc_cma_restart;
+  wire inc_mimo_drop;
+  wire inc_mimo_repeat;
 
   // registers
   ldb_regs #(
@@ -268,6 +272,8 @@ module ldb_top #(
       .mimo_init                 (mimo_init),
       .cfg_mimo_cma_r2           (cfg_mimo_cma_r2),
       .cfg_mimo_sing             (cfg_mimo_sing),
+      .cfg_mimo_centre_thresh    (cfg_mimo_centre_thresh),
+      .cfg_mimo_centre_en        (cfg_mimo_centre_en),
       .cfg_mimo_tap_sel_filter   (cfg_mimo_tap_sel_filter),
       .cfg_mimo_tap_sel_tap      (cfg_mimo_tap_sel_tap),
       .cfg_mimo_tap_data         (cfg_mimo_tap_data),
@@ -334,6 +340,8 @@ module ldb_top #(
       .inc_partial               (inc_partial),
       .inc_reacq                 (inc_reacq),
       .inc_cma_restart           (inc_cma_restart),
+      .inc_mimo_drop             (inc_mimo_drop),
+      .inc_mimo_repeat           (inc_mimo_repeat),
       .ev_lock_lost              (ev_lock_lost),
       .ev_locked                 (ev_locked),
       .ev_cap_done               (ev_cap_done)
@@ -495,11 +503,15 @@ module ldb_top #(
       .rst_n                   (rst_sync_n),
       .commit_now              (commit_now),
       .sh_mimo_taps            (sh_mimo_taps),
+      .sh_format               (sh_format),
       .cfg_eff_mimo_mode       (cfg_eff_mimo_mode),
       .cfg_mimo_ctrl_mu_shift  (cfg_mimo_ctrl_mu_shift),
       .cfg_mimo_ctrl_init_spike(cfg_mimo_ctrl_init_spike),
       .mimo_init               (mimo_init),
       .cfg_mimo_cma_r2         (cfg_mimo_cma_r2),
+      .cfg_mimo_sing           (cfg_mimo_sing),
+      .cfg_mimo_centre_thresh  (cfg_mimo_centre_thresh),
+      .cfg_mimo_centre_en      (cfg_mimo_centre_en),
       .cfg_mimo_tap_sel_filter (cfg_mimo_tap_sel_filter),
       .cfg_mimo_tap_sel_tap    (cfg_mimo_tap_sel_tap),
       .cfg_mimo_tap_data       (cfg_mimo_tap_data),
@@ -515,7 +527,10 @@ module ldb_top #(
       .mimo_token_out          (mimo_token_out),
       .mup_dd_err_x            (cpr_err_x),
       .mup_dd_err_y            (cpr_err_y),
-      .mup_dd_valid            (cpr_err_valid)
+      .mup_dd_valid            (cpr_err_valid),
+      .inc_cma_restart         (inc_cma_restart),
+      .inc_mimo_drop           (inc_mimo_drop),
+      .inc_mimo_repeat         (inc_mimo_repeat)
   );
 
   // frequency offset

@@ -12,12 +12,27 @@
 #define SKIP_INIT D_UPD
 #define MAX_LANES 64
 #define MAX_UPD 16
+#define CHECK_DELAY 14
+#define WRITE_DELAY 12
+#define QUIET 16
 
-enum { SCEN_FILTER = 0, SCEN_CMA = 1, SCEN_DD = 2 };
+enum { SCEN_FILTER = 0, SCEN_CMA = 1, SCEN_DD = 2, SCEN_RDE = 3, SCEN_MODES = 4, SCEN_CENTRE = 5, SCEN_SING = 6 };
+enum { EVENT_RESTART = 0, EVENT_DROP = 1, EVENT_REPEAT = 2, EVENT_DISCARD = 3 };
 
 static int lanes, syms, upd, words;
 static int scenario, mu_shift, r2, taps_before, taps_after, token_word, dd_word;
 static int gap_percent;
+
+/* settings of the newer scenarios, given before mg_setup */
+static int format, sing_thresh = 4096, centre_thresh = 16, centre_en = 1, variant;
+static int events[4];
+
+/* squared ring radii and thresholds per format, output LSB squared */
+static const int32_t ring_qpsk[] = {524288};
+static const int32_t ring_16[] = {131072, 655360, 1179648};
+static const int32_t thr_16[] = {343151, 898381};
+static const int32_t ring_64[] = {32768, 163840, 294912, 425984, 557056, 819200, 950272, 1212416, 1605632};
+static const int32_t thr_64[] = {85788, 224596, 357445, 489326, 681829, 883521, 1077358, 1402132};
 
 static int16_t *in_s;   /* [word][pol][lane][part] */
 static int16_t *out_s;  /* [word][pol][sym][part] */
@@ -90,6 +105,9 @@ static double raised_cosine(double t) {
   return sinc * cos(M_PI * beta * t) / denom;
 }
 
+static int grid(void) { return format == 0 ? 512 : (format == 1 ? 256 : 128); }
+static int levels(void) { return format == 0 ? 1 : (format == 1 ? 2 : 4); }
+
 static void make_qpsk_input(void) {
   int symbols = words * syms + 64;
   int span = 10;
@@ -100,8 +118,11 @@ static void make_qpsk_input(void) {
   double b_re = sin(theta) * cos(phi_b), b_im = sin(theta) * sin(phi_b);
   double noise = 128.0 * pow(10.0, -25.0 / 20.0);
 
+  int k_max = levels();
+  double unit = 128.0 * grid() / 512.0;
+
   tx_sym = (int8_t *)malloc((size_t)2 * symbols * 2);
-  for (int i = 0; i < 2 * symbols * 2; i++) tx_sym[i] = (rng_next() & 1) ? 1 : -1;
+  for (int i = 0; i < 2 * symbols * 2; i++) tx_sym[i] = (int8_t)(2 * (int)(rng_next() % (2 * k_max)) - 2 * k_max + 1);
 
   for (int n = 0; n < words * lanes; n++) {
     double field[2][2] = {{0, 0}, {0, 0}};
@@ -123,7 +144,7 @@ static void make_qpsk_input(void) {
 
     for (int pol = 0; pol < 2; pol++)
       for (int part = 0; part < 2; part++) {
-        double v = 128.0 * value[pol][part] + noise * rng_gauss();
+        double v = unit * value[pol][part] + noise * rng_gauss();
         long q = lround(v);
         if (q > 511) q = 511;
         if (q < -511) q = -511;
@@ -136,7 +157,41 @@ static void make_qpsk_input(void) {
 static int mode_at(int word) {
   if (scenario == SCEN_FILTER) return 0;
   if (scenario == SCEN_DD && word >= dd_word) return 3;
+  if (scenario == SCEN_RDE && word >= dd_word) return 2;
+  if (scenario == SCEN_MODES) {
+    if (word >= 3 * dd_word) return 1;
+    if (word >= 2 * dd_word) return 3;
+    if (word >= dd_word) return 2;
+  }
   return 1;
+}
+
+/* no gap this close to a mode change, so the mode seen after an output word is known in words */
+static int quiet_at(int word) {
+  for (int w = 1; w < words; w++)
+    if (mode_at(w) != mode_at(w - 1) && abs(word - w) <= QUIET) return 1;
+  return 0;
+}
+
+/* the row of output word n holds a radius-directed error when the mode was 2 as it left */
+static int ring_row(int word) { return mode_at(word + WRITE_DELAY) == 2; }
+
+static int64_t ring_radius(int64_t power) {
+  const int32_t *ring = ring_qpsk, *thr = NULL;
+  int count = 1;
+  if (format == 1) {
+    ring = ring_16;
+    thr = thr_16;
+    count = 3;
+  } else if (format == 2) {
+    ring = ring_64;
+    thr = thr_64;
+    count = 9;
+  }
+  int index = 0;
+  for (int t = 0; t + 1 < count; t++)
+    if (power >= thr[t]) index = t + 1;
+  return ring[index];
 }
 
 static void filter_word(int word, int count) {
@@ -162,7 +217,7 @@ static void filter_word(int word, int count) {
   }
 }
 
-static void error_of(int word, int mode, int pol, int k, int64_t e[2]) {
+static void error_of(int word, int mode, int ring, int pol, int k, int64_t e[2]) {
   const int16_t *z = out_at(word, pol, k);
   if (mode == 3) {
     const int16_t *d = dd_at(word, pol, k);
@@ -171,7 +226,8 @@ static void error_of(int word, int mode, int pol, int k, int64_t e[2]) {
     return;
   }
   int64_t power = (int64_t)z[0] * z[0] + (int64_t)z[1] * z[1];
-  int64_t radius = round_sat(r2 - power, 8, 16);
+  int64_t rho = ring ? ring_radius(power) : r2;
+  int64_t radius = round_sat(rho - power, 8, 16);
   e[0] = round_sat(z[0] * radius, 10, 16);
   e[1] = round_sat(z[1] * radius, 10, 16);
 }
@@ -180,7 +236,7 @@ static void apply_update(int row, int mode, int count) {
   int reach = count / 2;
   int64_t err[2][MAX_UPD][2];
   for (int pol = 0; pol < 2; pol++)
-    for (int k = 0; k < upd; k++) error_of(row, mode, pol, k, err[pol][k]);
+    for (int k = 0; k < upd; k++) error_of(row, mode, ring_row(row), pol, k, err[pol][k]);
 
   for (int f = 0; f < FILTERS; f++) {
     int out = f / 2, in = f % 2;
@@ -211,20 +267,87 @@ static void decide(int word) {
       const int16_t *z = out_at(word, pol, k);
       int16_t *d = dd_at(word, pol, k);
       for (int part = 0; part < 2; part++) {
-        int decision = z[part] >= 0 ? 512 : -512;
-        d[part] = (int16_t)round_sat(decision - z[part], 0, 12);
+        int g = grid(), k_max = levels();
+        int64_t level = floor_shift(z[part], __builtin_ctz(2 * g));
+        if (level < -k_max) level = -k_max;
+        if (level > k_max - 1) level = k_max - 1;
+        d[part] = (int16_t)round_sat((2 * level + 1) * g - z[part], 0, 12);
       }
     }
+}
+
+/* tap checks on the taps held before word m */
+static uint8_t *late_of, *early_of, *singular_of;
+
+static int64_t sat16(int64_t value) { return value > 32767 ? 32767 : (value < -32767 ? -32767 : value); }
+
+static void check_taps(int m) {
+  int64_t h[FILTERS][NTAPS][2];
+  for (int f = 0; f < FILTERS; f++)
+    for (int tap = 0; tap < NTAPS; tap++)
+      for (int part = 0; part < 2; part++) h[f][tap][part] = floor_shift(acc[f][tap][part], 8);
+
+  int64_t total = 0, moment = 0;
+  for (int tap = 0; tap < NTAPS; tap++) {
+    int64_t e = h[0][tap][0] * h[0][tap][0] + h[0][tap][1] * h[0][tap][1] + h[3][tap][0] * h[3][tap][0] +
+                h[3][tap][1] * h[3][tap][1];
+    e >>= 16;
+    total += e;
+    moment += (tap - CENTRE) * e;
+  }
+  late_of[m] = 8 * moment > centre_thresh * total;
+  early_of[m] = -8 * moment > centre_thresh * total;
+
+  int64_t dc[FILTERS][2];
+  for (int f = 0; f < FILTERS; f++)
+    for (int part = 0; part < 2; part++) {
+      int64_t sum = 0;
+      for (int tap = 0; tap < NTAPS; tap++) sum += h[f][tap][part];
+      dc[f][part] = sat16(floor_shift(sum, 1));
+    }
+  int64_t det_re = dc[0][0] * dc[3][0] - dc[0][1] * dc[3][1] - (dc[1][0] * dc[2][0] - dc[1][1] * dc[2][1]);
+  int64_t det_im = dc[0][0] * dc[3][1] + dc[0][1] * dc[3][0] - (dc[1][0] * dc[2][1] + dc[1][1] * dc[2][0]);
+  int64_t p_x = dc[0][0] * dc[0][0] + dc[0][1] * dc[0][1] + dc[1][0] * dc[1][0] + dc[1][1] * dc[1][1];
+  int64_t p_y = dc[2][0] * dc[2][0] + dc[2][1] * dc[2][1] + dc[3][0] * dc[3][0] + dc[3][1] * dc[3][1];
+  int64_t d_re = sat16(floor_shift(det_re, 12)), d_im = sat16(floor_shift(det_im, 12));
+  int64_t q_x = p_x >> 12, q_y = p_y >> 12;
+  if (q_x > 65535) q_x = 65535;
+  if (q_y > 65535) q_y = 65535;
+  int64_t n = d_re * d_re + d_im * d_im;
+  int64_t q = (q_x * q_y) >> 16;
+  singular_of[m] = n < (int64_t)sing_thresh * q;
+}
+
+static void restart_y_row(void) {
+  for (int tap = 0; tap < NTAPS; tap++) {
+    acc[2][tap][0] = -acc[1][NTAPS - 1 - tap][0];
+    acc[2][tap][1] = acc[1][NTAPS - 1 - tap][1];
+    acc[3][tap][0] = acc[0][NTAPS - 1 - tap][0];
+    acc[3][tap][1] = -acc[0][NTAPS - 1 - tap][1];
+  }
+}
+
+static void shift_taps(int step) {
+  for (int f = 0; f < FILTERS; f++) {
+    int32_t old[NTAPS][2];
+    memcpy(old, acc[f], sizeof(old));
+    for (int tap = 0; tap < NTAPS; tap++) {
+      int from = tap + step;
+      for (int part = 0; part < 2; part++) acc[f][tap][part] = (from >= 0 && from < NTAPS) ? old[from][part] : 0;
+    }
+  }
 }
 
 static void run_model(int init_image) {
   int skip = SKIP_RESET;
   memset(acc, 0, sizeof(acc));
+  memset(events, 0, sizeof(events));
   acc[0][CENTRE][0] = 1 << 21;
   acc[3][CENTRE][0] = 1 << 21;
 
   for (int k = 0; k < words; k++) {
     int count = tap_count((k - 1) >= token_word ? taps_after : taps_before);
+    check_taps(k);
     if (k == 0 && init_image) {
       for (int f = 0; f < FILTERS; f++)
         for (int tap = 0; tap < NTAPS; tap++)
@@ -235,7 +358,25 @@ static void run_model(int init_image) {
     } else {
       int row = k - SKIP_RESET;
       int mode = mode_at(row + MODE_DELAY);
-      if (mode == 1 || mode == 3) apply_update(row, mode, count);
+      int checked = k - CHECK_DELAY;
+      int centring = centre_en && (mode == 1 || mode == 2);
+      if (singular_of[checked] && mode == 1) {
+        restart_y_row();
+        events[EVENT_RESTART]++;
+        skip = SKIP_INIT;
+      } else if (centring && late_of[checked]) {
+        shift_taps(2);
+        events[EVENT_DROP]++;
+        skip = SKIP_INIT;
+      } else if (centring && early_of[checked]) {
+        shift_taps(-2);
+        events[EVENT_REPEAT]++;
+        skip = SKIP_INIT;
+      } else if ((mode == 1 && !ring_row(row)) || (mode == 2 && ring_row(row)) || mode == 3) {
+        apply_update(row, mode, count);
+      } else if (mode == 1 || mode == 2) {
+        events[EVENT_DISCARD]++;
+      }
     }
     if (k >= 1) {
       filter_word(k - 1, count);
@@ -257,7 +398,7 @@ int mg_setup(int scen, int seed, int lanes_in, int upd_in, int words_in, int mu,
   upd = upd_in;
   words = words_in;
   mu_shift = mu;
-  r2 = 524288;
+  r2 = format == 0 ? 524288 : (format == 1 ? 865075 : 950272);
   taps_before = before;
   taps_after = after;
   token_word = token;
@@ -266,6 +407,9 @@ int mg_setup(int scen, int seed, int lanes_in, int upd_in, int words_in, int mu,
   rng_state = 0x9E3779B97F4A7C15ull ^ (uint64_t)seed * 0x2545F4914F6CDD1Dull;
   if (lanes > MAX_LANES || upd > MAX_UPD) return -1;
 
+  late_of = (uint8_t *)calloc((size_t)words, 1);
+  early_of = (uint8_t *)calloc((size_t)words, 1);
+  singular_of = (uint8_t *)calloc((size_t)words, 1);
   in_s = (int16_t *)calloc((size_t)words * 2 * lanes * 2, sizeof(int16_t));
   out_s = (int16_t *)calloc((size_t)words * 2 * syms * 2, sizeof(int16_t));
   dd_err = (int16_t *)calloc((size_t)words * 2 * upd * 2, sizeof(int16_t));
@@ -280,8 +424,52 @@ int mg_setup(int scen, int seed, int lanes_in, int upd_in, int words_in, int mu,
   } else {
     make_qpsk_input();
   }
+  if (scenario == SCEN_CENTRE || scenario == SCEN_SING) {
+    memset(image, 0, sizeof(image));
+    if (scenario == SCEN_CENTRE) {
+      image[0][CENTRE + 4 * variant][0] = 8192;
+      image[3][CENTRE + 4 * variant][0] = 8192;
+    } else {
+      image[0][CENTRE][0] = 8192;
+      image[2][CENTRE + 2 * variant][0] = 8192;
+    }
+    init_image = 1;
+  }
   run_model(init_image);
   return 0;
+}
+
+int mg_config(int format_in, int sing, int thresh, int enable, int variant_in) {
+  format = format_in;
+  sing_thresh = sing;
+  centre_thresh = thresh;
+  centre_en = enable;
+  variant = variant_in;
+  return (format < 0 || format > 2) ? -1 : 0;
+}
+
+int mg_r2(void) { return r2; }
+
+int mg_uses_image(void) { return scenario == SCEN_FILTER || scenario == SCEN_CENTRE || scenario == SCEN_SING; }
+
+int mg_quiet(int word) { return quiet_at(word); }
+
+int mg_events(int kind) { return events[kind]; }
+
+/* mean squared distance of |z|^2 to the nearest ring over output words [first, last), in 1e-4 of R2 squared */
+int mg_ring_cost(int first, int last) {
+  double total = 0;
+  int count = 0;
+  for (int w = first; w < last; w++)
+    for (int pol = 0; pol < 2; pol++)
+      for (int s = 0; s < syms; s++) {
+        const int16_t *z = out_at(w, pol, s);
+        int64_t p = (int64_t)z[0] * z[0] + (int64_t)z[1] * z[1];
+        double d = (double)(p - ring_radius(p)) / r2;
+        total += d * d;
+        count++;
+      }
+  return (int)lround(1e4 * total / count);
 }
 
 int mg_in(int word, int pol, int lane, int part) {

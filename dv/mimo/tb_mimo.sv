@@ -53,6 +53,21 @@ module tb_mimo;
     input int part
   );
   import "DPI-C" function int mg_mode(input int word);
+  import "DPI-C" function int mg_config(
+    input int format,
+    input int sing,
+    input int thresh,
+    input int enable,
+    input int variant
+  );
+  import "DPI-C" function int mg_r2();
+  import "DPI-C" function int mg_uses_image();
+  import "DPI-C" function int mg_quiet(input int word);
+  import "DPI-C" function int mg_events(input int kind);
+  import "DPI-C" function int mg_ring_cost(
+    input int first,
+    input int last
+  );
   import "DPI-C" function int mg_cma_cost(
     input int first,
     input int last
@@ -68,6 +83,7 @@ module tb_mimo;
   string name;
   integer scen, seed, words, mu, taps_before, taps_after, token_word, dd_word, gap, dd_delay;
   integer pre_reset;
+  integer format_code, sing, centre_thresh, centre_en, variant;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -85,6 +101,13 @@ module tb_mimo;
   logic valid_in = 1'b0, token_in = 1'b0;
   logic [DD_BUS_W-1:0] dd_x = '0, dd_y = '0;
   logic dd_valid = 1'b0;
+  logic [1:0] sh_format = 2'd0;
+  logic [19:0] r2 = 20'd524288;
+  logic [15:0] cfg_sing = 16'd4096;
+  logic [7:0] cfg_centre_thresh = 8'd16;
+  logic cfg_centre_en = 1'b1;
+  wire inc_restart, inc_drop, inc_repeat;
+  integer seen_events[0:2];
 
   wire [31:0] st_tap;
   wire [SYM_BUS_W-1:0] x_out, y_out;
@@ -100,11 +123,15 @@ module tb_mimo;
       .rst_n                   (rst_n),
       .commit_now              (commit_now),
       .sh_mimo_taps            (sh_mimo_taps),
+      .sh_format               (sh_format),
       .cfg_eff_mimo_mode       (mode),
       .cfg_mimo_ctrl_mu_shift  (mu_shift),
       .cfg_mimo_ctrl_init_spike(init_spike),
       .mimo_init               (mimo_init),
-      .cfg_mimo_cma_r2         (20'd524288),
+      .cfg_mimo_cma_r2         (r2),
+      .cfg_mimo_sing           (cfg_sing),
+      .cfg_mimo_centre_thresh  (cfg_centre_thresh),
+      .cfg_mimo_centre_en      (cfg_centre_en),
       .cfg_mimo_tap_sel_filter (sel_filter),
       .cfg_mimo_tap_sel_tap    (sel_tap),
       .cfg_mimo_tap_data       (tap_data),
@@ -120,8 +147,24 @@ module tb_mimo;
       .mimo_token_out          (token_out),
       .mup_dd_err_x            (dd_x),
       .mup_dd_err_y            (dd_y),
-      .mup_dd_valid            (dd_valid)
+      .mup_dd_valid            (dd_valid),
+      .inc_cma_restart         (inc_restart),
+      .inc_mimo_drop           (inc_drop),
+      .inc_mimo_repeat         (inc_repeat)
   );
+
+  // restarts and centering shifts, counted like the register block does
+  initial for (int i = 0; i < 3; i++) seen_events[i] = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && checking) begin
+      if (inc_restart === 1'b1) seen_events[0]++;
+      if (inc_drop === 1'b1) seen_events[1]++;
+      if (inc_repeat === 1'b1) seen_events[2]++;
+      if ($isunknown({inc_restart, inc_drop, inc_repeat}))
+        fail($sformatf("%s: unknown restart or shift pulse", name));
+    end
+  end
 
   integer cycle = 0;
   integer checks = 0;
@@ -244,6 +287,7 @@ module tb_mimo;
     integer word;
     integer which0, which1, sep0, sep1, cost_first, cost_last;
     longint dd_power;
+    real energy, moment;
 
     if (!$value$plusargs("NAME=%s", name)) name = "mimo";
     if (!$value$plusargs("SCEN=%d", scen)) scen = 0;
@@ -257,13 +301,24 @@ module tb_mimo;
     if (!$value$plusargs("GAP=%d", gap)) gap = 0;
     if (!$value$plusargs("DD_DELAY=%d", dd_delay)) dd_delay = DD_DEADLINE;
     if (!$value$plusargs("PRE_RESET=%d", pre_reset)) pre_reset = 0;
+    if (!$value$plusargs("FORMAT=%d", format_code)) format_code = 0;
+    if (!$value$plusargs("SING=%d", sing)) sing = 4096;
+    if (!$value$plusargs("CTHRESH=%d", centre_thresh)) centre_thresh = 16;
+    if (!$value$plusargs("CEN=%d", centre_en)) centre_en = 1;
+    if (!$value$plusargs("VARIANT=%d", variant)) variant = 0;
     if (words > MAX_WORDS) $fatal(1, "too many words");
+    if (mg_config(format_code, sing, centre_thresh, centre_en, variant) != 0)
+      $fatal(1, "model configuration refused");
     if (mg_setup(
             scen, seed, LANES, UPD, words, mu, taps_before, taps_after, token_word, dd_word
         ) != 0)
       $fatal(1, "model setup failed");
 
     mu_shift = 4'(mu);
+    r2 = 20'(mg_r2());
+    cfg_sing = 16'(sing);
+    cfg_centre_thresh = 8'(centre_thresh);
+    cfg_centre_en = 1'(centre_en);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
@@ -287,14 +342,15 @@ module tb_mimo;
       repeat (2) @(negedge clk);
     end
 
-    // tap count in effect before the first word
+    // tap count and format in effect before the first word
     sh_mimo_taps = 4'(taps_before);
+    sh_format    = 2'(format_code);
     commit_now   = 1'b1;
     @(negedge clk);
     commit_now = 1'b0;
 
     // host image for the filter runs
-    if (scen == 0) begin
+    if (mg_uses_image() != 0) begin
       for (int f = 0; f < 4; f++)
       for (int t = 0; t < 15; t++) write_tap(f, t, mg_image(f, t, 0), mg_image(f, t, 1));
       init_spike = 1'b0;
@@ -308,7 +364,7 @@ module tb_mimo;
     word = 0;
     while (word < words) begin
       @(negedge clk);
-      if ($urandom_range(99) >= gap) begin
+      if (mg_quiet(word) != 0 || $urandom_range(99) >= gap) begin
         for (int l = 0; l < LANES; l++) begin
           x_in[20*l+:10]    = 10'(mg_in(word, 0, l, 0));
           x_in[20*l+10+:10] = 10'(mg_in(word, 0, l, 1));
@@ -337,7 +393,53 @@ module tb_mimo;
     checks++;
     check_taps();
 
+    // restarts and shifts against the model
+    for (int i = 0; i < 3; i++) begin
+      if (seen_events[i] != mg_events(i))
+        fail($sformatf(
+             "%s: %0d events of kind %0d, expected %0d", name, seen_events[i], i, mg_events(i)));
+      checks++;
+    end
+    $display("%s: restarts %0d, drops %0d, repeats %0d, updates discarded at mode changes %0d",
+             name, seen_events[0], seen_events[1], seen_events[2], mg_events(3));
+
+    // what each scenario is for, independent of the model's word-by-word results
+    if (scen == 5) begin
+      if (seen_events[variant > 0 ? 1 : 2] != 2 || seen_events[variant > 0 ? 2 : 1] != 0)
+        fail($sformatf("%s: expected two shifts towards the centre", name));
+      energy = 0.0;
+      moment = 0.0;
+      for (int f = 0; f < 4; f += 3)
+      for (int t = 0; t < 15; t++) begin
+        real e;
+        e = real'(mg_tap(f, t, 0)) ** 2 + real'(mg_tap(f, t, 1)) ** 2;
+        energy += e;
+        moment += (t - 7) * e;
+      end
+      $display("%s: centre of gravity of the tap energy at %.2f taps from the centre", name,
+               moment / energy);
+      if (moment > energy || -moment > energy) fail($sformatf("%s: taps not centred", name));
+      checks += 2;
+    end
+    if (scen == 6) begin
+      if (seen_events[0] < 1) fail($sformatf("%s: singular start not restarted", name));
+      checks++;
+    end
+    if (scen == 4 || scen == 3) begin
+      if (mg_events(3) == 0) fail($sformatf("%s: no update was in flight at a mode change", name));
+      checks++;
+    end
+
     // adaptation results of the model, which the design has matched word by word
+    if (scen == 3) begin
+      cost_first = mg_ring_cost(dd_word - 200, dd_word);
+      cost_last = mg_ring_cost(words - 201, words - 1);
+      $display("%s: ring cost %0d before radius-directed mode, %0d at the end", name, cost_first,
+               cost_last);
+      if (cost_last >= cost_first)
+        fail($sformatf("%s: radius-directed mode did not lower the ring cost", name));
+      checks++;
+    end
     if (scen != 0) begin
       cost_first = mg_cma_cost(0, 50);
       cost_last = mg_cma_cost(words - 201, words - 1);
@@ -345,7 +447,7 @@ module tb_mimo;
       sep1 = mg_separation(1, words - 201, words - 1, which1);
       $display("%s: cma cost %0d -> %0d, separation %0d (pol %0d) %0d (pol %0d)", name, cost_first,
                cost_last, sep0, which0, sep1, which1);
-      if (cost_last > 400 || cost_first < 3 * cost_last)
+      if (format_code == 0 && (cost_last > 400 || cost_first < 3 * cost_last))
         fail($sformatf("%s: CMA did not converge", name));
       if (sep0 < 9800 || sep1 < 9800 || which0 == which1)
         fail($sformatf("%s: polarizations not separated", name));

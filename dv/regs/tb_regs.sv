@@ -55,6 +55,7 @@ module tb_regs #(
   logic [$clog2(LANES):0] inc_clip_xi, inc_clip_xq, inc_clip_yi, inc_clip_yq;
   logic [8:0] inc_slip_x, inc_slip_y;
   logic inc_overflow, inc_partial, inc_reacq, inc_cma_restart;
+  logic inc_mimo_drop, inc_mimo_repeat;
   logic ev_lock_lost, ev_locked, ev_cap_done;
 
   // unit side outputs
@@ -91,6 +92,8 @@ module tb_regs #(
   wire cfg_mimo_ctrl_init_spike, mimo_init;
   wire [19:0] cfg_mimo_cma_r2;
   wire [15:0] cfg_mimo_sing;
+  wire [7:0] cfg_mimo_centre_thresh;
+  wire cfg_mimo_centre_en;
   wire [1:0] cfg_mimo_tap_sel_filter;
   wire [3:0] cfg_mimo_tap_sel_tap;
   wire [31:0] cfg_mimo_tap_data;
@@ -194,6 +197,8 @@ module tb_regs #(
       .mimo_init                 (mimo_init),
       .cfg_mimo_cma_r2           (cfg_mimo_cma_r2),
       .cfg_mimo_sing             (cfg_mimo_sing),
+      .cfg_mimo_centre_thresh    (cfg_mimo_centre_thresh),
+      .cfg_mimo_centre_en        (cfg_mimo_centre_en),
       .cfg_mimo_tap_sel_filter   (cfg_mimo_tap_sel_filter),
       .cfg_mimo_tap_sel_tap      (cfg_mimo_tap_sel_tap),
       .cfg_mimo_tap_data         (cfg_mimo_tap_data),
@@ -260,6 +265,8 @@ module tb_regs #(
       .inc_partial               (inc_partial),
       .inc_reacq                 (inc_reacq),
       .inc_cma_restart           (inc_cma_restart),
+      .inc_mimo_drop             (inc_mimo_drop),
+      .inc_mimo_repeat           (inc_mimo_repeat),
       .ev_lock_lost              (ev_lock_lost),
       .ev_locked                 (ev_locked),
       .ev_cap_done               (ev_cap_done)
@@ -647,7 +654,7 @@ module tb_regs #(
     add(16'h0018, 32'h0, 32'h1FF, K_RW);
     add(16'h001C, 32'd1024, 32'hFFFF, K_RW);
     add(16'h0020, 32'h0, 32'h0, K_RO);
-    for (int i = 0; i < 10; i++) add(16'h0080 + 16'(4 * i), 32'h0, 32'h0, K_CNT);
+    for (int i = 0; i < 12; i++) add(16'h0080 + 16'(4 * i), 32'h0, 32'h0, K_CNT);
     add(16'h0100, 32'h0004_0CA3, 32'h00FF_0FF7, K_RW);
     add(16'h0104, 32'd6, 32'hF, K_RW);
     add(16'h0108, 32'h0040_0100, 32'hFFFF_FFFF, K_RW);
@@ -688,6 +695,7 @@ module tb_regs #(
     add(16'h080C, 32'd4096, 32'hFFFF, K_RW);
     add(16'h0810, 32'h0, 32'h0F03, K_RW);
     add(16'h0814, 32'h0, 32'h0, K_UNIT);
+    add(16'h0818, 32'h0110, 32'h01FF, K_RW);
     add(16'h0900, 32'h0001_0404, 32'h0001_0F0F, K_RW);
     add(16'h0904, 32'h0, 32'h0, K_UNIT);
     add(16'h0908, 32'h0, 32'h0, K_RO);
@@ -718,7 +726,7 @@ module tb_regs #(
   logic [15:0] unmapped[] = '{
       16'h0024,
       16'h007C,
-      16'h00A8,
+      16'h00B0,
       16'h010C,
       16'h0144,
       16'h017C,
@@ -732,7 +740,7 @@ module tb_regs #(
       16'h0700,
       16'h0740,
       16'h07FC,
-      16'h0818,
+      16'h081C,
       16'h090C,
       16'h0A10,
       16'h0B08,
@@ -1036,6 +1044,13 @@ module tb_regs #(
     pulse(E_REACQ);
     pulse(E_CMA_RESTART);
     @(negedge clk);
+    inc_mimo_drop = 1'b1;
+    @(negedge clk);
+    inc_mimo_drop = 1'b0;
+    inc_mimo_repeat = 1'b1;
+    @(negedge clk);
+    @(negedge clk);
+    inc_mimo_repeat = 1'b0;
     inc_slip_x = 9'd5;
     inc_slip_y = 9'd2;
     @(negedge clk);
@@ -1052,6 +1067,8 @@ module tb_regs #(
     rd(16'h009C, 32'd1);
     rd(16'h00A0, 32'd5);
     rd(16'h00A4, 32'd2);
+    rd(16'h00A8, 32'd1);
+    rd(16'h00AC, 32'd2);
 
     // clears
     wr(16'h0084, 32'h0, 1'b0, 4'b0000);
@@ -1436,6 +1453,8 @@ module tb_regs #(
     inc_partial = 1'b0;
     inc_reacq = 1'b0;
     inc_cma_restart = 1'b0;
+    inc_mimo_drop = 1'b0;
+    inc_mimo_repeat = 1'b0;
     ev_lock_lost = 1'b0;
     ev_locked = 1'b0;
     ev_cap_done = 1'b0;

@@ -12,4 +12,6 @@ localparam integer MIMO_READ_DELAY = 95;
 localparam integer MIMO_D_UPD = MIMO_READ_DELAY + 8;
 localparam integer MIMO_DEPTH = 128;
 localparam integer MIMO_DD_DEADLINE = 82;
+localparam integer MIMO_CHECK_DELAY = 14;
+localparam integer MIMO_COPY_SYMS = 16;
 localparam integer MIMO_TAP_BUS_W = 2 * MIMO_TAP_W * MIMO_NTAPS * MIMO_FILTERS;

@@ -22,6 +22,8 @@ localparam [15:0] ADDR_CNT_REACQ = 16'h0098;
 localparam [15:0] ADDR_CNT_CMA_RESTART = 16'h009C;
 localparam [15:0] ADDR_CNT_SLIP_X = 16'h00A0;
 localparam [15:0] ADDR_CNT_SLIP_Y = 16'h00A4;
+localparam [15:0] ADDR_CNT_MIMO_DROP = 16'h00A8;
+localparam [15:0] ADDR_CNT_MIMO_REPEAT = 16'h00AC;
 
 // sample ingress
 localparam [15:0] ADDR_ING_CTRL = 16'h0100;
@@ -67,6 +69,7 @@ localparam [15:0] ADDR_MIMO_CMA_R2 = 16'h0808;
 localparam [15:0] ADDR_MIMO_SING = 16'h080C;
 localparam [15:0] ADDR_MIMO_TAP_SEL = 16'h0810;
 localparam [15:0] ADDR_MIMO_TAP_DATA = 16'h0814;
+localparam [15:0] ADDR_MIMO_CENTRE = 16'h0818;
 
 // frequency offset and carrier phase
 localparam [15:0] ADDR_FOE_CTRL = 16'h0900;
@@ -159,6 +162,7 @@ localparam integer MIMO_CTRL_INIT_BIT = 8;
 localparam integer MIMO_CTRL_INIT_SPIKE_BIT = 9;
 localparam integer MIMO_TAP_SEL_TAP_LSB = 8;
 localparam integer MIMO_TAP_DATA_IM_LSB = 16;
+localparam integer MIMO_CENTRE_EN_BIT = 8;
 localparam integer FOE_CTRL_GAIN_SHIFT_LSB = 8;
 localparam integer FOE_CTRL_ACQ_BIT = 16;
 localparam integer CAP_CTRL_START_BIT = 0;
@@ -198,6 +202,8 @@ localparam RST_MIMO_INIT_SPIKE = 1'b1;
 localparam [3:0] RST_MIMO_TAPS = 4'd15;
 localparam [19:0] RST_MIMO_CMA_R2 = 20'd524288;
 localparam [15:0] RST_MIMO_SING = 16'd4096;
+localparam [7:0] RST_MIMO_CENTRE_THRESH = 8'd16;
+localparam RST_MIMO_CENTRE_EN = 1'b1;
 localparam [3:0] RST_FOE_LOG2_AVG = 4'd4;
 localparam [3:0] RST_FOE_GAIN_SHIFT = 4'd4;
 localparam RST_FOE_ACQ = 1'b1;
