@@ -388,7 +388,7 @@ Control and status
 
 IRQ_STATUS and IRQ_ENABLE bits: 0 OVERFLOW (beat dropped at a full FIFO),
 1 LOCK_LOST, 2 LOS (loss of signal asserted), 3 CMA_RESTART, 4 CAP_DONE,
-5 SLIP, 6 LOCKED (lock reached), 7 PARTIAL (partial beat dropped),
+5 SLIP (a cycle slip counted), 6 LOCKED (lock reached), 7 PARTIAL (partial beat dropped),
 8 COMMIT_DONE (a commit completed).
 
 Counters
@@ -430,10 +430,10 @@ increment as the new value.
      - CMA singularity restarts.
    * - 0x00A0
      - CNT_SLIP_X
-     - Cycle slips on X.
+     - Cycle slips on X (the word's count is added).
    * - 0x00A4
      - CNT_SLIP_Y
-     - Cycle slips on Y.
+     - The same for Y.
 
 Sample ingress
 ~~~~~~~~~~~~~~
@@ -955,7 +955,9 @@ Frequency offset and carrier phase
      - THRESH
      - RW
      - 0x1C00
-     - Step between neighbouring groups counted as a slip, 2^-16 turn.
+     - Slip threshold, 2^-16 turn. A group whose first-pass phase step
+       from the group before it is at least THRESH in magnitude counts as
+       a cycle slip (see the CPR page).
    * - 0x0A08
      - CPR_PHASE_X
      - 15:0

@@ -5,7 +5,10 @@ The carrier phase recovery (``ldb_cpr``) follows the frequency-offset
 derotator. It estimates the carrier phase of each polarization by a blind
 phase search with 32 test phases over a quarter turn, one estimate per group
 of 8 symbols, unwraps the estimates across groups and words, and derotates
-every symbol by the phase of its group. It also returns the
+every symbol by the phase of its group. For 64QAM a second,
+decision-aided pass refines the phase of every group before the
+derotation. Steps of the unwrapped phase that come close to an eighth of a
+turn are counted as cycle slips. The unit also returns the
 decision-directed error of the MIMO update symbols, turned back by the exact
 conjugate of the FOE and CPR rotations applied to them.
 
@@ -14,9 +17,6 @@ arithmetic. A word holds SYMS = LANES/2 symbols per polarization, so it
 holds GROUPS = SYMS/8 groups. Group k of a word is symbols 8k to 8k+7. The
 window of a group reaches into the next word, so the unit holds one word of
 look-ahead and output word n leaves with input word n+1.
-
-The 64QAM refinement pass and the slip counter are not built yet. How the
-refinement will use the first-pass phases is given under `Refinement`_.
 
 Ports
 -----
@@ -75,6 +75,10 @@ Ports
      - in
      - 1
      - CTRL_EFF.CPR_EN.
+   * - ``cfg_cpr_slip``
+     - in
+     - 16
+     - CPR_SLIP.THRESH.
    * - ``cpr_x_in``, ``cpr_y_in``
      - in
      - SYM_BUS_W
@@ -119,6 +123,11 @@ Ports
      - out
      - 16
      - Carried phase of each polarization, for CPR_PHASE_X and CPR_PHASE_Y.
+   * - ``inc_slip_x``, ``inc_slip_y``
+     - out
+     - 9
+     - Cycle slips of the output word, for CNT_SLIP_X and CNT_SLIP_Y (see
+       `Cycle slips`_).
 
 Phase search
 ------------
@@ -233,13 +242,167 @@ carried phase becomes ``theta_(GROUPS-1)`` and ``b_(−1)`` becomes
 After reset ``theta_c`` is 0 and ``b_(−1)`` is 16 (phase zero), so the first
 group takes its own first phase. ``st_cpr_phase_x`` and ``st_cpr_phase_y``
 show ``theta_c``. The carried phase of word n is shown from 20 clocks after
-input word n+1, which is 4 clocks before output word n leaves.
+input word n+1, which is 29 clocks before output word n leaves. The
+refinement never changes ``theta_c`` or ``b_(−1)``.
+
+Refinement
+----------
+
+For 64QAM the phase of each group is refined by a decision-aided pass over
+the unwrapped first-pass phases. Every word goes through this pass, and its
+result is applied only when the output word is 64QAM. For QPSK and 16QAM the
+applied phase is ``theta_k`` itself.
+
+First, each symbol z of group j is derotated by ``theta_j`` exactly as in
+`Derotation`_, but with the angle always ``theta_j`` whatever CPR_EN. This
+gives ``y`` (12 bits per part). Each part of y is decided on the 64QAM grid
+as an odd level
+
+.. code-block:: text
+
+   a = 2*clamp(y >>> 8, -4, 3) + 1      (-7 to 7, odd)
+
+so a value on a decision boundary goes to the level above it, as in the
+slicer of `Phase search`_. The product of the input symbol with the
+conjugate of its decision, in units of the grid step 128, is
+
+.. code-block:: text
+
+   p_i = z_i*a_i + z_q*a_q
+   p_q = z_q*a_i - z_i*a_q
+
+(16 bits signed each, at most 28,672 in magnitude). Because the decision is
+taken at the unwrapped phase of the symbol's own group, every product of a
+window lies near the carrier phase on the branch of the first pass, and
+products of groups on either side of the ±45° wrap of the test phases add
+coherently.
+
+The group sum ``C_j`` is the sum of p over the 8 symbols of group j (19 bits
+signed per part). The refinement sum of group k is
+
+.. code-block:: text
+
+   R_k = sum of C_j for j = k - floor((m-1)/2) ... k - floor((m-1)/2) + m - 1
+
+over the groups of the first-pass window (22 bits signed per part, exact).
+A group of that window is left out of R_k when it lies in the next word,
+when its word has a different format from the output word, or when it lies
+in a word before the first valid word after reset. Groups in the next word
+are left out because their first-pass phases are not yet known when the
+output word is formed. The last groups of a word therefore use a shorter
+window. For example, at LANES = 64 with m = 8 groups 0 to 3 sum 7, 6, 5 and
+4 groups, and at LANES = 16 the refinement always uses its own group alone.
+
+The angle of R_k is taken by a CORDIC in vectoring mode with 24-bit signed
+registers X and Y and a 16-bit angle A in 2^-16 turn. It starts with a half
+turn when the real part is negative,
+
+.. code-block:: text
+
+   R_i >= 0:  X = R_i,   Y = R_q,   A = 0
+   R_i <  0:  X = -R_i,  Y = -R_q,  A = 0x8000
+
+and then runs 12 iterations, i = 0 to 11:
+
+.. code-block:: text
+
+   Y >= 0:  X' = X + (Y >>> i),  Y' = Y - (X >>> i),  A' = A + T_i
+   Y <  0:  X' = X - (Y >>> i),  Y' = Y + (X >>> i),  A' = A - T_i
+
+with A taken modulo 2^16 and the shifts arithmetic (rounded toward minus
+infinity). The constants are ``T_i = round(65536*atan(2^-i)/(2*pi))``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+     - 10
+     - 11
+   * - T_i
+     - 8192
+     - 4836
+     - 2555
+     - 1297
+     - 651
+     - 326
+     - 163
+     - 81
+     - 41
+     - 20
+     - 10
+     - 5
+
+X and Y stay below 2^23 in magnitude, so nothing saturates. An all-zero
+sum gives A = 18,177 (every iteration sees Y = 0). The refined phase of
+group k keeps the branch of ``theta_k``:
+
+.. code-block:: text
+
+   d     = (A - theta_k) mod 2^16
+   e     = d[13:0] as a signed number            (-8192 to 8191)
+   phi_k = (theta_k + e) mod 2^16
+
+so ``phi_k`` is the angle of R_k moved by whole quarter turns into the eighth
+of a turn on either side of ``theta_k``. Because ``theta_k`` is already
+unwrapped, ``phi_k`` needs no unwrap of its own, and it is not carried to the
+next word.
+
+Cycle slips
+-----------
+
+A cycle slip is counted on the first-pass steps of `Unwrap`_ for every
+format. Group k of a valid output word counts as a slip when
+
+.. code-block:: text
+
+   512*|delta_k| >= THRESH
+
+with ``|delta_k|`` from 0 to 16 (a step of −16 counts as 16) and THRESH the
+unsigned CPR_SLIP.THRESH. At the reset value 0x1C00 steps of 14 to 16
+(39.4° to 45°) count. A THRESH of 0 counts every group, and one above
+0x2000 counts none. The step of group 0 of the first output word after
+reset is not tested, because it starts from ``b_(−1)`` = 16. THRESH is
+sampled 35 clocks before the output word leaves, in the clock in which the
+steps of its groups are formed. Slips are counted whether CPR_EN is set or
+not, because the phase search runs in both cases.
+
+The refined phase is not tested. It lies within an eighth of a turn of
+``theta_k`` and cannot change the branch, so any slip already shows in the
+first pass.
+
+``inc_slip_x`` and ``inc_slip_y`` carry the number of groups of the output
+word that count as slips on X and Y, as 9-bit unsigned numbers, in the clock
+in which the output word leaves (``cpr_valid_out`` high), and are zero in
+every other clock. They are at most GROUPS (16 at LANES = 256), so they never
+saturate. The register block adds them to CNT_SLIP_X and CNT_SLIP_Y, which
+saturate at 2^32−1, and sets IRQ_STATUS.SLIP in the next clock when either
+is non-zero.
+
+Each group step is counted at most once. A carrier jump of J appears in the
+first pass as J wrapped to the quarter turn, and the output turns by J minus
+that step, a whole number of quarter turns. A jump of +50° is taken as a
+step of −40°, so it counts once and turns the output by +90°. A jump of
++140° is also taken as −40°, so it counts once and turns the output by a
+half turn. A jump of an exact multiple of a quarter turn, 180° included, is
+not seen and not counted, because every format is symmetric under a quarter
+turn. The quarter-turn ambiguity is left to the FEC framer.
 
 Derotation
 ----------
 
-The applied angle of group k is ``theta_k`` when CTRL_EFF.CPR_EN is set and
-0 when it is clear. It is reduced to a 10-bit index
+The applied angle of group k is ``phi_k`` of `Refinement`_ for a 64QAM
+output word and ``theta_k`` for the other formats when CTRL_EFF.CPR_EN is
+set, and 0 when it is clear. It is reduced to a 10-bit index
 ``a = ((theta + 32) >> 6) mod 1024``, with quadrant ``q = a[9:8]`` and fine
 index ``f = a[7:0]``. The fine table holds, for f = 0 to 255,
 
@@ -280,8 +443,8 @@ and the output y is v turned by (−j)^q:
 
 With CPR_EN clear the output equals the input, except that an input of
 −2048 leaves as −2047. CPR_EN is not tied to words. It is sampled in the
-clock in which the group phases are formed, 4 clocks before the output word
-leaves.
+clock in which the applied angles are formed, 4 clocks before the output
+word leaves.
 
 Decision-directed error
 -----------------------
@@ -326,11 +489,14 @@ symbol on ``cpr_rot_in``,
    err_q = round_sat(w_q*c + w_i*s, ROT_SHIFT, 12)
 
 The FOE derotated the symbol as ``round_sat(z·(c − j·s), 11, 12)``, so this
-is its exact conjugate with the same table values. The error of output word
-n leaves on ``cpr_err_x`` and ``cpr_err_y`` six clocks after output word n,
-with ``cpr_err_valid`` high, in the layout of the MIMO error port. It leaves
-30 clocks after input word n+1, well inside the 87 clocks that the MIMO
-update allows after its output word n+1. With CPR_EN clear the CPR part is
+is its exact conjugate with the same table values. For 64QAM the decision
+and both rotations are those of the refined phase that was applied to the
+output word. The error of output word n leaves on ``cpr_err_x`` and
+``cpr_err_y`` six clocks after output word n, with ``cpr_err_valid`` high,
+in the layout of the MIMO error port. That is 55 clocks after input word
+n+1 and, with the 6 clocks of the FOE, 61 clocks after the MIMO output word
+n+1, inside the 82 clocks that the MIMO update allows. The update delay of
+the MIMO therefore stays at D_UPD = 103 valid words. With CPR_EN clear the CPR part is
 the identity (q = 0, C = 2048, S = 0), so only the FOE rotation is undone.
 
 Commit token
@@ -342,7 +508,8 @@ through the unit. Because a window never mixes formats (see `Phase
 search`_), the output word that carries the token, and every later one, is
 computed entirely with the new format. CPR_WIN acts only on the window sums
 and is taken when the word that carries the token reaches the window stage,
-so that word's window and every later one use the new m.
+so that word's window and every later one use the new m. The refinement of
+an output word uses the m of its own first-pass window.
 
 ``commit_now`` loads both active copies at once and clears the token of any
 word inside the unit. A word held for look-ahead keeps the format it was
@@ -351,12 +518,14 @@ sliced with.
 Delay line and latency
 ----------------------
 
-The symbols of each valid input word, with its FOE rotation values, are
-written into a 1R1W RAM (``ldb_ram_1r1w``) of 32 words of
-``48*SYMS + 2*ROT_W*UPD`` bits at the next address modulo 32. The address
-counter is reset to 0 and advances on valid words. The symbols of word n are
-read when its phases reach the derotation, at most 20 words later, so 32
-words never wrap.
+The symbols of each valid input word are written into two 1R1W RAMs
+(``ldb_ram_1r1w``) at the next address of a 6-bit counter. The first holds
+32 words of ``48*SYMS`` bits at the low five bits of the address and is read
+for the first-pass derotation, at most 20 words after the write. The second
+holds 64 words of ``48*SYMS + 2*ROT_W*UPD`` bits, the FOE rotation values
+included, and is read for the output derotation, at most 46 words after the
+write. Neither wraps. The address counter is reset to 0 and advances on
+valid words.
 
 .. list-table::
    :header-rows: 1
@@ -364,7 +533,7 @@ words never wrap.
    * - Stage
      - Work
    * - 0
-     - Input register, delay-line write.
+     - Input register, delay-line writes.
    * - 1
      - Products of each component with the cosine and sine of the 17 steps
        k = |b−16| (the rounding half is added to the cosine products).
@@ -382,30 +551,56 @@ words never wrap.
      - Argmin over 32 test phases.
    * - 14
      - Wrapped steps delta.
-   * - 15 to 18
-     - Prefix.
+   * - 15
+     - Prefix level 1, slip test of every group.
+   * - 16
+     - Prefix level 2, slips of the word counted.
+   * - 17, 18
+     - Prefix levels 3 and 4.
    * - 19
-     - Group phases theta and the carried phase. Delay-line read.
-   * - 20
+     - Group phases theta and the carried phase. First delay-line read.
+   * - 20 to 23
+     - First-pass derotation by theta (table, products, rounding, quadrant).
+   * - 24
+     - 64QAM decision levels a.
+   * - 25
+     - Products of z with the levels.
+   * - 26
+     - Products p.
+   * - 27, 28
+     - Group sums C, then the refinement history advances.
+   * - 29, 30
+     - Refinement sums R.
+   * - 31
+     - CORDIC half turn.
+   * - 32 to 43
+     - CORDIC iterations 0 to 11.
+   * - 44
+     - Difference d.
+   * - 45
+     - Refined phase phi and the choice of the applied phase. Second
+       delay-line read.
+   * - 46
      - Applied angle and table look-up.
-   * - 21
+   * - 47
      - Derotation products.
-   * - 22
+   * - 48
      - Round and saturate.
-   * - 23
-     - Quadrant turn, output register.
-   * - 24 to 29
+   * - 49
+     - Quadrant turn, output register, slip increments.
+   * - 50 to 55
      - Decision-directed error.
 
-The latency is 24 clocks from input word n+1 to output word n, and the
+The latency is 49 clocks from input word n+1 to output word n, and the
 delay is one valid word, for every LANES, format and window. The
-decision-directed error of output word n follows 6 clocks later. At LANES =
-256 this leaves 32 clocks of the budget of 56 for the refinement.
+decision-directed error of output word n follows 6 clocks later. The budget
+at LANES = 256 is 56 clocks.
 
 After reset no word leaves until the second valid input word has arrived.
 Gaps in ``cpr_valid_in`` do not change the output words. Reset clears the
 valid and token tags, the word history, the active copies (QPSK and M1 = 7),
-the delay-line address, ``theta_c`` and ``b_(−1)``.
+the delay-line address, ``theta_c``, ``b_(−1)`` and the mark of the first
+step.
 
 Synthesis
 ---------
@@ -440,50 +635,62 @@ of stage 28 are split at bit 6 of the FOE value and added in stage 29, and
 the path left is the fan-out of the registered FOE values. Full width was
 not run.
 
-Refinement
-----------
-
-The 64QAM refinement will decide each symbol of group j at the unwrapped
-first-pass phase ``theta_j``, not at the quarter-turn index ``b_j``, and
-form ``z·â*`` from that decision. Because neighbouring ``theta_j`` differ by
-at most 45° after the unwrap, every group of a window sits on the same
-quarter-turn branch and the products add coherently across the ±45° wrap of
-the first phases, so no 90° correction per group is needed. The refined
-phase of group k is ``theta_k`` plus the angle of the window sum relative to
-``theta_k``, wrapped to ±1/8 turn, so it keeps the branch of ``theta_k`` and
-the carried phase. Slips will be counted on the wrapped steps ``delta_k``
-against CPR_SLIP.THRESH.
-
 Tests
 -----
 
 The unit tests in ``dv/cpr`` compare every output word, token, phase
-readback and error word, and the clock in which each leaves, exactly with a
-NumPy model written from this page (``dv/cpr/cpr_model.py``).
-``dv/cpr/gen_cases.py`` writes the cases into ``build/cases/cpr`` when
-``make cases`` runs. The stimulus has a carrier phase drifting through
+readback, slip increment and error word, and the clock in which each
+leaves, exactly with a NumPy model written from this page
+(``dv/cpr/cpr_model.py``). ``dv/cpr/gen_cases.py`` writes the cases into
+``build/cases/cpr`` when ``make cases`` runs, and checks on the model
+itself what each case is meant to show. A symbol error rate is taken once
+the quarter-turn ambiguity of each stretch without a slip is removed
+against the transmitted symbols.
+
+The ``cpr`` and ``cpr_l64`` cases have a carrier phase drifting through
 several quarter turns with a random walk and noise, random gaps in
 ``cpr_valid_in``, commits of every format and window under traffic, CPR_EN
 cleared over a stretch, a commit by ``commit_now`` in an input stall, and a
-reset for two clocks in the middle of back-to-back words. The generator also
-checks that the model recovers the carrier, with a symbol error rate of at
-most 2% in every segment of format and window once the quarter-turn
-ambiguity is removed.
+reset for two clocks in the middle of back-to-back words. Their symbol
+error rate must stay at or below 2% in every segment of format and window.
+The other cases are 64QAM at LANES = 64 with random gaps and the reset
+value of CPR_SLIP.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
-     - LANES
-     - Windows M1
-     - Output words
+     - Stimulus
+     - Checked on the model
    * - ``cpr``
-     - 16
-     - 0 to 7 (capped at m = 2)
-     - 557
+     - LANES = 16, M1 from 0 to 7 (capped at m = 2), every format.
+     - Symbol error rate.
    * - ``cpr_l64``
-     - 64
-     - 0 to 7
-     - 221
+     - LANES = 64, M1 from 0 to 7, every format.
+     - Symbol error rate.
+   * - ``cpr_drift45``
+     - M1 = 7 (W = 64), 20 dB, carrier drifting slowly from 30° to 60°
+       across the wrap of the test phases.
+     - No slip counted and no quarter turn of the output.
+   * - ``cpr_boundary``
+     - M1 = 7, 22 dB, static carrier at the midpoint between neighbouring
+       test phases, every one of the 32 in turn, each held for several
+       words.
+     - Symbol error rate at most 0.2% in every segment.
+   * - ``cpr_walk``
+     - M1 = 3, 22 dB, carrier random walk (Wiener phase noise).
+     - Symbol error rate at most 1% in every stretch between counted
+       slips.
+   * - ``cpr_jumps``
+     - M1 = 7, 22 dB, carrier steps of +50°, −50° and +140°, far apart.
+     - Each step counted exactly once, and the output turned by +90°,
+       −90° and 180° after it.
+   * - ``cpr_clean``
+     - M1 = 7, 20 dB, static carrier.
+     - No slip counted.
+   * - ``cpr_windows``
+     - M1 from 0 to 7, each set by a commit under traffic, 20 dB, slow
+       drift.
+     - Symbol error rate at most 1% in every window.
 
 A token dropped by ``commit_now`` is not exercised by these tests.
