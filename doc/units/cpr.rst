@@ -523,7 +523,7 @@ The symbols of each valid input word are written into two 1R1W RAMs
 32 words of ``48*SYMS`` bits at the low five bits of the address and is read
 for the first-pass derotation, at most 20 words after the write. The second
 holds 64 words of ``48*SYMS + 2*ROT_W*UPD`` bits, the FOE rotation values
-included, and is read for the output derotation, at most 46 words after the
+included, and is read for the output derotation, at most 45 words after the
 write. Neither wraps. The address counter is reset to 0 and advances on
 valid words.
 
@@ -550,13 +550,11 @@ valid words.
    * - 9 to 13
      - Argmin over 32 test phases.
    * - 14
-     - Wrapped steps delta.
+     - Wrapped steps delta, slip test of every group.
    * - 15
-     - Prefix level 1, slip test of every group.
-   * - 16
-     - Prefix level 2, slips of the word counted.
-   * - 17, 18
-     - Prefix levels 3 and 4.
+     - Prefix level 1, slips of the word counted.
+   * - 16 to 18
+     - Prefix levels 2 to 4.
    * - 19
      - Group phases theta and the carried phase. First delay-line read.
    * - 20 to 23
@@ -574,21 +572,19 @@ valid words.
    * - 31
      - CORDIC half turn.
    * - 32 to 43
-     - CORDIC iterations 0 to 11.
+     - CORDIC iterations 0 to 11, which give the difference d.
    * - 44
-     - Difference d.
-   * - 45
      - Refined phase phi and the choice of the applied phase. Second
        delay-line read.
-   * - 46
+   * - 45
      - Applied angle and table look-up.
-   * - 47
+   * - 46
      - Derotation products.
-   * - 48
+   * - 47
      - Round and saturate.
-   * - 49
+   * - 48
      - Quadrant turn, output register, slip increments.
-   * - 50 to 55
+   * - 49 to 54
      - Decision-directed error.
 
 The latency is 49 clocks from input word n+1 to output word n, and the
