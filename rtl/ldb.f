@@ -50,6 +50,8 @@ rtl/ldb_cpr_dist.v
 rtl/ldb_cpr_est.v
 rtl/ldb_cpr_derot.v
 rtl/ldb_cpr_dd.v
+rtl/ldb_cpr_cordic.v
+rtl/ldb_cpr_refine.v
 rtl/ldb_cpr.v
 rtl/ldb_dmp_axis.v
 rtl/ldb_demap.v

@@ -25,7 +25,10 @@ module ldb_cpr #(
     output wire [      24*UPD-1:0] cpr_err_y,
     output wire                    cpr_err_valid,
     output wire [            15:0] st_cpr_phase_x,
-    output wire [            15:0] st_cpr_phase_y
+    output wire [            15:0] st_cpr_phase_y,
+    input  wire [            15:0] cfg_cpr_slip,
+    output wire [             8:0] inc_slip_x,
+    output wire [             8:0] inc_slip_y
 );
 
   `include "ldb_params.vh"
@@ -33,9 +36,12 @@ module ldb_cpr #(
   localparam integer GROUPS = SYMS / 8;
   localparam integer WINDOW_MAX = LANES / 8;
   localparam integer ROT_BUS_W = 2 * ROT_W * UPD;
+  localparam integer FIRST_LINE_W = 2 * SYM_BUS_W;
+  localparam integer FIRST_LINE_DEPTH = 32;
+  localparam integer FIRST_ADDR_W = 5;
   localparam integer LINE_W = 2 * SYM_BUS_W + ROT_BUS_W;
-  localparam integer LINE_DEPTH = 32;
-  localparam integer ADDR_W = 5;
+  localparam integer LINE_DEPTH = 64;
+  localparam integer ADDR_W = 6;
   localparam integer ANGLE_W = 28;
   localparam integer UPD_GROUPS = (UPD + 7) / 8;
 
@@ -43,9 +49,13 @@ module ldb_cpr #(
   localparam integer ST_GROUP = 6;
   localparam integer ST_INDEX = 13;
   localparam integer ST_PREFIX = 18;
+  localparam integer ST_SLIP = 15;
   localparam integer ST_READ = 19;
-  localparam integer ST_OUT = 23;
-  localparam integer ST_ERR = 29;
+  localparam integer ST_HISTORY = 28;
+  localparam integer ST_CHOICE = 43;
+  localparam integer ST_READ_OUT = 44;
+  localparam integer ST_OUT = 48;
+  localparam integer ST_ERR = 54;
 
   // input register
   reg [SYM_BUS_W-1:0] x_s0;
@@ -169,72 +179,112 @@ module ldb_cpr #(
   wire prev_en = prev_present && (prev_format == held_format);
   wire next_en = (in_format[ST_GROUP] == held_format);
 
-  // tags of the output word, stages 7 to 29
+  // tags of the output word, stages 7 to 54
   reg [ST_ERR:ST_GROUP+1] out_valid;
   reg [ST_ERR:ST_GROUP+1] out_token;
   reg [1:0] out_format[ST_GROUP+1:ST_ERR];
-  reg [ADDR_W-1:0] out_addr[ST_GROUP+1:ST_READ];
+  reg [ADDR_W-1:0] out_addr[ST_GROUP+1:ST_READ_OUT];
+  reg [7:0] out_term_en[ST_GROUP+1:ST_HISTORY];
+  reg [ST_HISTORY:ST_GROUP+1] out_prev_en;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid <= {(ST_ERR - ST_GROUP) {1'b0}};
-      out_token <= {(ST_ERR - ST_GROUP) {1'b0}};
+      out_valid   <= {(ST_ERR - ST_GROUP) {1'b0}};
+      out_token   <= {(ST_ERR - ST_GROUP) {1'b0}};
+      out_prev_en <= {(ST_HISTORY - ST_GROUP) {1'b0}};
       for (i = ST_GROUP + 1; i <= ST_ERR; i = i + 1) out_format[i] <= FMT_QPSK;
-      for (i = ST_GROUP + 1; i <= ST_READ; i = i + 1) out_addr[i] <= {ADDR_W{1'b0}};
+      for (i = ST_GROUP + 1; i <= ST_READ_OUT; i = i + 1) out_addr[i] <= {ADDR_W{1'b0}};
+      for (i = ST_GROUP + 1; i <= ST_HISTORY; i = i + 1) out_term_en[i] <= 8'd0;
     end else begin
-      out_valid[ST_GROUP+1]  <= group_valid && held_present;
-      out_token[ST_GROUP+1]  <= group_valid && held_present && held_token && !commit_now;
-      out_format[ST_GROUP+1] <= held_format;
-      out_addr[ST_GROUP+1]   <= held_addr;
+      out_valid[ST_GROUP+1]   <= group_valid && held_present;
+      out_token[ST_GROUP+1]   <= group_valid && held_present && held_token && !commit_now;
+      out_format[ST_GROUP+1]  <= held_format;
+      out_addr[ST_GROUP+1]    <= held_addr;
+      out_term_en[ST_GROUP+1] <= term_en;
+      out_prev_en[ST_GROUP+1] <= prev_en;
       for (i = ST_GROUP + 2; i <= ST_ERR; i = i + 1) begin
         out_valid[i]  <= out_valid[i-1];
         out_token[i]  <= out_token[i-1] && !commit_now;
         out_format[i] <= out_format[i-1];
       end
-      for (i = ST_GROUP + 2; i <= ST_READ; i = i + 1) out_addr[i] <= out_addr[i-1];
+      for (i = ST_GROUP + 2; i <= ST_READ_OUT; i = i + 1) out_addr[i] <= out_addr[i-1];
+      for (i = ST_GROUP + 2; i <= ST_HISTORY; i = i + 1) begin
+        out_term_en[i] <= out_term_en[i-1];
+        out_prev_en[i] <= out_prev_en[i-1];
+      end
     end
   end
 
-  // phase estimates
+  // phase estimates and slips
   wire [16*GROUPS-1:0] theta_x;
   wire [16*GROUPS-1:0] theta_y;
+  wire [4:0] slip_count_x;
+  wire [4:0] slip_count_y;
 
   ldb_cpr_est #(
       .LANES(LANES)
   ) u_est_x (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .sym_in     (x_s0),
-      .format_s2  (in_format[2]),
-      .valid_s6   (group_valid),
-      .term_en_s6 (term_en),
-      .prev_en_s6 (prev_en),
-      .next_en_s6 (next_en),
-      .valid_s13  (out_valid[ST_INDEX]),
-      .valid_s18  (out_valid[ST_PREFIX]),
-      .theta_s19  (theta_x),
-      .theta_carry(st_cpr_phase_x)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sym_in        (x_s0),
+      .format_s2     (in_format[2]),
+      .valid_s6      (group_valid),
+      .term_en_s6    (term_en),
+      .prev_en_s6    (prev_en),
+      .next_en_s6    (next_en),
+      .valid_s13     (out_valid[ST_INDEX]),
+      .valid_s18     (out_valid[ST_PREFIX]),
+      .slip_thresh   (cfg_cpr_slip),
+      .theta_s19     (theta_x),
+      .theta_carry   (st_cpr_phase_x),
+      .slip_count_s15(slip_count_x)
   );
 
   ldb_cpr_est #(
       .LANES(LANES)
   ) u_est_y (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .sym_in     (y_s0),
-      .format_s2  (in_format[2]),
-      .valid_s6   (group_valid),
-      .term_en_s6 (term_en),
-      .prev_en_s6 (prev_en),
-      .next_en_s6 (next_en),
-      .valid_s13  (out_valid[ST_INDEX]),
-      .valid_s18  (out_valid[ST_PREFIX]),
-      .theta_s19  (theta_y),
-      .theta_carry(st_cpr_phase_y)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sym_in        (y_s0),
+      .format_s2     (in_format[2]),
+      .valid_s6      (group_valid),
+      .term_en_s6    (term_en),
+      .prev_en_s6    (prev_en),
+      .next_en_s6    (next_en),
+      .valid_s13     (out_valid[ST_INDEX]),
+      .valid_s18     (out_valid[ST_PREFIX]),
+      .slip_thresh   (cfg_cpr_slip),
+      .theta_s19     (theta_y),
+      .theta_carry   (st_cpr_phase_y),
+      .slip_count_s15(slip_count_y)
   );
 
-  // symbol delay line
+  reg [9:0] slips[ST_SLIP+1:ST_OUT];
+
+  always @(posedge clk) begin
+    slips[ST_SLIP+1] <= {slip_count_y, slip_count_x};
+    for (i = ST_SLIP + 2; i <= ST_OUT; i = i + 1) slips[i] <= slips[i-1];
+  end
+
+  assign inc_slip_x = out_valid[ST_OUT] ? {4'd0, slips[ST_OUT][4:0]} : 9'd0;
+  assign inc_slip_y = out_valid[ST_OUT] ? {4'd0, slips[ST_OUT][9:5]} : 9'd0;
+
+  // symbol delay lines, one for the first pass and one for the output
+  wire [FIRST_LINE_W-1:0] first_read;
   wire [LINE_W-1:0] line_read;
+
+  ldb_ram_1r1w #(
+      .DEPTH(FIRST_LINE_DEPTH),
+      .WIDTH(FIRST_LINE_W)
+  ) u_first_line (
+      .clk  (clk),
+      .we   (valid_s0),
+      .waddr(write_addr[FIRST_ADDR_W-1:0]),
+      .wdata({y_s0, x_s0}),
+      .re   (out_valid[ST_READ]),
+      .raddr(out_addr[ST_READ][FIRST_ADDR_W-1:0]),
+      .rdata(first_read)
+  );
 
   ldb_ram_1r1w #(
       .DEPTH(LINE_DEPTH),
@@ -244,12 +294,75 @@ module ldb_cpr #(
       .we   (valid_s0),
       .waddr(write_addr),
       .wdata({rot_s0, y_s0, x_s0}),
-      .re   (out_valid[ST_READ]),
-      .raddr(out_addr[ST_READ]),
+      .re   (out_valid[ST_READ_OUT]),
+      .raddr(out_addr[ST_READ_OUT]),
       .rdata(line_read)
   );
 
-  // derotation
+  // first-pass derotation for the 64QAM decisions, whatever CPR_EN
+  wire [SYM_BUS_W-1:0] first_x;
+  wire [SYM_BUS_W-1:0] first_y;
+  wire [  ANGLE_W-1:0] unused_first_angle_x;
+  wire [  ANGLE_W-1:0] unused_first_angle_y;
+
+  ldb_cpr_derot #(
+      .LANES       (LANES),
+      .ANGLE_GROUPS(1)
+  ) u_first_x (
+      .clk     (clk),
+      .enable  (1'b1),
+      .theta_s0(theta_x),
+      .sym_s1  (first_read[0+:SYM_BUS_W]),
+      .sym_s4  (first_x),
+      .angle_s4(unused_first_angle_x)
+  );
+
+  ldb_cpr_derot #(
+      .LANES       (LANES),
+      .ANGLE_GROUPS(1)
+  ) u_first_y (
+      .clk     (clk),
+      .enable  (1'b1),
+      .theta_s0(theta_y),
+      .sym_s1  (first_read[SYM_BUS_W+:SYM_BUS_W]),
+      .sym_s4  (first_y),
+      .angle_s4(unused_first_angle_y)
+  );
+
+  // 64QAM refinement
+  wire refine_s43 = (out_format[ST_CHOICE] == FMT_64QAM);
+  wire [16*GROUPS-1:0] phase_x;
+  wire [16*GROUPS-1:0] phase_y;
+
+  ldb_cpr_refine #(
+      .LANES(LANES)
+  ) u_refine_x (
+      .clk        (clk),
+      .theta_s19  (theta_x),
+      .z_s20      (first_read[0+:SYM_BUS_W]),
+      .y_s23      (first_x),
+      .valid_s28  (out_valid[ST_HISTORY]),
+      .term_en_s28(out_term_en[ST_HISTORY]),
+      .prev_en_s28(out_prev_en[ST_HISTORY]),
+      .refine_s43 (refine_s43),
+      .phase_s44  (phase_x)
+  );
+
+  ldb_cpr_refine #(
+      .LANES(LANES)
+  ) u_refine_y (
+      .clk        (clk),
+      .theta_s19  (theta_y),
+      .z_s20      (first_read[SYM_BUS_W+:SYM_BUS_W]),
+      .y_s23      (first_y),
+      .valid_s28  (out_valid[ST_HISTORY]),
+      .term_en_s28(out_term_en[ST_HISTORY]),
+      .prev_en_s28(out_prev_en[ST_HISTORY]),
+      .refine_s43 (refine_s43),
+      .phase_s44  (phase_y)
+  );
+
+  // output derotation
   wire [SYM_BUS_W-1:0] derot_x;
   wire [SYM_BUS_W-1:0] derot_y;
   wire [ANGLE_W*UPD_GROUPS-1:0] angle_x;
@@ -259,24 +372,24 @@ module ldb_cpr #(
       .LANES       (LANES),
       .ANGLE_GROUPS(UPD_GROUPS)
   ) u_derot_x (
-      .clk      (clk),
-      .enable   (cfg_eff_cpr_en),
-      .theta_s19(theta_x),
-      .sym_s20  (line_read[0+:SYM_BUS_W]),
-      .sym_s23  (derot_x),
-      .angle_s23(angle_x)
+      .clk     (clk),
+      .enable  (cfg_eff_cpr_en),
+      .theta_s0(phase_x),
+      .sym_s1  (line_read[0+:SYM_BUS_W]),
+      .sym_s4  (derot_x),
+      .angle_s4(angle_x)
   );
 
   ldb_cpr_derot #(
       .LANES       (LANES),
       .ANGLE_GROUPS(UPD_GROUPS)
   ) u_derot_y (
-      .clk      (clk),
-      .enable   (cfg_eff_cpr_en),
-      .theta_s19(theta_y),
-      .sym_s20  (line_read[SYM_BUS_W+:SYM_BUS_W]),
-      .sym_s23  (derot_y),
-      .angle_s23(angle_y)
+      .clk     (clk),
+      .enable  (cfg_eff_cpr_en),
+      .theta_s0(phase_y),
+      .sym_s1  (line_read[SYM_BUS_W+:SYM_BUS_W]),
+      .sym_s4  (derot_y),
+      .angle_s4(angle_y)
   );
 
   assign cpr_x_out = derot_x;
@@ -285,14 +398,14 @@ module ldb_cpr #(
   assign cpr_token_out = out_token[ST_OUT];
 
   // decision-directed error
-  reg [ROT_BUS_W-1:0] rot_s21;
-  reg [ROT_BUS_W-1:0] rot_s22;
-  reg [ROT_BUS_W-1:0] rot_s23;
+  reg [ROT_BUS_W-1:0] rot_s46;
+  reg [ROT_BUS_W-1:0] rot_s47;
+  reg [ROT_BUS_W-1:0] rot_s48;
 
   always @(posedge clk) begin
-    rot_s21 <= line_read[2*SYM_BUS_W+:ROT_BUS_W];
-    rot_s22 <= rot_s21;
-    rot_s23 <= rot_s22;
+    rot_s46 <= line_read[2*SYM_BUS_W+:ROT_BUS_W];
+    rot_s47 <= rot_s46;
+    rot_s48 <= rot_s47;
   end
 
   ldb_cpr_dd #(
@@ -300,12 +413,12 @@ module ldb_cpr #(
       .ROT_W    (ROT_W),
       .ROT_SHIFT(ROT_SHIFT)
   ) u_dd_x (
-      .clk       (clk),
-      .format_s23(out_format[ST_OUT]),
-      .sym_s23   (derot_x[24*UPD-1:0]),
-      .angle_s23 (angle_x),
-      .rot_s23   (rot_s23),
-      .err_s29   (cpr_err_x)
+      .clk      (clk),
+      .format_s0(out_format[ST_OUT]),
+      .sym_s0   (derot_x[24*UPD-1:0]),
+      .angle_s0 (angle_x),
+      .rot_s0   (rot_s48),
+      .err_s6   (cpr_err_x)
   );
 
   ldb_cpr_dd #(
@@ -313,12 +426,12 @@ module ldb_cpr #(
       .ROT_W    (ROT_W),
       .ROT_SHIFT(ROT_SHIFT)
   ) u_dd_y (
-      .clk       (clk),
-      .format_s23(out_format[ST_OUT]),
-      .sym_s23   (derot_y[24*UPD-1:0]),
-      .angle_s23 (angle_y),
-      .rot_s23   (rot_s23),
-      .err_s29   (cpr_err_y)
+      .clk      (clk),
+      .format_s0(out_format[ST_OUT]),
+      .sym_s0   (derot_y[24*UPD-1:0]),
+      .angle_s0 (angle_y),
+      .rot_s0   (rot_s48),
+      .err_s6   (cpr_err_y)
   );
 
   assign cpr_err_valid = out_valid[ST_ERR];

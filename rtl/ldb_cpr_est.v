@@ -13,8 +13,10 @@ module ldb_cpr_est #(
     input  wire                     next_en_s6,
     input  wire                     valid_s13,
     input  wire                     valid_s18,
+    input  wire [             15:0] slip_thresh,
     output wire [16*(LANES/16)-1:0] theta_s19,
-    output wire [             15:0] theta_carry
+    output wire [             15:0] theta_carry,
+    output reg  [              4:0] slip_count_s15
 );
 
   localparam integer SYMS = LANES / 2;
@@ -159,6 +161,42 @@ module ldb_cpr_est #(
       end
     end
   endgenerate
+
+  // slip test at stage 14, count at stage 15
+  reg index_seen;
+  reg [GROUPS-1:0] slip_s14;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) index_seen <= 1'b0;
+    else if (valid_s13) index_seen <= 1'b1;
+  end
+
+  generate
+    for (k = 0; k < GROUPS; k = k + 1) begin : g_slip
+      wire [4:0] index_before = (k == 0) ? index_last : index_s13[(k+GROUPS-1)%GROUPS];
+      wire [4:0] step = index_s13[k] - index_before;
+      wire [4:0] magnitude = step[4] ? 5'd0 - step : step;
+
+      // group 0 of the first word after reset steps from the reset index, which is no slip
+      wire tested = (k != 0) || index_seen;
+
+      always @(posedge clk) begin
+        slip_s14[k] <= tested && ({2'b00, magnitude, 9'd0} >= slip_thresh);
+      end
+    end
+  endgenerate
+
+  integer g;
+  reg [4:0] slip_sum;
+
+  always @(*) begin
+    slip_sum = 5'd0;
+    for (g = 0; g < GROUPS; g = g + 1) slip_sum = slip_sum + {4'd0, slip_s14[g]};
+  end
+
+  always @(posedge clk) begin
+    slip_count_s15 <= slip_sum;
+  end
 
   // group phases and carried phase, stage 19
   reg [15:0] carry;

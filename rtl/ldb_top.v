@@ -186,10 +186,12 @@ module ldb_top #(
   wire [23:0] st_cap_data = 24'd0;
   wire ev_cap_done = 1'b0;
 
-  // cpr slip counter and mimo singularity restart not built yet
-  wire [8:0] inc_slip_x = 9'd0;
-  wire [8:0] inc_slip_y = 9'd0;
+  // mimo singularity restart not built yet
   wire inc_cma_restart = 1'b0;
+
+  // cpr slips
+  wire [8:0] inc_slip_x;
+  wire [8:0] inc_slip_y;
 
   // registers
   ldb_regs #(
@@ -581,7 +583,10 @@ module ldb_top #(
       .cpr_err_y     (cpr_err_y),
       .cpr_err_valid (cpr_err_valid),
       .st_cpr_phase_x(st_cpr_phase_x),
-      .st_cpr_phase_y(st_cpr_phase_y)
+      .st_cpr_phase_y(st_cpr_phase_y),
+      .cfg_cpr_slip  (cfg_cpr_slip),
+      .inc_slip_x    (inc_slip_x),
+      .inc_slip_y    (inc_slip_y)
   );
 
   // demapper

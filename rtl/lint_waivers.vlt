@@ -13,9 +13,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ldb_top.v" -match "*'cap_start'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ldb_top.v" -match "*'cfg_ctrl_auto'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ldb_top.v" -match "*'cfg_eff_scan_est'"
 
-// the singularity detector and the slip counter are not built yet
+// the singularity detector is not built yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ldb_top.v" -match "*'cfg_mimo_sing'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ldb_top.v" -match "*'cfg_cpr_slip'"
 
 // register block status kept as nets for testbench monitors; the register block reads them back itself
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ldb_top.v" -match "*'regs_*'"

@@ -10,5 +10,7 @@ rtl/ldb_cpr_argmin.v
 rtl/ldb_cpr_est.v
 rtl/ldb_cpr_derot.v
 rtl/ldb_cpr_dd.v
+rtl/ldb_cpr_cordic.v
+rtl/ldb_cpr_refine.v
 rtl/ldb_cpr.v
 dv/cpr/tb_cpr.sv

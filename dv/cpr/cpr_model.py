@@ -7,9 +7,12 @@ import numpy as np
 GRID_LOG2 = {0: 9, 1: 8, 2: 7}
 LEVELS = {0: 1, 1: 2, 2: 4}
 ERROR_SHIFT = {0: 4, 1: 3, 2: 2}
-LATENCY = 24
+LATENCY = 49
 ERROR_DELAY = 6
 ENABLE_LEAD = 4
+CARRY_SHOWN = 20
+SLIP_LEAD = 35
+ATAN_STEPS = [round(65536 * math.atan(2.0 ** -i) / (2 * math.pi)) for i in range(12)]
 
 TEST_COS = np.array([round(128 * math.cos(2 * math.pi * (b - 16) / 128)) for b in range(32)])
 TEST_SIN = np.array([round(128 * math.sin(2 * math.pi * (b - 16) / 128)) for b in range(32)])
@@ -43,6 +46,24 @@ def distances(z_i, z_q, fmt):
     return e_i * e_i + e_q * e_q
 
 
+def cordic_angle(re, im):
+    """Angle of (re, im) in 2^-16 turn by the 12-iteration vectoring CORDIC of the page."""
+    x, y, a = int(re), int(im), 0
+    if x < 0:
+        x, y, a = -x, -y, 0x8000
+    for i, step in enumerate(ATAN_STEPS):
+        if y >= 0:
+            x, y, a = x + (y >> i), y - (x >> i), a + step
+        else:
+            x, y, a = x - (y >> i), y + (x >> i), a - step
+        assert abs(x) < 1 << 23 and abs(y) < 1 << 23
+    return a % 65536
+
+
+def level_64qam(value):
+    return 2 * np.clip(np.asarray(value, dtype=np.int64) >> 8, -4, 3) + 1
+
+
 def quarter_turn(v_i, v_q, q, sign):
     """(v_i + j v_q) times (sign*j)^q."""
     for _ in range(q):
@@ -62,6 +83,7 @@ class Cpr:
         self.rot_shift = rot_shift
         self.index_last = [16, 16]
         self.carry = [0, 0]
+        self.previous_sums = [None, None]
 
     def group_sums(self, word, fmt):
         """Group sums of one word and polarization, shape (groups, 32)."""
@@ -69,7 +91,7 @@ class Cpr:
         return d.reshape(self.groups, 8, 32).sum(axis=1)
 
     def estimate(self, pol, sums, formats, n, m1):
-        """Group phases of output word n from the group sums of words n-1, n, n+1."""
+        """Group phases and wrapped steps of output word n from the group sums of words n-1, n, n+1."""
         m = min(m1 + 1, self.lanes // 8)
         low = -((m - 1) >> 1)
         indices = []
@@ -83,16 +105,62 @@ class Cpr:
                 total += sums[w][pol][j % self.groups]
             indices.append(int(np.argmin(total)))
         thetas = []
+        steps = []
         prefix = 0
         before = self.index_last[pol]
         for index in indices:
             step = ((index - before + 16) % 32) - 16
+            steps.append(step)
             prefix = (prefix + step) % 128
             thetas.append((self.carry[pol] + 512 * prefix) % 65536)
             before = index
         self.index_last[pol] = indices[-1]
         self.carry[pol] = thetas[-1]
-        return thetas
+        return thetas, steps
+
+    def refine(self, pol, word, thetas, formats, n, m1):
+        """Refined phases of output word n; the group sums are kept for word n+1."""
+        first, _ = self.derotate(word, thetas, True)
+        a_i = level_64qam(first[:, 0])
+        a_q = level_64qam(first[:, 1])
+        z_i = word[:, 0].astype(np.int64)
+        z_q = word[:, 1].astype(np.int64)
+        p_i = z_i * a_i + z_q * a_q
+        p_q = z_q * a_i - z_i * a_q
+        sums = np.stack([p_i.reshape(self.groups, 8).sum(axis=1), p_q.reshape(self.groups, 8).sum(axis=1)], axis=-1)
+        previous = self.previous_sums[pol]
+        self.previous_sums[pol] = sums
+        m = min(m1 + 1, self.lanes // 8)
+        low = -((m - 1) >> 1)
+        phases = []
+        for k in range(self.groups):
+            total = np.zeros(2, dtype=np.int64)
+            for offset in range(low, low + m):
+                j = k + offset
+                if j >= self.groups:
+                    continue
+                if j < 0:
+                    if n == 0 or formats[n - 1] != formats[n]:
+                        continue
+                    total += previous[j + self.groups]
+                else:
+                    total += sums[j]
+            assert all(abs(v) < 1 << 21 for v in total)
+            angle = cordic_angle(total[0], total[1])
+            offset = (angle - thetas[k]) % 65536 & 0x3FFF
+            if offset >= 0x2000:
+                offset -= 0x4000
+            phases.append((thetas[k] + offset) % 65536)
+        return phases
+
+    def slips(self, steps, first_word, thresh):
+        count = 0
+        for k, step in enumerate(steps):
+            if first_word and k == 0:
+                continue
+            if 512 * abs(step) >= thresh:
+                count += 1
+        return count
 
     def derotate(self, word, thetas, enable):
         out = np.zeros_like(word)
@@ -126,12 +194,12 @@ class Cpr:
 
 
 def run_words(lanes, upd, words, rots, formats, windows, tokens, in_clocks, enable_at,
-              rot_shift=11):
+              rot_shift=11, thresh_at=lambda clock: 0x1C00):
     """Output words of a run, one dict per output word.
 
     words[n] has shape (2, symbols, 2) and rots[n] shape (upd, 2). formats[n] and windows[n]
-    are the FORMAT and CPR_WIN.M1 in effect for word n, and enable_at(clock) gives
-    CTRL_EFF.CPR_EN in a clock.
+    are the FORMAT and CPR_WIN.M1 in effect for word n, and enable_at(clock) and thresh_at(clock)
+    give CTRL_EFF.CPR_EN and CPR_SLIP.THRESH in a clock.
     """
     cpr = Cpr(lanes, upd, rot_shift)
     sums = [[cpr.group_sums(words[w][pol], formats[w]) for pol in range(2)] for w in range(len(words))]
@@ -139,12 +207,19 @@ def run_words(lanes, upd, words, rots, formats, windows, tokens, in_clocks, enab
     for n in range(len(words) - 1):
         out_clock = in_clocks[n + 1] + LATENCY
         enable = enable_at(out_clock - ENABLE_LEAD)
-        result = {"clock": out_clock, "token": tokens[n], "words": [], "errors": []}
+        thresh = thresh_at(out_clock - SLIP_LEAD)
+        result = {"clock": out_clock, "token": tokens[n], "words": [], "errors": [], "slips": [],
+                  "first": [], "applied": []}
         for pol in range(2):
-            thetas = cpr.estimate(pol, sums, formats, n, windows[n])
-            out, angles = cpr.derotate(words[n][pol], thetas, enable)
+            thetas, steps = cpr.estimate(pol, sums, formats, n, windows[n])
+            phases = cpr.refine(pol, words[n][pol], thetas, formats, n, windows[n])
+            applied = phases if formats[n] == 2 else thetas
+            out, angles = cpr.derotate(words[n][pol], applied, enable)
             result["words"].append(out)
             result["errors"].append(cpr.dd_error(out, angles, formats[n], rots[n]))
+            result["slips"].append(cpr.slips(steps, n == 0, thresh))
+            result["first"].append(thetas)
+            result["applied"].append(applied)
             result.setdefault("carry", []).append(cpr.carry[pol])
         outputs.append(result)
     return outputs

@@ -13,6 +13,7 @@ import cpr_model  # noqa: E402
 CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "build", "cases", "cpr")
 SNR_DB = {0: 14.0, 1: 21.0, 2: 27.0}
 SER_BOUND = 0.02
+SLIP_THRESH = 0x1C00
 
 
 def field(value, width):
@@ -103,12 +104,13 @@ def make_run(lanes, upd, seed, words_per_segment):
         clock += 1
         # the shadow may change only once the previous token has left the unit
         if tokens[w] and w != reset_word and last_token is not None and last_token + 1 < w:
-            clock = max(clock, clocks[last_token + 1] + 30)
+            clock = max(clock, clocks[last_token + 1] + cpr_model.LATENCY + 6)
         if tokens[w]:
             last_token = w
         if w == stall_word:
-            commit_now_clock = clock + 30
-            clock += 60
+            # the stall commit waits until the last token has left the unit
+            commit_now_clock = max(clock + 30, clocks[last_token + 1] + cpr_model.LATENCY + 16)
+            clock = commit_now_clock + 30
         elif w == reset_word:
             reset_clock = clock
             clock += 2
@@ -145,7 +147,7 @@ def make_run(lanes, upd, seed, words_per_segment):
             o["error_kept"] = first > 0 or o["clock"] + cpr_model.ERROR_DELAY < reset_clock
             carry = None
             for m in range(len(part)):
-                if clocks[first + m + 1] <= clocks[first + n + 1] + 4:
+                if clocks[first + m + 1] <= clocks[first + n + 1] + cpr_model.LATENCY - cpr_model.CARRY_SHOWN:
                     carry = part[m]["carry"]
             o["visible"] = carry
             outputs.append(o)
@@ -191,6 +193,7 @@ def make_run(lanes, upd, seed, words_per_segment):
         p.add(shadow_win[c], 3)
         p.add(1 if c == commit_now_clock else 0, 1)
         p.add(0 if reset_clock <= c < reset_clock + 2 else 1, 1)
+        p.add(SLIP_THRESH, 16)
         stim.append(p)
 
     expect = []
@@ -207,6 +210,8 @@ def make_run(lanes, upd, seed, words_per_segment):
         p.add(visible[0], 16)
         p.add(visible[1], 16)
         p.add(o["clock"], 32)
+        p.add(o["slips"][0], 9)
+        p.add(o["slips"][1], 9)
         p.add(1 if o["error_kept"] else 0, 1)
         expect.append(p)
     return stim, expect

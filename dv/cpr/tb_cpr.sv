@@ -12,10 +12,11 @@ module tb_cpr_body #(
   localparam integer BUS_W = 24 * SYMS;
   localparam integer ROT_BUS_W = 26 * UPD;
   localparam integer ERR_W = 24 * UPD;
-  localparam integer STIM_W = 2 * BUS_W + ROT_BUS_W + 10;
-  localparam integer EXPECT_W = 2 * BUS_W + 2 * ERR_W + 1 + 32 + 32 + 1;
-  localparam integer MAX_CLOCKS = 4000;
-  localparam integer MAX_WORDS = 1000;
+  localparam integer STIM_W = 2 * BUS_W + ROT_BUS_W + 10 + 16;
+  localparam integer SLIPS_AT = 2 * BUS_W + 2 * ERR_W + 1 + 32 + 32;
+  localparam integer EXPECT_W = SLIPS_AT + 18 + 1;
+  localparam integer MAX_CLOCKS = 8000;
+  localparam integer MAX_WORDS = 2000;
   localparam integer ERR_DELAY = 6;
 
   logic clk = 1'b0;
@@ -29,11 +30,16 @@ module tb_cpr_body #(
   logic valid_in, token_in, cpr_en, commit_now;
   logic [1:0] sh_format;
   logic [2:0] sh_win;
+  logic [15:0] slip_thresh;
 
   wire [BUS_W-1:0] x_out, y_out;
   wire valid_out, token_out, err_valid;
   wire [ERR_W-1:0] err_x, err_y;
   wire [15:0] phase_x, phase_y;
+  wire [8:0] slip_x, slip_y;
+  string name = NAME;
+  string stim_file = STIM;
+  string expect_file = EXPECT;
 
   integer cycle = 0;
   integer base = 0;
@@ -74,17 +80,20 @@ module tb_cpr_body #(
       .cpr_err_y     (err_y),
       .cpr_err_valid (err_valid),
       .st_cpr_phase_x(phase_x),
-      .st_cpr_phase_y(phase_y)
+      .st_cpr_phase_y(phase_y),
+      .cfg_cpr_slip  (slip_thresh),
+      .inc_slip_x    (slip_x),
+      .inc_slip_y    (slip_y)
   );
 
   // watchdog
   always @(posedge clk) begin
-    if (cycle > MAX_CLOCKS + 100) $fatal(1, "%s: watchdog", NAME);
+    if (cycle > MAX_CLOCKS + 100) $fatal(1, "%s: watchdog", name);
   end
 
   task automatic fail(input string what);
     errors++;
-    $error("%s: %s", NAME, what);
+    $error("%s: %s", name, what);
   endtask
 
   // output words against the model
@@ -108,6 +117,15 @@ module tb_cpr_body #(
                e[2*BUS_W+2*ERR_W+1+:16],
                e[2*BUS_W+2*ERR_W+17+:16]
                ));
+        if (slip_x !== e[SLIPS_AT+:9] || slip_y !== e[SLIPS_AT+9+:9])
+          fail($sformatf(
+               "word %0d slips %0d %0d expected %0d %0d",
+               out_count,
+               slip_x,
+               slip_y,
+               e[SLIPS_AT+:9],
+               e[SLIPS_AT+9+:9]
+               ));
         if (cycle - base !== e[2*BUS_W+2*ERR_W+33+:32])
           fail($sformatf(
                "word %0d left in clock %0d, expected %0d",
@@ -116,11 +134,13 @@ module tb_cpr_body #(
                e[2*BUS_W+2*ERR_W+33+:32]
                ));
         err_clock[out_count] = cycle + ERR_DELAY;
-        checks += 5;
+        checks += 6;
       end
       out_count++;
     end
     if (rst_n && !valid_out && token_out) fail("token without a valid word");
+    if (rst_n && !valid_out && (slip_x !== 9'd0 || slip_y !== 9'd0))
+      fail("slip increment without a valid word");
   end
 
   // decision-directed errors against the model, skipping those of words cut off by the reset
@@ -151,13 +171,17 @@ module tb_cpr_body #(
   always @(posedge clk) cycle <= cycle + 1;
 
   initial begin
-    $readmemh(STIM, stim);
-    $readmemh(EXPECT, expect_mem);
+    if ($value$plusargs("CASE=%s", name)) begin
+      stim_file = {"build/cases/cpr/stim_", name, ".hex"};
+      expect_file = {"build/cases/cpr/expect_", name, ".hex"};
+    end
+    $readmemh(stim_file, stim);
+    $readmemh(expect_file, expect_mem);
     clocks = stim[0];
     words  = expect_mem[0];
     for (int n = 0; n < words; n++) err_total += expect_mem[1+n][EXPECT_W-1];
     if (clocks < 10 || clocks > MAX_CLOCKS || words < 10 || words > MAX_WORDS)
-      $fatal(1, "%s: bad case files %s %s", NAME, STIM, EXPECT);
+      $fatal(1, "%s: bad case files %s %s", name, stim_file, expect_file);
 
     // reset by an edge, then one stimulus line per clock
     #0.1 rst_n = 1'b0;
@@ -167,6 +191,7 @@ module tb_cpr_body #(
     cpr_en = 1'b1;
     sh_format = 2'd0;
     sh_win = 3'd7;
+    slip_thresh = 16'h1C00;
     x_in = '0;
     y_in = '0;
     rot_in = '0;
@@ -186,6 +211,7 @@ module tb_cpr_body #(
       sh_win = line[2*BUS_W+ROT_BUS_W+5+:3];
       commit_now = line[2*BUS_W+ROT_BUS_W+8];
       rst_n = line[2*BUS_W+ROT_BUS_W+9];
+      slip_thresh = line[2*BUS_W+ROT_BUS_W+10+:16];
     end
     @(negedge clk);
     valid_in = 1'b0;
@@ -195,8 +221,8 @@ module tb_cpr_body #(
     if (err_seen != err_total)
       fail($sformatf("%0d error words, expected %0d", err_seen, err_total));
     checks += 2;
-    if (errors != 0) $fatal(1, "%s: %0d errors", NAME, errors);
-    $display("PASS %s checks=%0d", NAME, checks);
+    if (errors != 0) $fatal(1, "%s: %0d errors", name, errors);
+    $display("PASS %s checks=%0d", name, checks);
     $finish;
   end
 
@@ -217,6 +243,16 @@ module tb_cpr_l64;
       .LANES(64),
       .UPD(16),
       .NAME("cpr_l64"),
+      .STIM("build/cases/cpr/stim_l64.hex"),
+      .EXPECT("build/cases/cpr/expect_l64.hex")
+  ) body ();
+endmodule
+
+module tb_cpr_case;
+  tb_cpr_body #(
+      .LANES(64),
+      .UPD(16),
+      .NAME("cpr_case"),
       .STIM("build/cases/cpr/stim_l64.hex"),
       .EXPECT("build/cases/cpr/expect_l64.hex")
   ) body ();
