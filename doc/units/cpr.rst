@@ -637,9 +637,10 @@ Tests
 The unit tests in ``dv/cpr`` compare every output word, token, phase
 readback, slip increment and error word, and the clock in which each
 leaves, exactly with a NumPy model written from this page
-(``dv/cpr/cpr_model.py``). ``dv/cpr/gen_cases.py`` writes the cases into
-``build/cases/cpr`` when ``make cases`` runs, and checks on the model
-itself what each case is meant to show. A symbol error rate is taken once
+(``dv/cpr/cpr_model.py``). ``dv/cpr/gen_cases.py`` and
+``dv/cpr/gen_phase_cases.py`` write the cases into ``build/cases/cpr`` when
+``make cases`` runs, and check on the model itself what each case is meant
+to show. A symbol error rate is taken once
 the quarter-turn ambiguity of each stretch without a slip is removed
 against the transmitted symbols.
 
@@ -650,7 +651,10 @@ cleared over a stretch, a commit by ``commit_now`` in an input stall, and a
 reset for two clocks in the middle of back-to-back words. Their symbol
 error rate must stay at or below 2% in every segment of format and window.
 The other cases are 64QAM at LANES = 64 with random gaps and the reset
-value of CPR_SLIP.
+value of CPR_SLIP. Each of them also requires that, in every stretch between
+counted slips (two words on either side of a slip left out), the output
+keeps its quarter turn and its symbol error rate is at most 1% above that of
+a receiver that knows the carrier.
 
 .. list-table::
    :header-rows: 1
@@ -665,28 +669,29 @@ value of CPR_SLIP.
      - LANES = 64, M1 from 0 to 7, every format.
      - Symbol error rate.
    * - ``cpr_drift45``
-     - M1 = 7 (W = 64), 20 dB, carrier drifting slowly from 30° to 60°
-       across the wrap of the test phases.
-     - No slip counted and no quarter turn of the output.
+     - M1 = 7 (W = 64), 22 dB, carrier drifting from 30° to 60° on X and
+       from 60° to 30° on Y across the wrap of the test phases.
+     - No slip counted.
    * - ``cpr_boundary``
      - M1 = 7, 22 dB, static carrier at the midpoint between neighbouring
-       test phases, every one of the 32 in turn, each held for several
-       words.
-     - Symbol error rate at most 0.2% in every segment.
+       test phases, each of the 32 held for 8 words in turn.
+     - No slip counted.
    * - ``cpr_walk``
-     - M1 = 3, 22 dB, carrier random walk (Wiener phase noise).
-     - Symbol error rate at most 1% in every stretch between counted
-       slips.
+     - M1 = 3, 22 dB, carrier random walk of 0.004 rad RMS per symbol.
+     - The stretch rule only.
    * - ``cpr_jumps``
-     - M1 = 7, 22 dB, carrier steps of +50°, −50° and +140°, far apart.
-     - Each step counted exactly once, and the output turned by +90°,
-       −90° and 180° after it.
+     - M1 = 7, 22 dB, carrier steps of +50°, −50° and +140° at words 60,
+       120 and 180.
+     - Each step counted exactly once, within two words, and the output
+       turned by +90°, −90° and 180° after it.
    * - ``cpr_clean``
      - M1 = 7, 20 dB, static carrier.
      - No slip counted.
    * - ``cpr_windows``
-     - M1 from 0 to 7, each set by a commit under traffic, 20 dB, slow
-       drift.
-     - Symbol error rate at most 1% in every window.
+     - M1 from 0 to 7 for 25 words each, set by commits under traffic,
+       22 dB, slow drift.
+     - No slip counted, and the symbol error rate of every window within
+       1% of the known carrier (3% for m = 1, because 8 symbols are too
+       few for 64QAM at this SNR).
 
 A token dropped by ``commit_now`` is not exercised by these tests.
