@@ -186,11 +186,11 @@ because synthesis trades every picosecond to spare for area.
      - ``make synth UNIT=ldb_foe LANES=64``
    * - ``ldb_cpr``
      - 16
-     - 332,523
-     - 9
-     - ``u_line.g_macros.rrow_sel_q``
-     - ``u_derot_x.g_sym[7].qc_s21[23]``
-     - ``make synth-units``
+     - 391,264
+     - 27
+     - ``y_s0[97]``
+     - ``u_est_y.g_sym[4].u_dist.g_step[16].cos_i[18]``
+     - ``make synth UNIT=ldb_cpr LANES=16``
    * - ``ldb_demap``
      - 16
      - 40,996
@@ -235,10 +235,10 @@ because synthesis trades every picosecond to spare for area.
      - ``make synth UNIT=ldb_cd_bulk LANES=64``
    * - ``ldb_cpr``
      - 64
-     - 1,434,925
-     - -34
-     - ``u_dd_x.g_upd[8].table_s25[14]``
-     - ``u_dd_x.g_upd[12].ic_s26[23]``
+     - 1,615,515
+     - 33
+     - ``u_first_line.g_macros.rrow_sel_q``
+     - ``u_first_x.g_sym[2].qc_s2[23]``
      - ``make synth UNIT=ldb_cpr LANES=64``
    * - ``ldb_fft``
      - 256
@@ -268,6 +268,14 @@ because synthesis trades every picosecond to spare for area.
      - ``cfg_eff_llr_en``
      - ``held[0][834]``
      - ``make synth UNIT=ldb_llr_pack LANES=256``
+
+The carrier phase recovery with its 64QAM refinement has an area of
+59,109 µm² at 16 lanes and 243,203 µm² at 64 lanes, RAM macros included,
+with 67,840 and 274,684 registers (``make synth UNIT=ldb_cpr LANES=16`` and
+``LANES=64``). The run at 64 lanes took five minutes
+and 4.4 GB. Its last miss, the fine-table products of the error return,
+was closed by splitting those products at bit 6 of the table value. It was
+not run at 256 lanes, where about four times the memory would be needed.
 
 ``make synth-units`` took four and a half minutes and at most 4 GB of
 memory. The largest single runs above (two million cells) took under two and
@@ -304,13 +312,6 @@ change of the text.
        one clock. At 64 lanes the same path meets the clock with 15 ps to
        spare, so the margin is at the level of the scatter between runs.
        Splitting the tap sum over two clocks would give it room.
-   * - ``ldb_cpr`` at 64
-     - ``u_dd_x.g_upd[8].table_s25`` to ``u_dd_x.g_upd[12].ic_s26``
-     - -34
-     - In ``rtl/ldb_cpr_dd.v`` (lines 71 to 116) one table word drives the
-       products of several lanes, and its fan-out grows with LANES. The
-       same unit meets the clock at 16 lanes. Copies of ``table_s25`` per
-       group of lanes would shorten the path.
 
 ``ldb_regs`` meets the clock, but its worst path is combinational from the
 APB address (``paddr``) to the read data (``prdata``) through the group
