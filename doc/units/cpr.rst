@@ -601,10 +601,9 @@ step.
 Synthesis
 ---------
 
-The unit was synthesized alone at reduced LANES for the slow corner of
-ASAP7 (RVT cells, SS) with a clock of 2,083 ps, 150 ps of input delay and
-400 ps of output delay, and the delay-line macros as black boxes. The
-slack is the synthesis estimate of the layout, not a routed result.
+The unit is synthesized alone at reduced LANES for the slow corner of
+ASAP7 with the constraints of the synthesis page. The slack is the
+synthesis estimate of the layout, not a routed result.
 
 .. list-table::
    :header-rows: 1
@@ -612,24 +611,30 @@ slack is the synthesis estimate of the layout, not a routed result.
    * - LANES
      - Cells
      - Registers
+     - Area (µm²)
      - Slack (ps)
      - Longest path
+     - Measured by
    * - 16
-     - 326,000
-     - 57,000
-     - +32
-     - Delay-line read to the derotation products
+     - 391,264
+     - 67,840
+     - 59,109
+     - +27
+     - Input register to the test-rotation products
+     - ``make synth UNIT=ldb_cpr LANES=16``
    * - 64
-     - 1,417,000
-     - 242,000
-     - −66
-     - FOE values to the split products of stage 28
+     - 1,615,515
+     - 274,684
+     - 243,203
+     - +33
+     - First delay-line read to the first-pass derotation products
+     - ``make synth UNIT=ldb_cpr LANES=64``
 
-At LANES = 64 the estimate of the whole design, with its longer wires and
-nets of high fan-out, misses the clock by 3.2%. The FOE conjugate products
-of stage 28 are split at bit 6 of the FOE value and added in stage 29, and
-the path left is the fan-out of the registered FOE values. Full width was
-not run.
+The products of the conjugate fine rotation in the error return are split
+at bit 6 of the table value and joined with the rounding in the next stage,
+as the FOE products are. Without the split, one table word drives the
+products of eight lanes and the path missed the clock by 34 ps at 64
+lanes. Full width was not run.
 
 Tests
 -----
