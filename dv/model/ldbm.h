@@ -175,6 +175,7 @@ typedef struct {
     int cpr_en;
     int format;
     int m1;
+    int slip_thresh;
 } ldbm_cpr_cfg;
 
 typedef struct {
@@ -184,6 +185,7 @@ typedef struct {
     ldbm_cplx sym[2][LDBM_MAX_SYMS];
     ldbm_cplx rot[LDBM_MAX_UPD];
     uint32_t group_sum[2][LDBM_MAX_GROUPS][LDBM_PHASES];
+    ldbm_cplx refine_sum[2][LDBM_MAX_GROUPS];
 } ldbm_cpr_word;
 
 typedef struct {
@@ -198,6 +200,10 @@ typedef struct {
     ldbm_cpr_word cur;
     uint32_t theta[2];
     int last_index[2];
+    int first_step_done;
+    int slips[2];
+    long slip_total[2];
+    uint32_t applied[2][LDBM_MAX_GROUPS];
 } ldbm_cpr;
 
 void ldbm_cpr_init(ldbm_cpr *cpr, int lanes, int upd, int upd_first, int rot_shift);
@@ -206,6 +212,8 @@ int ldbm_cpr_step(ldbm_cpr *cpr, const ldbm_cpr_cfg *cfg, const ldbm_cplx *x, co
                   const ldbm_cplx *rot, int token, ldbm_cplx *x_out, ldbm_cplx *y_out, int *token_out,
                   ldbm_cplx *err_x, ldbm_cplx *err_y);
 ldbm_cplx ldbm_slice(ldbm_cplx u, int format);
+uint32_t ldbm_cpr_angle(int32_t re, int32_t im);
+uint32_t ldbm_cpr_refined(uint32_t theta, uint32_t angle);
 
 /* soft demapper and packer */
 #define LDBM_MAX_LLRS (6 * LDBM_MAX_LANES)
@@ -289,12 +297,19 @@ int32_t ldbm_cordic_angle(int64_t x, int64_t y);
 #define LDBM_MIMO_DEPTH 128
 #define LDBM_MIMO_MAX_UPD 16
 
+#define LDBM_MIMO_CHECK_DELAY 14
+#define LDBM_MIMO_SNAPSHOTS 16
+
 typedef struct {
     int taps;
     int mode;
     int mu_shift;
     int init_spike;
     uint32_t cma_r2;
+    int format;
+    int sing_thresh;
+    int centre_thresh;
+    int centre_en;
 } ldbm_mimo_cfg;
 
 typedef struct {
@@ -302,7 +317,23 @@ typedef struct {
     ldbm_cplx z[2][LDBM_MIMO_MAX_UPD];
     ldbm_cplx dd[2][LDBM_MIMO_MAX_UPD];
     int dd_valid;
+    int radius_kind;
+    uint32_t r2;
+    int format;
+    int mode;
+    int mu_shift;
 } ldbm_mimo_row;
+
+/* stored taps (a >>> 8) and the thresholds of one tap check */
+typedef struct {
+    int32_t re[4][LDBM_MIMO_TAPS];
+    int32_t im[4][LDBM_MIMO_TAPS];
+    int sing_thresh;
+    int centre_thresh;
+    int centre_en;
+} ldbm_mimo_snapshot;
+
+enum { LDBM_MIMO_RESTART = 1, LDBM_MIMO_DROP = 2, LDBM_MIMO_REPEAT = 4 };
 
 typedef struct {
     int lanes;
@@ -313,6 +344,13 @@ typedef struct {
     long dd_words;
     long first_update;
     int init_pending;
+    int format;
+    long inputs;
+    int events;
+    long restarts;
+    long drops;
+    long repeats;
+    ldbm_mimo_snapshot snapshot[LDBM_MIMO_SNAPSHOTS];
     ldbm_lookahead hold;
     int32_t acc_re[4][LDBM_MIMO_TAPS];
     int32_t acc_im[4][LDBM_MIMO_TAPS];
@@ -329,6 +367,10 @@ void ldbm_mimo_commit_now(ldbm_mimo *mimo, const ldbm_mimo_cfg *cfg);
 void ldbm_mimo_dd_error(ldbm_mimo *mimo, const ldbm_cplx *err_x, const ldbm_cplx *err_y);
 int ldbm_mimo_step(ldbm_mimo *mimo, const ldbm_mimo_cfg *cfg, const ldbm_word *in, ldbm_cplx *x_out,
                    ldbm_cplx *y_out, int *token_out);
+void ldbm_mimo_row_cfg(ldbm_mimo *mimo, long word, int mode, uint32_t r2);
+uint32_t ldbm_mimo_ring(uint32_t power, int format);
+int ldbm_mimo_singular(const ldbm_mimo_snapshot *snap);
+int ldbm_mimo_off_centre(const ldbm_mimo_snapshot *snap);
 
 /* timing detector and loop */
 #define LDBM_MAX_BAND (LDBM_MAX_LANES / 4)
@@ -421,6 +463,7 @@ typedef struct {
     ldbm_mimo_cfg mimo;
     ldbm_foe_cfg foe;
     int cpr_en;
+    int cpr_slip;
     int llr_en;
 } ldbm_direct;
 

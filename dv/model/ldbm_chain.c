@@ -21,9 +21,13 @@ void ldbm_direct_reset(ldbm_direct *direct)
     direct->mimo.mu_shift = 10;
     direct->mimo.init_spike = 1;
     direct->mimo.cma_r2 = 524288;
+    direct->mimo.sing_thresh = 4096;
+    direct->mimo.centre_thresh = 16;
+    direct->mimo.centre_en = 1;
     direct->foe.log2_avg = 4;
     direct->foe.gain_shift = 4;
     direct->foe.acq = 1;
+    direct->cpr_slip = 0x1c00;
 }
 
 void ldbm_chain_init(ldbm_chain *chain, int lanes)
@@ -58,6 +62,7 @@ static void cpr_settings(const ldbm_chain *chain, ldbm_cpr_cfg *cfg)
     cfg->cpr_en = chain->direct.cpr_en;
     cfg->format = chain->shadow.format;
     cfg->m1 = chain->shadow.cpr_m1;
+    cfg->slip_thresh = chain->direct.cpr_slip;
 }
 
 static void demap_settings(const ldbm_chain *chain, ldbm_demap_cfg *cfg)
@@ -81,6 +86,7 @@ void ldbm_chain_commit_now(ldbm_chain *chain)
     ldbm_cd_commit_now(&chain->cd, &chain->shadow.cd);
     ldbm_dbp_commit_now(&chain->dbp, &chain->shadow.dbp);
     mimo.taps = chain->shadow.mimo_taps;
+    mimo.format = chain->shadow.format;
     ldbm_mimo_commit_now(&chain->mimo, &mimo);
     cpr_settings(chain, &cpr);
     ldbm_cpr_commit_now(&chain->cpr, &cpr);
@@ -107,6 +113,7 @@ int ldbm_chain_step(ldbm_chain *chain, const int32_t raw[LDBM_ADC_LANES][LDBM_MA
     chain->mimo_out.count = chain->foe_out.count = chain->cpr_out.count = 0;
     chain->beats = 0;
     mimo.taps = chain->shadow.mimo_taps;
+    mimo.format = chain->shadow.format;
     cpr_settings(chain, &cpr);
     demap_settings(chain, &demap);
 

@@ -5,6 +5,7 @@
 
 #define PI 3.14159265358979323846
 
+static const int32_t cordic_step[12] = {8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5};
 static const int grid_log2[3] = {9, 8, 7};
 static const int grid_levels[3] = {1, 2, 4};
 static const int error_shift[3] = {4, 3, 2};
@@ -47,6 +48,46 @@ ldbm_cplx ldbm_slice(ldbm_cplx u, int format)
     return a;
 }
 
+/* vectoring cordic, angle in 2^-16 turn */
+uint32_t ldbm_cpr_angle(int32_t re, int32_t im)
+{
+    int64_t x = re;
+    int64_t y = im;
+    uint32_t angle = 0;
+    int i;
+
+    if (re < 0) {
+        x = -x;
+        y = -y;
+        angle = 0x8000;
+    }
+    for (i = 0; i < 12; i++) {
+        int64_t x_shift = ldbm_asr(x, i);
+        int64_t y_shift = ldbm_asr(y, i);
+
+        if (y >= 0) {
+            x += y_shift;
+            y -= x_shift;
+            angle += (uint32_t)cordic_step[i];
+        } else {
+            x -= y_shift;
+            y += x_shift;
+            angle -= (uint32_t)cordic_step[i];
+        }
+        angle &= 0xffff;
+    }
+    return angle;
+}
+
+/* angle moved by whole quarter turns to within an eighth of a turn of theta */
+uint32_t ldbm_cpr_refined(uint32_t theta, uint32_t angle)
+{
+    uint32_t difference = (angle - theta) & 0xffff;
+    int32_t offset = (int32_t)ldbm_sext(difference & 0x3fff, 14);
+
+    return (theta + (uint32_t)offset) & 0xffff;
+}
+
 void ldbm_cpr_init(ldbm_cpr *cpr, int lanes, int upd, int upd_first, int rot_shift)
 {
     memset(cpr, 0, sizeof(*cpr));
@@ -56,6 +97,56 @@ void ldbm_cpr_init(ldbm_cpr *cpr, int lanes, int upd, int upd_first, int rot_shi
     cpr->rot_shift = rot_shift;
     cpr->m1 = 7;
     cpr->last_index[0] = cpr->last_index[1] = 16;
+}
+
+/* symbol turned by the conjugate of angle, as the derotation does it */
+static ldbm_cplx turn_quadrant(ldbm_cplx v, int quadrant);
+
+static ldbm_cplx derotate(ldbm_cplx z, uint32_t angle, int *quadrant, int32_t *c, int32_t *s)
+{
+    int reduced = (int)(((angle + 32) >> 6) & 1023);
+    ldbm_cplx v;
+
+    *quadrant = reduced >> 8;
+    fine_table(reduced & 255, c, s);
+    v = ldbm_cround((int64_t)z.re * *c + (int64_t)z.im * *s, (int64_t)z.im * *c - (int64_t)z.re * *s, 11, 12);
+    return turn_quadrant(v, *quadrant);
+}
+
+static int32_t level_64qam(int32_t value)
+{
+    int64_t k = ldbm_asr(value, 8);
+
+    if (k < -4)
+        k = -4;
+    if (k > 3)
+        k = 3;
+    return (int32_t)(2 * k + 1);
+}
+
+/* refinement group sums of z times the conjugate of its decision at the first-pass phase */
+static void refine_sums(ldbm_cpr_word *word, int pol, int groups, const uint32_t *theta)
+{
+    int k;
+    int n;
+
+    for (k = 0; k < groups; k++) {
+        ldbm_cplx sum = {0, 0};
+
+        for (n = 8 * k; n < 8 * k + 8; n++) {
+            ldbm_cplx z = word->sym[pol][n];
+            int quadrant;
+            int32_t c;
+            int32_t s;
+            ldbm_cplx y = derotate(z, theta[k], &quadrant, &c, &s);
+            int32_t a_i = level_64qam(y.re);
+            int32_t a_q = level_64qam(y.im);
+
+            sum.re += z.re * a_i + z.im * a_q;
+            sum.im += z.im * a_i - z.re * a_q;
+        }
+        word->refine_sum[pol][k] = sum;
+    }
 }
 
 void ldbm_cpr_commit_now(ldbm_cpr *cpr, const ldbm_cpr_cfg *cfg)
@@ -181,6 +272,7 @@ int ldbm_cpr_step(ldbm_cpr *cpr, const ldbm_cpr_cfg *cfg, const ldbm_cplx *x, co
     for (pol = 0; pol < 2; pol++) {
         int index[LDBM_MAX_GROUPS];
         uint32_t theta[LDBM_MAX_GROUPS];
+        uint32_t applied[LDBM_MAX_GROUPS];
         int prefix = 0;
         ldbm_cplx *out = pol ? y_out : x_out;
         ldbm_cplx *err = pol ? err_y : err_x;
@@ -217,28 +309,50 @@ int ldbm_cpr_step(ldbm_cpr *cpr, const ldbm_cpr_cfg *cfg, const ldbm_cplx *x, co
             }
         }
 
-        /* unwrap */
+        /* unwrap and slips */
+        cpr->slips[pol] = 0;
         for (k = 0; k < groups; k++) {
             int previous = k ? index[k - 1] : cpr->last_index[pol];
             int delta = ((index[k] - previous + 16) & 31) - 16;
+            int size = delta < 0 ? -delta : delta;
 
+            if ((k || cpr->first_step_done) && 512u * (uint32_t)size >= (uint32_t)cfg->slip_thresh)
+                cpr->slips[pol]++;
             prefix = (prefix + delta) & 127;
             theta[k] = (cpr->theta[pol] + 512u * (uint32_t)prefix) & 0xffffu;
+        }
+        cpr->slip_total[pol] += cpr->slips[pol];
+
+        /* refinement over the groups of the window up to this word */
+        refine_sums(&cpr->cur, pol, groups, theta);
+        for (k = 0; k < groups; k++) {
+            int64_t sum_re = 0;
+            int64_t sum_im = 0;
+            int j;
+
+            for (j = k - (window - 1) / 2; j <= k - (window - 1) / 2 + window - 1 && j < groups; j++) {
+                const ldbm_cpr_word *word = j < 0 ? &cpr->prev : &cpr->cur;
+                int g = j < 0 ? j + groups : j;
+
+                if (word->valid && word->format == cpr->cur.format) {
+                    sum_re += word->refine_sum[pol][g].re;
+                    sum_im += word->refine_sum[pol][g].im;
+                }
+            }
+            applied[k] = theta[k];
+            if (cpr->cur.format == 2)
+                applied[k] = ldbm_cpr_refined(theta[k], ldbm_cpr_angle((int32_t)sum_re, (int32_t)sum_im));
+            cpr->applied[pol][k] = applied[k];
         }
 
         /* derotation and the returned error */
         for (n = 0; n < syms; n++) {
-            uint32_t angle = cfg->cpr_en ? theta[n / 8] : 0;
-            int reduced = (int)(((angle + 32) >> 6) & 1023);
-            int quadrant = reduced >> 8;
+            uint32_t angle = cfg->cpr_en ? applied[n / 8] : 0;
+            int quadrant;
             int32_t c;
             int32_t s;
-            const ldbm_cplx *z = &cpr->cur.sym[pol][n];
-            ldbm_cplx v;
 
-            fine_table(reduced & 255, &c, &s);
-            v = ldbm_cround((int64_t)z->re * c + (int64_t)z->im * s, (int64_t)z->im * c - (int64_t)z->re * s, 11, 12);
-            out[n] = turn_quadrant(v, quadrant);
+            out[n] = derotate(cpr->cur.sym[pol][n], angle, &quadrant, &c, &s);
 
             if (n >= cpr->upd_first && n < cpr->upd_first + cpr->upd) {
                 ldbm_cplx a = ldbm_slice(out[n], cpr->cur.format);
@@ -261,6 +375,7 @@ int ldbm_cpr_step(ldbm_cpr *cpr, const ldbm_cpr_cfg *cfg, const ldbm_cplx *x, co
     }
 
     *token_out = cpr->cur.token;
+    cpr->first_step_done = 1;
     cpr->prev = cpr->cur;
     cpr->cur = next;
     cpr->count++;

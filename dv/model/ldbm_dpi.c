@@ -404,7 +404,19 @@ void *ldbm_dpi_cpr_new(int lanes, int upd)
     unit->cfg.cpr_en = 0;
     unit->cfg.format = 0;
     unit->cfg.m1 = 7;
+    unit->cfg.slip_thresh = 0x1c00;
     return unit;
+}
+
+void ldbm_dpi_cpr_slip_thresh(void *handle, int thresh)
+{
+    ((dpi_cpr *)handle)->cfg.slip_thresh = thresh & 0xffff;
+}
+
+/* slips of the last output word of one polarization */
+int ldbm_dpi_cpr_slips(void *handle, int pol)
+{
+    return ((dpi_cpr *)handle)->cpr.slips[pol];
 }
 
 void ldbm_dpi_cpr_cfg(void *handle, int cpr_en, int format, int m1)
@@ -532,6 +544,10 @@ void *ldbm_dpi_mimo_new(int lanes)
     unit->cfg.mu_shift = 10;
     unit->cfg.init_spike = 1;
     unit->cfg.cma_r2 = 524288;
+    unit->cfg.format = 0;
+    unit->cfg.sing_thresh = 4096;
+    unit->cfg.centre_thresh = 16;
+    unit->cfg.centre_en = 1;
     return unit;
 }
 
@@ -549,6 +565,39 @@ void ldbm_dpi_mimo_cfg(void *handle, int taps, int mode, int mu_shift, int init_
     unit->cfg.mu_shift = mu_shift;
     unit->cfg.init_spike = init_spike;
     unit->cfg.cma_r2 = (uint32_t)cma_r2;
+}
+
+void ldbm_dpi_mimo_checks(void *handle, int format, int sing_thresh, int centre_thresh, int centre_en)
+{
+    dpi_mimo *unit = (dpi_mimo *)handle;
+
+    unit->cfg.format = format;
+    unit->cfg.sing_thresh = sing_thresh;
+    unit->cfg.centre_thresh = centre_thresh;
+    unit->cfg.centre_en = centre_en;
+}
+
+/* mode and R2 in the clock after output word n left */
+void ldbm_dpi_mimo_row_cfg(void *handle, int word, int mode, int cma_r2)
+{
+    ldbm_mimo_row_cfg(&((dpi_mimo *)handle)->mimo, word, mode, (uint32_t)cma_r2);
+}
+
+/* restart, drop and repeat bits of the last input word, then the three counts */
+int ldbm_dpi_mimo_events(void *handle, int which)
+{
+    ldbm_mimo *mimo = &((dpi_mimo *)handle)->mimo;
+
+    switch (which) {
+    case 1:
+        return (int)mimo->restarts;
+    case 2:
+        return (int)mimo->drops;
+    case 3:
+        return (int)mimo->repeats;
+    default:
+        return mimo->events;
+    }
 }
 
 void ldbm_dpi_mimo_host_write(void *handle, int filter, int tap, int value)

@@ -9,6 +9,15 @@
 #define FILTER_XY 1
 #define FILTER_YX 2
 #define FILTER_YY 3
+#define ROW_STAGE 96
+#define G1_STAGE 97
+
+/* rings of the nominal constellations in output LSB² */
+static const uint32_t ring_qpsk[] = {524288};
+static const uint32_t ring_16qam[] = {131072, 655360, 1179648};
+static const uint32_t thr_16qam[] = {343151, 898381};
+static const uint32_t ring_64qam[] = {32768, 163840, 294912, 425984, 557056, 819200, 950272, 1212416, 1605632};
+static const uint32_t thr_64qam[] = {85788, 224596, 357445, 489326, 681829, 883521, 1077358, 1402132};
 
 int ldbm_mimo_tap_count(int taps)
 {
@@ -17,6 +26,29 @@ int ldbm_mimo_tap_count(int taps)
     if (odd < 7)
         return 7;
     return odd > LDBM_MIMO_TAPS ? LDBM_MIMO_TAPS : odd;
+}
+
+uint32_t ldbm_mimo_ring(uint32_t power, int format)
+{
+    const uint32_t *ring = ring_qpsk;
+    const uint32_t *thr = NULL;
+    int count = 0;
+    int index = 0;
+    int t;
+
+    if (format == 1) {
+        ring = ring_16qam;
+        thr = thr_16qam;
+        count = 2;
+    } else if (format == 2) {
+        ring = ring_64qam;
+        thr = thr_64qam;
+        count = 8;
+    }
+    for (t = 0; t < count; t++)
+        if (power >= thr[t])
+            index++;
+    return ring[index];
 }
 
 static void load_spike(ldbm_mimo *mimo)
@@ -69,6 +101,7 @@ void ldbm_mimo_host_write(ldbm_mimo *mimo, int filter, int tap, uint32_t value)
 void ldbm_mimo_commit_now(ldbm_mimo *mimo, const ldbm_mimo_cfg *cfg)
 {
     mimo->taps = ldbm_mimo_tap_count(cfg->taps);
+    mimo->format = cfg->format;
     ldbm_lookahead_drop_token(&mimo->hold);
 }
 
@@ -88,6 +121,15 @@ void ldbm_mimo_dd_error(ldbm_mimo *mimo, const ldbm_cplx *err_x, const ldbm_cplx
     mimo->dd_words++;
 }
 
+/* kind and radius of a row as taken in the clock after its output word leaves */
+void ldbm_mimo_row_cfg(ldbm_mimo *mimo, long word, int mode, uint32_t r2)
+{
+    ldbm_mimo_row *row = &mimo->rows[word % LDBM_MIMO_DEPTH];
+
+    row->radius_kind = mode == 2;
+    row->r2 = r2;
+}
+
 static int32_t saturate_acc(int64_t value)
 {
     if (value > ACC_LIMIT)
@@ -97,8 +139,176 @@ static int32_t saturate_acc(int64_t value)
     return (int32_t)value;
 }
 
+static int64_t sat16(int64_t value)
+{
+    return ldbm_sat(value, 16);
+}
+
+/* |det|² against THRESH times the product of the row energies, on the tap sums */
+int ldbm_mimo_singular(const ldbm_mimo_snapshot *snap)
+{
+    int64_t s_re[4];
+    int64_t s_im[4];
+    int64_t det_re;
+    int64_t det_im;
+    int64_t p_x;
+    int64_t p_y;
+    int64_t d_re;
+    int64_t d_im;
+    int64_t q_x;
+    int64_t q_y;
+    int filter;
+    int j;
+
+    for (filter = 0; filter < 4; filter++) {
+        int64_t sum_re = 0;
+        int64_t sum_im = 0;
+
+        for (j = 0; j < LDBM_MIMO_TAPS; j++) {
+            sum_re += snap->re[filter][j];
+            sum_im += snap->im[filter][j];
+        }
+        s_re[filter] = sat16(ldbm_asr(sum_re, 1));
+        s_im[filter] = sat16(ldbm_asr(sum_im, 1));
+    }
+
+    det_re = s_re[FILTER_XX] * s_re[FILTER_YY] - s_im[FILTER_XX] * s_im[FILTER_YY] -
+             (s_re[FILTER_XY] * s_re[FILTER_YX] - s_im[FILTER_XY] * s_im[FILTER_YX]);
+    det_im = s_re[FILTER_XX] * s_im[FILTER_YY] + s_im[FILTER_XX] * s_re[FILTER_YY] -
+             (s_re[FILTER_XY] * s_im[FILTER_YX] + s_im[FILTER_XY] * s_re[FILTER_YX]);
+    p_x = s_re[FILTER_XX] * s_re[FILTER_XX] + s_im[FILTER_XX] * s_im[FILTER_XX] +
+          s_re[FILTER_XY] * s_re[FILTER_XY] + s_im[FILTER_XY] * s_im[FILTER_XY];
+    p_y = s_re[FILTER_YX] * s_re[FILTER_YX] + s_im[FILTER_YX] * s_im[FILTER_YX] +
+          s_re[FILTER_YY] * s_re[FILTER_YY] + s_im[FILTER_YY] * s_im[FILTER_YY];
+
+    d_re = sat16(ldbm_asr(det_re, 12));
+    d_im = sat16(ldbm_asr(det_im, 12));
+    q_x = p_x >> 12 > 65535 ? 65535 : p_x >> 12;
+    q_y = p_y >> 12 > 65535 ? 65535 : p_y >> 12;
+    return d_re * d_re + d_im * d_im < (int64_t)snap->sing_thresh * ((q_x * q_y) >> 16);
+}
+
+/* +1 when the tap energy sits late, -1 when early, 0 when centred */
+int ldbm_mimo_off_centre(const ldbm_mimo_snapshot *snap)
+{
+    int64_t total = 0;
+    int64_t moment = 0;
+    int j;
+
+    for (j = 0; j < LDBM_MIMO_TAPS; j++) {
+        int64_t energy = ((int64_t)snap->re[FILTER_XX][j] * snap->re[FILTER_XX][j] +
+                          (int64_t)snap->im[FILTER_XX][j] * snap->im[FILTER_XX][j] +
+                          (int64_t)snap->re[FILTER_YY][j] * snap->re[FILTER_YY][j] +
+                          (int64_t)snap->im[FILTER_YY][j] * snap->im[FILTER_YY][j]) >>
+                         16;
+
+        total += energy;
+        moment += (j - LDBM_MIMO_CENTRE) * energy;
+    }
+    if (8 * moment > (int64_t)snap->centre_thresh * total)
+        return 1;
+    if (-8 * moment > (int64_t)snap->centre_thresh * total)
+        return -1;
+    return 0;
+}
+
+static void take_snapshot(ldbm_mimo *mimo, const ldbm_mimo_cfg *cfg)
+{
+    ldbm_mimo_snapshot *snap = &mimo->snapshot[mimo->inputs % LDBM_MIMO_SNAPSHOTS];
+    ldbm_mimo_snapshot *late;
+    int filter;
+    int j;
+
+    for (filter = 0; filter < 4; filter++)
+        for (j = 0; j < LDBM_MIMO_TAPS; j++) {
+            snap->re[filter][j] = (int32_t)ldbm_asr(mimo->acc_re[filter][j], 8);
+            snap->im[filter][j] = (int32_t)ldbm_asr(mimo->acc_im[filter][j], 8);
+        }
+
+    /* thresholds go with the snapshot taken twelve valid words earlier */
+    if (mimo->inputs >= 12) {
+        late = &mimo->snapshot[(mimo->inputs - 12) % LDBM_MIMO_SNAPSHOTS];
+        late->sing_thresh = cfg->sing_thresh;
+        late->centre_thresh = cfg->centre_thresh;
+        late->centre_en = cfg->centre_en;
+    }
+}
+
+static void shift_taps(ldbm_mimo *mimo, int step)
+{
+    int filter;
+    int j;
+
+    for (filter = 0; filter < 4; filter++) {
+        int32_t re[LDBM_MIMO_TAPS];
+        int32_t im[LDBM_MIMO_TAPS];
+
+        for (j = 0; j < LDBM_MIMO_TAPS; j++) {
+            int from = j + step;
+            int inside = from >= 0 && from < LDBM_MIMO_TAPS;
+
+            re[j] = inside ? mimo->acc_re[filter][from] : 0;
+            im[j] = inside ? mimo->acc_im[filter][from] : 0;
+        }
+        memcpy(mimo->acc_re[filter], re, sizeof(re));
+        memcpy(mimo->acc_im[filter], im, sizeof(im));
+    }
+}
+
+static void restart_y_row(ldbm_mimo *mimo)
+{
+    int j;
+
+    for (j = 0; j < LDBM_MIMO_TAPS; j++) {
+        int mirror = LDBM_MIMO_TAPS - 1 - j;
+
+        mimo->acc_re[FILTER_YX][j] = -mimo->acc_re[FILTER_XY][mirror];
+        mimo->acc_im[FILTER_YX][j] = mimo->acc_im[FILTER_XY][mirror];
+        mimo->acc_re[FILTER_YY][j] = mimo->acc_re[FILTER_XX][mirror];
+        mimo->acc_im[FILTER_YY][j] = -mimo->acc_im[FILTER_XX][mirror];
+    }
+}
+
+/* check of the snapshot taken 14 valid words ago, in a clock whose update is not discarded */
+static int tap_check(ldbm_mimo *mimo, int mode)
+{
+    const ldbm_mimo_snapshot *snap =
+        &mimo->snapshot[(mimo->inputs - LDBM_MIMO_CHECK_DELAY) % LDBM_MIMO_SNAPSHOTS];
+    int side;
+
+    if (mode == 1 && ldbm_mimo_singular(snap)) {
+        restart_y_row(mimo);
+        mimo->restarts++;
+        return LDBM_MIMO_RESTART;
+    }
+    if ((mode == 1 || mode == 2) && snap->centre_en) {
+        side = ldbm_mimo_off_centre(snap);
+        if (side > 0) {
+            shift_taps(mimo, 2);
+            mimo->drops++;
+            return LDBM_MIMO_DROP;
+        }
+        if (side < 0) {
+            shift_taps(mimo, -2);
+            mimo->repeats++;
+            return LDBM_MIMO_REPEAT;
+        }
+    }
+    return 0;
+}
+
+static ldbm_cplx row_error(const ldbm_mimo_row *row, int pol, int k)
+{
+    ldbm_cplx z = row->z[pol][k];
+    int64_t power = (int64_t)z.re * z.re + (int64_t)z.im * z.im;
+    uint32_t radius = row->radius_kind ? ldbm_mimo_ring((uint32_t)power, row->format) : row->r2;
+    int64_t distance = ldbm_round((int64_t)radius - power, 8, 16);
+
+    return ldbm_cround(z.re * distance, z.im * distance, 10, 16);
+}
+
 /* update from output word n, applied when the window of word n + D_UPD is formed */
-static void apply_update(ldbm_mimo *mimo, const ldbm_mimo_cfg *cfg, long word)
+static void apply_update(ldbm_mimo *mimo, long word)
 {
     ldbm_mimo_row *row = &mimo->rows[word % LDBM_MIMO_DEPTH];
     ldbm_cplx error[2][LDBM_MIMO_MAX_UPD];
@@ -108,21 +318,12 @@ static void apply_update(ldbm_mimo *mimo, const ldbm_mimo_cfg *cfg, long word)
     int k;
     int j;
 
-    if (cfg->mode != 1 && cfg->mode != 3)
+    if (row->mode == 0 || (row->mode == 1 && row->radius_kind) || (row->mode == 2 && !row->radius_kind))
         return;
 
-    for (pol = 0; pol < 2; pol++) {
-        for (k = 0; k < mimo->upd; k++) {
-            if (cfg->mode == 3) {
-                error[pol][k] = row->dd[pol][k];
-            } else {
-                ldbm_cplx z = row->z[pol][k];
-                int64_t power = (int64_t)z.re * z.re + (int64_t)z.im * z.im;
-                int64_t radius = ldbm_round((int64_t)cfg->cma_r2 - power, 8, 16);
-                error[pol][k] = ldbm_cround(z.re * radius, z.im * radius, 10, 16);
-            }
-        }
-    }
+    for (pol = 0; pol < 2; pol++)
+        for (k = 0; k < mimo->upd; k++)
+            error[pol][k] = row->mode == 3 ? row->dd[pol][k] : row_error(row, pol, k);
 
     for (filter = 0; filter < 4; filter++) {
         int out_pol = filter / 2;
@@ -144,11 +345,20 @@ static void apply_update(ldbm_mimo *mimo, const ldbm_mimo_cfg *cfg, long word)
                 g_im += (int64_t)e.im * s.re - (int64_t)e.re * s.im;
             }
             mimo->acc_re[filter][j] =
-                saturate_acc((int64_t)mimo->acc_re[filter][j] + ldbm_round(g_re, cfg->mu_shift, 24));
+                saturate_acc((int64_t)mimo->acc_re[filter][j] + ldbm_round(g_re, row->mu_shift, 24));
             mimo->acc_im[filter][j] =
-                saturate_acc((int64_t)mimo->acc_im[filter][j] + ldbm_round(g_im, cfg->mu_shift, 24));
+                saturate_acc((int64_t)mimo->acc_im[filter][j] + ldbm_round(g_im, row->mu_shift, 24));
         }
     }
+}
+
+/* settings that the update stages take from the current valid word */
+static void take_stage_settings(ldbm_mimo *mimo, const ldbm_mimo_cfg *cfg)
+{
+    if (mimo->inputs >= ROW_STAGE)
+        mimo->rows[(mimo->inputs - ROW_STAGE) % LDBM_MIMO_DEPTH].mode = cfg->mode;
+    if (mimo->inputs >= G1_STAGE)
+        mimo->rows[(mimo->inputs - G1_STAGE) % LDBM_MIMO_DEPTH].mu_shift = cfg->mu_shift;
 }
 
 int ldbm_mimo_step(ldbm_mimo *mimo, const ldbm_mimo_cfg *cfg, const ldbm_word *in, ldbm_cplx *x_out,
@@ -166,6 +376,10 @@ int ldbm_mimo_step(ldbm_mimo *mimo, const ldbm_mimo_cfg *cfg, const ldbm_word *i
     int k;
     int j;
 
+    mimo->events = 0;
+    take_snapshot(mimo, cfg);
+    take_stage_settings(mimo, cfg);
+
     /* an init served at input word 0 forms no window, and the update from output word 0 is kept */
     if (!mimo->hold.count) {
         if (mimo->init_pending) {
@@ -174,18 +388,26 @@ int ldbm_mimo_step(ldbm_mimo *mimo, const ldbm_mimo_cfg *cfg, const ldbm_word *i
             mimo->first_update = 0;
         }
         ldbm_lookahead_advance(&mimo->hold, in);
+        mimo->inputs++;
         return 0;
     }
 
-    /* taps and tap count in the clock that forms the window */
-    if (cur->token)
+    /* taps, tap count and format in the clock that forms the window */
+    if (cur->token) {
         mimo->taps = ldbm_mimo_tap_count(cfg->taps);
+        mimo->format = cfg->format;
+    }
     if (mimo->init_pending) {
         load_taps(mimo, cfg);
         mimo->init_pending = 0;
         mimo->first_update = word + 1;
     } else if (word - LDBM_MIMO_D_UPD >= mimo->first_update) {
-        apply_update(mimo, cfg, word - LDBM_MIMO_D_UPD);
+        /* a check that acts replaces the update and discards those in flight */
+        mimo->events = tap_check(mimo, mimo->rows[(word - LDBM_MIMO_D_UPD) % LDBM_MIMO_DEPTH].mode);
+        if (mimo->events)
+            mimo->first_update = word + 1;
+        else
+            apply_update(mimo, word - LDBM_MIMO_D_UPD);
     }
     half = (mimo->taps - 1) / 2;
 
@@ -231,7 +453,7 @@ int ldbm_mimo_step(ldbm_mimo *mimo, const ldbm_mimo_cfg *cfg, const ldbm_word *i
         }
     }
 
-    /* update row of this output word */
+    /* update row of this output word, its kind and radius taken from this word's settings */
     row = &mimo->rows[word % LDBM_MIMO_DEPTH];
     for (pol = 0; pol < 2; pol++) {
         for (lane = 0; lane < 2 * mimo->upd + 13; lane++)
@@ -239,9 +461,13 @@ int ldbm_mimo_step(ldbm_mimo *mimo, const ldbm_mimo_cfg *cfg, const ldbm_word *i
         for (k = 0; k < mimo->upd; k++)
             row->z[pol][k] = pol ? y_out[k] : x_out[k];
     }
+    row->radius_kind = cfg->mode == 2;
+    row->r2 = cfg->cma_r2;
+    row->format = mimo->format;
 
     *token_out = cur->token;
     ldbm_lookahead_advance(&mimo->hold, in);
     mimo->outputs++;
+    mimo->inputs++;
     return 1;
 }

@@ -253,6 +253,379 @@ static void test_chain(int lanes)
     expect(counts[6] > 0, "beats leave the packer");
 }
 
+/* rings and thresholds from the grid of each format */
+static void test_mimo_rings(void)
+{
+    static const int grid[3] = {512, 256, 128};
+    static const int levels[3] = {1, 2, 4};
+    int format;
+
+    for (format = 0; format < 3; format++) {
+        double radius[16];
+        int rings = 0;
+        int a;
+        int b;
+        int t;
+
+        for (a = 1; a < 2 * levels[format]; a += 2)
+            for (b = a; b < 2 * levels[format]; b += 2) {
+                double power = (double)grid[format] * grid[format] * (a * a + b * b);
+                int known = 0;
+
+                for (t = 0; t < rings; t++)
+                    known |= radius[t] == power;
+                if (!known)
+                    radius[rings++] = power;
+            }
+        for (a = 0; a < rings; a++)
+            for (b = a + 1; b < rings; b++)
+                if (radius[b] < radius[a]) {
+                    double swap = radius[a];
+
+                    radius[a] = radius[b];
+                    radius[b] = swap;
+                }
+        for (t = 0; t < rings; t++) {
+            uint32_t ring = (uint32_t)radius[t];
+            uint32_t threshold;
+
+            expect(ldbm_mimo_ring(ring, format) == ring, "a point on a ring takes that ring");
+            if (t + 1 == rings)
+                continue;
+            threshold = (uint32_t)ceil(pow((sqrt(radius[t]) + sqrt(radius[t + 1])) / 2.0, 2.0));
+            expect(ldbm_mimo_ring(threshold, format) == (uint32_t)radius[t + 1], "a threshold takes the outer ring");
+            expect(ldbm_mimo_ring(threshold - 1, format) == ring, "below a threshold takes the inner ring");
+        }
+        expect(ldbm_mimo_ring(0, format) == (uint32_t)radius[0], "zero power takes the inner ring");
+        expect(ldbm_mimo_ring(4000000, format) == (uint32_t)radius[rings - 1], "a large power takes the outer ring");
+    }
+}
+
+static void snapshot_spike(ldbm_mimo_snapshot *snap, int filter, int tap, int value)
+{
+    snap->re[filter][tap] = value;
+}
+
+static void test_mimo_checks(void)
+{
+    ldbm_mimo_snapshot snap;
+    int tap;
+
+    memset(&snap, 0, sizeof(snap));
+    snap.sing_thresh = 4096;
+    snap.centre_thresh = 16;
+    expect(!ldbm_mimo_singular(&snap), "zero taps are not singular");
+    expect(ldbm_mimo_off_centre(&snap) == 0, "zero taps are centred");
+
+    snapshot_spike(&snap, 0, 7, 8192);
+    snapshot_spike(&snap, 3, 7, 8192);
+    expect(!ldbm_mimo_singular(&snap), "the centre spike is not singular");
+    expect(ldbm_mimo_off_centre(&snap) == 0, "the centre spike is centred");
+
+    memset(&snap, 0, sizeof(snap));
+    snap.sing_thresh = 4096;
+    snapshot_spike(&snap, 0, 7, 8192);
+    snapshot_spike(&snap, 2, 6, 8192);
+    expect(ldbm_mimo_singular(&snap), "both outputs on x are singular");
+    snap.sing_thresh = 0;
+    expect(!ldbm_mimo_singular(&snap), "THRESH 0 turns the check off");
+
+    /* an off-diagonal pair is a polarization swap, not a singularity */
+    memset(&snap, 0, sizeof(snap));
+    snap.sing_thresh = 65535;
+    snapshot_spike(&snap, 1, 7, 5000);
+    snapshot_spike(&snap, 2, 7, -5000);
+    expect(!ldbm_mimo_singular(&snap), "a swap is not singular");
+
+    for (tap = 0; tap < LDBM_MIMO_TAPS; tap++) {
+        int offset = tap - LDBM_MIMO_CENTRE;
+
+        memset(&snap, 0, sizeof(snap));
+        snap.centre_thresh = 16;
+        snapshot_spike(&snap, 0, tap, 6000);
+        snapshot_spike(&snap, 3, tap, -6000);
+        expect(ldbm_mimo_off_centre(&snap) == (offset > 2 ? 1 : offset < -2 ? -1 : 0),
+               "centering at a threshold of one symbol");
+        snap.centre_thresh = 8;
+        expect(ldbm_mimo_off_centre(&snap) == (offset > 1 ? 1 : offset < -1 ? -1 : 0),
+               "centering at a threshold of one tap");
+    }
+}
+
+static void mimo_settings(ldbm_mimo_cfg *cfg, int mode)
+{
+    memset(cfg, 0, sizeof(*cfg));
+    cfg->taps = 15;
+    cfg->mode = mode;
+    cfg->mu_shift = 9;
+    cfg->cma_r2 = 524288;
+    cfg->sing_thresh = 4096;
+    cfg->centre_thresh = 16;
+    cfg->centre_en = 1;
+}
+
+static void zero_word(ldbm_word *word)
+{
+    memset(word, 0, sizeof(*word));
+    word->valid = 1;
+}
+
+/* with a zero input the errors vanish, so only the checks change the taps */
+static void test_mimo_actions(void)
+{
+    static ldbm_mimo mimo;
+    static ldbm_word word;
+    ldbm_cplx x[LDBM_MAX_SYMS];
+    ldbm_cplx y[LDBM_MAX_SYMS];
+    ldbm_mimo_cfg cfg;
+    int token;
+    int restart_word = -1;
+    int drop_word = -1;
+    int n;
+
+    mimo_settings(&cfg, 1);
+    cfg.init_spike = 0;
+    ldbm_mimo_init(&mimo, 16);
+    ldbm_mimo_host_write(&mimo, 0, 7, 8192);
+    ldbm_mimo_host_write(&mimo, 2, 6, 8192);
+    ldbm_mimo_host_write(&mimo, 0, 6, 1000);
+    ldbm_mimo_host_write(&mimo, 1, 8, (uint32_t)(300 & 0xffff) | ((uint32_t)(-200 & 0xffff) << 16));
+    ldbm_mimo_request_init(&mimo);
+    zero_word(&word);
+    for (n = 0; n < 400; n++) {
+        ldbm_mimo_step(&mimo, &cfg, &word, x, y, &token);
+        if ((mimo.events & LDBM_MIMO_RESTART) && restart_word < 0)
+            restart_word = n;
+    }
+    expect(restart_word == 104 && mimo.restarts == 1, "one restart at the first undiscarded update");
+    expect(mimo.acc_re[3][7] == 8192 * 256 && mimo.acc_re[3][8] == 1000 * 256, "yy reloaded from xx reversed");
+    expect(mimo.acc_re[2][6] == -300 * 256 && mimo.acc_im[2][6] == -200 * 256, "yx reloaded from -conj(xy) reversed");
+    expect(mimo.acc_re[2][7] == 0 && mimo.acc_re[0][7] == 8192 * 256, "x row kept");
+    expect(mimo.drops == 0 && mimo.repeats == 0, "no shift when the restart is taken");
+
+    mimo_settings(&cfg, 2);
+    cfg.init_spike = 0;
+    ldbm_mimo_init(&mimo, 16);
+    ldbm_mimo_host_write(&mimo, 0, 10, 8192);
+    ldbm_mimo_host_write(&mimo, 3, 10, 8192);
+    ldbm_mimo_host_write(&mimo, 1, 14, 77);
+    ldbm_mimo_request_init(&mimo);
+    for (n = 0; n < 400; n++) {
+        ldbm_mimo_step(&mimo, &cfg, &word, x, y, &token);
+        if ((mimo.events & LDBM_MIMO_DROP) && drop_word < 0)
+            drop_word = n;
+    }
+    expect(drop_word == 104 && mimo.drops == 1 && mimo.repeats == 0, "one drop brings late taps within a symbol");
+    expect(mimo.acc_re[0][8] == 8192 * 256 && mimo.acc_re[3][8] == 8192 * 256 && mimo.acc_re[0][10] == 0,
+           "all filters shifted down by one symbol");
+    expect(mimo.acc_re[1][12] == 77 * 256 && mimo.acc_re[1][14] == 0, "the last two taps cleared");
+
+    mimo_settings(&cfg, 2);
+    cfg.init_spike = 0;
+    ldbm_mimo_init(&mimo, 16);
+    ldbm_mimo_host_write(&mimo, 0, 3, 8192);
+    ldbm_mimo_host_write(&mimo, 3, 3, 8192);
+    ldbm_mimo_request_init(&mimo);
+    for (n = 0; n < 400; n++)
+        ldbm_mimo_step(&mimo, &cfg, &word, x, y, &token);
+    expect(mimo.repeats == 1 && mimo.drops == 0, "one repeat brings early taps within a symbol");
+    expect(mimo.acc_re[0][5] == 8192 * 256 && mimo.acc_re[0][3] == 0, "all filters shifted up by one symbol");
+
+    mimo_settings(&cfg, 2);
+    cfg.centre_en = 0;
+    cfg.init_spike = 0;
+    ldbm_mimo_init(&mimo, 16);
+    ldbm_mimo_host_write(&mimo, 0, 3, 8192);
+    ldbm_mimo_request_init(&mimo);
+    for (n = 0; n < 400; n++)
+        ldbm_mimo_step(&mimo, &cfg, &word, x, y, &token);
+    expect(mimo.repeats == 0 && mimo.restarts == 0, "no shift with EN clear and no restart in mode 2");
+}
+
+/* rows written in one mode are discarded when applied in the other */
+static void test_mimo_modes(void)
+{
+    static ldbm_mimo mimo;
+    static ldbm_word word;
+    ldbm_cplx x[LDBM_MAX_SYMS];
+    ldbm_cplx y[LDBM_MAX_SYMS];
+    int32_t before[LDBM_MIMO_TAPS];
+    ldbm_mimo_cfg cfg;
+    int token;
+    int held = 1;
+    int moved_before = 0;
+    int n;
+    int j;
+
+    mimo_settings(&cfg, 1);
+    cfg.sing_thresh = 0;
+    cfg.centre_en = 0;
+    ldbm_mimo_init(&mimo, 16);
+    for (n = 0; n < 300; n++) {
+        random_word(&word, 16, 200);
+        if (n == 150)
+            cfg.mode = 2;
+        if (n == 157)
+            memcpy(before, mimo.acc_re[0], sizeof(before));
+        ldbm_mimo_step(&mimo, &cfg, &word, x, y, &token);
+        if (n == 157) {
+            moved_before = memcmp(before, mimo.acc_re[0], sizeof(before)) != 0;
+            memcpy(before, mimo.acc_re[0], sizeof(before));
+        }
+        if (n > 157 && n < 253)
+            for (j = 0; j < LDBM_MIMO_TAPS; j++)
+                held &= mimo.acc_re[0][j] == before[j];
+        if (n == 253)
+            expect(memcmp(before, mimo.acc_re[0], sizeof(before)) != 0,
+                   "the first row written in mode 2 is applied");
+    }
+    expect(moved_before, "the last row applied in mode 1 changes the taps");
+    expect(held, "rows in flight at a change from mode 1 to 2 are discarded");
+}
+
+static void test_cpr_cordic(void)
+{
+    static const int32_t table[12] = {8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5};
+    int worst = 0;
+    int i;
+
+    for (i = 0; i < 12; i++)
+        expect(table[i] == (int32_t)floor(65536.0 * atan(ldexp(1.0, -i)) / 6.283185307179586 + 0.5),
+               "cordic constants from atan(2^-i)");
+    expect(ldbm_cpr_angle(0, 0) == 18177, "an all-zero sum gives 18177");
+    for (i = 0; i < 2000; i++) {
+        int32_t re = random_range(-2000000, 2000000);
+        int32_t im = random_range(-2000000, 2000000);
+        double exact = atan2((double)im, (double)re) / 6.283185307179586 * 65536.0;
+        int error = (int)((ldbm_cpr_angle(re, im) - (uint32_t)(int32_t)floor(exact + 0.5)) & 0xffff);
+
+        if (error > 32768)
+            error = 65536 - error;
+        if (abs(re) + abs(im) > 4096 && error > worst)
+            worst = error;
+    }
+    expect(worst <= 8, "cordic angle within 8 LSB of atan2");
+    expect(ldbm_cpr_refined(0, 0x4000 + 100) == 100, "a quarter turn is taken off");
+    expect(ldbm_cpr_refined(0x3000, 0x0800) == 0x4800, "the angle moves to the branch of theta");
+    expect(ldbm_cpr_refined(0xf000, 0x0800) == 0x0800, "within an eighth of a turn across zero");
+    expect(ldbm_cpr_refined(0x0100, 0xe200) == 0xe200, "an angle within an eighth is kept");
+    expect(ldbm_cpr_refined(0xf000, 0x1000) == 0xd000, "an angle exactly an eighth above goes an eighth below");
+}
+
+/* 64QAM through a carrier with steps, one word per call */
+static double cpr_qam64_run(int lanes, int words, const double *phase, double noise, long *slips, int *turns,
+                            int thresh)
+{
+    static ldbm_cpr cpr;
+    ldbm_cplx sent[2][LDBM_MAX_SYMS];
+    ldbm_cplx previous[2][LDBM_MAX_SYMS];
+    ldbm_cplx x[LDBM_MAX_SYMS];
+    ldbm_cplx y[LDBM_MAX_SYMS];
+    ldbm_cplx out_x[LDBM_MAX_SYMS];
+    ldbm_cplx out_y[LDBM_MAX_SYMS];
+    ldbm_cplx rot[LDBM_MAX_UPD];
+    ldbm_cplx err_x[LDBM_MAX_UPD];
+    ldbm_cplx err_y[LDBM_MAX_UPD];
+    ldbm_cpr_cfg cfg = {1, 2, 7, 0};
+    double worst = 0;
+    int syms = lanes / 2;
+    int token;
+    int n;
+    int k;
+    int pol;
+
+    cfg.slip_thresh = thresh;
+    ldbm_cpr_init(&cpr, lanes, lanes / 4 < 16 ? lanes / 4 : 16, 0, 11);
+    ldbm_cpr_commit_now(&cpr, &cfg);
+    for (k = 0; k < LDBM_MAX_UPD; k++) {
+        rot[k].re = 2048;
+        rot[k].im = 0;
+    }
+    for (n = 0; n < words; n++) {
+        for (pol = 0; pol < 2; pol++)
+            for (k = 0; k < syms; k++) {
+                ldbm_cplx *z = pol ? &y[k] : &x[k];
+                double c = cos(phase[n]);
+                double s = sin(phase[n]);
+
+                previous[pol][k] = sent[pol][k];
+                sent[pol][k].re = (2 * random_range(-4, 3) + 1) * 128;
+                sent[pol][k].im = (2 * random_range(-4, 3) + 1) * 128;
+                z->re = (int32_t)floor(sent[pol][k].re * c - sent[pol][k].im * s + random_gauss(noise) + 0.5);
+                z->im = (int32_t)floor(sent[pol][k].im * c + sent[pol][k].re * s + random_gauss(noise) + 0.5);
+            }
+        if (!ldbm_cpr_step(&cpr, &cfg, x, y, rot, 0, out_x, out_y, &token, err_x, err_y))
+            continue;
+
+        /* output word n-1 against its symbols turned by the output quarter turn */
+        for (pol = 0; pol < 2; pol++) {
+            const ldbm_cplx *out = pol ? out_y : out_x;
+            double best = 1e30;
+            int turn;
+
+            for (turn = 0; turn < 4; turn++) {
+                double total = 0;
+
+                for (k = 0; k < syms; k++) {
+                    ldbm_cplx a = previous[pol][k];
+                    ldbm_cplx t = a;
+                    int r;
+
+                    for (r = 0; r < turn; r++) {
+                        int32_t swap = t.re;
+
+                        t.re = -t.im;
+                        t.im = swap;
+                    }
+                    total += fabs((double)out[k].re - t.re) + fabs((double)out[k].im - t.im);
+                }
+                if (total < best) {
+                    best = total;
+                    turns[n - 1] = turn;
+                }
+            }
+            if (best / syms > worst && n > 4 && (n + 2) % 100 > 4)
+                worst = best / syms;
+        }
+    }
+    slips[0] = cpr.slip_total[0];
+    slips[1] = cpr.slip_total[1];
+    return worst;
+}
+
+static void test_cpr_refinement(void)
+{
+    static double phase[400];
+    static int turns[400];
+    long slips[2];
+    double worst;
+    int n;
+
+    /* a static carrier halfway between test phases, noiseless */
+    for (n = 0; n < 400; n++)
+        phase[n] = (17.5 / 128.0 - 0.125) * 6.283185307179586;
+    worst = cpr_qam64_run(64, 60, phase, 0.0, slips, turns, 0x1c00);
+    expect(worst < 6.0, "refined 64QAM output within a few LSB halfway between test phases");
+    expect(slips[0] == 0 && slips[1] == 0, "no slip on a static carrier");
+
+    /* steps of +47, -47 and +137 degrees each count once and turn the output by +90, -90 and 180 */
+    for (n = 0; n < 400; n++)
+        phase[n] = (10.0 + (n >= 100 ? 47.0 : 0.0) - (n >= 200 ? 47.0 : 0.0) + (n >= 300 ? 137.0 : 0.0)) *
+                   6.283185307179586 / 360.0;
+    worst = cpr_qam64_run(64, 400, phase, 8.0, slips, turns, 0x1c00);
+    expect(slips[0] == 3 && slips[1] == 3, "three carrier steps count three slips");
+    expect(turns[90] == turns[50] && turns[150] == (turns[90] + 1) % 4 && turns[250] == turns[90] &&
+               turns[350] == (turns[250] + 2) % 4,
+           "the output turns by +90, -90 and 180 degrees");
+    expect(worst < 40.0, "output near the sent symbols between steps");
+
+    /* THRESH 0 counts every group except the first step, above 0x2000 none */
+    worst = cpr_qam64_run(64, 50, phase, 8.0, slips, turns, 0);
+    expect(slips[0] == 49 * 4 - 1 && slips[1] == 49 * 4 - 1, "THRESH 0 counts every group after the first");
+    worst = cpr_qam64_run(64, 400, phase, 8.0, slips, turns, 0x2001);
+    expect(slips[0] == 0 && slips[1] == 0, "THRESH above 0x2000 counts none");
+}
+
 int ldbm_selftest(void)
 {
     checks = 0;
@@ -265,6 +638,12 @@ int ldbm_selftest(void)
     test_round_trip(256, 43.0);
     test_ingress_identity(16);
     test_ingress_identity(256);
+    test_mimo_rings();
+    test_mimo_checks();
+    test_mimo_actions();
+    test_mimo_modes();
+    test_cpr_cordic();
+    test_cpr_refinement();
     test_chain(16);
     test_chain(64);
     test_chain(256);

@@ -274,6 +274,13 @@ void top_model_write(void *handle, int address, int data)
     case 0x0808:
         chain->direct.mimo.cma_r2 = d & 0xfffff;
         break;
+    case 0x080c:
+        chain->direct.mimo.sing_thresh = (int)(d & 0xffff);
+        break;
+    case 0x0818:
+        chain->direct.mimo.centre_thresh = (int)(d & 0xff);
+        chain->direct.mimo.centre_en = (d >> 8) & 1;
+        break;
     case 0x0810:
         model->mimo_filter = d & 3;
         model->mimo_tap = (d >> 8) & 15;
@@ -291,6 +298,9 @@ void top_model_write(void *handle, int address, int data)
         break;
     case 0x0a00:
         chain->shadow.cpr_m1 = d & 7;
+        break;
+    case 0x0a04:
+        chain->direct.cpr_slip = (int)(d & 0xffff);
         break;
     case 0x0b00:
         chain->shadow.format = d & 3;
