@@ -28,6 +28,8 @@ SEC_STRIDE = 0x80
 MIMO_CTRL = 0x0800
 MIMO_TAPS = 0x0804
 MIMO_CMA_R2 = 0x0808
+MIMO_TAP_SEL = 0x0810
+MIMO_TAP_DATA = 0x0814
 FOE_CTRL = 0x0900
 CPR_WIN = 0x0A00
 FORMAT = 0x0B00
@@ -66,6 +68,57 @@ def section_writes(section, disp, taps, gamma, bypass):
     return writes
 
 
+class ProfiledChannel(channel.LinearChannel):
+    """Linear channel with an extra carrier phase given per sample."""
+
+    def __init__(self, extra, start_phase, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.extra = extra
+        self.phase = start_phase
+        self.sample = 0
+
+    def carrier_phase(self, count):
+        phase = super().carrier_phase(count)
+        index = self.sample + np.arange(count)
+        self.sample += count
+        return phase + self.extra(index // wf.SPS)
+
+
+def phase_profile(case):
+    """Extra carrier phase in radians of a symbol index, from the case's drift, steps and boundaries."""
+    drift = case.get("phase_drift")
+    steps = case.get("phase_steps")
+    boundaries = case.get("phase_boundaries")
+
+    def extra(symbol):
+        phase = np.zeros(len(symbol))
+        if drift:
+            start_deg, end_deg, first, last = floats(drift)
+            fraction = np.clip((symbol - first) / (last - first), 0.0, 1.0)
+            phase += np.deg2rad(start_deg + (end_deg - start_deg) * fraction)
+        if steps:
+            for step in steps.split(","):
+                at, degrees = step.split(":")
+                phase += np.where(symbol >= int(at), np.deg2rad(float(degrees)), 0.0)
+        if boundaries:
+            # midpoint between test phases b and b+1, each held for a stretch of symbols
+            hold = int(boundaries)
+            b = (symbol // hold) % 32
+            phase += 2 * np.pi * (b - 16 + 0.5) / 128.0
+        return phase
+
+    return extra
+
+
+def mimo_start_writes(start):
+    """Host taps of a singular start: both outputs on X, Y at zero lag or one symbol late."""
+    late = {"sing0": 7, "sing1": 9}[start]
+    writes = []
+    for filter_index, tap, value in ((0, 7, 8192), (2, late, 8192)):
+        writes += [(MIMO_TAP_SEL, filter_index | (tap << 8)), (MIMO_TAP_DATA, value)]
+    return writes
+
+
 def register_plan(case, lanes):
     disp = float(case["disp"])
     section_disp = float(case["section_disp"])
@@ -88,11 +141,12 @@ def register_plan(case, lanes):
             first += section_writes(section, section_disp, taps, gamma, False)
         else:
             first += section_writes(section, 0.0, 25, 0, True)
+    spike = 0 if "mimo_start" in case else 1 << 9
     first += [(MIMO_TAPS, 15),
-              (MIMO_CTRL, int(case.get("mu_shift", 7)) | (1 << 9)),
-              (MIMO_CMA_R2, 524288),
-              (FOE_CTRL, 4 | (4 << 8) | (1 << 16)),
-              (CPR_WIN, 7),
+              (MIMO_CTRL, int(case.get("mu_shift", 7)) | spike),
+              (MIMO_CMA_R2, int(case.get("cma_r2", 524288))),
+              (FOE_CTRL, int(case.get("foe_ctrl", "0x10404"), 0)),
+              (CPR_WIN, int(case.get("cpr_win", 7))),
               (FORMAT, wf.FORMATS[case["format"]]["code"]),
               (LLR_SCALE, 256)]
 
@@ -100,7 +154,15 @@ def register_plan(case, lanes):
     swap_bulk = float(case["swap_bulk"])
     second = [(CD_DISP, int(coefs.round_half_up(swap_bulk)) & 0xFFFF)]
     second += section_writes(0, disp - swap_bulk - (active - 1) * section_disp, taps, gamma, False)
-    return first, second
+    if "mimo_start" in case:
+        first += mimo_start_writes(case["mimo_start"])
+
+    # decision-directed step, written while no word is in flight
+    third = []
+    if "dd_at" in case:
+        third = [(MIMO_CTRL, int(case.get("dd_mu_shift", case.get("mu_shift", 7)))),
+                 (FOE_CTRL, int(case.get("dd_foe_ctrl", "0x404"), 0))]
+    return first, second, third
 
 
 def write_case(name, case):
@@ -109,16 +171,17 @@ def write_case(name, case):
     fmt = case["format"]
     symbols = words * lanes // wf.SPS + SPARE_SYMBOLS
     jones = wf.rotation_matrix(np.random.default_rng(int(case["jones_seed"])))
-    link = channel.LinearChannel(fmt, float(case["disp"]), float(case["snr_db"]), float(case["offset_hz"]),
-                                 0.0, jones, int(case["seed"]))
+    link = ProfiledChannel(phase_profile(case), np.deg2rad(float(case.get("carrier_deg", 0.0))), fmt,
+                           float(case["disp"]), float(case["snr_db"]), float(case["offset_hz"]),
+                           float(case.get("linewidth_hz", 0.0)), jones, int(case["seed"]))
     # files are written under a temporary name and renamed, because a run may be reading them
     base = os.path.join(OUT, name)
     temporary = os.path.join(OUT, ".%s.%d" % (name, os.getpid()))
     channel.write_record(temporary, link, symbols)
 
-    first, second = register_plan(case, lanes)
+    first, second, third = register_plan(case, lanes)
     with open(temporary + ".regs", "w") as handle:
-        for phase, writes in ((1, first), (2, second)):
+        for phase, writes in ((1, first), (2, second), (3, third)):
             for address, data in writes:
                 handle.write("%d %04x %08x\n" % (phase, address, data))
 
@@ -137,7 +200,11 @@ def write_case(name, case):
         for pol, value in enumerate(floats(case["q_phase_deg"])):
             handle.write("q_phase%d=%.12g\n" % (pol, np.deg2rad(value)))
         handle.write("clip_gain=%s\n" % case.get("clip_gain", "1"))
-        for key in ("ctrl", "tr_start", "reset_words", "measure_words", "mimo_init"):
+        if "mimo_start" in case:
+            handle.write("mimo_init=1\n")
+        for key in ("ctrl", "tr_start", "reset_words", "measure_words", "mimo_init", "loops", "dd_at",
+                    "ctrl_dd", "min_snr_db10", "max_ser_ppm", "expect_slips", "expect_turns",
+                    "expect_restarts"):
             if key in case:
                 handle.write("%s=%s\n" % (key, case[key]))
         for index, burst in enumerate(b for b in bursts.split(",") if b):

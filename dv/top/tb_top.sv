@@ -18,6 +18,9 @@ module tb_top;
   localparam logic [15:0] A_CNT_CLIP = 16'h0080;
   localparam logic [15:0] A_CNT_OVERFLOW = 16'h0090;
   localparam logic [15:0] A_CNT_PARTIAL = 16'h0094;
+  localparam logic [15:0] A_CNT_CMA_RESTART = 16'h009C;
+  localparam logic [15:0] A_CNT_SLIP_X = 16'h00A0;
+  localparam logic [15:0] A_CNT_SLIP_Y = 16'h00A4;
   localparam logic [15:0] A_TR_PHASE = 16'h0224;
   localparam logic [15:0] A_MIMO_CTRL = 16'h0800;
   localparam logic [15:0] A_FOE_FREQ = 16'h0904;
@@ -560,6 +563,109 @@ module tb_top;
     if (latency_max - latency_min > 1) fail("latency varies by more than the block parity");
   endtask
 
+  // counter against the model and, when the case gives one, against the expected count
+  task automatic expect_count(input logic [15:0] address, input int model_count, input int expected,
+                              input string what);
+    logic [31:0] data;
+    apb_read(address, data);
+    checks++;
+    if (data != 32'(model_count))
+      fail($sformatf("%s counter reads %0d, the model counted %0d", what, data, model_count));
+    if (expected >= 0) begin
+      checks++;
+      if (model_count != expected)
+        fail($sformatf("%s: %0d counted, the case expects %0d", what, model_count, expected));
+    end
+  endtask
+
+  // loop cases: blind start, optional decision-directed step on a drained chain, then the figures
+  task automatic loops_case(input int tr_start);
+    int words;
+    int dd_at;
+    int measure_words;
+    int format;
+    real snr[2];
+    int symbol_errors[2];
+    int symbols[2];
+    int turns[2];
+    int distinct[2];
+    int expected_restarts;
+    int expected_slips;
+    int expected_turns;
+    logic [31:0] data;
+
+    words = adc_cfg_int("words", 0);
+    dd_at = adc_cfg_int("dd_at", 0);
+    format = adc_cfg_int("format", 0);
+    measure_words = adc_cfg_int("measure_words", words / 4);
+    expected_restarts = adc_cfg_int("expect_restarts", -1);
+    expected_slips = adc_cfg_int("expect_slips", -1);
+    expected_turns = adc_cfg_int("expect_turns", -1);
+
+    // a new FORMAT holds LLR_EN low until its token has left, so LLRs start on a drained chain
+    start_phase(tr_start);
+    segment = 1;
+    wait_commit_done(20);
+    wait_clocks(800);
+    apb_write(A_CTRL, 32'(adc_cfg_int("ctrl", 32'h3E) | 2));
+    if (dd_at > 0) begin
+      run_words(dd_at, 20, READY_ALWAYS);
+      wait_clocks(800);
+      load_registers(3);
+      apb_write(A_CTRL, 32'(adc_cfg_int("ctrl_dd", 32'h7E)));
+    end
+    segment = 2;
+    run_words(words - words_sent, 20, READY_ALWAYS);
+
+    wait_clocks(600);
+    for (int which = 0; which <= Q_TR; which++) begin
+      checks++;
+      if (top_model_pending(model, which) != 0)
+        fail($sformatf("model queue %0d still holds %0d entries after the drain", which,
+                       top_model_pending(model, which)));
+    end
+
+    // the sink stays ready, because the chain model has no output FIFO to overflow
+    apb_expect(A_CNT_OVERFLOW, 32'hFFFF_FFFF, 32'h0);
+    expect_count(A_CNT_CMA_RESTART, top_model_count(model, 0), expected_restarts, "CMA restart");
+    expect_count(A_CNT_SLIP_X, top_model_count(model, 1), -1, "slip X");
+    expect_count(A_CNT_SLIP_Y, top_model_count(model, 2), -1, "slip Y");
+    if (expected_slips >= 0) begin
+      checks++;
+      if (top_model_count(model, 1) + top_model_count(model, 2) != expected_slips)
+        fail($sformatf("%0d slips counted on X and Y, the case expects %0d",
+                       top_model_count(model, 1) + top_model_count(model, 2), expected_slips));
+    end
+    apb_read(A_IRQ_STATUS, data);
+    checks++;
+    if (data[3] !== (top_model_count(model, 0) != 0) ||
+        data[5] !== (top_model_count(model, 1) + top_model_count(model, 2) != 0))
+      fail($sformatf("IRQ_STATUS %h against %0d restarts and %0d slips", data,
+                     top_model_count(model, 0), top_model_count(model, 1) + top_model_count(model, 2)));
+
+    for (int which = 0; which < 2; which++)
+      if (top_model_analyse_any(model, which, words - measure_words - 32, words - 32, format, snr[which],
+                                symbol_errors[which], symbols[which], turns[which], distinct[which]) != 0)
+        fail("analysis of the output failed");
+    $display("result %s: design SNR %0.2f dB, %0d symbol errors in %0d, %0d quarter turns; model SNR %0.2f dB",
+             name, snr[0], symbol_errors[0], symbols[0], turns[0], snr[1]);
+    checks++;
+    if (snr[0] != snr[1] || symbol_errors[0] != symbol_errors[1] || turns[0] != turns[1])
+      fail("design and model figures differ");
+    checks++;
+    if (distinct[0] == 0) fail("both outputs carry the same polarization");
+    checks++;
+    if (snr[0] * 10.0 < real'(adc_cfg_int("min_snr_db10", 100)) ||
+        longint'(symbol_errors[0]) * 1000000 > longint'(adc_cfg_int("max_ser_ppm", 1000)) * symbols[0])
+      fail($sformatf("SNR %0.2f dB with %0d symbol errors in %0d is below the case's limits", snr[0],
+                     symbol_errors[0], symbols[0]));
+    if (expected_turns >= 0) begin
+      checks++;
+      if (turns[0] != expected_turns)
+        fail($sformatf("output turned %0d times, the case expects %0d", turns[0], expected_turns));
+    end
+  endtask
+
   initial begin
     int words;
     int phase_a_words;
@@ -596,6 +702,12 @@ module tb_top;
     wait_clocks(5);
     @(negedge clk);
     rst_n = 1'b1;
+    if (adc_cfg_int("loops", 0) != 0) begin
+      loops_case(tr_start);
+      if (errors != 0 || checks == 0) $fatal(1, "tb_top: %0d errors", errors);
+      $display("PASS %s checks=%0d", name, checks);
+      $finish;
+    end
     start_phase(tr_start);
     segment = 0;
     run_words(phase_a_words, 30, READY_RANDOM);

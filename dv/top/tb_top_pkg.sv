@@ -76,6 +76,23 @@ package tb_top_pkg;
     output int bits
   );
 
+  import "DPI-C" function int top_model_analyse_any(
+    input chandle model,
+    input int which,
+    input int first_word,
+    input int last_word,
+    input int format,
+    output real snr_db,
+    output int symbol_errors,
+    output int symbols,
+    output int turns,
+    output int distinct
+  );
+  import "DPI-C" function int top_model_count(
+    input chandle model,
+    input int which
+  );
+
   chandle model;
   // low until the first reset, while the design runs from its power-up state
   bit scoreboard_on;

@@ -814,3 +814,202 @@ int top_model_analyse(void *handle, int which, int first_word, int last_word, do
 #ifdef __cplusplus
 }
 #endif
+
+/* restarts, slips on x and slips on y counted by the model */
+int top_model_count(void *handle, int which)
+{
+    ldbm_chain *chain = &((top_model *)handle)->chain;
+
+    if (which == 0)
+        return (int)chain->mimo.restarts;
+    return (int)chain->cpr.slip_total[which == 1 ? 0 : 1];
+}
+
+/* odd level of one axis from its gray bits, sign bit first */
+static int axis_level(long symbol, int pol, int first, int bits_per_axis)
+{
+    static const int magnitude[3][4] = {{1, 1, 1, 1}, {3, 1, 3, 1}, {7, 5, 1, 3}};
+    int index = 0;
+    int level;
+    int b;
+
+    for (b = 1; b < bits_per_axis; b++)
+        index = 2 * index + sent_bit(symbol, pol, first + b);
+    level = magnitude[bits_per_axis - 1][index];
+    return sent_bit(symbol, pol, first) ? -level : level;
+}
+
+static int decide_level(double value, int levels)
+{
+    int k = (int)floor(value / 2.0);
+
+    if (k < -levels)
+        k = -levels;
+    if (k > levels - 1)
+        k = levels - 1;
+    return 2 * k + 1;
+}
+
+/*
+ * any format: the sent polarization and symbol lag of every output polarization are
+ * found on the first symbols of the window, the quarter turn is resolved for every
+ * block of 64 symbols against the sent symbols, and one gain per polarization is
+ * fitted. turns counts the changes of the quarter turn between blocks.
+ */
+int top_model_analyse_any(void *handle, int which, int first_word, int last_word, int format, double *snr_db,
+                          int *symbol_errors, int *symbols, int *turns, int *distinct)
+{
+    static const int grid_of[3] = {512, 256, 128};
+    top_model *model = (top_model *)handle;
+    record *rec = &model->source[which];
+    int syms = model->lanes / 2;
+    int bits_per_axis = format + 1;
+    int levels = 1 << format;
+    double grid = grid_of[format];
+    long first = (long)first_word * syms;
+    long last = (long)last_word * syms;
+    double signal = 0.0;
+    double noise = 0.0;
+    int chosen[2] = {0, 0};
+    int pol;
+
+    *symbol_errors = 0;
+    *symbols = 0;
+    *turns = 0;
+    if (sent_per_symbol != 2 * bits_per_axis || last_word > rec->words || first_word >= last_word) {
+        printf("analysis %s: words %d to %d asked, %ld symbol words held, %d bits per symbol for format %d\n",
+               which ? "model" : "design", first_word, last_word, rec->words, sent_per_symbol, format);
+        return -1;
+    }
+
+    for (pol = 0; pol < 2; pol++) {
+        double best_match = -1.0;
+        int best_pol = 0;
+        int best_lag = 0;
+        int last_quarter = -1;
+        double cr = 0.0;
+        double ci = 0.0;
+        double power = 0.0;
+        double a_re;
+        double a_im;
+        int tx;
+        int lag;
+        long m;
+        long block;
+
+        /* polarization and lag by the magnitude of the correlation, which ignores the quarter turn */
+        for (tx = 0; tx < 2; tx++)
+            for (lag = -syms - 64; lag <= syms + 64; lag++) {
+                double sum_re = 0.0;
+                double sum_im = 0.0;
+
+                for (m = first; m < first + 512 && m < last; m++) {
+                    long s = m + lag;
+                    long word = m / syms;
+                    ldbm_cplx z = rec->symbol[2 * syms * word + pol * syms + m % syms];
+                    int a_i;
+                    int a_q;
+
+                    if (s < 0 || s >= sent_symbols)
+                        continue;
+                    a_i = axis_level(s, tx, 0, bits_per_axis);
+                    a_q = axis_level(s, tx, bits_per_axis, bits_per_axis);
+                    sum_re += z.re * a_i + z.im * a_q;
+                    sum_im += z.im * a_i - z.re * a_q;
+                }
+                if (sum_re * sum_re + sum_im * sum_im > best_match) {
+                    best_match = sum_re * sum_re + sum_im * sum_im;
+                    best_pol = tx;
+                    best_lag = lag;
+                }
+            }
+        chosen[pol] = best_pol;
+
+        /* quarter turn per block, then the gain over the window */
+        for (block = first; block < last; block += 64) {
+            double sum_re = 0.0;
+            double sum_im = 0.0;
+            int quarter;
+
+            for (m = block; m < block + 64 && m < last; m++) {
+                long s = m + best_lag;
+                long word = m / syms;
+                ldbm_cplx z = rec->symbol[2 * syms * word + pol * syms + m % syms];
+                int a_i;
+                int a_q;
+
+                if (s < 0 || s >= sent_symbols)
+                    continue;
+                a_i = axis_level(s, best_pol, 0, bits_per_axis);
+                a_q = axis_level(s, best_pol, bits_per_axis, bits_per_axis);
+                sum_re += z.re * a_i + z.im * a_q;
+                sum_im += z.im * a_i - z.re * a_q;
+            }
+            quarter = ((int)floor(atan2(sum_im, sum_re) / (M_PI / 2.0) + 0.5) + 4) % 4;
+            if (last_quarter >= 0 && quarter != last_quarter)
+                (*turns)++;
+            last_quarter = quarter;
+
+            for (m = block; m < block + 64 && m < last; m++) {
+                long s = m + best_lag;
+                long word = m / syms;
+                ldbm_cplx z = rec->symbol[2 * syms * word + pol * syms + m % syms];
+                double zr = z.re;
+                double zi = z.im;
+                int k;
+
+                if (s < 0 || s >= sent_symbols)
+                    continue;
+                for (k = 0; k < quarter; k++) {
+                    double t = zr;
+
+                    zr = zi;
+                    zi = -t;
+                }
+                rec->symbol[2 * syms * word + pol * syms + m % syms].re = (int32_t)zr;
+                rec->symbol[2 * syms * word + pol * syms + m % syms].im = (int32_t)zi;
+            }
+        }
+
+        for (m = first; m < last; m++) {
+            long s = m + best_lag;
+            long word = m / syms;
+            ldbm_cplx z = rec->symbol[2 * syms * word + pol * syms + m % syms];
+            int a_i;
+            int a_q;
+
+            if (s < 0 || s >= sent_symbols)
+                continue;
+            a_i = axis_level(s, best_pol, 0, bits_per_axis);
+            a_q = axis_level(s, best_pol, bits_per_axis, bits_per_axis);
+            cr += z.re * a_i + z.im * a_q;
+            ci += z.im * a_i - z.re * a_q;
+            power += a_i * a_i + a_q * a_q;
+            *symbol_errors += decide_level(z.re / grid, levels) != a_i || decide_level(z.im / grid, levels) != a_q;
+            (*symbols)++;
+        }
+        a_re = cr / power;
+        a_im = ci / power;
+        for (m = first; m < last; m++) {
+            long s = m + best_lag;
+            long word = m / syms;
+            ldbm_cplx z = rec->symbol[2 * syms * word + pol * syms + m % syms];
+            int a_i;
+            int a_q;
+            double e_re;
+            double e_im;
+
+            if (s < 0 || s >= sent_symbols)
+                continue;
+            a_i = axis_level(s, best_pol, 0, bits_per_axis);
+            a_q = axis_level(s, best_pol, bits_per_axis, bits_per_axis);
+            e_re = z.re - (a_re * a_i - a_im * a_q);
+            e_im = z.im - (a_re * a_q + a_im * a_i);
+            noise += e_re * e_re + e_im * e_im;
+        }
+        signal += (a_re * a_re + a_im * a_im) * power;
+    }
+    *distinct = chosen[0] != chosen[1];
+    *snr_db = noise > 0.0 ? 10.0 * log10(signal / noise) : 99.0;
+    return 0;
+}
