@@ -435,8 +435,11 @@ decision-directed. A mode change takes effect at a valid word, and no update
 mixes two kinds of error. After a change between modes 1 and 2, the rows
 still in flight hold the error of the old mode, and their updates are
 discarded. The first update applied in the new mode is then the one from the
-first output word that left the filter under it, about 96 valid words after
-the change. A change to mode 3 uses the error queue from the next update on.
+first output word that left the filter under it. Without gaps near a change
+at input word c, output word n leaves in the clock of input word n + 11, so
+the rows of output words c − 96 to c − 13 are discarded (84 updates), and
+the first update applied is taken at the row stage at input word c + 84. A
+change to mode 3 uses the error queue from the next update on.
 A change from mode 3 back to mode 1 applies the rows in flight, which hold
 CMA errors, and a change from mode 3 to mode 2 discards them until rows with
 radius-directed errors arrive.
@@ -449,7 +452,7 @@ positions whatever the tap count) taken in the clock of every valid input
 word m, before the change of that clock. The check of snapshot m acts in the
 clock of valid input word w = m + 14. The stages between advance only on
 valid words, so gaps do not change the pairing. MIMO_SING.THRESH and
-MIMO_CENTRE.THRESH are taken in the clock of valid word m + 12.
+MIMO_CENTRE.THRESH are taken in the clock of valid word m + 11.
 
 A check acts only when, in the clock of word w, no INIT is served and no
 discard is pending, that is the count of valid words left before updates are
