@@ -13,4 +13,5 @@ rtl/ldb_cpr_dd.v
 rtl/ldb_cpr_cordic.v
 rtl/ldb_cpr_refine.v
 rtl/ldb_cpr.v
+dv/checkers/ldb_cpr_chk.sv
 dv/cpr/tb_cpr.sv

@@ -86,6 +86,18 @@ module tb_cpr_body #(
       .inc_slip_y    (slip_y)
   );
 
+  bind ldb_cpr ldb_cpr_chk #(
+      .GROUPS(LANES / 16)
+  ) u_cpr_chk (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cpr_valid_out(cpr_valid_out),
+      .cpr_token_out(cpr_token_out),
+      .cpr_err_valid(cpr_err_valid),
+      .inc_slip_x   (inc_slip_x),
+      .inc_slip_y   (inc_slip_y)
+  );
+
   // watchdog
   always @(posedge clk) begin
     if (cycle > MAX_CLOCKS + 100) $fatal(1, "%s: watchdog", name);
