@@ -113,7 +113,9 @@ known-issues list in the README carries it.
        whole FIR bank.
      - medium
      - Decision-aided refinement by the angle of the window sum of z·â*.
-     - Planned with the 64QAM refinement.
+     - ``cpr_windows``, ``cpr_boundary`` and ``cpr_walk``, exact against
+       the unit model. The effective SNR of 64QAM against double precision
+       has not been measured with the refinement.
    * - R12
      - Full-width simulation and a flat full-width synthesis do not fit the
        machines.
@@ -148,8 +150,8 @@ known-issues list in the README carries it.
      - high
      - The first-pass phases are unwrapped before the refinement sums over
        the window.
-     - Planned with the 64QAM refinement: a phase drift through 45° with
-       W = 64.
+     - ``cpr_drift45``: a drift from 30° to 60° with W = 64 counts no
+       slip and keeps the quarter turn.
    * - D2
      - A format commit accepted while LLRs are off is followed by lock,
        which enables LLRs in the old format before the token arrives, so a
