@@ -1,0 +1,420 @@
+Acquisition sequencer
+=====================
+
+The acquisition sequencer (``ldb_seq``) brings the receiver from a new
+signal to valid LLRs in automatic mode (CTRL.AUTO set) and takes it back to
+acquisition when lock is lost. It drives the sequencer-owned fields of
+CTRL_EFF (timing loop, FOE, CPR, MIMO mode and LLR enable) and the
+sequencer's SCAN_EST, starts the blind CD scan and asks the register block
+for a bulk bank update. It never commits the host shadow bank. In manual
+mode it stays in IDLE and the host values of the fields are in effect.
+
+States
+------
+
+Time-outs and dwells count valid ADC words (``adc_valid``) taken in the
+state. The count starts at zero in the first clock of the state, and a word
+in that clock counts. A decision taken in clock t changes the state at the
+edge that ends clock t, so the next state holds from clock t + 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Code
+     - Exit condition
+     - Next state
+     - Time-out
+   * - IDLE
+     - 0
+     - CTRL.AUTO set
+     - SIGNAL_DETECT
+     - none
+   * - SIGNAL_DETECT
+     - 1
+     - the signal count reaches 128
+     - CD_SCAN
+     - SEQ_TO_SIGNAL
+   * - CD_SCAN
+     - 2
+     - ``scan_done``, then the bank update done
+     - TIMING_LOCK
+     - SEQ_TO_SCAN
+   * - TIMING_LOCK
+     - 3
+     - the timing count reaches 64
+     - CMA
+     - SEQ_TO_TIMING
+   * - CMA
+     - 4
+     - 4,096 words since entry or since the last CMA restart
+     - FREQ_ACQ
+     - SEQ_TO_CMA
+   * - FREQ_ACQ
+     - 5
+     - 2^(FOE_CTRL.LOG2_AVG + 4) words
+     - RADIUS for 16QAM and 64QAM, DD for QPSK
+     - SEQ_TO_FREQ
+   * - RADIUS
+     - 6
+     - 2,048 words
+     - DD
+     - SEQ_TO_RADIUS
+   * - DD
+     - 7
+     - 2,048 words with no slip and the SNR-low input clear
+     - LOCKED
+     - SEQ_TO_DD
+   * - LOCKED
+     - 8
+     - a loss of lock
+     - SIGNAL_DETECT
+     - none
+
+The counts of the exit conditions are as follows.
+
+- The signal count increments on a valid word while the signal is present
+  and is cleared in any clock in which it is not. The signal is present
+  when STATUS.LOS is clear and at least one lane of ING_POWER is at or
+  above ING_LOS.THRESH.
+- The timing count is taken once per block, in each clock in which
+  ``cdb_bin_valid`` is high with ``cdb_bin_half`` high. It increments when
+  2·|TR_ERR| is at most SEQ_TR_ERR_MAX and is cleared otherwise.
+- The CMA and DD dwell counts restart from zero in a clock with
+  ``inc_cma_restart`` (CMA), or with a nonzero ``inc_slip_x`` or
+  ``inc_slip_y`` or the SNR-low input (DD).
+- The format that selects RADIUS is the active format (the one of the last
+  completed commit).
+
+A state times out in the clock in which its word count reaches its SEQ_TO
+value. A SEQ_TO value of zero disables that time-out. A time-out goes to
+SIGNAL_DETECT and pulses ``inc_reacq`` (CNT_REACQ), in every state that has
+one, SIGNAL_DETECT included.
+
+Actions on entry: CD_SCAN pulses ``scan_start`` in its first clock, CMA
+pulses ``seq_mimo_init`` in its first clock (the MIMO taps are loaded as by
+a MIMO_CTRL.INIT write), and LOCKED pulses ``ev_locked`` in its first clock.
+Leaving CD_SCAN before ``scan_done`` pulses ``scan_abort``.
+
+Effective fields
+----------------
+
+In automatic mode the register block takes these values from the sequencer
+(CTRL_EFF). They are registered with the state, so they change in the first
+clock of a state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - TR_EN
+     - MIMO_MODE
+     - FOE_EN
+     - CPR_EN
+     - LLR_EN
+   * - IDLE, SIGNAL_DETECT, CD_SCAN
+     - 0
+     - 0 (held)
+     - 0
+     - 0
+     - 0
+   * - TIMING_LOCK
+     - 1
+     - 0 (held)
+     - 0
+     - 0
+     - 0
+   * - CMA
+     - 1
+     - 1 (CMA)
+     - 0
+     - 0
+     - 0
+   * - FREQ_ACQ
+     - 1
+     - 1 (CMA)
+     - 1
+     - 0
+     - 0
+   * - RADIUS
+     - 1
+     - 2 (radius-directed)
+     - 1
+     - 1
+     - 0
+   * - DD
+     - 1
+     - 3 (decision-directed)
+     - 1
+     - 1
+     - 0
+   * - LOCKED
+     - 1
+     - 3 (decision-directed)
+     - 1
+     - 1
+     - 1
+
+STATUS.LOCKED is set in LOCKED. LLR enable falls in the first clock after
+LOCKED, and the packer then stops at a beat boundary, drops a partial beat
+and counts it in CNT_PARTIAL (output page, Enable). The first beat after the
+next lock has TUSER bit 2 set.
+
+Scan estimate and bulk dispersion
+---------------------------------
+
+At ``scan_done`` in CD_SCAN the sequencer loads its SCAN_EST with
+``scan_est`` at the edge that ends that clock, and from the next clock it
+holds ``seq_bank_req`` high until ``regs_bank_done``. The sequencer's
+SCAN_EST is zero after reset and changes only there.
+
+The register block takes the bank request in a clock in which no commit is
+pending or in flight and no COMMIT write is accepted. A bank update then
+runs as follows.
+
+1. The target is T = SCAN_EST − CD_SECSUM, the sequencer's estimate minus
+   the active section sum, saturated to 16 bits. If T equals CD_ACTIVE,
+   ``regs_bank_done`` pulses two clocks after the request was taken and
+   nothing else happens.
+2. Otherwise the coefficient generator writes the inactive bank with
+   ``cdc_disp`` = T.
+3. After ``cdc_done``, the bank is swapped at the first clock in which
+   ``cdb_bin_valid`` is high with ``cdb_bin_half`` low (clock 0 of a block
+   at the bank multiply), or at once while the input is stalled
+   (STATUS.STALL set and ``adc_valid`` low). The swap toggles the bank
+   select as a token does, keeps the active CD_TRIM and CD_EDGE, and loads
+   the timing correction as a token does. CD_ACTIVE takes T, and
+   ``regs_bank_done`` pulses in the clock of the swap.
+
+COMMIT_BUSY is set from the clock after the request is taken until the clock
+after ``regs_bank_done``, so shadow writes and COMMIT are refused meanwhile.
+A bank update does not set IRQ_STATUS.COMMIT_DONE.
+
+A host COMMIT in automatic mode derives the bulk dispersion the same way from
+the sequencer's SCAN_EST and the section sum being committed (interface
+specification, SCAN_EST). The timing correction is always formed from
+``cdc_disp`` and the shadow section sum, so after a bank update it equals
+SCAN_EST only while the shadow section fields equal the active ones.
+
+Loss of lock
+------------
+
+In LOCKED each of these causes is a loss of lock:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Condition
+   * - Loss of signal
+     - STATUS.LOS set.
+   * - Input stall
+     - STATUS.STALL set.
+   * - Clipping burst
+     - 16 consecutive words each with a clip total (the sum of the four
+       ``inc_clip_*`` counts) above ING_CTRL.CLIP_FREEZE. The counts of a
+       word are taken log2(L) + 1 clocks after the word, and a word at or
+       below the limit clears the run.
+   * - Slip rate
+     - The slips (``inc_slip_x`` plus ``inc_slip_y``) counted since the
+       start of the current window of 65,536 valid words exceed
+       SEQ_SLIP_MAX. The first window starts with LOCKED.
+   * - Timing error
+     - 16 consecutive block samples (taken as for the timing count) with
+       \|TR_ERR\| above SEQ_TR_ERR_MAX.
+   * - Low SNR
+     - The SNR-low input ``pmon_snr_low`` is high.
+
+A loss of lock goes to SIGNAL_DETECT, pulses ``ev_lock_lost``
+(IRQ_STATUS.LOCK_LOST) and ``inc_reacq``. The performance monitor is not
+built, so ``pmon_snr_low`` is tied low at the top and the low-SNR cause
+never fires.
+
+Loss of signal or an input stall in CD_SCAN to DD also returns to
+SIGNAL_DETECT, without a count or an event. In SIGNAL_DETECT they hold the
+signal count at zero.
+
+Format change and commits
+-------------------------
+
+A commit that changes the format keeps CTRL_EFF.LLR_EN low until its token
+has left the last unit (interface specification, Access rules). In the clock
+in which such a commit completes (``regs_format_done``), a sequencer in CMA,
+FREQ_ACQ, RADIUS, DD or LOCKED goes to CMA, without a count or an event, so
+that the equalizer and the phase recovery acquire the new format. Note that
+the register block refuses a format change while LLRs are enabled, so in
+automatic mode the format can be changed only before LOCKED.
+
+Commits are served by the register block in every state and mode. A commit
+pending while the input is stalled completes through ``commit_now`` (design
+description, Commit token), and a bank update pending at a stall swaps at
+once, so COMMIT_BUSY always ends.
+
+Priority
+--------
+
+When several conditions hold in one clock, the first in this list decides:
+
+1. CTRL.AUTO clear: IDLE from any state, without a count or an event.
+2. Loss of lock in LOCKED, or loss of signal or stall in CD_SCAN to DD.
+3. Format change completed.
+4. Time-out.
+5. Exit condition.
+
+Acquisition time
+----------------
+
+The figures are clocks at L = 256 without input gaps, so one valid word per
+clock, with the reset values of the registers. The budget is that of the
+acquisition target (valid signal to valid LLRs within 60,000 clocks, with
+5,000 ps/nm of unknown dispersion and a 2 GHz offset).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Budget
+     - Fixed by the design
+   * - Signal detect
+     - 512
+     - 128 words after the first power window above THRESH shows, about
+       210 after a signal appears
+   * - CD scan, coarse and fine
+     - 9,000
+     - 2,360 plus T_D (scan page, Sequence in blocks)
+   * - Bank generation and swap
+     - 200
+     - 53 for the generator plus up to 6
+   * - Timing lock
+     - 6,000
+     - at least 128 (64 blocks), otherwise the loop convergence
+   * - CMA
+     - 10,000
+     - 4,096
+   * - Frequency acquisition
+     - 2,000
+     - 256
+   * - Radius-directed
+     - 5,000
+     - 2,048 (16QAM and 64QAM only)
+   * - Decision-directed and phase lock
+     - 5,000
+     - at least 2,048
+   * - Total
+     - 37,712
+     - about 11,400 plus the timing loop convergence, then the chain
+       latency to the first LLR
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - Clock and synchronized reset.
+   * - ``cfg_ctrl_auto``
+     - in
+     - 1
+     - CTRL.AUTO.
+   * - ``adc_valid``
+     - in
+     - 1
+     - Valid ADC word.
+   * - ``st_los``, ``regs_stall``
+     - in
+     - 1
+     - STATUS.LOS and STATUS.STALL.
+   * - ``st_ing_power``, ``cfg_ing_los_thresh``
+     - in
+     - 80, 16
+     - ING_POWER of the four lanes and ING_LOS.THRESH.
+   * - ``inc_clip_xi`` to ``inc_clip_yq``
+     - in
+     - log2(L) + 1
+     - Clip counts of each word.
+   * - ``cfg_ing_ctrl_clip_freeze``
+     - in
+     - 8
+     - ING_CTRL.CLIP_FREEZE.
+   * - ``scan_bin_valid``, ``scan_bin_half``
+     - in
+     - 1
+     - ``cdb_bin_valid`` and ``cdb_bin_half``.
+   * - ``st_tr_err``
+     - in
+     - 16
+     - TR_ERR.
+   * - ``inc_slip_x``, ``inc_slip_y``
+     - in
+     - 9
+     - Slips counted by the CPR.
+   * - ``inc_cma_restart``
+     - in
+     - 1
+     - CMA singularity restart.
+   * - ``pmon_snr_low``
+     - in
+     - 1
+     - SNR below PMON_SNR_MIN, from the performance monitor.
+   * - ``cfg_foe_ctrl_log2_avg``
+     - in
+     - 4
+     - FOE_CTRL.LOG2_AVG.
+   * - ``regs_format_active``
+     - in
+     - 2
+     - Active format.
+   * - ``regs_format_done``
+     - in
+     - 1
+     - A commit that changed the format completed.
+   * - ``cfg_seq_to_*``, ``cfg_seq_slip_max``, ``cfg_seq_tr_err_max``
+     - in
+     - 16
+     - Sequencer registers.
+   * - ``scan_done``, ``scan_est``
+     - in
+     - 1, 16
+     - Scan result.
+   * - ``scan_start``, ``scan_abort``
+     - out
+     - 1
+     - Scan control.
+   * - ``seq_bank_req``, ``regs_bank_done``
+     - out, in
+     - 1
+     - Bank update request and completion.
+   * - ``seq_llr_en``, ``seq_tr_en``, ``seq_foe_en``, ``seq_cpr_en``
+     - out
+     - 1
+     - Sequencer values of the CTRL fields.
+   * - ``seq_mimo_mode``
+     - out
+     - 2
+     - Sequencer value of CTRL.MIMO_MODE.
+   * - ``seq_mimo_init``
+     - out
+     - 1
+     - Tap load at CMA entry.
+   * - ``seq_scan_est``
+     - out
+     - 16
+     - Sequencer value of SCAN_EST.
+   * - ``st_seq_state``, ``st_locked``
+     - out
+     - 4, 1
+     - STATUS.SEQ_STATE and STATUS.LOCKED.
+   * - ``inc_reacq``, ``ev_lock_lost``, ``ev_locked``
+     - out
+     - 1
+     - Reacquisition count, lock lost and lock reached.
+
+Reset puts the sequencer in IDLE with every output low and its SCAN_EST at
+zero.
