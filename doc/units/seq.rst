@@ -14,8 +14,10 @@ States
 
 Time-outs and dwells count valid ADC words (``adc_valid``) taken in the
 state. The count starts at zero in the first clock of the state, and a word
-in that clock counts. A decision taken in clock t changes the state at the
-edge that ends clock t, so the next state holds from clock t + 1.
+in that clock counts. Every count is a register, so a count updated in a
+clock takes part in decisions from the next clock on. A decision taken in
+clock t changes the state at the edge that ends clock t, so the next state
+holds from clock t + 1.
 
 .. list-table::
    :header-rows: 1
@@ -94,7 +96,15 @@ one, SIGNAL_DETECT included.
 Actions on entry: CD_SCAN pulses ``scan_start`` in its first clock, CMA
 pulses ``seq_mimo_init`` in its first clock (the MIMO taps are loaded as by
 a MIMO_CTRL.INIT write), and LOCKED pulses ``ev_locked`` in its first clock.
-Leaving CD_SCAN before ``scan_done`` pulses ``scan_abort``.
+Leaving CD_SCAN before ``scan_done`` pulses ``scan_abort`` in the first clock
+of the next state. ``inc_reacq`` and ``ev_lock_lost`` also pulse in the first
+clock of the state that follows the time-out or the loss.
+
+In manual mode ``scan_start`` follows the SCAN_CTRL.START write pulse
+(``host_scan_start``), and the sequencer marks that scan as the host's. Its
+``scan_done`` then pulses ``scan_host_done``, which loads the host SCAN_EST.
+A scan started by the sequencer clears the mark. In automatic mode the START
+write is ignored.
 
 Effective fields
 ----------------
@@ -186,8 +196,9 @@ runs as follows.
    the timing correction as a token does. CD_ACTIVE takes T, and
    ``regs_bank_done`` pulses in the clock of the swap.
 
-COMMIT_BUSY is set from the clock after the request is taken until the clock
-after ``regs_bank_done``, so shadow writes and COMMIT are refused meanwhile.
+COMMIT_BUSY is set from the clock after the request is taken through the
+clock of ``regs_bank_done``, so shadow writes and COMMIT are refused
+meanwhile.
 A bank update does not set IRQ_STATUS.COMMIT_DONE.
 
 A host COMMIT in automatic mode derives the bulk dispersion the same way from
@@ -383,10 +394,19 @@ Ports
      - in
      - 1, 16
      - Scan result.
+   * - ``host_scan_start``
+     - in
+     - 1
+     - SCAN_CTRL.START write pulse.
    * - ``scan_start``, ``scan_abort``
      - out
      - 1
      - Scan control.
+   * - ``scan_host_done``
+     - out
+     - 1
+     - ``scan_done`` of a scan started by the host, which writes the host
+       SCAN_EST.
    * - ``seq_bank_req``, ``regs_bank_done``
      - out, in
      - 1
