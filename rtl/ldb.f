@@ -30,6 +30,9 @@ rtl/ldb_cd_bulk.v
 rtl/ldb_tr_tree.v
 rtl/ldb_tr_corr.v
 rtl/ldb_timing.v
+rtl/ldb_cd_scan_ramp.v
+rtl/ldb_cd_scan_corr.v
+rtl/ldb_cd_scan.v
 rtl/ldb_dbp_nl.v
 rtl/ldb_dbp_fir.v
 rtl/ldb_dbp_chain.v
@@ -54,4 +57,5 @@ rtl/ldb_cpr.v
 rtl/ldb_dmp_axis.v
 rtl/ldb_demap.v
 rtl/ldb_llr_pack.v
+rtl/ldb_seq.v
 rtl/ldb_top.v

@@ -13,6 +13,7 @@ module ldb_cd_mult #(
     input  wire                      mul_half_in,
     input  wire                      mul_token_in,
     input  wire                      commit_now,
+    input  wire                      seq_swap,
     input  wire [               4:0] sh_cd_trim,
     input  wire [              10:0] sh_cd_edge,
     input  wire                      bank_sel,
@@ -44,7 +45,7 @@ module ldb_cd_mult #(
   reg  [10:0] edge_active;
 
   wire        token_now = mul_valid_in && mul_token_in;
-  assign bank_swap = (token_now || commit_now) && bank_written;
+  assign bank_swap = (token_now || commit_now || seq_swap) && bank_written;
 
   wire        sel_eff = bank_swap ? ~bank_sel : bank_sel;
   wire        all_pass_eff = bank_all_pass && !bank_swap;

@@ -29,6 +29,15 @@ module ldb_regs #(
     input  wire                   cdc_done,
     output wire                   regs_commit_busy,
     output wire                   regs_stall,
+    input  wire                   seq_bank_req,
+    input  wire                   cdb_bin_valid,
+    input  wire                   cdb_bin_half,
+    output wire                   regs_bank_done,
+    output wire                   regs_bank_swap,
+    output wire [            1:0] regs_format_active,
+    output wire                   regs_format_done,
+    input  wire                   scan_host_done,
+    input  wire [           15:0] scan_result,
     output wire [           15:0] regs_cd_active,
     output wire [           15:0] regs_cd_secsum,
     output wire [           14:0] sh_ing_skew_int,
@@ -806,6 +815,9 @@ module ldb_regs #(
           default: ;
         endcase
       end
+
+      // a host scan result wins over a write in the same clock
+      if (scan_host_done) scan_est <= scan_result;
     end
   end
 
@@ -824,9 +836,14 @@ module ldb_regs #(
       .adc_valid      (adc_valid),
       .pk_token_out   (pk_token_out),
       .cdc_done       (cdc_done),
+      .bank_req       (seq_bank_req),
+      .bin_valid      (cdb_bin_valid),
+      .bin_half       (cdb_bin_half),
       .ing_token_in   (ing_token_in),
       .commit_now     (commit_now),
       .commit_done    (commit_done),
+      .bank_done      (regs_bank_done),
+      .bank_swap      (regs_bank_swap),
       .cdc_start      (cdc_start),
       .cdc_disp       (cdc_disp),
       .busy           (commit_busy),
@@ -857,6 +874,8 @@ module ldb_regs #(
   assign regs_stall = stall;
   assign regs_cd_active = cd_active;
   assign regs_cd_secsum = cd_secsum;
+  assign regs_format_active = format_active;
+  assign regs_format_done = commit_done && format_changing;
 
   assign sh_ing_skew_int = image_ing_skew_int[14:0];
   assign sh_ing_skew_coef = skew_coef;

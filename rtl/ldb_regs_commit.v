@@ -14,9 +14,14 @@ module ldb_regs_commit (
     input  wire        adc_valid,
     input  wire        pk_token_out,
     input  wire        cdc_done,
+    input  wire        bank_req,
+    input  wire        bin_valid,
+    input  wire        bin_half,
     output wire        ing_token_in,
     output wire        commit_now,
     output wire        commit_done,
+    output wire        bank_done,
+    output wire        bank_swap,
     output reg         cdc_start,
     output wire [15:0] cdc_disp,
     output wire        busy,
@@ -38,6 +43,9 @@ module ldb_regs_commit (
   localparam [2:0] ST_GEN = 3'd2;
   localparam [2:0] ST_PLACE = 3'd3;
   localparam [2:0] ST_FLIGHT = 3'd4;
+  localparam [2:0] ST_BANK_SETTLE = 3'd5;
+  localparam [2:0] ST_BANK_GEN = 3'd6;
+  localparam [2:0] ST_BANK_SWAP = 3'd7;
 
   reg  [       2:0] state;
   reg               settle_wait;
@@ -48,6 +56,9 @@ module ldb_regs_commit (
   reg  [PAIR_W-1:0] pair_sum        [         0:2];
   reg  [ SUM_W-1:0] section_sum;
   reg  [DISP_W-1:0] bulk_target;
+  reg  [DISP_W-1:0] bank_target;
+  wire [DISP_W-1:0] bank_auto_sat;
+  reg               bank_same;
   wire [DISP_W-1:0] section_sum_sat;
   wire [DISP_W-1:0] bulk_auto_sat;
   wire [DIFF_W-1:0] bulk_auto;
@@ -75,10 +86,23 @@ module ldb_regs_commit (
     pair_sum[2] <= $signed(counted_disp[4]) + $signed(counted_disp[5]);
     section_sum <= pair_wide[0] + pair_wide[1] + pair_wide[2];
     bulk_target <= auto_mode ? bulk_auto_sat : sh_cd_disp;
+    bank_target <= bank_auto_sat;
   end
 
   assign bulk_auto = {{(DIFF_W - DISP_W) {scan_est[DISP_W-1]}}, scan_est} -
       {section_sum[SUM_W-1], section_sum};
+
+  // a bank update takes the active section sum, because the shadow may hold host edits
+  wire [DIFF_W-1:0] bank_auto = {{(DIFF_W - DISP_W) {scan_est[DISP_W-1]}}, scan_est} -
+      {{(DIFF_W - DISP_W) {cd_secsum[DISP_W-1]}}, cd_secsum};
+  ldb_round_sat #(
+      .IN_W (DIFF_W),
+      .SHIFT(0),
+      .OUT_W(DISP_W)
+  ) u_bank_sat (
+      .din (bank_auto),
+      .dout(bank_auto_sat)
+  );
 
   ldb_round_sat #(
       .IN_W (DIFF_W),
@@ -122,6 +146,8 @@ module ldb_regs_commit (
   assign commit_now = in_chain && stall_free;
   assign ing_token_in = (state == ST_PLACE) && adc_valid && !word_odd;
   assign commit_done = commit_now || ((state == ST_FLIGHT) && pk_token_out);
+  assign bank_swap = (state == ST_BANK_SWAP) && ((bin_valid && !bin_half) || stall_free);
+  assign bank_done = bank_swap || ((state == ST_BANK_SETTLE) && bank_same);
   assign busy = (state != ST_IDLE);
   assign cdc_disp = commit_bulk;
 
@@ -129,6 +155,7 @@ module ldb_regs_commit (
     if (!rst_n) begin
       state           <= ST_IDLE;
       settle_wait     <= 1'b0;
+      bank_same       <= 1'b0;
       commit_bulk     <= {DISP_W{1'b0}};
       cdc_start       <= 1'b0;
       cd_active       <= {DISP_W{1'b0}};
@@ -144,6 +171,33 @@ module ldb_regs_commit (
             state           <= ST_SETTLE;
             settle_wait     <= 1'b1;
             format_changing <= (sh_format != format_active);
+          end else if (bank_req) begin
+            state     <= ST_BANK_SETTLE;
+            bank_same <= 1'b0;
+          end
+        end
+
+        // sequencer bank update: generate, then swap at the next block
+        ST_BANK_SETTLE: begin
+          if (bank_same) begin
+            state <= ST_IDLE;
+          end else if (bank_target == cd_active) begin
+            bank_same <= 1'b1;
+          end else begin
+            commit_bulk <= bank_target;
+            cdc_start   <= 1'b1;
+            state       <= ST_BANK_GEN;
+          end
+        end
+
+        ST_BANK_GEN: begin
+          if (!cdc_start && cdc_done) state <= ST_BANK_SWAP;
+        end
+
+        ST_BANK_SWAP: begin
+          if (bank_swap) begin
+            state     <= ST_IDLE;
+            cd_active <= commit_bulk;
           end
         end
 

@@ -11,6 +11,7 @@ module ldb_timing #(
     input  wire               tr_bin_half,
     input  wire               tr_bin_token,
     input  wire               commit_now,
+    input  wire               tr_swap,
     input  wire [       15:0] cdc_disp,
     input  wire [       95:0] sh_sec_disp,
     input  wire [        5:0] sh_sec_ctrl_bypass,
@@ -57,20 +58,23 @@ module ldb_timing #(
   reg [PIPE-1:0] valid_pipe;
   reg [PIPE-1:0] half_pipe;
   reg            token_pipe;
+  reg            swap_pipe;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_pipe <= {PIPE{1'b0}};
       half_pipe  <= {PIPE{1'b0}};
       token_pipe <= 1'b0;
+      swap_pipe  <= 1'b0;
     end else begin
       valid_pipe <= {valid_pipe[PIPE-2:0], tr_bin_valid};
       half_pipe  <= {half_pipe[PIPE-2:0], tr_bin_half};
       token_pipe <= tr_bin_valid && tr_bin_token;
+      swap_pipe  <= tr_swap;
     end
   end
 
-  wire corr_load = token_pipe && valid_pipe[0];
+  wire corr_load = (token_pipe && valid_pipe[0]) || swap_pipe;
   wire [24*OFFSETS-1:0] corr_used = corr_load ? corr_next : corr_active;
 
   genvar d;

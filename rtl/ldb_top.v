@@ -158,21 +158,33 @@ module ldb_top #(
   wire inc_overflow;
   wire inc_partial;
 
-  // sequencer not built yet
-  wire seq_llr_en = 1'b0;
-  wire seq_tr_en = 1'b0;
-  wire seq_foe_en = 1'b0;
-  wire seq_cpr_en = 1'b0;
-  wire [1:0] seq_mimo_mode = MIMO_MODE_HOLD;
-  wire [15:0] seq_scan_est = 16'd0;
-  wire [3:0] st_seq_state = 4'd0;
-  wire st_locked = 1'b0;
-  wire inc_reacq = 1'b0;
-  wire ev_lock_lost = 1'b0;
-  wire ev_locked = 1'b0;
-
-  // blind cd scan not built yet
-  wire [31:0] st_scan_cost = 32'd0;
+  // sequencer and blind cd scan
+  wire seq_llr_en;
+  wire seq_tr_en;
+  wire seq_foe_en;
+  wire seq_cpr_en;
+  wire [1:0] seq_mimo_mode;
+  wire seq_mimo_init;
+  wire [15:0] seq_scan_est;
+  wire [3:0] st_seq_state;
+  wire st_locked;
+  wire inc_reacq;
+  wire ev_lock_lost;
+  wire ev_locked;
+  wire seq_bank_req;
+  wire cdb_bin_valid;
+  wire cdb_bin_half;
+  wire regs_bank_done;
+  wire regs_bank_swap;
+  wire [1:0] regs_format_active;
+  wire regs_format_done;
+  wire scan_go;
+  wire scan_abort;
+  wire scan_busy;
+  wire scan_done;
+  wire scan_host_done;
+  wire [15:0] scan_est;
+  wire [31:0] st_scan_cost;
 
   // performance monitor not built yet
   wire [31:0] st_pmon_sig_x = 32'd0;
@@ -190,6 +202,9 @@ module ldb_top #(
   wire [8:0] inc_slip_x = 9'd0;
   wire [8:0] inc_slip_y = 9'd0;
   wire inc_cma_restart = 1'b0;
+
+  // the performance monitor is not built, so the low-SNR cause of lock loss is held off
+  wire pmon_snr_low = 1'b0;
 
   // registers
   ldb_regs #(
@@ -218,6 +233,15 @@ module ldb_top #(
       .cdc_done                  (cdc_done),
       .regs_commit_busy          (regs_commit_busy),
       .regs_stall                (regs_stall),
+      .seq_bank_req              (seq_bank_req),
+      .cdb_bin_valid             (cdb_bin_valid),
+      .cdb_bin_half              (cdb_bin_half),
+      .regs_bank_done            (regs_bank_done),
+      .regs_bank_swap            (regs_bank_swap),
+      .regs_format_active        (regs_format_active),
+      .regs_format_done          (regs_format_done),
+      .scan_host_done            (scan_host_done),
+      .scan_result               (scan_est),
       .regs_cd_active            (regs_cd_active),
       .regs_cd_secsum            (regs_cd_secsum),
       .sh_ing_skew_int           (sh_ing_skew_int),
@@ -392,8 +416,6 @@ module ldb_top #(
   wire cdb_token_out;
   wire [8*LANES-1:0] cdb_band_x;
   wire [8*LANES-1:0] cdb_band_y;
-  wire cdb_bin_valid;
-  wire cdb_bin_half;
   wire cdb_bin_token;
 
   ldb_cd_bulk #(
@@ -412,6 +434,7 @@ module ldb_top #(
       .sh_cd_trim    (sh_cd_trim),
       .sh_cd_edge    (sh_cd_edge),
       .commit_now    (commit_now),
+      .seq_swap      (regs_bank_swap),
       .cdc_start     (cdc_start),
       .cdc_disp      (cdc_disp),
       .cdc_busy      (cdc_busy),
@@ -436,6 +459,7 @@ module ldb_top #(
       .tr_bin_half         (cdb_bin_half),
       .tr_bin_token        (cdb_bin_token),
       .commit_now          (commit_now),
+      .tr_swap             (regs_bank_swap),
       .cdc_disp            (cdc_disp),
       .sh_sec_disp         (sh_sec_disp),
       .sh_sec_ctrl_bypass  (sh_sec_ctrl_bypass),
@@ -447,6 +471,84 @@ module ldb_top #(
       .tr_phase            (tr_phase),
       .tr_valid            (tr_valid),
       .st_tr_err           (st_tr_err)
+  );
+
+  ldb_cd_scan #(
+      .LANES(LANES)
+  ) u_cd_scan (
+      .clk                      (clk),
+      .rst_n                    (rst_sync_n),
+      .scan_band_x              (cdb_band_x),
+      .scan_band_y              (cdb_band_y),
+      .scan_bin_valid           (cdb_bin_valid),
+      .scan_bin_half            (cdb_bin_half),
+      .scan_start               (scan_go),
+      .scan_abort               (scan_abort),
+      .cfg_scan_ctrl_log2_blocks(cfg_scan_ctrl_log2_blocks),
+      .cfg_scan_step_coarse     (cfg_scan_step_coarse),
+      .cfg_scan_step_fine       (cfg_scan_step_fine),
+      .scan_busy                (scan_busy),
+      .scan_done                (scan_done),
+      .scan_est                 (scan_est),
+      .st_scan_cost             (st_scan_cost)
+  );
+
+  // acquisition sequencer
+  ldb_seq #(
+      .LANES(LANES)
+  ) u_seq (
+      .clk                     (clk),
+      .rst_n                   (rst_sync_n),
+      .cfg_ctrl_auto           (cfg_ctrl_auto),
+      .adc_valid               (adc_valid),
+      .st_los                  (st_los),
+      .regs_stall              (regs_stall),
+      .st_ing_power            (st_ing_power),
+      .cfg_ing_los_thresh      (cfg_ing_los_thresh),
+      .inc_clip_xi             (inc_clip_xi),
+      .inc_clip_xq             (inc_clip_xq),
+      .inc_clip_yi             (inc_clip_yi),
+      .inc_clip_yq             (inc_clip_yq),
+      .cfg_ing_ctrl_clip_freeze(cfg_ing_ctrl_clip_freeze),
+      .scan_bin_valid          (cdb_bin_valid),
+      .scan_bin_half           (cdb_bin_half),
+      .st_tr_err               (st_tr_err),
+      .inc_slip_x              (inc_slip_x),
+      .inc_slip_y              (inc_slip_y),
+      .inc_cma_restart         (inc_cma_restart),
+      .pmon_snr_low            (pmon_snr_low),
+      .cfg_foe_ctrl_log2_avg   (cfg_foe_ctrl_log2_avg),
+      .regs_format_active      (regs_format_active),
+      .regs_format_done        (regs_format_done),
+      .cfg_seq_to_signal       (cfg_seq_to_signal),
+      .cfg_seq_to_scan         (cfg_seq_to_scan),
+      .cfg_seq_to_timing       (cfg_seq_to_timing),
+      .cfg_seq_to_cma          (cfg_seq_to_cma),
+      .cfg_seq_to_freq         (cfg_seq_to_freq),
+      .cfg_seq_to_radius       (cfg_seq_to_radius),
+      .cfg_seq_to_dd           (cfg_seq_to_dd),
+      .cfg_seq_slip_max        (cfg_seq_slip_max),
+      .cfg_seq_tr_err_max      (cfg_seq_tr_err_max),
+      .host_scan_start         (scan_start),
+      .scan_done               (scan_done),
+      .scan_est                (scan_est),
+      .scan_start              (scan_go),
+      .scan_abort              (scan_abort),
+      .scan_host_done          (scan_host_done),
+      .seq_bank_req            (seq_bank_req),
+      .regs_bank_done          (regs_bank_done),
+      .seq_llr_en              (seq_llr_en),
+      .seq_tr_en               (seq_tr_en),
+      .seq_foe_en              (seq_foe_en),
+      .seq_cpr_en              (seq_cpr_en),
+      .seq_mimo_mode           (seq_mimo_mode),
+      .seq_mimo_init           (seq_mimo_init),
+      .seq_scan_est            (seq_scan_est),
+      .st_seq_state            (st_seq_state),
+      .st_locked               (st_locked),
+      .inc_reacq               (inc_reacq),
+      .ev_lock_lost            (ev_lock_lost),
+      .ev_locked               (ev_locked)
   );
 
   // back-propagation sections
@@ -498,7 +600,7 @@ module ldb_top #(
       .cfg_eff_mimo_mode       (cfg_eff_mimo_mode),
       .cfg_mimo_ctrl_mu_shift  (cfg_mimo_ctrl_mu_shift),
       .cfg_mimo_ctrl_init_spike(cfg_mimo_ctrl_init_spike),
-      .mimo_init               (mimo_init),
+      .mimo_init               (mimo_init || seq_mimo_init),
       .cfg_mimo_cma_r2         (cfg_mimo_cma_r2),
       .cfg_mimo_tap_sel_filter (cfg_mimo_tap_sel_filter),
       .cfg_mimo_tap_sel_tap    (cfg_mimo_tap_sel_tap),

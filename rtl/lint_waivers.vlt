@@ -3,14 +3,10 @@
 // every unit includes the shared localparam files and uses only part of them
 lint_off -rule UNUSEDPARAM -file "*rtl/include/*.vh" -match "*"
 
-// fields for the sequencer, cd scan, performance monitor and capture buffer, which are not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ldb_top.v" -match "*'cfg_seq_*'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ldb_top.v" -match "*'cfg_scan_*'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ldb_top.v" -match "*'scan_start'"
+// fields for the performance monitor and capture buffer, which are not built yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ldb_top.v" -match "*'cfg_pmon_*'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ldb_top.v" -match "*'cfg_cap_*'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ldb_top.v" -match "*'cap_start'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ldb_top.v" -match "*'cfg_ctrl_auto'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ldb_top.v" -match "*'cfg_eff_scan_est'"
 
 // the singularity detector and the slip counter are not built yet
@@ -22,3 +18,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ldb_top.v" -match "*'regs_*'"
 
 // the register block forms cdc_disp from the shadow dispersion, so no unit takes it directly
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ldb_top.v" -match "*'sh_cd_disp'"
+
+// scan busy is kept as a net for testbench monitors; the sequencer follows scan_done
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ldb_top.v" -match "*'scan_busy'"

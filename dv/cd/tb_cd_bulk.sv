@@ -109,6 +109,7 @@ module tb_cd_bulk_body #(
           .sh_cd_trim    (trim_sh[u]),
           .sh_cd_edge    (edge_sh[u]),
           .commit_now    (now[u]),
+          .seq_swap      (1'b0),
           .cdc_start     (start[u]),
           .cdc_disp      (disp[u]),
           .cdc_busy      (busy[u]),

@@ -107,6 +107,7 @@ module tb_cdm;
     .sh_cd_trim(sh_cd_trim),
     .sh_cd_edge(sh_cd_edge),
     .commit_now(commit_now),
+    .seq_swap(1'b0),
     .cdc_start(cdc_start),
     .cdc_disp(cdc_disp),
     .cdc_busy(cdc_busy),

@@ -7,7 +7,9 @@ module ldb_commit_chk (
     input logic pk_token_out,
     input logic cdc_start,
     input logic regs_commit_busy,
-    input logic regs_stall
+    input logic regs_stall,
+    // a sequencer bank update also holds COMMIT_BUSY; binds without it see no update
+    input logic regs_bank_done = 1'b0
 );
 
   int tokens;
@@ -39,8 +41,8 @@ module ldb_commit_chk (
 
   busy_ends_by_token :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regs_commit_busy && !pk_token_out && !commit_now |=> regs_commit_busy)
-  else $error("ldb_commit_chk: COMMIT_BUSY fell without the token or commit_now");
+      regs_commit_busy && !pk_token_out && !commit_now && !regs_bank_done |=> regs_commit_busy)
+  else $error("ldb_commit_chk: COMMIT_BUSY fell without the token, commit_now or a bank update");
 
   start_in_commit :
   assert property (@(posedge clk) disable iff (!rst_n) cdc_start |-> regs_commit_busy)

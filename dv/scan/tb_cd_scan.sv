@@ -99,6 +99,7 @@ module tb_cd_scan;
           .sh_cd_trim    (5'd0),
           .sh_cd_edge    (11'(2 * LANES)),
           .commit_now    (commit_now),
+          .seq_swap      (1'b0),
           .cdc_start     (cdc_start),
           .cdc_disp      (16'sd700),
           .cdc_busy      (cdc_busy),

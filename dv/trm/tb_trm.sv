@@ -70,6 +70,7 @@ module tb_trm;
     .tr_bin_half(tr_bin_half),
     .tr_bin_token(tr_bin_token),
     .commit_now(commit_now),
+    .tr_swap(1'b0),
     .cdc_disp(cdc_disp),
     .sh_sec_disp(sh_sec_disp),
     .sh_sec_ctrl_bypass(sh_sec_ctrl_bypass),
