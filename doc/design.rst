@@ -69,6 +69,14 @@ Units
      - ``ldb_demap``, ``ldb_llr_pack``
      - ``dmp``, ``pk``
      - ``units/output.rst``
+   * - Blind CD scan
+     - ``ldb_cd_scan``
+     - ``scan``
+     - ``units/scan.rst``
+   * - Acquisition sequencer
+     - ``ldb_seq``
+     - ``seq``
+     - ``units/seq.rst``
    * - Registers and control
      - ``ldb_regs``
      - ``regs``
@@ -79,8 +87,7 @@ Units
      - none
      - ``units/common.rst``
 
-The acquisition sequencer (``ldb_seq``), the blind CD scan (``ldb_cd_scan``),
-the performance monitor (``ldb_pmon``) and the capture buffer
+The performance monitor (``ldb_pmon``) and the capture buffer
 (``ldb_capture``) have their registers reserved in the interface
 specification and are not built yet.
 

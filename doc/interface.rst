@@ -296,7 +296,8 @@ Control and status
      - COMMIT_BUSY
      - RO
      - 0
-     - A commit is pending or its token has not left the last unit.
+     - A commit is pending or its token has not left the last unit, or a
+       sequencer bank update runs (sequencer page).
    * -
      -
      - 1
@@ -671,7 +672,7 @@ Bulk CD and timing
      - START
      - WO
      - 0
-     - Starts a blind CD scan in manual mode.
+     - Starts a blind CD scan in manual mode. Ignored in automatic mode.
    * -
      -
      - 11:8
@@ -701,7 +702,8 @@ Bulk CD and timing
      - 0
      - Link dispersion estimate, signed, ps/nm. In automatic mode the bulk
        dispersion committed is SCAN_EST minus the sum of SEC_DISP over the
-       sections being committed that are not bypassed.
+       sections being committed that are not bypassed. A scan started by
+       the host writes its winner into the host value.
    * - 0x024C
      - SCAN_COST
      - 31:0
@@ -1054,7 +1056,8 @@ Performance monitor
      - RATIO
      - RW
      - 1024
-     - Lock is lost when SIG·256 < ERR·RATIO on either polarization.
+     - Lock is lost when SIG·256 < ERR·RATIO on either polarization. Not
+       acted on until the performance monitor is built.
 
 Sequencer
 ~~~~~~~~~
@@ -1197,9 +1200,11 @@ Capture
      - 0
      - I in [11:0] and Q in [23:12], or four LLRs in [19:0] at the LLR tap.
 
-The sequencer, the CD scan, the performance monitor and the capture buffer
-are not built yet. Their registers are stored and read back as specified,
-their read-only fields read as zero, and their commands have no effect.
+The performance monitor and the capture buffer are not built yet. Their
+registers are stored and read back as specified, their read-only fields read
+as zero, and their commands have no effect. The sequencer is specified on its
+own page (``units/seq.rst``) and the blind CD scan on the scan page
+(``units/scan.rst``).
 
 Access rules
 ------------

@@ -111,6 +111,12 @@ token block and all later words use the new settings, and the token leaves
 the unit on output word 2b. A token that finds the generator running (which
 the register block does not allow) keeps the old bank.
 
+A sequencer bank update (sequencer page) swaps the bank with ``seq_swap``
+instead of a token. In a clock with ``seq_swap`` high the select toggles if
+the written flag is set, with the same flag and all-pass rules, and the
+active trim and edge keep their values. The register block raises it with
+the clock-0 bins of a block, so the whole block uses the new bank.
+
 Coefficient generator
 ---------------------
 
@@ -328,6 +334,10 @@ products). ``ldb_cd_sincos`` reads the sine and cosine table.
      - in
      - 1
      - Loads the active copy and toggles a written bank at once.
+   * - ``seq_swap``
+     - in
+     - 1
+     - Toggles a written bank and keeps the active trim and edge.
    * - ``cdc_start``, ``cdc_disp``
      - in
      - 1, 16

@@ -48,8 +48,9 @@ to 16 bits. These are the values that the next commit brings into use, and
 they do not change while a commit is in flight. The unit computes the L/4
 values c(δ) from them continuously and loads them into its active copy at
 the bins of the block whose first word carries the token, or at
-``commit_now``. The active copy is reset to c(δ) = (1024, 0), which is
-D_t = 0.
+``commit_now``, or at the bins that come with ``tr_swap`` (the bank swap of
+a sequencer bank update). The active copy is reset to c(δ) = (1024, 0),
+which is D_t = 0.
 
 The computed values follow a change of these inputs in clock t from clock
 t + 7 on. A ``commit_now`` in clock t + 7 or later, or a token block whose
@@ -245,6 +246,11 @@ Ports
      - in
      - 1
      - Loads the active correction at once.
+   * - ``tr_swap``
+     - in
+     - 1
+     - Loads the active correction for the bins of this clock, as a token
+       block does.
    * - ``cdc_disp``
      - in
      - 16
