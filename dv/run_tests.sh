@@ -1,9 +1,10 @@
 #!/usr/bin/env bash
 # usage: dv/run_tests.sh SIM_HOOK BUILD_DIR [TEST_NAME]
+# TEST_LIST names another list of the same format (default dv/tests.list)
 # runs the lines of dv/tests.list; tests named in dv/known_failures.list are reported, not counted as failures
 set -uo pipefail
 hook=$1 build=$2 only=${3:-}
-list=dv/tests.list
+list=${TEST_LIST:-dv/tests.list}
 known=dv/known_failures.list
 passed=0 failed=0 known_fail=0 ran=0
 failures=()

@@ -27,6 +27,7 @@ static struct {
     int bursts;
     long burst_start[MAX_BURSTS];
     long burst_words[MAX_BURSTS];
+    double burst_gain[MAX_BURSTS];
     long word;
     double phase;
     int last_code;
@@ -168,6 +169,8 @@ int adc_open(const char *base)
         adc.burst_start[adc.bursts] = adc_cfg_int(key, 0);
         snprintf(key, sizeof(key), "burst%d_words", adc.bursts);
         adc.burst_words[adc.bursts] = adc_cfg_int(key, 0);
+        snprintf(key, sizeof(key), "burst%d_gain", adc.bursts);
+        adc.burst_gain[adc.bursts] = adc_cfg_real(key, adc.clip_gain);
     }
     adc_restart();
     return 0;
@@ -215,7 +218,7 @@ void adc_next(int tr_phase, svBitVecVal *xi, svBitVecVal *xq, svBitVecVal *yi, s
 
     for (k = 0; k < adc.bursts; k++)
         if (adc.word >= adc.burst_start[k] && adc.word < adc.burst_start[k] + adc.burst_words[k])
-            gain *= adc.clip_gain;
+            gain *= adc.burst_gain[k];
 
     bus[0] = xi;
     bus[1] = xq;

@@ -1,0 +1,149 @@
+#!/usr/bin/env python3
+"""Writes the acquisition cases of dv/tests/cases/acq_*.txt into build/cases/acq."""
+
+import argparse
+import glob
+import os
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
+sys.path.insert(0, os.path.join(ROOT, "dv", "py"))
+sys.path.insert(0, os.path.join(ROOT, "dv", "top"))
+import channel  # noqa: E402
+import coefs  # noqa: E402
+import gen_top  # noqa: E402
+import waveform as wf  # noqa: E402
+
+OUT = os.path.join(ROOT, "build", "cases", "acq")
+
+SCAN_CTRL = 0x0240
+SCAN_STEP = 0x0244
+STALL_CLOCKS = 0x001C
+
+SUFFIXES = (".c64", ".bits", ".regs", ".cfg")
+
+# keys handed to the testbench as they are
+PASSED_KEYS = ("scenario", "tr_start", "measure_words", "target_clocks", "los_at", "los_words", "stall_at",
+               "stall_clocks", "commit_at", "new_format", "relock_words")
+
+
+def register_plan(case, lanes):
+    """Set-up writes before AUTO is set, and the writes of a later host commit."""
+    active = int(case.get("sections", 0))
+    section_disp = float(case.get("section_disp", 0.0))
+    taps = int(case.get("section_taps", 25))
+    skew_word, skew_codes = coefs.skew_registers(gen_top.floats(case.get("skew", "0,0,0,0")))
+
+    first = [(gen_top.ING_CTRL, 1 | 2 | 4 | (10 << 4) | (12 << 8) | (int(case.get("clip_freeze", 4)) << 16)),
+             (gen_top.ING_SKEW_INT, skew_word)]
+    for lane in range(4):
+        for tap in range(coefs.SKEW_TAPS):
+            first.append((gen_top.ING_SKEW_COEF + 4 * (8 * lane + tap), int(skew_codes[lane, tap]) & 0xFFF))
+    first += [(gen_top.CD_TRIM, 0),
+              (gen_top.CD_EDGE, coefs.band_edge(lanes)),
+              (gen_top.TR_GAIN, 5 | (12 << 8))]
+    for section in range(coefs.SECTIONS):
+        if section < active:
+            first += gen_top.section_writes(section, section_disp, taps, 0, False)
+        else:
+            first += gen_top.section_writes(section, 0.0, 25, 0, True)
+    first += [(gen_top.MIMO_TAPS, 15),
+              (gen_top.MIMO_CTRL, int(case.get("mu_shift", 9)) | (1 << 9)),
+              (gen_top.MIMO_CMA_R2, 524288),
+              (gen_top.FOE_CTRL, 4 | (4 << 8) | (1 << 16)),
+              (gen_top.CPR_WIN, 7),
+              (gen_top.FORMAT, wf.FORMATS[case["format"]]["code"]),
+              (gen_top.LLR_SCALE, 256),
+              (SCAN_CTRL, int(case.get("scan_log2_blocks", 6)) << 8),
+              (SCAN_STEP, int(case.get("scan_coarse", 150)) | (int(case.get("scan_fine", 25)) << 16))]
+    if "stall_clocks_reg" in case:
+        first.append((STALL_CLOCKS, int(case["stall_clocks_reg"])))
+
+    # a later commit: one section more, or the format change of the format case
+    second = []
+    if "new_format" in case:
+        second.append((gen_top.FORMAT, wf.FORMATS[case["new_format"]]["code"]))
+    if active < coefs.SECTIONS and "commit_at" in case:
+        second += gen_top.section_writes(active, section_disp, taps, 0, False)
+    return first, second
+
+
+def up_to_date(base, case_path):
+    newest_input = max(os.path.getmtime(case_path), os.path.getmtime(__file__))
+    try:
+        return all(os.path.getmtime(base + suffix) > newest_input for suffix in SUFFIXES)
+    except OSError:
+        return False
+
+
+def write_case(name, case, case_path):
+    base = os.path.join(OUT, name)
+    # a long record takes about half a minute, so one that is newer than its inputs is kept
+    if up_to_date(base, case_path):
+        return False
+
+    lanes = int(case["lanes"])
+    words = int(case["words"])
+    fmt = case["format"]
+    symbols = words * lanes // wf.SPS + gen_top.SPARE_SYMBOLS
+    jones = wf.rotation_matrix(np.random.default_rng(int(case["jones_seed"])))
+    link = channel.LinearChannel(fmt, float(case["disp"]), float(case["snr_db"]), float(case["offset_hz"]),
+                                 float(case.get("linewidth_hz", 0.0)), jones, int(case["seed"]))
+    temporary = os.path.join(OUT, ".%s.%d" % (name, os.getpid()))
+    channel.write_record(temporary, link, symbols)
+
+    first, second = register_plan(case, lanes)
+    with open(temporary + ".regs", "w") as handle:
+        for phase, writes in ((1, first), (2, second)):
+            for address, data in writes:
+                handle.write("%d %04x %08x\n" % (phase, address, data))
+
+    with open(temporary + ".cfg", "w") as handle:
+        handle.write("lanes=%d\nwords=%d\nsamples=%d\n" % (lanes, words, symbols * wf.SPS))
+        handle.write("format=%d\nbits_per_symbol=%d\n" % (wf.FORMATS[fmt]["code"],
+                                                          2 * wf.FORMATS[fmt]["bits_per_axis"]))
+        handle.write("rms=%s\n" % case.get("rms", "32"))
+        for index, value in enumerate(gen_top.floats(case.get("skew", "0,0,0,0"))):
+            handle.write("skew%d=%r\n" % (index, value))
+        for index, value in enumerate(gen_top.floats(case.get("dc", "0,0,0,0"))):
+            handle.write("dc%d=%r\n" % (index, value))
+        for pol, value in enumerate(gen_top.floats(case.get("q_gain", "1,1"))):
+            handle.write("q_gain%d=%r\n" % (pol, value))
+        for pol, value in enumerate(gen_top.floats(case.get("q_phase_deg", "0,0"))):
+            handle.write("q_phase%d=%.12g\n" % (pol, np.deg2rad(value)))
+        handle.write("clip_gain=%s\n" % case.get("clip_gain", "1"))
+        for key in PASSED_KEYS:
+            if key in case:
+                handle.write("%s=%s\n" % (key, case[key]))
+        # bursts are start:words:gain, a gain of 0 silences the input
+        for index, burst in enumerate(b for b in case.get("bursts", "").split(",") if b):
+            start, length, gain = burst.split(":")
+            handle.write("burst%d_start=%s\nburst%d_words=%s\nburst%d_gain=%s\n" %
+                         (index, start, index, length, index, gain))
+    for suffix in SUFFIXES:
+        os.replace(temporary + suffix, base + suffix)
+    return True
+
+
+def main():
+    parser = argparse.ArgumentParser(description="acquisition cases")
+    parser.add_argument("--long", action="store_true", help="also write the long LANES = 256 records")
+    parser.add_argument("cases", nargs="*", help="case files, default every dv/tests/cases/acq_*.txt")
+    args = parser.parse_args()
+
+    os.makedirs(OUT, exist_ok=True)
+    paths = args.cases or sorted(glob.glob(os.path.join(ROOT, "dv", "tests", "cases", "acq_*.txt")))
+    for path in paths:
+        name = os.path.splitext(os.path.basename(path))[0]
+        case = gen_top.read_case(path)
+        if int(case.get("long", 0)) and not args.long and not args.cases:
+            continue
+        if write_case(name, case, path):
+            print("wrote %s" % os.path.join(OUT, name))
+
+
+if __name__ == "__main__":
+    main()
