@@ -14,6 +14,8 @@ dv/model/ldbm_foe.c
 dv/model/ldbm_cpr.c
 dv/model/ldbm_output.c
 dv/model/ldbm_chain.c
+dv/model/ldbm_scan.c
+dv/model/ldbm_seq.c
 dv/model/ldbm_timing.c
 dv/model/ldbm_dpi.c
 dv/dbpm/tb_dbpm.sv

@@ -151,6 +151,7 @@ typedef struct {
     int select;
     int written;
     int all_pass;
+    int swap_pending;
     int trim;
     int edge;
 } ldbm_cd;
@@ -162,6 +163,7 @@ void ldbm_cd_init(ldbm_cd *cd, int lanes);
 void ldbm_cd_gen_start(ldbm_cd *cd);
 void ldbm_cd_gen_done(ldbm_cd *cd, int disp);
 void ldbm_cd_commit_now(ldbm_cd *cd, const ldbm_cd_shadow *shadow);
+void ldbm_cd_swap(ldbm_cd *cd);
 int ldbm_cd_step(ldbm_cd *cd, const ldbm_cd_shadow *shadow, const ldbm_word *in, ldbm_word out[2],
                  ldbm_cplx *bins_x, ldbm_cplx *bins_y);
 
@@ -404,12 +406,153 @@ int ldbm_dbp_step(ldbm_dbp *dbp, const ldbm_dbp_cfg *cfg, const ldbm_word *in, l
 void ldbm_dbp_commit_now(ldbm_dbp *dbp, const ldbm_dbp_cfg *cfg);
 
 
+/* blind cd scan */
+#define LDBM_SCAN_SLOTS 8
+
+enum {
+    LDBM_SCAN_IDLE,
+    LDBM_SCAN_WAIT_COARSE,
+    LDBM_SCAN_COARSE,
+    LDBM_SCAN_WAIT_FINE,
+    LDBM_SCAN_FINE
+};
+
+typedef struct {
+    int lanes;
+    int phase;
+    int log2_blocks;
+    int coarse;
+    int fine;
+    int wait;
+    int blocks;
+    int first;
+    int step;
+    int count;
+    int pass;
+    uint64_t accumulator[LDBM_SCAN_SLOTS];
+    int best_valid;
+    uint32_t best_cost;
+    int best_disp;
+    int coarse_winner;
+    int estimate;
+    uint32_t cost;
+} ldbm_scan;
+
+int ldbm_scan_range(int lanes);
+int ldbm_scan_blocks_log2(int lanes, int log2_blocks);
+void ldbm_scan_init(ldbm_scan *scan, int lanes);
+void ldbm_scan_start(ldbm_scan *scan, int log2_blocks, int coarse, int fine);
+void ldbm_scan_abort(ldbm_scan *scan);
+int ldbm_scan_busy(const ldbm_scan *scan);
+void ldbm_scan_tone_pair(int lanes, ldbm_cplx u_x, ldbm_cplx v_x, ldbm_cplx u_y, ldbm_cplx v_y, ldbm_cplx *tone);
+void ldbm_scan_tone(int lanes, const ldbm_cplx *bins_x, const ldbm_cplx *bins_y, ldbm_cplx *tone);
+int ldbm_scan_ramp_index(int lanes, int disp, int slot);
+int ldbm_scan_block(ldbm_scan *scan, const ldbm_cplx *tone);
+int ldbm_scan_length(int lanes, int log2_blocks, int coarse, int fine, int coarse_winner);
+
+/* acquisition sequencer, one call per clock */
+enum {
+    LDBM_SEQ_IDLE,
+    LDBM_SEQ_SIGNAL_DETECT,
+    LDBM_SEQ_CD_SCAN,
+    LDBM_SEQ_TIMING_LOCK,
+    LDBM_SEQ_CMA,
+    LDBM_SEQ_FREQ_ACQ,
+    LDBM_SEQ_RADIUS,
+    LDBM_SEQ_DD,
+    LDBM_SEQ_LOCKED
+};
+
+enum {
+    LDBM_SEQ_TO_SIGNAL,
+    LDBM_SEQ_TO_SCAN,
+    LDBM_SEQ_TO_TIMING,
+    LDBM_SEQ_TO_CMA,
+    LDBM_SEQ_TO_FREQ,
+    LDBM_SEQ_TO_RADIUS,
+    LDBM_SEQ_TO_DD,
+    LDBM_SEQ_TIMEOUTS
+};
+
+typedef struct {
+    int timeout[LDBM_SEQ_TIMEOUTS];
+    int slip_max;
+    int tr_err_max;
+    int clip_freeze;
+    int los_thresh;
+    int foe_log2_avg;
+} ldbm_seq_cfg;
+
+typedef struct {
+    int auto_mode;
+    int adc_valid;
+    int los;
+    int stall;
+    int power[LDBM_ADC_LANES];
+    int clip[LDBM_ADC_LANES];
+    int bin_valid;
+    int bin_half;
+    int tr_err;
+    int slip_x;
+    int slip_y;
+    int cma_restart;
+    int snr_low;
+    int format_active;
+    int format_done;
+    int scan_done;
+    int scan_est;
+    int bank_done;
+} ldbm_seq_in;
+
+typedef struct {
+    int state;
+    int locked;
+    int llr_en;
+    int tr_en;
+    int foe_en;
+    int cpr_en;
+    int mimo_mode;
+    int mimo_init;
+    int scan_start;
+    int scan_abort;
+    int bank_req;
+    int scan_est;
+    int inc_reacq;
+    int ev_lock_lost;
+    int ev_locked;
+} ldbm_seq_out;
+
+#define LDBM_SEQ_CLIP_DELAY 16
+
+typedef struct {
+    int lanes;
+    int state;
+    long words;
+    int signal_count;
+    int timing_count;
+    long dwell;
+    int scan_finished;
+    int bank_wait;
+    int scan_est;
+    int clip_run;
+    int tr_err_run;
+    long slip_window;
+    long slips;
+    int valid_line[LDBM_SEQ_CLIP_DELAY];
+    ldbm_seq_out out;
+} ldbm_seq;
+
+void ldbm_seq_cfg_reset(ldbm_seq_cfg *cfg);
+void ldbm_seq_init(ldbm_seq *seq, int lanes);
+void ldbm_seq_clock(ldbm_seq *seq, const ldbm_seq_cfg *cfg, const ldbm_seq_in *in);
+
 /* whole chain */
 typedef struct {
     ldbm_ing_shadow ing;
     int cd_disp;
     ldbm_cd_shadow cd;
     ldbm_dbp_cfg dbp;
+    int sec_disp[LDBM_SECTIONS];
     int mimo_taps;
     int cpr_m1;
     int format;
@@ -442,6 +585,9 @@ typedef struct {
     ldbm_shadow shadow;
     ldbm_direct direct;
     int cd_active_disp;
+    int cd_secsum;
+    int auto_mode;
+    int scan_est;
     int commit_pending;
     long words;
     int token_left;
@@ -463,6 +609,9 @@ void ldbm_direct_reset(ldbm_direct *direct);
 void ldbm_chain_init(ldbm_chain *chain, int lanes);
 void ldbm_chain_commit(ldbm_chain *chain);
 void ldbm_chain_commit_now(ldbm_chain *chain);
+int ldbm_chain_section_sum(const ldbm_chain *chain);
+int ldbm_chain_bulk_target(const ldbm_chain *chain);
+int ldbm_chain_bank_update(ldbm_chain *chain);
 int ldbm_chain_step(ldbm_chain *chain, const int32_t raw[LDBM_ADC_LANES][LDBM_MAX_LANES]);
 
 #ifdef __cplusplus

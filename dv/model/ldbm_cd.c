@@ -104,6 +104,12 @@ void ldbm_cd_commit_now(ldbm_cd *cd, const ldbm_cd_shadow *shadow)
     cd->edge = shadow->edge;
 }
 
+/* a bank update swaps a written bank at the next block and keeps trim and edge */
+void ldbm_cd_swap(ldbm_cd *cd)
+{
+    cd->swap_pending = 1;
+}
+
 /* coefficient of every bin in natural order, from the active settings */
 void ldbm_cd_coefficients(const ldbm_cd *cd, ldbm_cplx *coef)
 {
@@ -187,6 +193,12 @@ int ldbm_cd_step(ldbm_cd *cd, const ldbm_cd_shadow *shadow, const ldbm_word *in,
     if (bins_y)
         memcpy(bins_y, spectrum_y, sizeof(ldbm_cplx) * n);
 
+    if (cd->swap_pending && cd->written) {
+        cd->select = !cd->select;
+        cd->written = 0;
+        cd->all_pass = 0;
+    }
+    cd->swap_pending = 0;
     if (token_x)
         ldbm_cd_commit_now(cd, shadow);
     ldbm_cd_coefficients(cd, coef);

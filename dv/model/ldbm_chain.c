@@ -42,15 +42,57 @@ void ldbm_chain_init(ldbm_chain *chain, int lanes)
     ldbm_direct_reset(&chain->direct);
 }
 
+/* sum of SEC_DISP over the shadow sections that are not bypassed, saturated to 16 bits */
+int ldbm_chain_section_sum(const ldbm_chain *chain)
+{
+    int64_t sum = 0;
+    int s;
+
+    for (s = 0; s < LDBM_SECTIONS; s++)
+        if (!chain->shadow.dbp.sec[s].bypass)
+            sum += chain->shadow.sec_disp[s];
+    return ldbm_sat(sum, 16);
+}
+
+/* bulk dispersion a commit brings into use */
+int ldbm_chain_bulk_target(const ldbm_chain *chain)
+{
+    if (!chain->auto_mode)
+        return chain->shadow.cd_disp;
+    return ldbm_sat((int64_t)chain->scan_est - ldbm_chain_section_sum(chain), 16);
+}
+
+static void load_bank(ldbm_chain *chain)
+{
+    int target = ldbm_chain_bulk_target(chain);
+
+    if (target != chain->cd_active_disp) {
+        ldbm_cd_gen_start(&chain->cd);
+        ldbm_cd_gen_done(&chain->cd, target);
+        chain->cd_active_disp = target;
+    }
+    chain->cd_secsum = ldbm_chain_section_sum(chain);
+}
+
 /* the generator runs before the token is placed, so its bank is ready for the token */
 void ldbm_chain_commit(ldbm_chain *chain)
 {
-    if (chain->shadow.cd_disp != chain->cd_active_disp) {
-        ldbm_cd_gen_start(&chain->cd);
-        ldbm_cd_gen_done(&chain->cd, chain->shadow.cd_disp);
-        chain->cd_active_disp = chain->shadow.cd_disp;
-    }
+    load_bank(chain);
     chain->commit_pending = 1;
+}
+
+/* sequencer bank update after a scan, from the active section sum; 0 when the bank is kept */
+int ldbm_chain_bank_update(ldbm_chain *chain)
+{
+    int target = ldbm_sat((int64_t)chain->scan_est - chain->cd_secsum, 16);
+
+    if (target == chain->cd_active_disp)
+        return 0;
+    ldbm_cd_gen_start(&chain->cd);
+    ldbm_cd_gen_done(&chain->cd, target);
+    ldbm_cd_swap(&chain->cd);
+    chain->cd_active_disp = target;
+    return 1;
 }
 
 static void cpr_settings(const ldbm_chain *chain, ldbm_cpr_cfg *cfg)
@@ -72,11 +114,7 @@ void ldbm_chain_commit_now(ldbm_chain *chain)
     ldbm_cpr_cfg cpr;
     ldbm_demap_cfg demap;
 
-    if (chain->shadow.cd_disp != chain->cd_active_disp) {
-        ldbm_cd_gen_start(&chain->cd);
-        ldbm_cd_gen_done(&chain->cd, chain->shadow.cd_disp);
-        chain->cd_active_disp = chain->shadow.cd_disp;
-    }
+    load_bank(chain);
     ldbm_ingress_commit_now(&chain->ing, &chain->shadow.ing);
     ldbm_cd_commit_now(&chain->cd, &chain->shadow.cd);
     ldbm_dbp_commit_now(&chain->dbp, &chain->shadow.dbp);

@@ -766,6 +766,155 @@ int ldbm_dpi_tr_phase(void *handle)
     return (int)(((ldbm_timing *)handle)->phase >> 16);
 }
 
+/* blind cd scan, fed with the band words of each clock of a block */
+
+typedef struct {
+    ldbm_scan scan;
+    ldbm_cplx tone[LDBM_MAX_BAND];
+} dpi_scan;
+
+void *ldbm_dpi_scan_new(int lanes)
+{
+    dpi_scan *handle = (dpi_scan *)calloc(1, sizeof(dpi_scan));
+
+    ldbm_scan_init(&handle->scan, lanes);
+    return handle;
+}
+
+void ldbm_dpi_scan_start(void *handle, int log2_blocks, int coarse, int fine)
+{
+    ldbm_scan_start(&((dpi_scan *)handle)->scan, log2_blocks, coarse, fine);
+}
+
+void ldbm_dpi_scan_abort(void *handle)
+{
+    ldbm_scan_abort(&((dpi_scan *)handle)->scan);
+}
+
+int ldbm_dpi_scan_busy(void *handle)
+{
+    return ldbm_scan_busy(&((dpi_scan *)handle)->scan);
+}
+
+/* one clock of band words; 1 when the clock-1 bins ended the last fine block */
+int ldbm_dpi_scan_half(void *handle, int half, const svBitVecVal *band_x, const svBitVecVal *band_y)
+{
+    dpi_scan *scan = (dpi_scan *)handle;
+    int lanes = scan->scan.lanes;
+    ldbm_cplx pair_x[2 * LDBM_MAX_BAND];
+    ldbm_cplx pair_y[2 * LDBM_MAX_BAND];
+    int slot;
+
+    unpack_word(band_x, lanes / 4, 16, pair_x);
+    unpack_word(band_y, lanes / 4, 16, pair_y);
+    for (slot = 0; slot < lanes / 8; slot++)
+        ldbm_scan_tone_pair(lanes, pair_x[2 * slot], pair_x[2 * slot + 1], pair_y[2 * slot], pair_y[2 * slot + 1],
+                            &scan->tone[2 * slot + (half ? 1 : 0)]);
+    if (!half)
+        return 0;
+    return ldbm_scan_block(&scan->scan, scan->tone);
+}
+
+int ldbm_dpi_scan_estimate(void *handle)
+{
+    return ((dpi_scan *)handle)->scan.estimate;
+}
+
+int ldbm_dpi_scan_cost(void *handle)
+{
+    return (int)((dpi_scan *)handle)->scan.cost;
+}
+
+/* acquisition sequencer, one call per clock */
+
+typedef struct {
+    ldbm_seq seq;
+    ldbm_seq_cfg cfg;
+} dpi_seq;
+
+void *ldbm_dpi_seq_new(int lanes)
+{
+    dpi_seq *handle = (dpi_seq *)calloc(1, sizeof(dpi_seq));
+
+    ldbm_seq_init(&handle->seq, lanes);
+    ldbm_seq_cfg_reset(&handle->cfg);
+    return handle;
+}
+
+void ldbm_dpi_seq_reset(void *handle)
+{
+    dpi_seq *seq = (dpi_seq *)handle;
+
+    ldbm_seq_init(&seq->seq, seq->seq.lanes);
+}
+
+void ldbm_dpi_seq_cfg(void *handle, const svBitVecVal *timeouts, int slip_max, int tr_err_max, int clip_freeze,
+                      int los_thresh, int foe_log2_avg)
+{
+    dpi_seq *seq = (dpi_seq *)handle;
+    int k;
+
+    for (k = 0; k < LDBM_SEQ_TIMEOUTS; k++)
+        seq->cfg.timeout[k] = (int)ldbm_get_bits((const uint32_t *)timeouts, 16 * k, 16);
+    seq->cfg.slip_max = slip_max & 0xffff;
+    seq->cfg.tr_err_max = tr_err_max & 0xffff;
+    seq->cfg.clip_freeze = clip_freeze & 0xff;
+    seq->cfg.los_thresh = los_thresh & 0xffff;
+    seq->cfg.foe_log2_avg = foe_log2_avg & 15;
+}
+
+/*
+ * inputs: bit 0 auto, 1 adc_valid, 2 los, 3 stall, 4 bin_valid, 5 bin_half, 6 cma_restart, 7 snr_low,
+ * 8 format_done, 9 scan_done, 10 bank_done; outputs packed as ldbm_dpi_seq_outputs documents
+ */
+int ldbm_dpi_seq_clock(void *handle, int flags, const svBitVecVal *power, const svBitVecVal *clip, int clip_width,
+                       int tr_err, int slip_x, int slip_y, int format_active, int scan_est)
+{
+    dpi_seq *seq = (dpi_seq *)handle;
+    ldbm_seq_in in;
+    int k;
+
+    memset(&in, 0, sizeof(in));
+    in.auto_mode = flags & 1;
+    in.adc_valid = (flags >> 1) & 1;
+    in.los = (flags >> 2) & 1;
+    in.stall = (flags >> 3) & 1;
+    in.bin_valid = (flags >> 4) & 1;
+    in.bin_half = (flags >> 5) & 1;
+    in.cma_restart = (flags >> 6) & 1;
+    in.snr_low = (flags >> 7) & 1;
+    in.format_done = (flags >> 8) & 1;
+    in.scan_done = (flags >> 9) & 1;
+    in.bank_done = (flags >> 10) & 1;
+    for (k = 0; k < LDBM_ADC_LANES; k++) {
+        in.power[k] = (int)ldbm_get_bits((const uint32_t *)power, 20 * k, 20);
+        in.clip[k] = (int)ldbm_get_bits((const uint32_t *)clip, clip_width * k, clip_width);
+    }
+    in.tr_err = (int)ldbm_sext((uint64_t)(uint32_t)tr_err, 16);
+    in.slip_x = slip_x;
+    in.slip_y = slip_y;
+    in.format_active = format_active;
+    in.scan_est = (int)ldbm_sext((uint64_t)(uint32_t)scan_est, 16);
+    ldbm_seq_clock(&seq->seq, &seq->cfg, &in);
+    return seq->seq.out.state;
+}
+
+/*
+ * outputs of the next clock: bits 3:0 state, 4 locked, 5 llr_en, 6 tr_en, 7 foe_en, 8 cpr_en, 10:9 mimo_mode,
+ * 11 mimo_init, 12 scan_start, 13 scan_abort, 14 bank_req, 15 inc_reacq, 16 ev_lock_lost, 17 ev_locked,
+ * and scan_est in the second word
+ */
+void ldbm_dpi_seq_outputs(void *handle, int *flags, int *scan_est)
+{
+    const ldbm_seq_out *out = &((dpi_seq *)handle)->seq.out;
+
+    *flags = (out->state & 15) | (out->locked << 4) | (out->llr_en << 5) | (out->tr_en << 6) |
+             (out->foe_en << 7) | (out->cpr_en << 8) | ((out->mimo_mode & 3) << 9) | (out->mimo_init << 11) |
+             (out->scan_start << 12) | (out->scan_abort << 13) | (out->bank_req << 14) | (out->inc_reacq << 15) |
+             (out->ev_lock_lost << 16) | (out->ev_locked << 17);
+    *scan_est = out->scan_est & 0xffff;
+}
+
 void ldbm_dpi_free(void *handle)
 {
     free(handle);

@@ -253,6 +253,289 @@ static void test_chain(int lanes)
     expect(counts[6] > 0, "beats leave the packer");
 }
 
+/* ramp of the scan against the phase index of the timing page */
+static void test_scan_ramp(int lanes)
+{
+    int log2_n = 0;
+    int bad = 0;
+    int trial;
+
+    while ((1 << log2_n) < 4 * lanes)
+        log2_n++;
+    for (trial = 0; trial < 200; trial++) {
+        int disp = trial < 2 ? (trial ? -8400 : 8400) : random_range(-8400, 8400);
+        int slot;
+
+        for (slot = 0; slot < lanes / 4; slot++) {
+            int64_t delta = slot - lanes / 8;
+            int64_t numerator = (int64_t)1015068 * disp * delta + ((int64_t)1 << (13 + log2_n));
+            int want = (int)(ldbm_asr(numerator, 14 + log2_n) & 1023);
+
+            bad += ldbm_scan_ramp_index(lanes, disp, slot) != want;
+        }
+    }
+    expect(bad == 0, "scan ramp equals the timing phase index");
+}
+
+/* tone of a link of dispersion disp: P(delta) turned against the ramp of disp */
+static void scan_tone_of(int lanes, int disp, int amplitude, int noise, ldbm_cplx *bins_x, ldbm_cplx *bins_y)
+{
+    int n = 4 * lanes;
+    int slot;
+    int k;
+
+    for (k = 0; k < n; k++) {
+        bins_x[k].re = random_range(-noise, noise);
+        bins_x[k].im = random_range(-noise, noise);
+        bins_y[k].re = random_range(-noise, noise);
+        bins_y[k].im = random_range(-noise, noise);
+    }
+    for (slot = 0; slot < lanes / 4; slot++) {
+        int delta = slot - lanes / 8;
+        ldbm_cplx c;
+
+        ldbm_sincos(ldbm_scan_ramp_index(lanes, disp, slot), &c);
+        bins_x[(n - lanes + delta) % n].re += (int32_t)((int64_t)amplitude * c.re / 1024);
+        bins_x[(n - lanes + delta) % n].im -= (int32_t)((int64_t)amplitude * c.im / 1024);
+        bins_x[lanes + delta].re += amplitude;
+        bins_y[(n - lanes + delta) % n].re += (int32_t)((int64_t)amplitude * c.re / 2048);
+        bins_y[(n - lanes + delta) % n].im -= (int32_t)((int64_t)amplitude * c.im / 2048);
+        bins_y[lanes + delta].re += amplitude / 2;
+    }
+}
+
+static int run_scan(ldbm_scan *scan, int disp, int amplitude, int noise, int limit)
+{
+    static ldbm_cplx bins_x[LDBM_MAX_N];
+    static ldbm_cplx bins_y[LDBM_MAX_N];
+    ldbm_cplx tone[LDBM_MAX_BAND];
+    int blocks;
+
+    for (blocks = 1; blocks <= limit; blocks++) {
+        scan_tone_of(scan->lanes, disp, amplitude, noise, bins_x, bins_y);
+        ldbm_scan_tone(scan->lanes, bins_x, bins_y, tone);
+        if (ldbm_scan_block(scan, tone))
+            return blocks;
+    }
+    return -1;
+}
+
+static void test_scan(int lanes, int amplitude)
+{
+    ldbm_scan scan;
+    char what[160];
+    int range = ldbm_scan_range(lanes);
+    int trial;
+
+    for (trial = 0; trial < 3; trial++) {
+        int disp = trial == 0 ? range - 40 * lanes / 256 : trial == 1 ? -range / 2 - 7 : random_range(-range, range);
+        int blocks;
+
+        ldbm_scan_init(&scan, lanes);
+        ldbm_scan_start(&scan, 0, 150 * lanes / 256 + 1, 25 * lanes / 256 + 1);
+        blocks = run_scan(&scan, disp, amplitude, 4, 100000);
+        snprintf(what, sizeof(what), "L = %d scan of %d ps/nm: estimate %d after %d blocks", lanes, disp,
+                 scan.estimate, blocks);
+        expect(blocks > 0 && abs(scan.estimate - disp) <= 25 * lanes / 256 + 1, what);
+        expect(blocks == ldbm_scan_length(lanes, 0, 150 * lanes / 256 + 1, 25 * lanes / 256 + 1, scan.coarse_winner),
+               "scan length in blocks");
+        expect(!ldbm_scan_busy(&scan) && scan.cost > 0, "scan idle with a cost after the last block");
+    }
+
+    /* a zero tone ties every candidate, so the first of each phase wins */
+    ldbm_scan_init(&scan, lanes);
+    ldbm_scan_start(&scan, 0, lanes == 16 ? 0 : 150, lanes == 16 ? 0 : 25);
+    expect(run_scan(&scan, 0, 0, 0, 100000) > 0 && scan.estimate == -range && scan.cost == 0,
+           "a tie keeps the first candidate, step 0 taken as 1");
+
+    /* an abandoned scan keeps the last result */
+    ldbm_scan_start(&scan, 3, 150, 25);
+    expect(run_scan(&scan, 100, amplitude, 4, 40) < 0 && ldbm_scan_busy(&scan), "scan runs past 40 blocks");
+    ldbm_scan_abort(&scan);
+    expect(!ldbm_scan_busy(&scan) && scan.estimate == -range, "abort keeps the result");
+}
+
+static void test_scan_figures(void)
+{
+    expect(ldbm_scan_range(16) == 525 && ldbm_scan_range(64) == 2100 && ldbm_scan_range(256) == 8400, "scan range");
+    expect(ldbm_scan_blocks_log2(16, 0) == 2 && ldbm_scan_blocks_log2(64, 3) == 4 &&
+               ldbm_scan_blocks_log2(256, 6) == 6 && ldbm_scan_blocks_log2(256, 9) == 9,
+           "LOG2_BLOCKS floor");
+    expect(ldbm_scan_length(256, 6, 150, 25, 5000) == 1180, "1,180 blocks at L = 256 with the reset steps");
+}
+
+/* sequencer, scripted at L = 16, where clip counts follow their word by five clocks */
+static ldbm_seq_in seq_in;
+
+static void seq_run(ldbm_seq *seq, const ldbm_seq_cfg *cfg, int clocks)
+{
+    int c;
+
+    for (c = 0; c < clocks; c++)
+        ldbm_seq_clock(seq, cfg, &seq_in);
+}
+
+static void test_seq(void)
+{
+    ldbm_seq seq;
+    ldbm_seq_cfg cfg;
+    int k;
+
+    ldbm_seq_init(&seq, 16);
+    ldbm_seq_cfg_reset(&cfg);
+    memset(&seq_in, 0, sizeof(seq_in));
+    seq_in.adc_valid = 1;
+    for (k = 0; k < LDBM_ADC_LANES; k++)
+        seq_in.power[k] = 0x80;
+    seq_in.power[2] = 0x100;
+
+    seq_run(&seq, &cfg, 10);
+    expect(seq.out.state == LDBM_SEQ_IDLE && !seq.out.tr_en, "manual mode stays in IDLE");
+    seq_in.auto_mode = 1;
+    seq_run(&seq, &cfg, 1);
+    expect(seq.out.state == LDBM_SEQ_SIGNAL_DETECT, "AUTO starts signal detect");
+
+    /* signal count, cleared by a clock of low power */
+    seq_run(&seq, &cfg, 100);
+    seq_in.power[2] = 0xff;
+    seq_run(&seq, &cfg, 1);
+    seq_in.power[2] = 0x100;
+    seq_run(&seq, &cfg, 127);
+    expect(seq.out.state == LDBM_SEQ_SIGNAL_DETECT, "127 words of signal do not end signal detect");
+    seq_run(&seq, &cfg, 1);
+    expect(seq.out.state == LDBM_SEQ_CD_SCAN && seq.out.scan_start, "the 128th word starts the scan");
+    seq_run(&seq, &cfg, 1);
+    expect(!seq.out.scan_start && !seq.out.bank_req, "scan start is one clock");
+
+    /* scan result and bank update */
+    seq_in.scan_done = 1;
+    seq_in.scan_est = -321;
+    seq_run(&seq, &cfg, 1);
+    seq_in.scan_done = 0;
+    expect(seq.out.bank_req && seq.out.scan_est == -321 && seq.out.state == LDBM_SEQ_CD_SCAN,
+           "scan done loads the estimate and requests the bank");
+    seq_run(&seq, &cfg, 5);
+    seq_in.bank_done = 1;
+    seq_run(&seq, &cfg, 1);
+    seq_in.bank_done = 0;
+    expect(seq.out.state == LDBM_SEQ_TIMING_LOCK && seq.out.tr_en && !seq.out.bank_req && !seq.out.scan_abort,
+           "bank done starts timing lock");
+
+    /* timing count over block samples */
+    seq_in.bin_valid = 1;
+    seq_in.bin_half = 1;
+    seq_in.tr_err = 0x1000;
+    seq_run(&seq, &cfg, 63);
+    seq_in.tr_err = -0x1001;
+    seq_run(&seq, &cfg, 1);
+    seq_in.tr_err = -0x1000;
+    seq_in.bin_half = 0;
+    seq_run(&seq, &cfg, 5);
+    seq_in.bin_half = 1;
+    seq_run(&seq, &cfg, 63);
+    expect(seq.out.state == LDBM_SEQ_TIMING_LOCK, "timing count restarts at a large error");
+    seq_run(&seq, &cfg, 1);
+    expect(seq.out.state == LDBM_SEQ_CMA && seq.out.mimo_init && seq.out.mimo_mode == 1, "64 blocks enter CMA");
+    seq_in.bin_valid = 0;
+
+    /* cma dwell restarts at a singularity restart */
+    seq_run(&seq, &cfg, 3000);
+    seq_in.cma_restart = 1;
+    seq_run(&seq, &cfg, 1);
+    seq_in.cma_restart = 0;
+    seq_run(&seq, &cfg, 4095);
+    expect(seq.out.state == LDBM_SEQ_CMA && !seq.out.mimo_init, "CMA restarts its dwell");
+    seq_run(&seq, &cfg, 1);
+    expect(seq.out.state == LDBM_SEQ_FREQ_ACQ && seq.out.foe_en && !seq.out.cpr_en, "CMA ends after 4,096 words");
+
+    /* a gap adds no word */
+    seq_in.adc_valid = 0;
+    seq_run(&seq, &cfg, 50);
+    seq_in.adc_valid = 1;
+    seq_run(&seq, &cfg, 255);
+    expect(seq.out.state == LDBM_SEQ_FREQ_ACQ, "FREQ_ACQ counts words, not clocks");
+    seq_run(&seq, &cfg, 1);
+    expect(seq.out.state == LDBM_SEQ_DD && seq.out.cpr_en && seq.out.mimo_mode == 3, "QPSK goes from FREQ_ACQ to DD");
+
+    /* dd dwell restarts at a slip */
+    seq_run(&seq, &cfg, 2000);
+    seq_in.slip_y = 1;
+    seq_run(&seq, &cfg, 1);
+    seq_in.slip_y = 0;
+    seq_run(&seq, &cfg, 2047);
+    expect(seq.out.state == LDBM_SEQ_DD && !seq.out.llr_en, "DD restarts its dwell at a slip");
+    seq_run(&seq, &cfg, 1);
+    expect(seq.out.state == LDBM_SEQ_LOCKED && seq.out.ev_locked && seq.out.llr_en && seq.out.locked,
+           "2,048 clean words lock");
+    seq_run(&seq, &cfg, 1);
+    expect(!seq.out.ev_locked, "lock event is one clock");
+
+    /* clipping burst: 15 words then a clean one, then 16 */
+    for (k = 0; k < LDBM_ADC_LANES; k++)
+        seq_in.clip[k] = 2;
+    seq_run(&seq, &cfg, 15);
+    for (k = 0; k < LDBM_ADC_LANES; k++)
+        seq_in.clip[k] = 1;
+    seq_run(&seq, &cfg, 1);
+    for (k = 0; k < LDBM_ADC_LANES; k++)
+        seq_in.clip[k] = 2;
+    seq_run(&seq, &cfg, 15);
+    expect(seq.out.state == LDBM_SEQ_LOCKED, "15 clipped words keep the lock");
+    seq_run(&seq, &cfg, 1);
+    expect(seq.out.state == LDBM_SEQ_SIGNAL_DETECT && seq.out.inc_reacq && seq.out.ev_lock_lost && !seq.out.llr_en,
+           "16 clipped words lose the lock");
+    for (k = 0; k < LDBM_ADC_LANES; k++)
+        seq_in.clip[k] = 0;
+
+    /* signal detect times out while the power stays low */
+    seq_in.power[2] = 0;
+    seq_run(&seq, &cfg, 511);
+    expect(seq.out.state == LDBM_SEQ_SIGNAL_DETECT && !seq.out.inc_reacq, "no time-out before 512 words");
+    seq_run(&seq, &cfg, 1);
+    expect(seq.out.state == LDBM_SEQ_SIGNAL_DETECT && seq.out.inc_reacq, "signal detect times out and counts");
+    seq_in.power[2] = 0x100;
+
+    /* loss of signal during the scan aborts it without a count */
+    seq_run(&seq, &cfg, 128);
+    expect(seq.out.state == LDBM_SEQ_CD_SCAN, "second scan");
+    seq_run(&seq, &cfg, 10);
+    seq_in.los = 1;
+    seq_run(&seq, &cfg, 1);
+    expect(seq.out.state == LDBM_SEQ_SIGNAL_DETECT && seq.out.scan_abort && !seq.out.inc_reacq,
+           "loss of signal aborts the scan");
+    seq_in.los = 0;
+
+    /* a completed format change beats the time-out */
+    seq_run(&seq, &cfg, 129);
+    seq_in.scan_done = 1;
+    seq_run(&seq, &cfg, 1);
+    seq_in.scan_done = 0;
+    seq_in.bank_done = 1;
+    seq_run(&seq, &cfg, 1);
+    seq_in.bank_done = 0;
+    seq_in.bin_valid = seq_in.bin_half = 1;
+    seq_in.tr_err = 0;
+    seq_run(&seq, &cfg, 64);
+    seq_in.bin_valid = seq_in.bin_half = 0;
+    expect(seq.out.state == LDBM_SEQ_CMA, "third pass reaches CMA");
+    cfg.timeout[LDBM_SEQ_TO_CMA] = 100;
+    seq_run(&seq, &cfg, 99);
+    seq_in.format_done = 1;
+    seq_run(&seq, &cfg, 1);
+    seq_in.format_done = 0;
+    expect(seq.out.state == LDBM_SEQ_CMA && seq.out.mimo_init && !seq.out.inc_reacq,
+           "a format change in CMA restarts CMA before the time-out");
+    cfg.timeout[LDBM_SEQ_TO_CMA] = 0;
+    seq_run(&seq, &cfg, 4095);
+    expect(seq.out.state == LDBM_SEQ_CMA, "time-out 0 never fires");
+
+    /* clearing AUTO returns to IDLE */
+    seq_in.auto_mode = 0;
+    seq_run(&seq, &cfg, 1);
+    expect(seq.out.state == LDBM_SEQ_IDLE && !seq.out.tr_en && seq.out.mimo_mode == 0 && !seq.out.inc_reacq,
+           "AUTO clear returns to IDLE");
+}
+
 int ldbm_selftest(void)
 {
     checks = 0;
@@ -268,6 +551,13 @@ int ldbm_selftest(void)
     test_chain(16);
     test_chain(64);
     test_chain(256);
+    test_scan_ramp(16);
+    test_scan_ramp(256);
+    test_scan_figures();
+    test_scan(16, 400);
+    test_scan(64, 150);
+    test_scan(256, 60);
+    test_seq();
     printf("model self-test: %d checks, %d failures\n", checks, failures);
     return failures ? -failures : checks;
 }

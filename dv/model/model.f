@@ -8,6 +8,8 @@ dv/model/ldbm_output.c
 dv/model/ldbm_foe.c
 dv/model/ldbm_mimo.c
 dv/model/ldbm_chain.c
+dv/model/ldbm_scan.c
+dv/model/ldbm_seq.c
 dv/model/ldbm_timing.c
 dv/model/ldbm_selftest.c
 dv/model/tb_model.sv

@@ -199,6 +199,7 @@ void top_model_write(void *handle, int address, int data)
             sec->taps = (d >> 8) & 31;
         } else if (offset == 0x04) {
             model->sec_disp[s] = sext(d & 0xffff, 16);
+            chain->shadow.sec_disp[s] = model->sec_disp[s];
         } else if (offset == 0x08) {
             sec->gamma = d & 0xffff;
         } else if (offset == 0x0c) {
@@ -213,6 +214,7 @@ void top_model_write(void *handle, int address, int data)
 
     switch (address) {
     case 0x0008:
+        chain->auto_mode = d & 1;
         chain->direct.llr_en = (d >> 1) & 1;
         model->tr_en = (d >> 2) & 1;
         chain->direct.foe.foe_en = (d >> 3) & 1;
