@@ -72,7 +72,8 @@ def register_plan(case, lanes):
 
 
 def up_to_date(base, case_path):
-    newest_input = max(os.path.getmtime(case_path), os.path.getmtime(__file__))
+    inputs = [case_path, __file__, channel.__file__, wf.__file__, coefs.__file__]
+    newest_input = max(os.path.getmtime(path) for path in inputs)
     try:
         return all(os.path.getmtime(base + suffix) > newest_input for suffix in SUFFIXES)
     except OSError:
