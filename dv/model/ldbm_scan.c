@@ -20,7 +20,7 @@ int ldbm_scan_range(int lanes)
 
 int ldbm_scan_blocks_log2(int lanes, int log2_blocks)
 {
-    int floor_blocks = log2_of(lanes) - 2;
+    int floor_blocks = log2_of(lanes) - 2 < 3 ? 3 : log2_of(lanes) - 2;
 
     return log2_blocks < floor_blocks ? floor_blocks : log2_blocks;
 }
