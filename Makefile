@@ -9,7 +9,7 @@ LINT_LANES := 64 256
 VERILATOR_LINT := verilator --lint-only -Wall --top-module ldb_top
 SLANG := slang --top ldb_top -q
 
-.PHONY: all check lint cases pyselftest test elab sweep dbp-gain accuracy clean
+.PHONY: all check lint cases pyselftest test elab sweep dbp-gain accuracy acq clean
 
 # test inputs are generated into build/cases, never kept in git
 CASE_GENERATORS := $(sort $(wildcard dv/*/gen_*.py))
@@ -52,6 +52,12 @@ dbp-gain:
 # bit-true chain against double precision; fails while a row misses 0.3 dB
 accuracy:
 	@python3 dv/acc/accuracy.py $(ACC_ARGS)
+
+# acquisition at LANES = 256 on the long records, outside CI; prints the clocks of each case
+acq:
+	@python3 dv/acq/gen_acq.py --long
+	@TEST_LIST=dv/acq.list dv/run_tests.sh $(SIM_HOOK) $(BUILD)/acq $(T); status=$$?; \
+	  grep -h "^acquisition " $(BUILD)/acq/*/sim.log; exit $$status
 
 clean:
 	rm -rf $(BUILD)

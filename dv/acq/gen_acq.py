@@ -19,15 +19,14 @@ import waveform as wf  # noqa: E402
 
 OUT = os.path.join(ROOT, "build", "cases", "acq")
 
+ING_LOS = 0x0108
 SCAN_CTRL = 0x0240
 SCAN_STEP = 0x0244
-STALL_CLOCKS = 0x001C
 
 SUFFIXES = (".c64", ".bits", ".regs", ".cfg")
 
 # keys handed to the testbench as they are
-PASSED_KEYS = ("scenario", "tr_start", "measure_words", "target_clocks", "los_at", "los_words", "stall_at",
-               "stall_clocks", "commit_at", "new_format", "relock_words")
+PASSED_KEYS = ("measure_words", "target_clocks", "locks", "est_tolerance", "ber_max_ppm")
 
 
 def register_plan(case, lanes):
@@ -59,14 +58,16 @@ def register_plan(case, lanes):
               (gen_top.LLR_SCALE, 256),
               (SCAN_CTRL, int(case.get("scan_log2_blocks", 6)) << 8),
               (SCAN_STEP, int(case.get("scan_coarse", 150)) | (int(case.get("scan_fine", 25)) << 16))]
-    if "stall_clocks_reg" in case:
-        first.append((STALL_CLOCKS, int(case["stall_clocks_reg"])))
+    if "start_format" in case:
+        first.append((gen_top.FORMAT, wf.FORMATS[case["start_format"]]["code"]))
+    if "los_words" in case:
+        first.append((ING_LOS, 0x100 | (int(case["los_words"]) << 16)))
 
-    # a later commit: one section more, or the format change of the format case
+    # a later commit: the format of the record, or one section more
     second = []
-    if "new_format" in case:
-        second.append((gen_top.FORMAT, wf.FORMATS[case["new_format"]]["code"]))
-    if active < coefs.SECTIONS and "commit_at" in case:
+    if "start_format" in case:
+        second.append((gen_top.FORMAT, wf.FORMATS[case["format"]]["code"]))
+    if int(case.get("add_section", 0)):
         second += gen_top.section_writes(active, section_disp, taps, 0, False)
     return first, second
 
@@ -106,7 +107,7 @@ def write_case(name, case, case_path):
         handle.write("lanes=%d\nwords=%d\nsamples=%d\n" % (lanes, words, symbols * wf.SPS))
         handle.write("format=%d\nbits_per_symbol=%d\n" % (wf.FORMATS[fmt]["code"],
                                                           2 * wf.FORMATS[fmt]["bits_per_axis"]))
-        handle.write("rms=%s\n" % case.get("rms", "32"))
+        handle.write("rms=%s\nlink=%d\n" % (case.get("rms", "32"), int(round(float(case["disp"])))))
         for index, value in enumerate(gen_top.floats(case.get("skew", "0,0,0,0"))):
             handle.write("skew%d=%r\n" % (index, value))
         for index, value in enumerate(gen_top.floats(case.get("dc", "0,0,0,0"))):

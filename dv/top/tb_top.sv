@@ -18,6 +18,12 @@ module tb_top;
   localparam logic [15:0] A_CNT_CLIP = 16'h0080;
   localparam logic [15:0] A_CNT_OVERFLOW = 16'h0090;
   localparam logic [15:0] A_CNT_PARTIAL = 16'h0094;
+  localparam logic [15:0] A_CNT_REACQ = 16'h0098;
+  localparam logic [15:0] A_ING_LOS = 16'h0108;
+  localparam logic [15:0] A_CD_ACTIVE = 16'h0210;
+  localparam logic [15:0] A_CD_SECSUM = 16'h0214;
+  localparam logic [15:0] A_SCAN_COST = 16'h024C;
+  localparam logic [15:0] A_SEC_SMOOTH_5 = 16'h068C;
   localparam logic [15:0] A_TR_PHASE = 16'h0224;
   localparam logic [15:0] A_MIMO_CTRL = 16'h0800;
   localparam logic [15:0] A_FOE_FREQ = 16'h0904;
@@ -78,6 +84,13 @@ module tb_top;
   longint segment_clocks;
   longint segment_beats;
   longint segment_words;
+  bit acq_on;
+  longint first_word_cycle;
+  longint lock_beat_cycle[$];
+  longint lock_beat_index[$];
+  int lock_beat_words[$];
+  int lock_beat_user[$];
+  longint acq_beats;
 
   task automatic clear_state();
     watchdog_limit = 64'd1000000;
@@ -98,6 +111,9 @@ module tb_top;
     segment_clocks = 0;
     segment_beats = 0;
     segment_words = 0;
+    acq_on = 1'b0;
+    first_word_cycle = -1;
+    acq_beats = 0;
     clk = 1'b0;
     rst_n = 1'b1;
     adc_valid = 1'b0;
@@ -208,6 +224,7 @@ module tb_top;
       adc_yi <= yi[ADC_W-1:0];
       adc_yq <= yq[ADC_W-1:0];
       adc_valid <= 1'b1;
+      if (first_word_cycle < 0) first_word_cycle = cycle + 1;
       words_sent++;
       if (model_on && rst_n) begin
         int beats;
@@ -249,7 +266,7 @@ module tb_top;
   end
 
   always @(posedge clk) begin
-    if (scoreboard_on && rst_n && m_axis_tvalid && m_axis_tready) begin
+    if (scoreboard_on && chain_checks_on && rst_n && m_axis_tvalid && m_axis_tready) begin
       if (top_model_check_beat(model, BEAT_BUS_MAX'(m_axis_tdata), int'(m_axis_tuser)) != 0)
         fail($sformatf("beat %0d: %s", beats_taken, top_model_message(model)));
       checks++;
@@ -268,6 +285,20 @@ module tb_top;
           if (cycle + 1 - entered > latency_max) latency_max = cycle + 1 - entered;
         end
       end
+    end
+  end
+
+  // automatic mode: beats are kept for the bit count, and each beat marked first starts a lock
+  always @(posedge clk) begin
+    if (acq_on && rst_n && m_axis_tvalid && m_axis_tready) begin
+      top_model_record_beat(model, BEAT_BUS_MAX'(m_axis_tdata));
+      if (m_axis_tuser[2]) begin
+        lock_beat_cycle.push_back(cycle + 1);
+        lock_beat_index.push_back(acq_beats);
+        lock_beat_words.push_back(words_sent);
+        lock_beat_user.push_back(int'(m_axis_tuser));
+      end
+      acq_beats++;
     end
   end
 
@@ -560,6 +591,196 @@ module tb_top;
     if (latency_max - latency_min > 1) fail("latency varies by more than the block parity");
   endtask
 
+  // automatic mode, from reset to AUTO with the input still off
+  task automatic acq_setup();
+    logic [31:0] status;
+    chain_checks_on = 1'b0;
+    acq_on = 1'b1;
+    model = top_model_new(LANES);
+    model_on = 1'b1;
+    #0.1 rst_n = 1'b0;
+    scoreboard_on = 1'b1;
+    wait_clocks(5);
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait_clocks(3);
+    apb_expect(A_ID, 32'hFFFF_FFFF, BLOCK_ID);
+    apb_expect(A_STATUS, 32'hF10, 32'h0);
+    load_registers(1);
+    commit();
+
+    // no word yet, so the stall completes the commit
+    do apb_read(A_STATUS, status); while (status[0]);
+    top_model_commit_now(model);
+    apb_write(A_CTRL, 32'h1);
+    apb_expect(A_STATUS, 32'hF10, 32'h100);
+    apb_expect(A_CTRL_EFF, 32'h7E, 32'h0);
+  endtask
+
+  // traffic without gaps until lock number index shows, or until the word limit
+  task automatic acq_until_lock(input int index, input int limit);
+    gap_percent = 0;
+    ready_mode = READY_ALWAYS;
+    traffic_on = 1'b1;
+    while (lock_beat_cycle.size() <= index && words_sent < limit) @(negedge clk);
+  endtask
+
+  task automatic acq_check_status(input bit locked);
+    logic [31:0] data;
+    apb_read(A_STATUS, data);
+    checks++;
+    if (data[4] !== locked || (locked && data[11:8] !== 4'd8))
+      fail($sformatf("STATUS %h, expected LOCKED %0b", data, locked));
+  endtask
+
+  // bulk plus section sum against the link, and the bit errors of the llrs since the last lock
+  task automatic acq_check_result(input int lock);
+    logic [31:0] active, secsum, reacq, cost;
+    int link, found, tolerance, errors, bits, guess, llr_words, per_word, first;
+    real ber, ber_max;
+
+    apb_read(A_CD_ACTIVE, active);
+    apb_read(A_CD_SECSUM, secsum);
+    apb_read(A_CNT_REACQ, reacq);
+    apb_read(A_SCAN_COST, cost);
+    link = adc_cfg_int("link", 0);
+    tolerance = adc_cfg_int("est_tolerance", 50);
+    found = int'($signed(active[15:0])) + int'($signed(secsum[15:0]));
+    checks++;
+    if (found > link + tolerance || found < link - tolerance)
+      fail($sformatf("bulk %0d plus sections %0d is %0d ps/nm, the link has %0d", $signed(active[15:0]),
+                     $signed(secsum[15:0]), found, link));
+
+    per_word = LANES * adc_cfg_int("bits_per_symbol", 2);
+    llr_words = int'((acq_beats - lock_beat_index[lock]) * 6 * LANES / per_word);
+    first = 8;
+    // the first llr word left the ingress about one chain latency before its beat
+    guess = (lock_beat_words[lock] - (LANES == 256 ? 214 : 200) - 3) * LANES / 2;
+    if (top_model_llr_ber(model, int'(lock_beat_index[lock]), first, llr_words, guess,
+                          LANES < 256 ? 2048 : 8 * LANES, errors, bits) != 0)
+      fail("bit count of the llrs failed");
+    ber = bits ? real'(errors) / real'(bits) : 1.0;
+    ber_max = real'(adc_cfg_int("ber_max_ppm", 1000)) * 1.0e-6;
+    checks++;
+    if (bits < 1000 || ber > ber_max)
+      fail($sformatf("lock %0d: %0d bit errors in %0d", lock, errors, bits));
+    $display("result %s lock %0d: bulk %0d ps/nm, sections %0d ps/nm, scan cost %0d, CNT_REACQ %0d, %0d errors in %0d bits",
+             name, lock, $signed(active[15:0]), $signed(secsum[15:0]), cost, reacq, errors, bits);
+  endtask
+
+  // a stall in the present sequencer state with a commit pending, which commit_now must end
+  task automatic acq_stall_commit(input int state, input int value);
+    logic [31:0] status;
+    int waited;
+    traffic_on = 1'b0;
+    wait_clocks(2);
+    apb_write(A_SEC_SMOOTH_5, 32'(value));
+    commit();
+    waited = 0;
+    do begin
+      apb_read(A_STATUS, status);
+      waited += 4;
+    end while (status[0] && waited < 70000);
+    checks++;
+    if (status[0] || !status[5])
+      fail($sformatf("state %0d: STATUS %h after a stalled commit, %0d clocks", state, status, waited));
+    top_model_commit_now(model);
+    $display("stalled commit in state %0d ended after about %0d clocks", state, waited);
+  endtask
+
+  task automatic run_acquisition();
+    string scenario;
+    int record_words;
+    int measure;
+    int target;
+    int locks;
+    logic [31:0] data;
+    bit error;
+
+    if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "acquire";
+    record_words = adc_cfg_int("words", 0) - 400;
+    measure = adc_cfg_int("measure_words", 1500);
+    target = adc_cfg_int("target_clocks", 0);
+    locks = adc_cfg_int("locks", 1);
+    acq_setup();
+
+    if (scenario == "format") begin
+      // a format commit before lock restarts the sequencer at CMA
+      traffic_on = 1'b1;
+      do apb_read(A_STATUS, data); while (data[11:8] != 4'd4 && words_sent < record_words);
+      traffic_on = 1'b0;
+      load_registers(2);
+      commit();
+      wait_generator();
+      apb_expect(A_CTRL_EFF, 32'h2, 32'h0);
+    end
+
+    if (scenario == "stall") begin
+      int states[7] = '{1, 2, 3, 4, 5, 7, 8};
+      foreach (states[k]) begin
+        traffic_on = 1'b1;
+        do apb_read(A_STATUS, data); while (data[11:8] != 4'(states[k]) && words_sent < record_words);
+        acq_stall_commit(states[k], 16 * k + 1);
+      end
+    end
+
+    acq_until_lock(0, record_words - measure);
+    checks++;
+    if (lock_beat_cycle.size() == 0) begin
+      fail($sformatf("no lock within %0d words", words_sent));
+    end else begin
+      longint clocks;
+      clocks = lock_beat_cycle[0] - first_word_cycle;
+      $display("acquisition %s: %0d clocks from the first valid word to the first LLR beat (target %0d)", name,
+               clocks, target);
+      if (lock_beat_user[0][1:0] != adc_cfg_int("format", 0))
+        fail($sformatf("first beat TUSER %0d", lock_beat_user[0]));
+      if (target > 0 && clocks > target)
+        fail($sformatf("acquisition took %0d clocks, the target is %0d", clocks, target));
+    end
+
+    // loss and reacquisition: later locks come after the bursts of the case
+    for (int lock = 1; lock < locks; lock++) begin
+      if (scenario == "commit_reacq" && lock == 1) begin
+        do apb_read(A_STATUS, data); while (data[4] && words_sent < record_words);
+        traffic_on = 1'b0;
+        load_registers(2);
+        commit();
+        wait_generator();
+        apb_expect(A_STATUS, 32'h1, 32'h1);
+      end
+      acq_until_lock(lock, record_words - measure);
+      checks++;
+      if (lock_beat_cycle.size() <= lock)
+        fail($sformatf("lock %0d not reached within %0d words", lock, words_sent));
+      else
+        $display("acquisition %s: lock %0d at clock %0d", name, lock, lock_beat_cycle[lock] - first_word_cycle);
+    end
+
+    // llrs of the last lock, then the status while the input still runs
+    run_words(measure, 0, READY_ALWAYS);
+    traffic_on = 1'b1;
+    acq_check_status(1'b1);
+    apb_read(A_IRQ_STATUS, data);
+    checks++;
+    if (!data[6] || (locks > 1 && !data[1]))
+      fail($sformatf("IRQ_STATUS %h after %0d locks", data, locks));
+    if (scenario == "los") begin
+      checks++;
+      if (!data[2]) fail("no loss of signal was flagged");
+    end
+    if (scenario == "format") begin
+      apb_write(A_FORMAT, 32'h0);
+      apb_write(A_COMMIT, 32'h1, 1'b1);
+      apb_write(A_FORMAT, 32'(adc_cfg_int("format", 0)));
+    end
+    traffic_on = 1'b0;
+    if (lock_beat_cycle.size() > 0) acq_check_result(lock_beat_cycle.size() - 1);
+    checks++;
+    if (lock_beat_cycle.size() != locks)
+      fail($sformatf("%0d locks, the case expects %0d", lock_beat_cycle.size(), locks));
+  endtask
+
   initial begin
     int words;
     int phase_a_words;
@@ -582,6 +803,13 @@ module tb_top;
       );
     if (top_model_load_bits(case_base, adc_cfg_int("bits_per_symbol", 2)) != 0)
       $fatal(1, "tb_top: cannot read %s.bits", case_base);
+    if ($test$plusargs("ACQ")) begin
+      watchdog_limit = 64'(adc_cfg_int("words", 0)) * 3 + 200000;
+      run_acquisition();
+      if (errors != 0 || checks == 0) $fatal(1, "tb_top: %0d errors", errors);
+      $display("PASS %s checks=%0d", name, checks);
+      $finish;
+    end
     words = adc_cfg_int("words", 0);
     phase_a_words = adc_cfg_int("reset_words", 400);
     tr_start = adc_cfg_int("tr_start", 32'h6000);

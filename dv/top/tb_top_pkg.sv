@@ -37,6 +37,7 @@ package tb_top_pkg;
     input int data
   );
   import "DPI-C" function void top_model_commit(input chandle model);
+  import "DPI-C" function void top_model_commit_now(input chandle model);
   import "DPI-C" function int top_model_step(
     input chandle model,
     input bit [ADC_BUS_MAX-1:0] xi,
@@ -76,9 +77,26 @@ package tb_top_pkg;
     output int bits
   );
 
+  import "DPI-C" function void top_model_record_beat(
+    input chandle model,
+    input bit [BEAT_BUS_MAX-1:0] data
+  );
+  import "DPI-C" function int top_model_llr_ber(
+    input chandle model,
+    input int base_beat,
+    input int first_word,
+    input int last_word,
+    input int guess,
+    input int span,
+    output int errors,
+    output int bits
+  );
+
   chandle model;
   // low until the first reset, while the design runs from its power-up state
   bit scoreboard_on;
+  // low in automatic mode, where the model does not follow the sequencer past the ingress
+  bit chain_checks_on = 1'b1;
   longint checks;
   int errors;
 

@@ -310,6 +310,12 @@ void top_model_commit(void *handle)
     ldbm_chain_commit(&((top_model *)handle)->chain);
 }
 
+/* a commit that the input stall completes at once */
+void top_model_commit_now(void *handle)
+{
+    ldbm_chain_commit_now(&((top_model *)handle)->chain);
+}
+
 static int link_disp(const top_model *model)
 {
     int64_t sum = 0;
@@ -800,6 +806,113 @@ int top_model_analyse(void *handle, int which, int first_word, int last_word, do
                pol ? 'Y' : 'X', best_pol ? 'Y' : 'X', best_lag, best_quarter);
     }
     *snr_db = noise > 0.0 ? 10.0 * log10(signal / noise) : 99.0;
+    return 0;
+}
+
+/* records a design beat without a comparison, for the bit count of an automatic-mode run */
+void top_model_record_beat(void *handle, const svBitVecVal *data)
+{
+    top_model *model = (top_model *)handle;
+
+    record_llrs(&model->source[0], (const uint32_t *)data, 6 * model->lanes);
+}
+
+/* hard bits of one symbol from its llrs, turned by quarter turns: j*(i + jq) = -q + ji */
+static void turn_bits(const int8_t *llr, int per_axis, int quarter, int *bits)
+{
+    int k;
+    int turn;
+
+    for (k = 0; k < 2 * per_axis; k++)
+        bits[k] = llr[k] < 0;
+    for (turn = 0; turn < quarter; turn++) {
+        int i_bits[3];
+
+        for (k = 0; k < per_axis; k++)
+            i_bits[k] = bits[k];
+        for (k = 0; k < per_axis; k++)
+            bits[k] = bits[per_axis + k];
+        bits[0] = !bits[0];
+        for (k = 0; k < per_axis; k++)
+            bits[per_axis + k] = i_bits[k];
+    }
+}
+
+/*
+ * bit errors of the recorded design llrs from llr word first_word to last_word after beat base_beat, any format:
+ * the sent polarization, the symbol lag (searched within span of guess) and the quarter turn
+ * are found on the first 512 symbols of each output polarization
+ */
+int top_model_llr_ber(void *handle, int base_beat, int first_word, int last_word, int guess, int span, int *errors,
+                      int *bits)
+{
+    top_model *model = (top_model *)handle;
+    record *rec = &model->source[0];
+    int syms = model->lanes / 2;
+    int per_axis = sent_per_symbol / 2;
+    int per_word = 2 * syms * sent_per_symbol;
+    long first = (long)first_word * syms;
+    long last = (long)last_word * syms;
+    const int8_t *llr = rec->llr + (long)base_beat * 6 * model->lanes;
+    int pol;
+
+    *errors = 0;
+    *bits = 0;
+    if ((long)base_beat * 6 * model->lanes + (long)last_word * per_word > rec->llr_count || first_word >= last_word || per_axis < 1 || per_axis > 3) {
+        printf("bit count: words %d to %d asked, %ld llrs held\n", first_word, last_word, rec->llr_count);
+        return -1;
+    }
+    for (pol = 0; pol < 2; pol++) {
+        int best_match = -1;
+        int best_tx = 0;
+        long best_lag = 0;
+        int best_quarter = 0;
+        int tx;
+        long lag;
+        int quarter;
+        long m;
+
+        for (tx = 0; tx < 2; tx++)
+            for (lag = (long)guess - span; lag <= (long)guess + span; lag++)
+                for (quarter = 0; quarter < 4; quarter++) {
+                    int match = 0;
+
+                    for (m = first; m < first + 512 && m < last; m++) {
+                        long s = m + lag;
+                        long at = (m / syms) * per_word + (pol * syms + m % syms) * sent_per_symbol;
+                        int hard[6];
+                        int k;
+
+                        if (s < 0 || s >= sent_symbols)
+                            continue;
+                        turn_bits(llr + at, per_axis, quarter, hard);
+                        for (k = 0; k < sent_per_symbol; k++)
+                            match += hard[k] == sent_bit(s, tx, k);
+                    }
+                    if (match > best_match) {
+                        best_match = match;
+                        best_tx = tx;
+                        best_lag = lag;
+                        best_quarter = quarter;
+                    }
+                }
+
+        for (m = first; m < last; m++) {
+            long s = m + best_lag;
+            long at = (m / syms) * per_word + (pol * syms + m % syms) * sent_per_symbol;
+            int hard[6];
+            int k;
+
+            if (s < 0 || s >= sent_symbols)
+                continue;
+            turn_bits(llr + at, per_axis, best_quarter, hard);
+            for (k = 0; k < sent_per_symbol; k++)
+                *errors += hard[k] != sent_bit(s, best_tx, k);
+            *bits += sent_per_symbol;
+        }
+        printf("bit count pol %c: sent pol %c, lag %ld symbols, quarter turns %d\n", pol ? 'Y' : 'X',
+               best_tx ? 'Y' : 'X', best_lag, best_quarter);
+    }
     return 0;
 }
 

@@ -1,0 +1,8 @@
+-f dv/top/top.f
+dv/model/ldbm_timing.c
+dv/model/ldbm_scan.c
+dv/model/ldbm_seq.c
+dv/model/ldbm_dpi.c
+dv/acq/tb_scan_mon.sv
+dv/acq/tb_seq_mon.sv
+dv/acq/tb_acq_bind.sv

@@ -1,0 +1,130 @@
+module tb_scan_mon #(
+    parameter int LANES = 16
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic [8*LANES-1:0] scan_band_x,
+    input logic [8*LANES-1:0] scan_band_y,
+    input logic               scan_bin_valid,
+    input logic               scan_bin_half,
+    input logic               scan_start,
+    input logic               scan_abort,
+    input logic [        3:0] cfg_scan_ctrl_log2_blocks,
+    input logic [       15:0] cfg_scan_step_coarse,
+    input logic [       15:0] cfg_scan_step_fine,
+    input logic               scan_busy,
+    input logic               scan_done,
+    input logic [       15:0] scan_est,
+    input logic [       31:0] st_scan_cost
+);
+
+  import tb_top_pkg::*;
+
+  import "DPI-C" function chandle ldbm_dpi_scan_new(input int lanes);
+  import "DPI-C" function void ldbm_dpi_scan_start(
+    input chandle handle,
+    input int log2_blocks,
+    input int coarse,
+    input int fine
+  );
+  import "DPI-C" function void ldbm_dpi_scan_abort(input chandle handle);
+  import "DPI-C" function int ldbm_dpi_scan_busy(input chandle handle);
+  import "DPI-C" function int ldbm_dpi_scan_half(
+    input chandle handle,
+    input int half,
+    input bit [8*MAX_LANES-1:0] band_x,
+    input bit [8*MAX_LANES-1:0] band_y
+  );
+  import "DPI-C" function int ldbm_dpi_scan_estimate(input chandle handle);
+  import "DPI-C" function int ldbm_dpi_scan_cost(input chandle handle);
+
+  localparam int DONE_DELAY = $clog2(LANES) + 19;
+
+  chandle scan;
+  longint cycle;
+  longint start_cycle;
+  longint done_due[$];
+  logic [15:0] held_est;
+  logic [31:0] held_cost;
+  logic [15:0] due_est[$];
+  logic [31:0] due_cost[$];
+  bit block_used;
+
+  initial begin
+    scan = ldbm_dpi_scan_new(LANES);
+    cycle = 0;
+  end
+
+  task automatic expect_equal(input string what, input longint seen, input longint want);
+    checks++;
+    if (seen != want) fail($sformatf("scan %s: design %0d, model %0d (clock %0d)", what, seen, want, cycle));
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      ldbm_dpi_scan_abort(scan);
+      done_due.delete();
+      due_est.delete();
+      due_cost.delete();
+      held_est = '0;
+      held_cost = '0;
+      block_used = 1'b0;
+      start_cycle = -1;
+    end else if (scoreboard_on) begin
+      // bins of this clock belong to the scan that ran before any start in it
+      if (scan_bin_valid && !scan_bin_half) begin
+        block_used = ldbm_dpi_scan_busy(scan) != 0;
+        if (block_used)
+          void'(ldbm_dpi_scan_half(
+              scan, 0, (8 * MAX_LANES)'(scan_band_x), (8 * MAX_LANES)'(scan_band_y)
+          ));
+      end
+      if (scan_bin_valid && scan_bin_half && block_used) begin
+        if (ldbm_dpi_scan_half(
+                scan, 1, (8 * MAX_LANES)'(scan_band_x), (8 * MAX_LANES)'(scan_band_y)
+            ) != 0) begin
+          done_due.push_back(cycle + DONE_DELAY);
+          due_est.push_back(16'(ldbm_dpi_scan_estimate(scan)));
+          due_cost.push_back(32'(ldbm_dpi_scan_cost(scan)));
+        end
+      end
+      // an abandoned scan gives no done
+      if (scan_abort || scan_start) begin
+        done_due.delete();
+        due_est.delete();
+        due_cost.delete();
+      end
+      if (scan_abort) begin
+        ldbm_dpi_scan_abort(scan);
+        block_used = 1'b0;
+      end
+      if (scan_start) begin
+        ldbm_dpi_scan_start(scan, int'(cfg_scan_ctrl_log2_blocks), int'(cfg_scan_step_coarse),
+                            int'(cfg_scan_step_fine));
+        block_used  = 1'b0;
+        start_cycle = cycle;
+      end
+
+      // done, results and busy against the model
+      if (done_due.size() != 0 && done_due[0] == cycle) begin
+        expect_equal("done", scan_done, 1);
+        held_est  = due_est.pop_front();
+        held_cost = due_cost.pop_front();
+        void'(done_due.pop_front());
+        expect_equal("estimate", $signed(scan_est), $signed(held_est));
+        expect_equal("cost", st_scan_cost, held_cost);
+        expect_equal("busy at done", scan_busy, 0);
+        $display("scan done at clock %0d: estimate %0d ps/nm, cost %0d", cycle, $signed(held_est),
+                 held_cost);
+      end else begin
+        if (scan_done) expect_equal("done", scan_done, 0);
+        if (done_due.size() != 0 && done_due[0] == cycle + 1) expect_equal("busy before done", scan_busy, 1);
+        if (scan_est !== held_est || st_scan_cost !== held_cost)
+          expect_equal("held result", {scan_est, st_scan_cost}, {held_est, held_cost});
+      end
+      if (start_cycle == cycle - 1) expect_equal("busy after start", scan_busy, 1);
+    end
+  end
+
+endmodule

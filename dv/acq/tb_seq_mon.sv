@@ -1,0 +1,167 @@
+module tb_seq_mon #(
+    parameter int LANES = 16
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     cfg_ctrl_auto,
+    input logic                     adc_valid,
+    input logic                     st_los,
+    input logic                     regs_stall,
+    input logic [             79:0] st_ing_power,
+    input logic [             15:0] cfg_ing_los_thresh,
+    input logic [$clog2(LANES):0]   inc_clip_xi,
+    input logic [$clog2(LANES):0]   inc_clip_xq,
+    input logic [$clog2(LANES):0]   inc_clip_yi,
+    input logic [$clog2(LANES):0]   inc_clip_yq,
+    input logic [              7:0] cfg_ing_ctrl_clip_freeze,
+    input logic                     scan_bin_valid,
+    input logic                     scan_bin_half,
+    input logic [             15:0] st_tr_err,
+    input logic [              8:0] inc_slip_x,
+    input logic [              8:0] inc_slip_y,
+    input logic                     inc_cma_restart,
+    input logic                     pmon_snr_low,
+    input logic [              3:0] cfg_foe_ctrl_log2_avg,
+    input logic [              1:0] regs_format_active,
+    input logic                     regs_format_done,
+    input logic [             15:0] cfg_seq_to_signal,
+    input logic [             15:0] cfg_seq_to_scan,
+    input logic [             15:0] cfg_seq_to_timing,
+    input logic [             15:0] cfg_seq_to_cma,
+    input logic [             15:0] cfg_seq_to_freq,
+    input logic [             15:0] cfg_seq_to_radius,
+    input logic [             15:0] cfg_seq_to_dd,
+    input logic [             15:0] cfg_seq_slip_max,
+    input logic [             15:0] cfg_seq_tr_err_max,
+    input logic                     scan_done,
+    input logic [             15:0] scan_est,
+    input logic                     scan_start,
+    input logic                     scan_abort,
+    input logic                     seq_bank_req,
+    input logic                     regs_bank_done,
+    input logic                     seq_llr_en,
+    input logic                     seq_tr_en,
+    input logic                     seq_foe_en,
+    input logic                     seq_cpr_en,
+    input logic [              1:0] seq_mimo_mode,
+    input logic                     seq_mimo_init,
+    input logic [             15:0] seq_scan_est,
+    input logic [              3:0] st_seq_state,
+    input logic                     st_locked,
+    input logic                     inc_reacq,
+    input logic                     ev_lock_lost,
+    input logic                     ev_locked
+);
+
+  import tb_top_pkg::*;
+
+  import "DPI-C" function chandle ldbm_dpi_seq_new(input int lanes);
+  import "DPI-C" function void ldbm_dpi_seq_reset(input chandle handle);
+  import "DPI-C" function void ldbm_dpi_seq_cfg(
+    input chandle handle,
+    input bit [111:0] timeouts,
+    input int slip_max,
+    input int tr_err_max,
+    input int clip_freeze,
+    input int los_thresh,
+    input int foe_log2_avg
+  );
+  import "DPI-C" function int ldbm_dpi_seq_clock(
+    input chandle handle,
+    input int flags,
+    input bit [79:0] power,
+    input bit [31:0] clip,
+    input int clip_width,
+    input int tr_err,
+    input int slip_x,
+    input int slip_y,
+    input int format_active,
+    input int scan_est
+  );
+  import "DPI-C" function void ldbm_dpi_seq_outputs(
+    input chandle handle,
+    output int flags,
+    output int scan_est
+  );
+
+  localparam int CLIP_W = $clog2(LANES) + 1;
+
+  chandle seq;
+  longint cycle;
+  longint words;
+  int expected_flags;
+  int expected_est;
+  logic [3:0] last_state;
+
+  initial begin
+    seq = ldbm_dpi_seq_new(LANES);
+    cycle = 0;
+    words = 0;
+  end
+
+  function automatic int seen_flags();
+    return int'(st_seq_state) | (int'(st_locked) << 4) | (int'(seq_llr_en) << 5) |
+        (int'(seq_tr_en) << 6) | (int'(seq_foe_en) << 7) | (int'(seq_cpr_en) << 8) |
+        (int'(seq_mimo_mode) << 9) | (int'(seq_mimo_init) << 11) | (int'(scan_start) << 12) |
+        (int'(scan_abort) << 13) | (int'(seq_bank_req) << 14) | (int'(inc_reacq) << 15) |
+        (int'(ev_lock_lost) << 16) | (int'(ev_locked) << 17);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      ldbm_dpi_seq_reset(seq);
+      expected_flags = 0;
+      expected_est = 0;
+      last_state = '0;
+    end else if (scoreboard_on) begin
+      int flags;
+      bit [31:0] clip;
+
+      // outputs of this clock against the model's decision of the last one
+      checks++;
+      if ($isunknown(seen_flags()) || seen_flags() != expected_flags || int'(seq_scan_est) != expected_est)
+        fail($sformatf(
+             "sequencer at clock %0d: outputs %05h scan_est %0d, model %05h scan_est %0d",
+             cycle,
+             seen_flags(),
+             $signed(seq_scan_est),
+             expected_flags,
+             $signed(16'(expected_est))
+             ));
+      if (st_seq_state != last_state)
+        $display("seq state %0d at clock %0d, word %0d", st_seq_state, cycle, words);
+      last_state = st_seq_state;
+      if (adc_valid) words++;
+
+      ldbm_dpi_seq_cfg(seq, {cfg_seq_to_dd, cfg_seq_to_radius, cfg_seq_to_freq, cfg_seq_to_cma,
+                             cfg_seq_to_timing, cfg_seq_to_scan, cfg_seq_to_signal},
+                       int'(cfg_seq_slip_max), int'(cfg_seq_tr_err_max),
+                       int'(cfg_ing_ctrl_clip_freeze), int'(cfg_ing_los_thresh),
+                       int'(cfg_foe_ctrl_log2_avg));
+      flags = int'(cfg_ctrl_auto) | (int'(adc_valid) << 1) | (int'(st_los) << 2) |
+          (int'(regs_stall) << 3) | (int'(scan_bin_valid) << 4) | (int'(scan_bin_half) << 5) |
+          (int'(inc_cma_restart) << 6) | (int'(pmon_snr_low) << 7) | (int'(regs_format_done) << 8) |
+          (int'(scan_done) << 9) | (int'(regs_bank_done) << 10);
+      clip = '0;
+      clip[0+:CLIP_W] = inc_clip_xi;
+      clip[CLIP_W+:CLIP_W] = inc_clip_xq;
+      clip[2*CLIP_W+:CLIP_W] = inc_clip_yi;
+      clip[3*CLIP_W+:CLIP_W] = inc_clip_yq;
+      void'(ldbm_dpi_seq_clock(
+          seq,
+          flags,
+          st_ing_power,
+          clip,
+          CLIP_W,
+          int'(st_tr_err),
+          int'(inc_slip_x),
+          int'(inc_slip_y),
+          int'(regs_format_active),
+          int'(scan_est)
+      ));
+      ldbm_dpi_seq_outputs(seq, expected_flags, expected_est);
+    end
+  end
+
+endmodule
