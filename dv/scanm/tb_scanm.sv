@@ -1,0 +1,216 @@
+module tb_scanm;
+
+  import tb_top_pkg::*;
+
+  parameter int LANES = 16;
+  parameter int SCANS = 6;
+
+  localparam int BAND_W = 8 * LANES;
+  localparam int SLOTS = LANES / 8;
+
+  logic clk;
+  logic rst_n;
+  logic [BAND_W-1:0] band_x;
+  logic [BAND_W-1:0] band_y;
+  logic bin_valid;
+  logic bin_half;
+  logic start;
+  logic abort;
+  logic [3:0] log2_blocks;
+  logic [15:0] coarse;
+  logic [15:0] fine;
+  wire busy;
+  wire done;
+  wire [15:0] estimate;
+  wire [31:0] cost;
+
+  string name;
+  int gap_percent;
+  int link;
+  int amplitude;
+  longint cycle;
+  int dones;
+
+  always #1.0416 clk = ~clk;
+
+  ldb_cd_scan #(
+      .LANES(LANES)
+  ) dut (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .scan_band_x              (band_x),
+      .scan_band_y              (band_y),
+      .scan_bin_valid           (bin_valid),
+      .scan_bin_half            (bin_half),
+      .scan_start               (start),
+      .scan_abort               (abort),
+      .cfg_scan_ctrl_log2_blocks(log2_blocks),
+      .cfg_scan_step_coarse     (coarse),
+      .cfg_scan_step_fine       (fine),
+      .scan_busy                (busy),
+      .scan_done                (done),
+      .scan_est                 (estimate),
+      .st_scan_cost             (cost)
+  );
+
+  tb_scan_mon #(
+      .LANES(LANES)
+  ) u_mon (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .scan_band_x              (band_x),
+      .scan_band_y              (band_y),
+      .scan_bin_valid           (bin_valid),
+      .scan_bin_half            (bin_half),
+      .scan_start               (start),
+      .scan_abort               (abort),
+      .cfg_scan_ctrl_log2_blocks(log2_blocks),
+      .cfg_scan_step_coarse     (coarse),
+      .cfg_scan_step_fine       (fine),
+      .scan_busy                (busy),
+      .scan_done                (done),
+      .scan_est                 (estimate),
+      .st_scan_cost             (cost)
+  );
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && done) dones++;
+  end
+
+  // tone products of a link of dispersion link, on X and at half amplitude on Y, plus noise
+  function automatic logic [31:0] bin_value(input real re, input real im);
+    int noise;
+    noise = amplitude / 16 + 1;
+    return {16'($rtoi(im) + $urandom_range(2 * noise) - noise), 16'($rtoi(re) + $urandom_range(2 * noise) - noise)};
+  endfunction
+
+  task automatic drive_block();
+    real pi;
+    pi = 3.14159265358979;
+    for (int half = 0; half < 2; half++) begin
+      @(negedge clk);
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        int delta;
+        real turn;
+        delta = -LANES / 8 + 2 * slot + half;
+        turn = 0.0605027 * link * delta / (4.0 * LANES);
+        band_x[64*slot+:32] <= bin_value(amplitude * $cos(2 * pi * turn), -amplitude * $sin(2 * pi * turn));
+        band_x[64*slot+32+:32] <= bin_value(amplitude, 0);
+        band_y[64*slot+:32] <= bin_value(amplitude / 2 * $cos(2 * pi * turn), -amplitude / 2 * $sin(2 * pi * turn));
+        band_y[64*slot+32+:32] <= bin_value(amplitude / 2, 0);
+      end
+      bin_valid <= 1'b1;
+      bin_half  <= 1'(half);
+    end
+    @(negedge clk);
+    bin_valid <= 1'b0;
+    bin_half  <= 1'b0;
+    while ($urandom_range(99) < gap_percent) @(negedge clk);
+  endtask
+
+  // blocks run in the background, the requests land on any clock
+  bit blocks_on;
+
+  initial begin
+    forever begin
+      if (blocks_on) drive_block();
+      else @(negedge clk);
+    end
+  end
+
+  task automatic pulse_start();
+    @(negedge clk);
+    start <= 1'b1;
+    @(negedge clk);
+    start <= 1'b0;
+  endtask
+
+  task automatic pulse_abort();
+    @(negedge clk);
+    abort <= 1'b1;
+    @(negedge clk);
+    abort <= 1'b0;
+  endtask
+
+  task automatic wait_done(input int limit);
+    int seen;
+    seen = dones;
+    for (int c = 0; c < limit && dones == seen; c++) @(posedge clk);
+    checks++;
+    if (dones == seen) fail($sformatf("no scan_done within %0d clocks", limit));
+  endtask
+
+  initial begin
+    int range;
+    int limit;
+
+    if (!$value$plusargs("NAME=%s", name)) name = "scanm";
+    if (!$value$plusargs("GAP=%d", gap_percent)) gap_percent = 20;
+    clk = 1'b0;
+    rst_n = 1'b0;
+    band_x = '0;
+    band_y = '0;
+    bin_valid = 1'b0;
+    bin_half = 1'b0;
+    start = 1'b0;
+    abort = 1'b0;
+    log2_blocks = 4'd6;
+    coarse = 16'd150;
+    fine = 16'd25;
+    cycle = 0;
+    dones = 0;
+    blocks_on = 1'b0;
+    amplitude = LANES == 16 ? 400 : LANES == 64 ? 150 : 60;
+    scoreboard_on = 1'b1;
+    range = 8400 * LANES / 256;
+    limit = 40000 * (100 + gap_percent) / 100;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    blocks_on = 1'b1;
+
+    for (int scan = 0; scan < SCANS; scan++) begin
+      link = $urandom_range(2 * range) - range;
+      log2_blocks = 4'(scan % 3 == 0 ? 0 : 6 + scan % 2);
+      coarse = 16'(scan == 1 ? 0 : 150 * LANES / 256 + $urandom_range(20));
+      fine = 16'(scan == 1 ? 0 : 25 * LANES / 256 + $urandom_range(5));
+      repeat ($urandom_range(7)) @(negedge clk);
+      pulse_start();
+
+      // a restart, an abort and a reset part way through
+      if (scan == 2) begin
+        repeat (200 + $urandom_range(300)) @(negedge clk);
+        pulse_start();
+      end
+      if (scan == 3) begin
+        repeat (300) @(negedge clk);
+        pulse_abort();
+        repeat (100) @(negedge clk);
+        pulse_start();
+      end
+      if (scan == 4) begin
+        repeat (200) @(negedge clk);
+        rst_n = 1'b0;
+        repeat (3) @(negedge clk);
+        rst_n = 1'b1;
+        checks++;
+        if (estimate !== 16'h0 || cost !== 32'h0) fail("results not cleared by the reset");
+        pulse_start();
+      end
+      wait_done(scan == 1 ? limit * 8 : limit);
+      $display("scan %0d: link %0d ps/nm, estimate %0d, cost %0d", scan, link, $signed(estimate), cost);
+    end
+
+    repeat (100) @(posedge clk);
+    if (errors != 0 || checks == 0) $fatal(1, "tb_scanm: %0d errors", errors);
+    $display("PASS %s checks=%0d", name, checks);
+    $finish;
+  end
+
+  initial begin
+    #50000000;
+    $fatal(1, "tb_scanm: watchdog");
+  end
+
+endmodule
