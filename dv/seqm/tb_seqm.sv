@@ -209,7 +209,7 @@ module tb_seqm;
 
       slip_x <= rare(2) ? 9'($urandom_range(1, 2)) : 9'd0;
       slip_y <= rare(2) ? 9'd1 : 9'd0;
-      cma_restart <= rare(10);
+      cma_restart <= rare(2);
       snr_low <= 1'b0;
       format_done <= rare();
 
