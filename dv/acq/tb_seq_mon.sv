@@ -35,7 +35,9 @@ module tb_seq_mon #(
     input logic [             15:0] cfg_seq_tr_err_max,
     input logic                     scan_done,
     input logic [             15:0] scan_est,
+    input logic                     host_scan_start,
     input logic                     scan_start,
+    input logic                     scan_host_done,
     input logic                     scan_abort,
     input logic                     seq_bank_req,
     input logic                     regs_bank_done,
@@ -104,7 +106,7 @@ module tb_seq_mon #(
         (int'(seq_tr_en) << 6) | (int'(seq_foe_en) << 7) | (int'(seq_cpr_en) << 8) |
         (int'(seq_mimo_mode) << 9) | (int'(seq_mimo_init) << 11) | (int'(scan_start) << 12) |
         (int'(scan_abort) << 13) | (int'(seq_bank_req) << 14) | (int'(inc_reacq) << 15) |
-        (int'(ev_lock_lost) << 16) | (int'(ev_locked) << 17);
+        (int'(ev_lock_lost) << 16) | (int'(ev_locked) << 17) | (int'(scan_host_done) << 18);
   endfunction
 
   always @(posedge clk) begin
@@ -142,7 +144,7 @@ module tb_seq_mon #(
       flags = int'(cfg_ctrl_auto) | (int'(adc_valid) << 1) | (int'(st_los) << 2) |
           (int'(regs_stall) << 3) | (int'(scan_bin_valid) << 4) | (int'(scan_bin_half) << 5) |
           (int'(inc_cma_restart) << 6) | (int'(pmon_snr_low) << 7) | (int'(regs_format_done) << 8) |
-          (int'(scan_done) << 9) | (int'(regs_bank_done) << 10);
+          (int'(scan_done) << 9) | (int'(regs_bank_done) << 10) | (int'(host_scan_start) << 11);
       clip = '0;
       clip[0+:CLIP_W] = inc_clip_xi;
       clip[CLIP_W+:CLIP_W] = inc_clip_xq;

@@ -502,6 +502,7 @@ typedef struct {
     int scan_done;
     int scan_est;
     int bank_done;
+    int host_scan_start;
 } ldbm_seq_in;
 
 typedef struct {
@@ -520,6 +521,7 @@ typedef struct {
     int inc_reacq;
     int ev_lock_lost;
     int ev_locked;
+    int scan_host_done;
 } ldbm_seq_out;
 
 #define LDBM_SEQ_CLIP_DELAY 16
@@ -534,6 +536,7 @@ typedef struct {
     int scan_finished;
     int bank_wait;
     int scan_est;
+    int host_scan;
     int clip_run;
     int tr_err_run;
     long slip_window;

@@ -865,7 +865,7 @@ void ldbm_dpi_seq_cfg(void *handle, const svBitVecVal *timeouts, int slip_max, i
 
 /*
  * inputs: bit 0 auto, 1 adc_valid, 2 los, 3 stall, 4 bin_valid, 5 bin_half, 6 cma_restart, 7 snr_low,
- * 8 format_done, 9 scan_done, 10 bank_done; outputs packed as ldbm_dpi_seq_outputs documents
+ * 8 format_done, 9 scan_done, 10 bank_done, 11 host_scan_start; outputs as ldbm_dpi_seq_outputs packs them
  */
 int ldbm_dpi_seq_clock(void *handle, int flags, const svBitVecVal *power, const svBitVecVal *clip, int clip_width,
                        int tr_err, int slip_x, int slip_y, int format_active, int scan_est)
@@ -886,6 +886,7 @@ int ldbm_dpi_seq_clock(void *handle, int flags, const svBitVecVal *power, const 
     in.format_done = (flags >> 8) & 1;
     in.scan_done = (flags >> 9) & 1;
     in.bank_done = (flags >> 10) & 1;
+    in.host_scan_start = (flags >> 11) & 1;
     for (k = 0; k < LDBM_ADC_LANES; k++) {
         in.power[k] = (int)ldbm_get_bits((const uint32_t *)power, 20 * k, 20);
         in.clip[k] = (int)ldbm_get_bits((const uint32_t *)clip, clip_width * k, clip_width);
@@ -902,7 +903,7 @@ int ldbm_dpi_seq_clock(void *handle, int flags, const svBitVecVal *power, const 
 /*
  * outputs of the next clock: bits 3:0 state, 4 locked, 5 llr_en, 6 tr_en, 7 foe_en, 8 cpr_en, 10:9 mimo_mode,
  * 11 mimo_init, 12 scan_start, 13 scan_abort, 14 bank_req, 15 inc_reacq, 16 ev_lock_lost, 17 ev_locked,
- * and scan_est in the second word
+ * 18 scan_host_done, and scan_est in the second word
  */
 void ldbm_dpi_seq_outputs(void *handle, int *flags, int *scan_est)
 {
@@ -911,7 +912,7 @@ void ldbm_dpi_seq_outputs(void *handle, int *flags, int *scan_est)
     *flags = (out->state & 15) | (out->locked << 4) | (out->llr_en << 5) | (out->tr_en << 6) |
              (out->foe_en << 7) | (out->cpr_en << 8) | ((out->mimo_mode & 3) << 9) | (out->mimo_init << 11) |
              (out->scan_start << 12) | (out->scan_abort << 13) | (out->bank_req << 14) | (out->inc_reacq << 15) |
-             (out->ev_lock_lost << 16) | (out->ev_locked << 17);
+             (out->ev_lock_lost << 16) | (out->ev_locked << 17) | (out->scan_host_done << 18);
     *scan_est = out->scan_est & 0xffff;
 }
 

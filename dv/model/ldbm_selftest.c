@@ -404,7 +404,9 @@ static void test_seq(void)
     seq_run(&seq, &cfg, 127);
     expect(seq.out.state == LDBM_SEQ_SIGNAL_DETECT, "127 words of signal do not end signal detect");
     seq_run(&seq, &cfg, 1);
-    expect(seq.out.state == LDBM_SEQ_CD_SCAN && seq.out.scan_start, "the 128th word starts the scan");
+    expect(seq.out.state == LDBM_SEQ_SIGNAL_DETECT, "the count of the 128th word decides a clock later");
+    seq_run(&seq, &cfg, 1);
+    expect(seq.out.state == LDBM_SEQ_CD_SCAN && seq.out.scan_start, "128 words start the scan");
     seq_run(&seq, &cfg, 1);
     expect(!seq.out.scan_start && !seq.out.bank_req, "scan start is one clock");
 
@@ -433,7 +435,7 @@ static void test_seq(void)
     seq_in.bin_half = 0;
     seq_run(&seq, &cfg, 5);
     seq_in.bin_half = 1;
-    seq_run(&seq, &cfg, 63);
+    seq_run(&seq, &cfg, 64);
     expect(seq.out.state == LDBM_SEQ_TIMING_LOCK, "timing count restarts at a large error");
     seq_run(&seq, &cfg, 1);
     expect(seq.out.state == LDBM_SEQ_CMA && seq.out.mimo_init && seq.out.mimo_mode == 1, "64 blocks enter CMA");
@@ -444,7 +446,7 @@ static void test_seq(void)
     seq_in.cma_restart = 1;
     seq_run(&seq, &cfg, 1);
     seq_in.cma_restart = 0;
-    seq_run(&seq, &cfg, 4095);
+    seq_run(&seq, &cfg, 4096);
     expect(seq.out.state == LDBM_SEQ_CMA && !seq.out.mimo_init, "CMA restarts its dwell");
     seq_run(&seq, &cfg, 1);
     expect(seq.out.state == LDBM_SEQ_FREQ_ACQ && seq.out.foe_en && !seq.out.cpr_en, "CMA ends after 4,096 words");
@@ -453,7 +455,7 @@ static void test_seq(void)
     seq_in.adc_valid = 0;
     seq_run(&seq, &cfg, 50);
     seq_in.adc_valid = 1;
-    seq_run(&seq, &cfg, 255);
+    seq_run(&seq, &cfg, 256);
     expect(seq.out.state == LDBM_SEQ_FREQ_ACQ, "FREQ_ACQ counts words, not clocks");
     seq_run(&seq, &cfg, 1);
     expect(seq.out.state == LDBM_SEQ_DD && seq.out.cpr_en && seq.out.mimo_mode == 3, "QPSK goes from FREQ_ACQ to DD");
@@ -463,7 +465,7 @@ static void test_seq(void)
     seq_in.slip_y = 1;
     seq_run(&seq, &cfg, 1);
     seq_in.slip_y = 0;
-    seq_run(&seq, &cfg, 2047);
+    seq_run(&seq, &cfg, 2048);
     expect(seq.out.state == LDBM_SEQ_DD && !seq.out.llr_en, "DD restarts its dwell at a slip");
     seq_run(&seq, &cfg, 1);
     expect(seq.out.state == LDBM_SEQ_LOCKED && seq.out.ev_locked && seq.out.llr_en && seq.out.locked,
@@ -480,7 +482,7 @@ static void test_seq(void)
     seq_run(&seq, &cfg, 1);
     for (k = 0; k < LDBM_ADC_LANES; k++)
         seq_in.clip[k] = 2;
-    seq_run(&seq, &cfg, 15);
+    seq_run(&seq, &cfg, 16);
     expect(seq.out.state == LDBM_SEQ_LOCKED, "15 clipped words keep the lock");
     seq_run(&seq, &cfg, 1);
     expect(seq.out.state == LDBM_SEQ_SIGNAL_DETECT && seq.out.inc_reacq && seq.out.ev_lock_lost && !seq.out.llr_en,
@@ -490,14 +492,14 @@ static void test_seq(void)
 
     /* signal detect times out while the power stays low */
     seq_in.power[2] = 0;
-    seq_run(&seq, &cfg, 511);
+    seq_run(&seq, &cfg, 512);
     expect(seq.out.state == LDBM_SEQ_SIGNAL_DETECT && !seq.out.inc_reacq, "no time-out before 512 words");
     seq_run(&seq, &cfg, 1);
     expect(seq.out.state == LDBM_SEQ_SIGNAL_DETECT && seq.out.inc_reacq, "signal detect times out and counts");
     seq_in.power[2] = 0x100;
 
     /* loss of signal during the scan aborts it without a count */
-    seq_run(&seq, &cfg, 128);
+    seq_run(&seq, &cfg, 129);
     expect(seq.out.state == LDBM_SEQ_CD_SCAN, "second scan");
     seq_run(&seq, &cfg, 10);
     seq_in.los = 1;
@@ -516,11 +518,11 @@ static void test_seq(void)
     seq_in.bank_done = 0;
     seq_in.bin_valid = seq_in.bin_half = 1;
     seq_in.tr_err = 0;
-    seq_run(&seq, &cfg, 64);
+    seq_run(&seq, &cfg, 65);
     seq_in.bin_valid = seq_in.bin_half = 0;
     expect(seq.out.state == LDBM_SEQ_CMA, "third pass reaches CMA");
     cfg.timeout[LDBM_SEQ_TO_CMA] = 100;
-    seq_run(&seq, &cfg, 99);
+    seq_run(&seq, &cfg, 100);
     seq_in.format_done = 1;
     seq_run(&seq, &cfg, 1);
     seq_in.format_done = 0;
@@ -535,6 +537,24 @@ static void test_seq(void)
     seq_run(&seq, &cfg, 1);
     expect(seq.out.state == LDBM_SEQ_IDLE && !seq.out.tr_en && seq.out.mimo_mode == 0 && !seq.out.inc_reacq,
            "AUTO clear returns to IDLE");
+
+    /* a host scan in manual mode ends with scan_host_done */
+    seq_in.host_scan_start = 1;
+    seq_run(&seq, &cfg, 1);
+    seq_in.host_scan_start = 0;
+    expect(seq.out.scan_start && seq.out.state == LDBM_SEQ_IDLE, "START passes to the scan in manual mode");
+    seq_run(&seq, &cfg, 30);
+    seq_in.scan_done = 1;
+    seq_run(&seq, &cfg, 1);
+    seq_in.scan_done = 0;
+    expect(seq.out.scan_host_done && !seq.out.bank_req, "the host scan ends with scan_host_done");
+    seq_run(&seq, &cfg, 1);
+    expect(!seq.out.scan_host_done, "scan_host_done is one clock");
+    seq_in.auto_mode = 1;
+    seq_in.host_scan_start = 1;
+    seq_run(&seq, &cfg, 1);
+    seq_in.host_scan_start = 0;
+    expect(!seq.out.scan_start && seq.out.state == LDBM_SEQ_SIGNAL_DETECT, "START is ignored in automatic mode");
 }
 
 int ldbm_selftest(void)

@@ -82,12 +82,9 @@ static void enter(ldbm_seq *seq, int state)
     seq->bank_wait = 0;
     seq->slip_window = 0;
     seq->slips = 0;
-    seq->out.scan_start = state == LDBM_SEQ_CD_SCAN;
-    seq->out.mimo_init = state == LDBM_SEQ_CMA;
-    seq->out.ev_locked = state == LDBM_SEQ_LOCKED;
 }
 
-/* decisions of one clock; seq->out then holds the outputs of the next clock */
+/* decisions of one clock from the count registers; seq->out then holds the outputs of the next clock */
 void ldbm_seq_clock(ldbm_seq *seq, const ldbm_seq_cfg *cfg, const ldbm_seq_in *in)
 {
     int state = seq->state;
@@ -96,66 +93,15 @@ void ldbm_seq_clock(ldbm_seq *seq, const ldbm_seq_cfg *cfg, const ldbm_seq_in *i
     int clip_valid = seq->valid_line[clip_delay - 1];
     int block_sample = in->bin_valid && in->bin_half;
     int magnitude = in->tr_err < 0 ? -in->tr_err : in->tr_err;
-    int present = !in->los;
     int acquiring = state >= LDBM_SEQ_CD_SCAN && state <= LDBM_SEQ_DD;
+    int timeout = timeout_of(cfg, state);
     int next = state;
     int reenter = 0;
     int reacq = 0;
     int lock_lost = 0;
-    int abort = 0;
-    int timeout = timeout_of(cfg, state);
-    int bank_waiting = seq->bank_wait;
+    int abort;
+    int host_done;
     int k;
-
-    /* pulses last one clock */
-    seq->out.scan_start = 0;
-    seq->out.scan_abort = 0;
-    seq->out.mimo_init = 0;
-    seq->out.inc_reacq = 0;
-    seq->out.ev_lock_lost = 0;
-    seq->out.ev_locked = 0;
-
-    /* runs over words and blocks, kept in every state */
-    if (clip_valid) {
-        int total = 0;
-
-        for (k = 0; k < LDBM_ADC_LANES; k++)
-            total += in->clip[k];
-        seq->clip_run = total > cfg->clip_freeze ? seq->clip_run + 1 : 0;
-    }
-    for (k = LDBM_SEQ_CLIP_DELAY - 1; k > 0; k--)
-        seq->valid_line[k] = seq->valid_line[k - 1];
-    seq->valid_line[0] = valid;
-    if (block_sample) {
-        seq->timing_count = 2 * magnitude <= cfg->tr_err_max ? seq->timing_count + 1 : 0;
-        seq->tr_err_run = magnitude > cfg->tr_err_max ? seq->tr_err_run + 1 : 0;
-    }
-
-    /* counts of this clock */
-    seq->words += valid;
-    if (state == LDBM_SEQ_SIGNAL_DETECT) {
-        int power_ok = 0;
-
-        for (k = 0; k < LDBM_ADC_LANES; k++)
-            power_ok |= in->power[k] >= cfg->los_thresh;
-        if (!present || !power_ok || in->stall)
-            seq->signal_count = 0;
-        else
-            seq->signal_count += valid;
-    }
-    if (state == LDBM_SEQ_CMA && in->cma_restart)
-        seq->dwell = 0;
-    else if (state == LDBM_SEQ_DD && (in->slip_x || in->slip_y || in->snr_low))
-        seq->dwell = 0;
-    else
-        seq->dwell += valid;
-    if (state == LDBM_SEQ_LOCKED)
-        seq->slips += in->slip_x + in->slip_y;
-    if (state == LDBM_SEQ_CD_SCAN && in->scan_done && !seq->scan_finished) {
-        seq->scan_finished = 1;
-        seq->scan_est = in->scan_est;
-        seq->bank_wait = 1;
-    }
 
     /* decision in priority order */
     if (!in->auto_mode) {
@@ -166,12 +112,13 @@ void ldbm_seq_clock(ldbm_seq *seq, const ldbm_seq_cfg *cfg, const ldbm_seq_in *i
         next = LDBM_SEQ_SIGNAL_DETECT;
         reacq = 1;
         lock_lost = 1;
+        reenter = 1;
     } else if (acquiring && (in->los || in->stall)) {
         next = LDBM_SEQ_SIGNAL_DETECT;
     } else if (in->format_done && state >= LDBM_SEQ_CMA) {
         next = LDBM_SEQ_CMA;
         reenter = 1;
-    } else if (timeout && seq->words == timeout && valid) {
+    } else if (timeout && seq->words == timeout) {
         next = LDBM_SEQ_SIGNAL_DETECT;
         reacq = 1;
         reenter = 1;
@@ -185,7 +132,7 @@ void ldbm_seq_clock(ldbm_seq *seq, const ldbm_seq_cfg *cfg, const ldbm_seq_in *i
                 next = LDBM_SEQ_CD_SCAN;
             break;
         case LDBM_SEQ_CD_SCAN:
-            if (bank_waiting && in->bank_done)
+            if (seq->bank_wait && in->bank_done)
                 next = LDBM_SEQ_TIMING_LOCK;
             break;
         case LDBM_SEQ_TIMING_LOCK:
@@ -212,19 +159,70 @@ void ldbm_seq_clock(ldbm_seq *seq, const ldbm_seq_cfg *cfg, const ldbm_seq_in *i
             break;
         }
     }
-
-    /* the slip window restarts every 65,536 words of LOCKED */
-    if (state == LDBM_SEQ_LOCKED && valid && ++seq->slip_window == SLIP_WINDOW) {
-        seq->slip_window = 0;
-        seq->slips = 0;
-    }
-
     abort = state == LDBM_SEQ_CD_SCAN && next != LDBM_SEQ_CD_SCAN && !seq->scan_finished;
+    host_done = in->scan_done && seq->host_scan;
+
+    /* count registers take this clock */
+    if (clip_valid) {
+        int total = 0;
+
+        for (k = 0; k < LDBM_ADC_LANES; k++)
+            total += in->clip[k];
+        seq->clip_run = total > cfg->clip_freeze ? seq->clip_run + 1 : 0;
+    }
+    for (k = LDBM_SEQ_CLIP_DELAY - 1; k > 0; k--)
+        seq->valid_line[k] = seq->valid_line[k - 1];
+    seq->valid_line[0] = valid;
+    if (block_sample) {
+        seq->timing_count = 2 * magnitude <= cfg->tr_err_max ? seq->timing_count + 1 : 0;
+        seq->tr_err_run = magnitude > cfg->tr_err_max ? seq->tr_err_run + 1 : 0;
+    }
+    seq->words += valid;
+    if (state == LDBM_SEQ_SIGNAL_DETECT) {
+        int power_ok = 0;
+
+        for (k = 0; k < LDBM_ADC_LANES; k++)
+            power_ok |= in->power[k] >= cfg->los_thresh;
+        if (in->los || !power_ok || in->stall)
+            seq->signal_count = 0;
+        else
+            seq->signal_count += valid;
+    }
+    if (state == LDBM_SEQ_CMA && in->cma_restart)
+        seq->dwell = 0;
+    else if (state == LDBM_SEQ_DD && (in->slip_x || in->slip_y || in->snr_low))
+        seq->dwell = 0;
+    else
+        seq->dwell += valid;
+    if (state == LDBM_SEQ_LOCKED) {
+        seq->slips += in->slip_x + in->slip_y;
+        if (valid && ++seq->slip_window == SLIP_WINDOW) {
+            seq->slip_window = 0;
+            seq->slips = 0;
+        }
+    }
+    if (state == LDBM_SEQ_CD_SCAN && in->scan_done && !seq->scan_finished) {
+        seq->scan_finished = 1;
+        seq->scan_est = in->scan_est;
+        seq->bank_wait = 1;
+    }
+    if (state == LDBM_SEQ_IDLE && !in->auto_mode && in->host_scan_start)
+        seq->host_scan = 1;
+
     if (next != state || reenter)
         enter(seq, next);
+    if (seq->state == LDBM_SEQ_CD_SCAN && (next != state || reenter))
+        seq->host_scan = 0;
+
+    /* registered outputs of the next clock */
+    seq->out.scan_start = (seq->state == LDBM_SEQ_CD_SCAN && (next != state || reenter)) ||
+                          (state == LDBM_SEQ_IDLE && !in->auto_mode && in->host_scan_start);
+    seq->out.mimo_init = seq->state == LDBM_SEQ_CMA && (next != state || reenter);
+    seq->out.ev_locked = seq->state == LDBM_SEQ_LOCKED && (next != state || reenter);
     seq->out.scan_abort = abort;
     seq->out.inc_reacq = reacq;
     seq->out.ev_lock_lost = lock_lost;
+    seq->out.scan_host_done = host_done;
     fields_of(seq->state, &seq->out);
     seq->out.state = seq->state;
     seq->out.scan_est = seq->scan_est;

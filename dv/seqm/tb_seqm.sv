@@ -34,7 +34,9 @@ module tb_seqm;
   logic [15:0] scan_est;
   logic bank_done;
 
+  logic host_scan_start;
   wire scan_start;
+  wire scan_host_done;
   wire scan_abort;
   wire bank_req;
   wire llr_en;
@@ -95,7 +97,9 @@ module tb_seqm;
       .cfg_seq_tr_err_max      (tr_err_max),
       .scan_done               (scan_done),
       .scan_est                (scan_est),
+      .host_scan_start         (host_scan_start),
       .scan_start              (scan_start),
+      .scan_host_done          (scan_host_done),
       .scan_abort              (scan_abort),
       .seq_bank_req            (bank_req),
       .regs_bank_done          (bank_done),
@@ -150,7 +154,9 @@ module tb_seqm;
       .cfg_seq_tr_err_max      (tr_err_max),
       .scan_done               (scan_done),
       .scan_est                (scan_est),
+      .host_scan_start         (host_scan_start),
       .scan_start              (scan_start),
+      .scan_host_done          (scan_host_done),
       .scan_abort              (scan_abort),
       .seq_bank_req            (bank_req),
       .regs_bank_done          (bank_done),
@@ -212,6 +218,7 @@ module tb_seqm;
       cma_restart <= rare(2);
       snr_low <= 1'b0;
       format_done <= rare();
+      host_scan_start <= rare(50);
 
       // scan and bank answers
       scan_done <= scan_left == 1;
@@ -263,6 +270,7 @@ module tb_seqm;
     slip_max = 16'd16;
     tr_err_max = 16'h2000;
     scan_done = 1'b0;
+    host_scan_start = 1'b0;
     scan_est = '0;
     bank_done = 1'b0;
     cycle = 0;
@@ -273,24 +281,24 @@ module tb_seqm;
     repeat (20) @(negedge clk);
     auto_mode = 1'b1;
 
-    // settings move between runs, and AUTO, reset and short time-outs come in between
+    // settings change in manual mode only, where a host scan may also run
     for (int run = 0; run < 8; run++) begin
       repeat (CLOCKS / 8) @(negedge clk);
+      auto_mode = 1'b0;
+      repeat (20) @(negedge clk);
+      host_scan_start <= 1'b1;
+      repeat (1000) @(negedge clk);
       format_active = 2'($urandom_range(2));
       log2_avg = 4'($urandom_range(3, 5));
       tr_err_max = 16'(run % 2 ? 16'h1800 : 16'h2000);
       slip_max = 16'(run % 3);
       timeout[$urandom_range(6)] = 16'(run % 4 == 3 ? 0 : 200 + $urandom_range(3000));
-      if (run == 2) begin
-        auto_mode = 1'b0;
-        repeat (50) @(negedge clk);
-        auto_mode = 1'b1;
-      end
       if (run == 5) begin
         rst_n = 1'b0;
         repeat (3) @(negedge clk);
         rst_n = 1'b1;
       end
+      auto_mode = 1'b1;
     end
 
     $display("seqm: clocks per state %p, %0d reacquisitions", visits, reacqs);
