@@ -111,6 +111,7 @@ module tb_scan_mon #(
         expect_equal("done", scan_done, 1);
         held_est  = due_est.pop_front();
         held_cost = due_cost.pop_front();
+        scan_model_estimate = int'($signed(held_est));
         void'(done_due.pop_front());
         expect_equal("estimate", $signed(scan_est), $signed(held_est));
         expect_equal("cost", st_scan_cost, held_cost);

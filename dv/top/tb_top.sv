@@ -757,6 +757,26 @@ module tb_top;
         $display("acquisition %s: lock %0d at clock %0d", name, lock, lock_beat_cycle[lock] - first_word_cycle);
     end
 
+    // a section added while locked: the bulk follows the estimate and the lock holds
+    if (scenario == "section_change") begin
+      logic [31:0] active, secsum;
+      int expected;
+      run_words(measure, 0, READY_ALWAYS);
+      load_registers(2);
+      commit();
+      wait_generator();
+      wait_commit_done(0);
+      apb_read(A_CD_ACTIVE, active);
+      apb_read(A_CD_SECSUM, secsum);
+      expected = scan_model_estimate - adc_cfg_int("new_secsum", 0);
+      checks++;
+      if (int'($signed(active[15:0])) != expected)
+        fail($sformatf("CD_ACTIVE %0d after the section commit, expected %0d", $signed(active[15:0]),
+                       expected));
+      acq_check_status(1'b1);
+      apb_expect(A_CNT_REACQ, 32'hFFFF_FFFF, 32'h0);
+    end
+
     // llrs of the last lock, then the status while the input still runs
     run_words(measure, 0, READY_ALWAYS);
     traffic_on = 1'b1;
