@@ -18,7 +18,9 @@ module tb_scan_mon #(
     input logic [       31:0] st_scan_cost
 );
 
-  import tb_top_pkg::*;
+  import tb_acq_pkg::*;
+
+  localparam int MAX_LANES = 256;
 
   import "DPI-C" function chandle ldbm_dpi_scan_new(input int lanes);
   import "DPI-C" function void ldbm_dpi_scan_start(
@@ -71,7 +73,7 @@ module tb_scan_mon #(
       held_cost = '0;
       block_used = 1'b0;
       start_cycle = -1;
-    end else if (scoreboard_on) begin
+    end else if (compare_on) begin
       // bins of this clock belong to the scan that ran before any start in it
       if (scan_bin_valid && !scan_bin_half) begin
         block_used = ldbm_dpi_scan_busy(scan) != 0;

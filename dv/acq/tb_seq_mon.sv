@@ -55,7 +55,7 @@ module tb_seq_mon #(
     input logic                     ev_locked
 );
 
-  import tb_top_pkg::*;
+  import tb_acq_pkg::*;
 
   import "DPI-C" function chandle ldbm_dpi_seq_new(input int lanes);
   import "DPI-C" function void ldbm_dpi_seq_reset(input chandle handle);
@@ -116,7 +116,7 @@ module tb_seq_mon #(
       expected_flags = 0;
       expected_est = 0;
       last_state = '0;
-    end else if (scoreboard_on) begin
+    end else if (compare_on) begin
       int flags;
       bit [31:0] clip;
 

@@ -17,8 +17,6 @@ dv/model/ldbm_timing.c
 dv/model/ldbm_scan.c
 dv/model/ldbm_seq.c
 dv/model/ldbm_dpi.c
-dv/top/adc_model.c
-dv/top/top_model.c
-dv/top/tb_top_pkg.sv
+dv/acq/tb_acq_pkg.sv
 dv/acq/tb_scan_mon.sv
 dv/scanm/tb_scanm.sv

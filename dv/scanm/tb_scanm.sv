@@ -1,6 +1,6 @@
 module tb_scanm;
 
-  import tb_top_pkg::*;
+  import tb_acq_pkg::*;
 
   parameter int LANES = 16;
   parameter int SCANS = 6;
@@ -162,7 +162,7 @@ module tb_scanm;
     dones = 0;
     blocks_on = 1'b0;
     amplitude = LANES == 16 ? 400 : LANES == 64 ? 150 : 60;
-    scoreboard_on = 1'b1;
+    compare_on = 1'b1;
     range = 8400 * LANES / 256;
     limit = 40000 * (100 + gap_percent) / 100;
     repeat (4) @(posedge clk);

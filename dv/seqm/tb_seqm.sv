@@ -1,6 +1,6 @@
 module tb_seqm;
 
-  import tb_top_pkg::*;
+  import tb_acq_pkg::*;
 
   parameter int LANES = 16;
   parameter int CLOCKS = 400000;
@@ -275,7 +275,7 @@ module tb_seqm;
     bank_done = 1'b0;
     cycle = 0;
     reacqs = 0;
-    scoreboard_on = 1'b1;
+    compare_on = 1'b1;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     repeat (20) @(negedge clk);

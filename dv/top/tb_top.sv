@@ -595,6 +595,7 @@ module tb_top;
   task automatic acq_setup();
     logic [31:0] status;
     chain_checks_on = 1'b0;
+    tb_acq_pkg::compare_on = 1'b1;
     acq_on = 1'b1;
     model = top_model_new(LANES);
     model_on = 1'b1;
@@ -768,7 +769,7 @@ module tb_top;
       wait_commit_done(0);
       apb_read(A_CD_ACTIVE, active);
       apb_read(A_CD_SECSUM, secsum);
-      expected = scan_model_estimate - adc_cfg_int("new_secsum", 0);
+      expected = tb_acq_pkg::scan_model_estimate - adc_cfg_int("new_secsum", 0);
       checks++;
       if (int'($signed(active[15:0])) != expected)
         fail($sformatf("CD_ACTIVE %0d after the section commit, expected %0d", $signed(active[15:0]),
@@ -826,6 +827,8 @@ module tb_top;
     if ($test$plusargs("ACQ")) begin
       watchdog_limit = 64'(adc_cfg_int("words", 0)) * 3 + 200000;
       run_acquisition();
+      errors += tb_acq_pkg::errors;
+      checks += tb_acq_pkg::checks;
       if (errors != 0 || checks == 0) $fatal(1, "tb_top: %0d errors", errors);
       $display("PASS %s checks=%0d", name, checks);
       $finish;

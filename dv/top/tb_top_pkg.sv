@@ -97,8 +97,6 @@ package tb_top_pkg;
   bit scoreboard_on;
   // low in automatic mode, where the model does not follow the sequencer past the ingress
   bit chain_checks_on = 1'b1;
-  // winner of the last scan that the scan monitor compared
-  int scan_model_estimate;
   longint checks;
   int errors;
 

@@ -14,5 +14,6 @@ dv/model/ldbm_chain.c
 dv/top/adc_model.c
 dv/top/top_model.c
 dv/top/tb_top_pkg.sv
+dv/acq/tb_acq_pkg.sv
 dv/top/tb_top_mon.sv
 dv/top/tb_top.sv
