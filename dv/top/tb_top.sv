@@ -695,6 +695,8 @@ module tb_top;
       if (turns[0] != expected_turns)
         fail($sformatf("output turned %0d times, the case expects %0d", turns[0], expected_turns));
     end
+  endtask
+
   // automatic mode, from reset to AUTO with the input still off
   task automatic acq_setup();
     logic [31:0] status;
