@@ -296,7 +296,8 @@ Control and status
      - COMMIT_BUSY
      - RO
      - 0
-     - A commit is pending or its token has not left the last unit.
+     - A commit is pending or its token has not left the last unit, or a
+       sequencer bank update runs (sequencer page).
    * -
      -
      - 1
@@ -388,7 +389,7 @@ Control and status
 
 IRQ_STATUS and IRQ_ENABLE bits: 0 OVERFLOW (beat dropped at a full FIFO),
 1 LOCK_LOST, 2 LOS (loss of signal asserted), 3 CMA_RESTART, 4 CAP_DONE,
-5 SLIP, 6 LOCKED (lock reached), 7 PARTIAL (partial beat dropped),
+5 SLIP (a cycle slip counted), 6 LOCKED (lock reached), 7 PARTIAL (partial beat dropped),
 8 COMMIT_DONE (a commit completed).
 
 Counters
@@ -430,10 +431,16 @@ increment as the new value.
      - CMA singularity restarts.
    * - 0x00A0
      - CNT_SLIP_X
-     - Cycle slips on X.
+     - Cycle slips on X (the word's count is added).
    * - 0x00A4
      - CNT_SLIP_Y
-     - Cycle slips on Y.
+     - The same for Y.
+   * - 0x00A8
+     - CNT_MIMO_DROP
+     - MIMO centering shifts that dropped one symbol per polarization.
+   * - 0x00AC
+     - CNT_MIMO_REPEAT
+     - MIMO centering shifts that repeated one symbol per polarization.
 
 Sample ingress
 ~~~~~~~~~~~~~~
@@ -671,7 +678,7 @@ Bulk CD and timing
      - START
      - WO
      - 0
-     - Starts a blind CD scan in manual mode.
+     - Starts a blind CD scan in manual mode. Ignored in automatic mode.
    * -
      -
      - 11:8
@@ -701,7 +708,8 @@ Bulk CD and timing
      - 0
      - Link dispersion estimate, signed, ps/nm. In automatic mode the bulk
        dispersion committed is SCAN_EST minus the sum of SEC_DISP over the
-       sections being committed that are not bypassed.
+       sections being committed that are not bypassed. A scan started by
+       the host writes its winner into the host value.
    * - 0x024C
      - SCAN_COST
      - 31:0
@@ -862,7 +870,8 @@ MIMO equalizer
      - THRESH
      - RW
      - 4096
-     - Singularity threshold, fraction of 2^16.
+     - CMA singularity threshold on |det|² over the product of the row
+       energies, in units of 2^-16. 0 turns the check off.
    * - 0x0810
      - MIMO_TAP_SEL
      - 1:0
@@ -892,6 +901,21 @@ MIMO equalizer
      - RW
      - 0
      - Imaginary part.
+   * - 0x0818
+     - MIMO_CENTRE
+     - 7:0
+     - THRESH
+     - RW
+     - 16
+     - Tap centering threshold on the offset of the centre of gravity of
+       the tap energy, in units of 1/8 tap.
+   * -
+     -
+     - 8
+     - EN
+     - RW
+     - 1
+     - Tap centering on in CMA and radius-directed modes.
 
 Frequency offset and carrier phase
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -955,7 +979,9 @@ Frequency offset and carrier phase
      - THRESH
      - RW
      - 0x1C00
-     - Step between neighbouring groups counted as a slip, 2^-16 turn.
+     - Slip threshold, 2^-16 turn. A group whose first-pass phase step
+       from the group before it is at least THRESH in magnitude counts as
+       a cycle slip (see the CPR page).
    * - 0x0A08
      - CPR_PHASE_X
      - 15:0
@@ -1054,7 +1080,8 @@ Performance monitor
      - RATIO
      - RW
      - 1024
-     - Lock is lost when SIG·256 < ERR·RATIO on either polarization.
+     - Lock is lost when SIG·256 < ERR·RATIO on either polarization. Not
+       acted on until the performance monitor is built.
 
 Sequencer
 ~~~~~~~~~
@@ -1197,9 +1224,11 @@ Capture
      - 0
      - I in [11:0] and Q in [23:12], or four LLRs in [19:0] at the LLR tap.
 
-The sequencer, the CD scan, the performance monitor and the capture buffer
-are not built yet. Their registers are stored and read back as specified,
-their read-only fields read as zero, and their commands have no effect.
+The performance monitor and the capture buffer are not built yet. Their
+registers are stored and read back as specified, their read-only fields read
+as zero, and their commands have no effect. The sequencer is specified on its
+own page (``units/seq.rst``) and the blind CD scan on the scan page
+(``units/scan.rst``).
 
 Access rules
 ------------

@@ -36,6 +36,9 @@ rtl/ldb_cd_bulk.v
 rtl/ldb_tr_tree.v
 rtl/ldb_tr_corr.v
 rtl/ldb_timing.v
+rtl/ldb_cd_scan_ramp.v
+rtl/ldb_cd_scan_corr.v
+rtl/ldb_cd_scan.v
 rtl/ldb_dbp_nl.v
 rtl/ldb_dbp_fir.v
 rtl/ldb_dbp_chain.v
@@ -43,6 +46,8 @@ rtl/ldb_mimo_tree.v
 rtl/ldb_mimo_sym.v
 rtl/ldb_mimo_filter.v
 rtl/ldb_mimo_grad.v
+rtl/ldb_mimo_err.v
+rtl/ldb_mimo_check.v
 rtl/ldb_mimo_update.v
 rtl/ldb_mimo_eq.v
 rtl/ldb_foe_cordic.v
@@ -56,8 +61,11 @@ rtl/ldb_cpr_dist.v
 rtl/ldb_cpr_est.v
 rtl/ldb_cpr_derot.v
 rtl/ldb_cpr_dd.v
+rtl/ldb_cpr_cordic.v
+rtl/ldb_cpr_refine.v
 rtl/ldb_cpr.v
 rtl/ldb_dmp_axis.v
 rtl/ldb_demap.v
 rtl/ldb_llr_pack.v
+rtl/ldb_seq.v
 rtl/ldb_top.v

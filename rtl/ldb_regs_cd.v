@@ -10,6 +10,8 @@ module ldb_regs_cd #(
     input  wire [31:0] merged,
     input  wire        ctrl_auto,
     input  wire [15:0] seq_scan_est,
+    input  wire        scan_host_done,
+    input  wire [15:0] scan_result,
     input  wire [15:0] cd_active,
     input  wire [15:0] cd_secsum,
     input  wire [15:0] st_tr_phase,
@@ -103,23 +105,28 @@ module ldb_regs_cd #(
       scan_coarse      <= RST_SCAN_COARSE;
       scan_fine        <= RST_SCAN_FINE;
       scan_est         <= 16'd0;
-    end else if (write) begin
-      case (word)
-        ADDR_CD_DISP[15:2]: cd_disp <= merged[15:0];
-        ADDR_CD_TRIM[15:2]: cd_trim <= merged[4:0];
-        ADDR_CD_EDGE[15:2]: cd_edge <= merged[10:0];
-        ADDR_TR_GAIN[15:2]: begin
-          tr_kp_shift <= merged[4:0];
-          tr_ki_shift <= merged[TR_GAIN_KI_SHIFT_LSB+:5];
-        end
-        ADDR_SCAN_CTRL[15:2]: scan_log2_blocks <= merged[SCAN_CTRL_LOG2_BLOCKS_LSB+:4];
-        ADDR_SCAN_STEP[15:2]: begin
-          scan_coarse <= merged[15:0];
-          scan_fine   <= merged[SCAN_STEP_FINE_LSB+:16];
-        end
-        ADDR_SCAN_EST[15:2]: scan_est <= merged[15:0];
-        default: ;
-      endcase
+    end else begin
+      if (write) begin
+        case (word)
+          ADDR_CD_DISP[15:2]: cd_disp <= merged[15:0];
+          ADDR_CD_TRIM[15:2]: cd_trim <= merged[4:0];
+          ADDR_CD_EDGE[15:2]: cd_edge <= merged[10:0];
+          ADDR_TR_GAIN[15:2]: begin
+            tr_kp_shift <= merged[4:0];
+            tr_ki_shift <= merged[TR_GAIN_KI_SHIFT_LSB+:5];
+          end
+          ADDR_SCAN_CTRL[15:2]: scan_log2_blocks <= merged[SCAN_CTRL_LOG2_BLOCKS_LSB+:4];
+          ADDR_SCAN_STEP[15:2]: begin
+            scan_coarse <= merged[15:0];
+            scan_fine   <= merged[SCAN_STEP_FINE_LSB+:16];
+          end
+          ADDR_SCAN_EST[15:2]: scan_est <= merged[15:0];
+          default: ;
+        endcase
+      end
+
+      // a host scan result wins over a write in the same clock
+      if (scan_host_done) scan_est <= scan_result;
     end
   end
 

@@ -153,6 +153,7 @@ typedef struct {
     int select;
     int written;
     int all_pass;
+    int swap_pending;
     int trim;
     int edge;
 } ldbm_cd;
@@ -164,6 +165,7 @@ void ldbm_cd_init(ldbm_cd *cd, int lanes);
 void ldbm_cd_gen_start(ldbm_cd *cd);
 void ldbm_cd_gen_done(ldbm_cd *cd, int disp);
 void ldbm_cd_commit_now(ldbm_cd *cd, const ldbm_cd_shadow *shadow);
+void ldbm_cd_swap(ldbm_cd *cd);
 int ldbm_cd_step(ldbm_cd *cd, const ldbm_cd_shadow *shadow, const ldbm_word *in, ldbm_word out[2],
                  ldbm_cplx *bins_x, ldbm_cplx *bins_y);
 
@@ -177,6 +179,7 @@ typedef struct {
     int cpr_en;
     int format;
     int m1;
+    int slip_thresh;
 } ldbm_cpr_cfg;
 
 typedef struct {
@@ -186,6 +189,7 @@ typedef struct {
     ldbm_cplx sym[2][LDBM_MAX_SYMS];
     ldbm_cplx rot[LDBM_MAX_UPD];
     uint32_t group_sum[2][LDBM_MAX_GROUPS][LDBM_PHASES];
+    ldbm_cplx refine_sum[2][LDBM_MAX_GROUPS];
 } ldbm_cpr_word;
 
 typedef struct {
@@ -200,6 +204,10 @@ typedef struct {
     ldbm_cpr_word cur;
     uint32_t theta[2];
     int last_index[2];
+    int first_step_done;
+    int slips[2];
+    long slip_total[2];
+    uint32_t applied[2][LDBM_MAX_GROUPS];
 } ldbm_cpr;
 
 void ldbm_cpr_init(ldbm_cpr *cpr, int lanes, int upd, int upd_first, int rot_shift);
@@ -208,6 +216,8 @@ int ldbm_cpr_step(ldbm_cpr *cpr, const ldbm_cpr_cfg *cfg, const ldbm_cplx *x, co
                   const ldbm_cplx *rot, int token, ldbm_cplx *x_out, ldbm_cplx *y_out, int *token_out,
                   ldbm_cplx *err_x, ldbm_cplx *err_y);
 ldbm_cplx ldbm_slice(ldbm_cplx u, int format);
+uint32_t ldbm_cpr_angle(int32_t re, int32_t im);
+uint32_t ldbm_cpr_refined(uint32_t theta, uint32_t angle);
 
 /* soft demapper and packer */
 #define LDBM_MAX_LLRS (6 * LDBM_MAX_LANES)
@@ -291,12 +301,19 @@ int32_t ldbm_cordic_angle(int64_t x, int64_t y);
 #define LDBM_MIMO_DEPTH 128
 #define LDBM_MIMO_MAX_UPD 16
 
+#define LDBM_MIMO_CHECK_DELAY 14
+#define LDBM_MIMO_SNAPSHOTS 16
+
 typedef struct {
     int taps;
     int mode;
     int mu_shift;
     int init_spike;
     uint32_t cma_r2;
+    int format;
+    int sing_thresh;
+    int centre_thresh;
+    int centre_en;
 } ldbm_mimo_cfg;
 
 typedef struct {
@@ -304,7 +321,23 @@ typedef struct {
     ldbm_cplx z[2][LDBM_MIMO_MAX_UPD];
     ldbm_cplx dd[2][LDBM_MIMO_MAX_UPD];
     int dd_valid;
+    int radius_kind;
+    uint32_t r2;
+    int format;
+    int mode;
+    int mu_shift;
 } ldbm_mimo_row;
+
+/* stored taps (a >>> 8) and the thresholds of one tap check */
+typedef struct {
+    int32_t re[4][LDBM_MIMO_TAPS];
+    int32_t im[4][LDBM_MIMO_TAPS];
+    int sing_thresh;
+    int centre_thresh;
+    int centre_en;
+} ldbm_mimo_snapshot;
+
+enum { LDBM_MIMO_RESTART = 1, LDBM_MIMO_DROP = 2, LDBM_MIMO_REPEAT = 4 };
 
 typedef struct {
     int lanes;
@@ -315,6 +348,13 @@ typedef struct {
     long dd_words;
     long first_update;
     int init_pending;
+    int format;
+    long inputs;
+    int events;
+    long restarts;
+    long drops;
+    long repeats;
+    ldbm_mimo_snapshot snapshot[LDBM_MIMO_SNAPSHOTS];
     ldbm_lookahead hold;
     int32_t acc_re[4][LDBM_MIMO_TAPS];
     int32_t acc_im[4][LDBM_MIMO_TAPS];
@@ -331,6 +371,10 @@ void ldbm_mimo_commit_now(ldbm_mimo *mimo, const ldbm_mimo_cfg *cfg);
 void ldbm_mimo_dd_error(ldbm_mimo *mimo, const ldbm_cplx *err_x, const ldbm_cplx *err_y);
 int ldbm_mimo_step(ldbm_mimo *mimo, const ldbm_mimo_cfg *cfg, const ldbm_word *in, ldbm_cplx *x_out,
                    ldbm_cplx *y_out, int *token_out);
+void ldbm_mimo_row_cfg(ldbm_mimo *mimo, long word, int mode, uint32_t r2);
+uint32_t ldbm_mimo_ring(uint32_t power, int format);
+int ldbm_mimo_singular(const ldbm_mimo_snapshot *snap);
+int ldbm_mimo_off_centre(const ldbm_mimo_snapshot *snap);
 
 /* timing detector and loop */
 #define LDBM_MAX_BAND (LDBM_MAX_LANES / 4)
@@ -406,12 +450,156 @@ int ldbm_dbp_step(ldbm_dbp *dbp, const ldbm_dbp_cfg *cfg, const ldbm_word *in, l
 void ldbm_dbp_commit_now(ldbm_dbp *dbp, const ldbm_dbp_cfg *cfg);
 
 
+/* blind cd scan */
+#define LDBM_SCAN_SLOTS 8
+
+enum {
+    LDBM_SCAN_IDLE,
+    LDBM_SCAN_WAIT_COARSE,
+    LDBM_SCAN_COARSE,
+    LDBM_SCAN_WAIT_FINE,
+    LDBM_SCAN_FINE
+};
+
+typedef struct {
+    int lanes;
+    int phase;
+    int log2_blocks;
+    int coarse;
+    int fine;
+    int wait;
+    int blocks;
+    int first;
+    int step;
+    int count;
+    int pass;
+    uint64_t accumulator[LDBM_SCAN_SLOTS];
+    int best_valid;
+    uint32_t best_cost;
+    int best_disp;
+    int coarse_winner;
+    int estimate;
+    uint32_t cost;
+} ldbm_scan;
+
+int ldbm_scan_range(int lanes);
+int ldbm_scan_blocks_log2(int lanes, int log2_blocks);
+void ldbm_scan_init(ldbm_scan *scan, int lanes);
+void ldbm_scan_start(ldbm_scan *scan, int log2_blocks, int coarse, int fine);
+void ldbm_scan_abort(ldbm_scan *scan);
+int ldbm_scan_busy(const ldbm_scan *scan);
+void ldbm_scan_tone_pair(int lanes, ldbm_cplx u_x, ldbm_cplx v_x, ldbm_cplx u_y, ldbm_cplx v_y, ldbm_cplx *tone);
+void ldbm_scan_tone(int lanes, const ldbm_cplx *bins_x, const ldbm_cplx *bins_y, ldbm_cplx *tone);
+int ldbm_scan_ramp_index(int lanes, int disp, int slot);
+int ldbm_scan_block(ldbm_scan *scan, const ldbm_cplx *tone);
+int ldbm_scan_length(int lanes, int log2_blocks, int coarse, int fine, int coarse_winner);
+
+/* acquisition sequencer, one call per clock */
+enum {
+    LDBM_SEQ_IDLE,
+    LDBM_SEQ_SIGNAL_DETECT,
+    LDBM_SEQ_CD_SCAN,
+    LDBM_SEQ_TIMING_LOCK,
+    LDBM_SEQ_CMA,
+    LDBM_SEQ_FREQ_ACQ,
+    LDBM_SEQ_RADIUS,
+    LDBM_SEQ_DD,
+    LDBM_SEQ_LOCKED
+};
+
+enum {
+    LDBM_SEQ_TO_SIGNAL,
+    LDBM_SEQ_TO_SCAN,
+    LDBM_SEQ_TO_TIMING,
+    LDBM_SEQ_TO_CMA,
+    LDBM_SEQ_TO_FREQ,
+    LDBM_SEQ_TO_RADIUS,
+    LDBM_SEQ_TO_DD,
+    LDBM_SEQ_TIMEOUTS
+};
+
+typedef struct {
+    int timeout[LDBM_SEQ_TIMEOUTS];
+    int slip_max;
+    int tr_err_max;
+    int clip_freeze;
+    int los_thresh;
+    int foe_log2_avg;
+} ldbm_seq_cfg;
+
+typedef struct {
+    int auto_mode;
+    int adc_valid;
+    int los;
+    int stall;
+    int power[LDBM_ADC_LANES];
+    int clip[LDBM_ADC_LANES];
+    int bin_valid;
+    int bin_half;
+    int tr_err;
+    int slip_x;
+    int slip_y;
+    int cma_restart;
+    int snr_low;
+    int format_active;
+    int format_done;
+    int scan_done;
+    int scan_est;
+    int bank_done;
+    int host_scan_start;
+} ldbm_seq_in;
+
+typedef struct {
+    int state;
+    int locked;
+    int llr_en;
+    int tr_en;
+    int foe_en;
+    int cpr_en;
+    int mimo_mode;
+    int mimo_init;
+    int scan_start;
+    int scan_abort;
+    int bank_req;
+    int scan_est;
+    int inc_reacq;
+    int ev_lock_lost;
+    int ev_locked;
+    int scan_host_done;
+} ldbm_seq_out;
+
+#define LDBM_SEQ_CLIP_DELAY 16
+
+typedef struct {
+    int lanes;
+    int state;
+    long words;
+    int signal_count;
+    int timing_count;
+    long dwell;
+    int scan_finished;
+    int bank_wait;
+    int scan_est;
+    int host_scan;
+    int clip_run;
+    int tr_err_run;
+    long slip_window;
+    long slips;
+    int valid_line[LDBM_SEQ_CLIP_DELAY];
+    ldbm_seq_out out;
+} ldbm_seq;
+
+void ldbm_seq_cfg_reset(ldbm_seq_cfg *cfg);
+void ldbm_seq_init(ldbm_seq *seq, int lanes);
+void ldbm_seq_clock(ldbm_seq *seq, const ldbm_seq_cfg *cfg, const ldbm_seq_in *in);
+
 /* whole chain */
 typedef struct {
     ldbm_ing_shadow ing;
     int cd_disp;
     ldbm_cd_shadow cd;
     ldbm_dbp_cfg dbp;
+    int sec_disp[LDBM_SECTIONS];
     int mimo_taps;
     int cpr_m1;
     int format;
@@ -423,6 +611,7 @@ typedef struct {
     ldbm_mimo_cfg mimo;
     ldbm_foe_cfg foe;
     int cpr_en;
+    int cpr_slip;
     int llr_en;
 } ldbm_direct;
 
@@ -444,6 +633,9 @@ typedef struct {
     ldbm_shadow shadow;
     ldbm_direct direct;
     int cd_active_disp;
+    int cd_secsum;
+    int auto_mode;
+    int scan_est;
     int commit_pending;
     long words;
     int token_left;
@@ -465,6 +657,9 @@ void ldbm_direct_reset(ldbm_direct *direct);
 void ldbm_chain_init(ldbm_chain *chain, int lanes);
 void ldbm_chain_commit(ldbm_chain *chain);
 void ldbm_chain_commit_now(ldbm_chain *chain);
+int ldbm_chain_section_sum(const ldbm_chain *chain);
+int ldbm_chain_bulk_target(const ldbm_chain *chain);
+int ldbm_chain_bank_update(ldbm_chain *chain);
 int ldbm_chain_step(ldbm_chain *chain, const int32_t raw[LDBM_ADC_LANES][LDBM_MAX_LANES]);
 
 #ifdef __cplusplus

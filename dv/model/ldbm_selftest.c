@@ -328,6 +328,681 @@ static void test_chain(int lanes)
     expect(counts[6] > 0, "beats leave the packer");
 }
 
+/* rings and thresholds from the grid of each format */
+static void test_mimo_rings(void)
+{
+    static const int grid[3] = {512, 256, 128};
+    static const int levels[3] = {1, 2, 4};
+    int format;
+
+    for (format = 0; format < 3; format++) {
+        double radius[16];
+        int rings = 0;
+        int a;
+        int b;
+        int t;
+
+        for (a = 1; a < 2 * levels[format]; a += 2)
+            for (b = a; b < 2 * levels[format]; b += 2) {
+                double power = (double)grid[format] * grid[format] * (a * a + b * b);
+                int known = 0;
+
+                for (t = 0; t < rings; t++)
+                    known |= radius[t] == power;
+                if (!known)
+                    radius[rings++] = power;
+            }
+        for (a = 0; a < rings; a++)
+            for (b = a + 1; b < rings; b++)
+                if (radius[b] < radius[a]) {
+                    double swap = radius[a];
+
+                    radius[a] = radius[b];
+                    radius[b] = swap;
+                }
+        for (t = 0; t < rings; t++) {
+            uint32_t ring = (uint32_t)radius[t];
+            uint32_t threshold;
+
+            expect(ldbm_mimo_ring(ring, format) == ring, "a point on a ring takes that ring");
+            if (t + 1 == rings)
+                continue;
+            threshold = (uint32_t)ceil(pow((sqrt(radius[t]) + sqrt(radius[t + 1])) / 2.0, 2.0));
+            expect(ldbm_mimo_ring(threshold, format) == (uint32_t)radius[t + 1], "a threshold takes the outer ring");
+            expect(ldbm_mimo_ring(threshold - 1, format) == ring, "below a threshold takes the inner ring");
+        }
+        expect(ldbm_mimo_ring(0, format) == (uint32_t)radius[0], "zero power takes the inner ring");
+        expect(ldbm_mimo_ring(4000000, format) == (uint32_t)radius[rings - 1], "a large power takes the outer ring");
+    }
+}
+
+static void snapshot_spike(ldbm_mimo_snapshot *snap, int filter, int tap, int value)
+{
+    snap->re[filter][tap] = value;
+}
+
+static void test_mimo_checks(void)
+{
+    ldbm_mimo_snapshot snap;
+    int tap;
+
+    memset(&snap, 0, sizeof(snap));
+    snap.sing_thresh = 4096;
+    snap.centre_thresh = 16;
+    expect(!ldbm_mimo_singular(&snap), "zero taps are not singular");
+    expect(ldbm_mimo_off_centre(&snap) == 0, "zero taps are centred");
+
+    snapshot_spike(&snap, 0, 7, 8192);
+    snapshot_spike(&snap, 3, 7, 8192);
+    expect(!ldbm_mimo_singular(&snap), "the centre spike is not singular");
+    expect(ldbm_mimo_off_centre(&snap) == 0, "the centre spike is centred");
+
+    memset(&snap, 0, sizeof(snap));
+    snap.sing_thresh = 4096;
+    snapshot_spike(&snap, 0, 7, 8192);
+    snapshot_spike(&snap, 2, 6, 8192);
+    expect(ldbm_mimo_singular(&snap), "both outputs on x are singular");
+    snap.sing_thresh = 0;
+    expect(!ldbm_mimo_singular(&snap), "THRESH 0 turns the check off");
+
+    /* an off-diagonal pair is a polarization swap, not a singularity */
+    memset(&snap, 0, sizeof(snap));
+    snap.sing_thresh = 65535;
+    snapshot_spike(&snap, 1, 7, 5000);
+    snapshot_spike(&snap, 2, 7, -5000);
+    expect(!ldbm_mimo_singular(&snap), "a swap is not singular");
+
+    for (tap = 0; tap < LDBM_MIMO_TAPS; tap++) {
+        int offset = tap - LDBM_MIMO_CENTRE;
+
+        memset(&snap, 0, sizeof(snap));
+        snap.centre_thresh = 16;
+        snapshot_spike(&snap, 0, tap, 6000);
+        snapshot_spike(&snap, 3, tap, -6000);
+        expect(ldbm_mimo_off_centre(&snap) == (offset > 2 ? 1 : offset < -2 ? -1 : 0),
+               "centering at a threshold of one symbol");
+        snap.centre_thresh = 8;
+        expect(ldbm_mimo_off_centre(&snap) == (offset > 1 ? 1 : offset < -1 ? -1 : 0),
+               "centering at a threshold of one tap");
+    }
+}
+
+static void mimo_settings(ldbm_mimo_cfg *cfg, int mode)
+{
+    memset(cfg, 0, sizeof(*cfg));
+    cfg->taps = 15;
+    cfg->mode = mode;
+    cfg->mu_shift = 9;
+    cfg->cma_r2 = 524288;
+    cfg->sing_thresh = 4096;
+    cfg->centre_thresh = 16;
+    cfg->centre_en = 1;
+}
+
+static void zero_word(ldbm_word *word)
+{
+    memset(word, 0, sizeof(*word));
+    word->valid = 1;
+}
+
+/* with a zero input the errors vanish, so only the checks change the taps */
+static void test_mimo_actions(void)
+{
+    static ldbm_mimo mimo;
+    static ldbm_word word;
+    ldbm_cplx x[LDBM_MAX_SYMS];
+    ldbm_cplx y[LDBM_MAX_SYMS];
+    ldbm_mimo_cfg cfg;
+    int token;
+    int restart_word = -1;
+    int drop_word = -1;
+    int n;
+
+    mimo_settings(&cfg, 1);
+    cfg.init_spike = 0;
+    ldbm_mimo_init(&mimo, 16);
+    ldbm_mimo_host_write(&mimo, 0, 7, 8192);
+    ldbm_mimo_host_write(&mimo, 2, 6, 8192);
+    ldbm_mimo_host_write(&mimo, 0, 6, 1000);
+    ldbm_mimo_host_write(&mimo, 1, 8, (uint32_t)(300 & 0xffff) | ((uint32_t)(-200 & 0xffff) << 16));
+    ldbm_mimo_request_init(&mimo);
+    zero_word(&word);
+    for (n = 0; n < 400; n++) {
+        ldbm_mimo_step(&mimo, &cfg, &word, x, y, &token);
+        if ((mimo.events & LDBM_MIMO_RESTART) && restart_word < 0)
+            restart_word = n;
+    }
+    expect(restart_word == 104 && mimo.restarts == 1, "one restart at the first undiscarded update");
+    expect(mimo.acc_re[3][7] == 8192 * 256 && mimo.acc_re[3][8] == 1000 * 256, "yy reloaded from xx reversed");
+    expect(mimo.acc_re[2][6] == -300 * 256 && mimo.acc_im[2][6] == -200 * 256, "yx reloaded from -conj(xy) reversed");
+    expect(mimo.acc_re[2][7] == 0 && mimo.acc_re[0][7] == 8192 * 256, "x row kept");
+    expect(mimo.drops == 0 && mimo.repeats == 0, "no shift when the restart is taken");
+
+    mimo_settings(&cfg, 2);
+    cfg.init_spike = 0;
+    ldbm_mimo_init(&mimo, 16);
+    ldbm_mimo_host_write(&mimo, 0, 10, 8192);
+    ldbm_mimo_host_write(&mimo, 3, 10, 8192);
+    ldbm_mimo_host_write(&mimo, 1, 14, 77);
+    ldbm_mimo_request_init(&mimo);
+    for (n = 0; n < 400; n++) {
+        ldbm_mimo_step(&mimo, &cfg, &word, x, y, &token);
+        if ((mimo.events & LDBM_MIMO_DROP) && drop_word < 0)
+            drop_word = n;
+    }
+    expect(drop_word == 104 && mimo.drops == 1 && mimo.repeats == 0, "one drop brings late taps within a symbol");
+    expect(mimo.acc_re[0][8] == 8192 * 256 && mimo.acc_re[3][8] == 8192 * 256 && mimo.acc_re[0][10] == 0,
+           "all filters shifted down by one symbol");
+    expect(mimo.acc_re[1][12] == 77 * 256 && mimo.acc_re[1][14] == 0, "the last two taps cleared");
+
+    mimo_settings(&cfg, 2);
+    cfg.init_spike = 0;
+    ldbm_mimo_init(&mimo, 16);
+    ldbm_mimo_host_write(&mimo, 0, 3, 8192);
+    ldbm_mimo_host_write(&mimo, 3, 3, 8192);
+    ldbm_mimo_request_init(&mimo);
+    for (n = 0; n < 400; n++)
+        ldbm_mimo_step(&mimo, &cfg, &word, x, y, &token);
+    expect(mimo.repeats == 1 && mimo.drops == 0, "one repeat brings early taps within a symbol");
+    expect(mimo.acc_re[0][5] == 8192 * 256 && mimo.acc_re[0][3] == 0, "all filters shifted up by one symbol");
+
+    mimo_settings(&cfg, 2);
+    cfg.centre_en = 0;
+    cfg.init_spike = 0;
+    ldbm_mimo_init(&mimo, 16);
+    ldbm_mimo_host_write(&mimo, 0, 3, 8192);
+    ldbm_mimo_request_init(&mimo);
+    for (n = 0; n < 400; n++)
+        ldbm_mimo_step(&mimo, &cfg, &word, x, y, &token);
+    expect(mimo.repeats == 0 && mimo.restarts == 0, "no shift with EN clear and no restart in mode 2");
+}
+
+/* rows written in one mode are discarded when applied in the other */
+static void test_mimo_modes(void)
+{
+    static ldbm_mimo mimo;
+    static ldbm_word word;
+    ldbm_cplx x[LDBM_MAX_SYMS];
+    ldbm_cplx y[LDBM_MAX_SYMS];
+    int32_t before[LDBM_MIMO_TAPS];
+    ldbm_mimo_cfg cfg;
+    int token;
+    int held = 1;
+    int moved_before = 0;
+    int n;
+    int j;
+
+    mimo_settings(&cfg, 1);
+    cfg.sing_thresh = 0;
+    cfg.centre_en = 0;
+    ldbm_mimo_init(&mimo, 16);
+    for (n = 0; n < 300; n++) {
+        random_word(&word, 16, 200);
+        if (n == 150)
+            cfg.mode = 2;
+        if (n == 157)
+            memcpy(before, mimo.acc_re[0], sizeof(before));
+        ldbm_mimo_step(&mimo, &cfg, &word, x, y, &token);
+        if (n == 157) {
+            moved_before = memcmp(before, mimo.acc_re[0], sizeof(before)) != 0;
+            memcpy(before, mimo.acc_re[0], sizeof(before));
+        }
+        if (n > 157 && n < 253)
+            for (j = 0; j < LDBM_MIMO_TAPS; j++)
+                held &= mimo.acc_re[0][j] == before[j];
+        if (n == 253)
+            expect(memcmp(before, mimo.acc_re[0], sizeof(before)) != 0,
+                   "the first row written in mode 2 is applied");
+    }
+    expect(moved_before, "the last row applied in mode 1 changes the taps");
+    expect(held, "rows in flight at a change from mode 1 to 2 are discarded");
+}
+
+static void test_cpr_cordic(void)
+{
+    static const int32_t table[12] = {8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5};
+    int worst = 0;
+    int i;
+
+    for (i = 0; i < 12; i++)
+        expect(table[i] == (int32_t)floor(65536.0 * atan(ldexp(1.0, -i)) / 6.283185307179586 + 0.5),
+               "cordic constants from atan(2^-i)");
+    expect(ldbm_cpr_angle(0, 0) == 18177, "an all-zero sum gives 18177");
+    for (i = 0; i < 2000; i++) {
+        int32_t re = random_range(-2000000, 2000000);
+        int32_t im = random_range(-2000000, 2000000);
+        double exact = atan2((double)im, (double)re) / 6.283185307179586 * 65536.0;
+        int error = (int)((ldbm_cpr_angle(re, im) - (uint32_t)(int32_t)floor(exact + 0.5)) & 0xffff);
+
+        if (error > 32768)
+            error = 65536 - error;
+        if (abs(re) + abs(im) > 4096 && error > worst)
+            worst = error;
+    }
+    expect(worst <= 8, "cordic angle within 8 LSB of atan2");
+    expect(ldbm_cpr_refined(0, 0x4000 + 100) == 100, "a quarter turn is taken off");
+    expect(ldbm_cpr_refined(0x3000, 0x0800) == 0x4800, "the angle moves to the branch of theta");
+    expect(ldbm_cpr_refined(0xf000, 0x0800) == 0x0800, "within an eighth of a turn across zero");
+    expect(ldbm_cpr_refined(0x0100, 0xe200) == 0xe200, "an angle within an eighth is kept");
+    expect(ldbm_cpr_refined(0xf000, 0x1000) == 0xd000, "an angle exactly an eighth above goes an eighth below");
+}
+
+/* 64QAM through a carrier with steps, one word per call */
+static double cpr_qam64_run(int lanes, int words, const double *phase, double noise, long *slips, int *turns,
+                            int thresh)
+{
+    static ldbm_cpr cpr;
+    ldbm_cplx sent[2][LDBM_MAX_SYMS];
+    ldbm_cplx previous[2][LDBM_MAX_SYMS];
+    ldbm_cplx x[LDBM_MAX_SYMS];
+    ldbm_cplx y[LDBM_MAX_SYMS];
+    ldbm_cplx out_x[LDBM_MAX_SYMS];
+    ldbm_cplx out_y[LDBM_MAX_SYMS];
+    ldbm_cplx rot[LDBM_MAX_UPD];
+    ldbm_cplx err_x[LDBM_MAX_UPD];
+    ldbm_cplx err_y[LDBM_MAX_UPD];
+    ldbm_cpr_cfg cfg = {1, 2, 7, 0};
+    double worst = 0;
+    int syms = lanes / 2;
+    int token;
+    int n;
+    int k;
+    int pol;
+
+    cfg.slip_thresh = thresh;
+    ldbm_cpr_init(&cpr, lanes, lanes / 4 < 16 ? lanes / 4 : 16, 0, 11);
+    ldbm_cpr_commit_now(&cpr, &cfg);
+    for (k = 0; k < LDBM_MAX_UPD; k++) {
+        rot[k].re = 2048;
+        rot[k].im = 0;
+    }
+    for (n = 0; n < words; n++) {
+        for (pol = 0; pol < 2; pol++)
+            for (k = 0; k < syms; k++) {
+                ldbm_cplx *z = pol ? &y[k] : &x[k];
+                double c = cos(phase[n]);
+                double s = sin(phase[n]);
+
+                previous[pol][k] = sent[pol][k];
+                sent[pol][k].re = (2 * random_range(-4, 3) + 1) * 128;
+                sent[pol][k].im = (2 * random_range(-4, 3) + 1) * 128;
+                z->re = (int32_t)floor(sent[pol][k].re * c - sent[pol][k].im * s + random_gauss(noise) + 0.5);
+                z->im = (int32_t)floor(sent[pol][k].im * c + sent[pol][k].re * s + random_gauss(noise) + 0.5);
+            }
+        if (!ldbm_cpr_step(&cpr, &cfg, x, y, rot, 0, out_x, out_y, &token, err_x, err_y))
+            continue;
+
+        /* output word n-1 against its symbols turned by the output quarter turn */
+        for (pol = 0; pol < 2; pol++) {
+            const ldbm_cplx *out = pol ? out_y : out_x;
+            double best = 1e30;
+            int turn;
+
+            for (turn = 0; turn < 4; turn++) {
+                double total = 0;
+
+                for (k = 0; k < syms; k++) {
+                    ldbm_cplx a = previous[pol][k];
+                    ldbm_cplx t = a;
+                    int r;
+
+                    for (r = 0; r < turn; r++) {
+                        int32_t swap = t.re;
+
+                        t.re = -t.im;
+                        t.im = swap;
+                    }
+                    total += fabs((double)out[k].re - t.re) + fabs((double)out[k].im - t.im);
+                }
+                if (total < best) {
+                    best = total;
+                    turns[n - 1] = turn;
+                }
+            }
+            if (best / syms > worst && n > 4 && (n + 2) % 100 > 4)
+                worst = best / syms;
+        }
+    }
+    slips[0] = cpr.slip_total[0];
+    slips[1] = cpr.slip_total[1];
+    return worst;
+}
+
+static void test_cpr_refinement(void)
+{
+    static double phase[400];
+    static int turns[400];
+    long slips[2];
+    double worst;
+    int n;
+
+    /* a static carrier halfway between test phases, noiseless */
+    for (n = 0; n < 400; n++)
+        phase[n] = (17.5 / 128.0 - 0.125) * 6.283185307179586;
+    worst = cpr_qam64_run(64, 60, phase, 0.0, slips, turns, 0x1c00);
+    expect(worst < 6.0, "refined 64QAM output within a few LSB halfway between test phases");
+    expect(slips[0] == 0 && slips[1] == 0, "no slip on a static carrier");
+
+    /* steps of +47, -47 and +137 degrees each count once and turn the output by +90, -90 and 180 */
+    for (n = 0; n < 400; n++)
+        phase[n] = (10.0 + (n >= 100 ? 47.0 : 0.0) - (n >= 200 ? 47.0 : 0.0) + (n >= 300 ? 137.0 : 0.0)) *
+                   6.283185307179586 / 360.0;
+    worst = cpr_qam64_run(64, 400, phase, 8.0, slips, turns, 0x1c00);
+    expect(slips[0] == 3 && slips[1] == 3, "three carrier steps count three slips");
+    expect(turns[90] == turns[50] && turns[150] == (turns[90] + 1) % 4 && turns[250] == turns[90] &&
+               turns[350] == (turns[250] + 2) % 4,
+           "the output turns by +90, -90 and 180 degrees");
+    expect(worst < 40.0, "output near the sent symbols between steps");
+
+    /* THRESH 0 counts every group except the first step, above 0x2000 none */
+    worst = cpr_qam64_run(64, 50, phase, 8.0, slips, turns, 0);
+    expect(slips[0] == 49 * 4 - 1 && slips[1] == 49 * 4 - 1, "THRESH 0 counts every group after the first");
+    worst = cpr_qam64_run(64, 400, phase, 8.0, slips, turns, 0x2001);
+    expect(slips[0] == 0 && slips[1] == 0, "THRESH above 0x2000 counts none");
+/* ramp of the scan against the phase index of the timing page */
+static void test_scan_ramp(int lanes)
+{
+    int log2_n = 0;
+    int bad = 0;
+    int trial;
+
+    while ((1 << log2_n) < 4 * lanes)
+        log2_n++;
+    for (trial = 0; trial < 200; trial++) {
+        int disp = trial < 2 ? (trial ? -8400 : 8400) : random_range(-8400, 8400);
+        int slot;
+
+        for (slot = 0; slot < lanes / 4; slot++) {
+            int64_t delta = slot - lanes / 8;
+            int64_t numerator = (int64_t)1015068 * disp * delta + ((int64_t)1 << (13 + log2_n));
+            int want = (int)(ldbm_asr(numerator, 14 + log2_n) & 1023);
+
+            bad += ldbm_scan_ramp_index(lanes, disp, slot) != want;
+        }
+    }
+    expect(bad == 0, "scan ramp equals the timing phase index");
+}
+
+/* tone of a link of dispersion disp: P(delta) turned against the ramp of disp */
+static void scan_tone_of(int lanes, int disp, int amplitude, int noise, ldbm_cplx *bins_x, ldbm_cplx *bins_y)
+{
+    int n = 4 * lanes;
+    int slot;
+    int k;
+
+    for (k = 0; k < n; k++) {
+        bins_x[k].re = random_range(-noise, noise);
+        bins_x[k].im = random_range(-noise, noise);
+        bins_y[k].re = random_range(-noise, noise);
+        bins_y[k].im = random_range(-noise, noise);
+    }
+    for (slot = 0; slot < lanes / 4; slot++) {
+        int delta = slot - lanes / 8;
+        ldbm_cplx c;
+
+        ldbm_sincos(ldbm_scan_ramp_index(lanes, disp, slot), &c);
+        bins_x[(n - lanes + delta) % n].re += (int32_t)((int64_t)amplitude * c.re / 1024);
+        bins_x[(n - lanes + delta) % n].im -= (int32_t)((int64_t)amplitude * c.im / 1024);
+        bins_x[lanes + delta].re += amplitude;
+        bins_y[(n - lanes + delta) % n].re += (int32_t)((int64_t)amplitude * c.re / 2048);
+        bins_y[(n - lanes + delta) % n].im -= (int32_t)((int64_t)amplitude * c.im / 2048);
+        bins_y[lanes + delta].re += amplitude / 2;
+    }
+}
+
+static int run_scan(ldbm_scan *scan, int disp, int amplitude, int noise, int limit)
+{
+    static ldbm_cplx bins_x[LDBM_MAX_N];
+    static ldbm_cplx bins_y[LDBM_MAX_N];
+    ldbm_cplx tone[LDBM_MAX_BAND];
+    int blocks;
+
+    for (blocks = 1; blocks <= limit; blocks++) {
+        scan_tone_of(scan->lanes, disp, amplitude, noise, bins_x, bins_y);
+        ldbm_scan_tone(scan->lanes, bins_x, bins_y, tone);
+        if (ldbm_scan_block(scan, tone))
+            return blocks;
+    }
+    return -1;
+}
+
+static void test_scan(int lanes, int amplitude)
+{
+    ldbm_scan scan;
+    char what[160];
+    int range = ldbm_scan_range(lanes);
+    int trial;
+
+    for (trial = 0; trial < 3; trial++) {
+        int disp = trial == 0 ? range - 40 * lanes / 256 : trial == 1 ? -range / 2 - 7 : random_range(-range, range);
+        int blocks;
+
+        ldbm_scan_init(&scan, lanes);
+        ldbm_scan_start(&scan, 0, 150 * lanes / 256 + 1, 25 * lanes / 256 + 1);
+        blocks = run_scan(&scan, disp, amplitude, 4, 100000);
+        snprintf(what, sizeof(what), "L = %d scan of %d ps/nm: estimate %d after %d blocks", lanes, disp,
+                 scan.estimate, blocks);
+        /* only L/4 tone products are correlated, so the peak is broad at small L */
+        expect(blocks > 0 && abs(scan.estimate - disp) <= range / 25, what);
+        expect(blocks == ldbm_scan_length(lanes, 0, 150 * lanes / 256 + 1, 25 * lanes / 256 + 1, scan.coarse_winner),
+               "scan length in blocks");
+        expect(!ldbm_scan_busy(&scan) && scan.cost > 0, "scan idle with a cost after the last block");
+    }
+
+    /* a zero tone ties every candidate, so the first of each phase wins */
+    ldbm_scan_init(&scan, lanes);
+    ldbm_scan_start(&scan, 0, lanes == 16 ? 0 : 150, lanes == 16 ? 0 : 25);
+    expect(run_scan(&scan, 0, 0, 0, 100000) > 0 && scan.estimate == -range && scan.cost == 0,
+           "a tie keeps the first candidate, step 0 taken as 1");
+
+    /* an abandoned scan keeps the last result */
+    ldbm_scan_start(&scan, 3, 150, 25);
+    expect(run_scan(&scan, 100, amplitude, 4, 40) < 0 && ldbm_scan_busy(&scan), "scan runs past 40 blocks");
+    ldbm_scan_abort(&scan);
+    expect(!ldbm_scan_busy(&scan) && scan.estimate == -range, "abort keeps the result");
+}
+
+static void test_scan_figures(void)
+{
+    expect(ldbm_scan_range(16) == 525 && ldbm_scan_range(64) == 2100 && ldbm_scan_range(256) == 8400, "scan range");
+    expect(ldbm_scan_blocks_log2(16, 0) == 3 && ldbm_scan_blocks_log2(64, 3) == 4 &&
+               ldbm_scan_blocks_log2(256, 6) == 6 && ldbm_scan_blocks_log2(256, 9) == 9,
+           "LOG2_BLOCKS floor");
+    expect(ldbm_scan_length(256, 6, 150, 25, 5000) == 1180, "1,180 blocks at L = 256 with the reset steps");
+}
+
+/* sequencer, scripted at L = 16, where clip counts follow their word by five clocks */
+static ldbm_seq_in seq_in;
+
+static void seq_run(ldbm_seq *seq, const ldbm_seq_cfg *cfg, int clocks)
+{
+    int c;
+
+    for (c = 0; c < clocks; c++)
+        ldbm_seq_clock(seq, cfg, &seq_in);
+}
+
+static void test_seq(void)
+{
+    ldbm_seq seq;
+    ldbm_seq_cfg cfg;
+    int k;
+
+    ldbm_seq_init(&seq, 16);
+    ldbm_seq_cfg_reset(&cfg);
+    memset(&seq_in, 0, sizeof(seq_in));
+    seq_in.adc_valid = 1;
+    for (k = 0; k < LDBM_ADC_LANES; k++)
+        seq_in.power[k] = 0x80;
+    seq_in.power[2] = 0x100;
+
+    seq_run(&seq, &cfg, 10);
+    expect(seq.out.state == LDBM_SEQ_IDLE && !seq.out.tr_en, "manual mode stays in IDLE");
+    seq_in.auto_mode = 1;
+    seq_run(&seq, &cfg, 1);
+    expect(seq.out.state == LDBM_SEQ_SIGNAL_DETECT, "AUTO starts signal detect");
+
+    /* signal count, cleared by a clock of low power */
+    seq_run(&seq, &cfg, 100);
+    seq_in.power[2] = 0xff;
+    seq_run(&seq, &cfg, 1);
+    seq_in.power[2] = 0x100;
+    seq_run(&seq, &cfg, 127);
+    expect(seq.out.state == LDBM_SEQ_SIGNAL_DETECT, "127 words of signal do not end signal detect");
+    seq_run(&seq, &cfg, 1);
+    expect(seq.out.state == LDBM_SEQ_SIGNAL_DETECT, "the count of the 128th word decides a clock later");
+    seq_run(&seq, &cfg, 1);
+    expect(seq.out.state == LDBM_SEQ_CD_SCAN && seq.out.scan_start, "128 words start the scan");
+    seq_run(&seq, &cfg, 1);
+    expect(!seq.out.scan_start && !seq.out.bank_req, "scan start is one clock");
+
+    /* scan result and bank update */
+    seq_in.scan_done = 1;
+    seq_in.scan_est = -321;
+    seq_run(&seq, &cfg, 1);
+    seq_in.scan_done = 0;
+    expect(seq.out.bank_req && seq.out.scan_est == -321 && seq.out.state == LDBM_SEQ_CD_SCAN,
+           "scan done loads the estimate and requests the bank");
+    seq_run(&seq, &cfg, 5);
+    seq_in.bank_done = 1;
+    seq_run(&seq, &cfg, 1);
+    seq_in.bank_done = 0;
+    expect(seq.out.state == LDBM_SEQ_TIMING_LOCK && seq.out.tr_en && !seq.out.bank_req && !seq.out.scan_abort,
+           "bank done starts timing lock");
+
+    /* timing count over block samples */
+    seq_in.bin_valid = 1;
+    seq_in.bin_half = 1;
+    seq_in.tr_err = 0x1000;
+    seq_run(&seq, &cfg, 63);
+    seq_in.tr_err = -0x1001;
+    seq_run(&seq, &cfg, 1);
+    seq_in.tr_err = -0x1000;
+    seq_in.bin_half = 0;
+    seq_run(&seq, &cfg, 5);
+    seq_in.bin_half = 1;
+    seq_run(&seq, &cfg, 64);
+    expect(seq.out.state == LDBM_SEQ_TIMING_LOCK, "timing count restarts at a large error");
+    seq_run(&seq, &cfg, 1);
+    expect(seq.out.state == LDBM_SEQ_CMA && seq.out.mimo_init && seq.out.mimo_mode == 1, "64 blocks enter CMA");
+    seq_in.bin_valid = 0;
+
+    /* cma dwell restarts at a singularity restart */
+    seq_run(&seq, &cfg, 3000);
+    seq_in.cma_restart = 1;
+    seq_run(&seq, &cfg, 1);
+    seq_in.cma_restart = 0;
+    seq_run(&seq, &cfg, 4096);
+    expect(seq.out.state == LDBM_SEQ_CMA && !seq.out.mimo_init, "CMA restarts its dwell");
+    seq_run(&seq, &cfg, 1);
+    expect(seq.out.state == LDBM_SEQ_FREQ_ACQ && seq.out.foe_en && !seq.out.cpr_en, "CMA ends after 4,096 words");
+
+    /* a gap adds no word */
+    seq_in.adc_valid = 0;
+    seq_run(&seq, &cfg, 50);
+    seq_in.adc_valid = 1;
+    seq_run(&seq, &cfg, 256);
+    expect(seq.out.state == LDBM_SEQ_FREQ_ACQ, "FREQ_ACQ counts words, not clocks");
+    seq_run(&seq, &cfg, 1);
+    expect(seq.out.state == LDBM_SEQ_DD && seq.out.cpr_en && seq.out.mimo_mode == 3, "QPSK goes from FREQ_ACQ to DD");
+
+    /* dd dwell restarts at a slip */
+    seq_run(&seq, &cfg, 2000);
+    seq_in.slip_y = 1;
+    seq_run(&seq, &cfg, 1);
+    seq_in.slip_y = 0;
+    seq_run(&seq, &cfg, 2048);
+    expect(seq.out.state == LDBM_SEQ_DD && !seq.out.llr_en, "DD restarts its dwell at a slip");
+    seq_run(&seq, &cfg, 1);
+    expect(seq.out.state == LDBM_SEQ_LOCKED && seq.out.ev_locked && seq.out.llr_en && seq.out.locked,
+           "2,048 clean words lock");
+    seq_run(&seq, &cfg, 1);
+    expect(!seq.out.ev_locked, "lock event is one clock");
+
+    /* clipping burst: 15 words then a clean one, then 16 */
+    for (k = 0; k < LDBM_ADC_LANES; k++)
+        seq_in.clip[k] = 2;
+    seq_run(&seq, &cfg, 15);
+    for (k = 0; k < LDBM_ADC_LANES; k++)
+        seq_in.clip[k] = 1;
+    seq_run(&seq, &cfg, 1);
+    for (k = 0; k < LDBM_ADC_LANES; k++)
+        seq_in.clip[k] = 2;
+    seq_run(&seq, &cfg, 16);
+    expect(seq.out.state == LDBM_SEQ_LOCKED, "15 clipped words keep the lock");
+    seq_run(&seq, &cfg, 1);
+    expect(seq.out.state == LDBM_SEQ_SIGNAL_DETECT && seq.out.inc_reacq && seq.out.ev_lock_lost && !seq.out.llr_en,
+           "16 clipped words lose the lock");
+    for (k = 0; k < LDBM_ADC_LANES; k++)
+        seq_in.clip[k] = 0;
+
+    /* signal detect times out while the power stays low */
+    seq_in.power[2] = 0;
+    seq_run(&seq, &cfg, 512);
+    expect(seq.out.state == LDBM_SEQ_SIGNAL_DETECT && !seq.out.inc_reacq, "no time-out before 512 words");
+    seq_run(&seq, &cfg, 1);
+    expect(seq.out.state == LDBM_SEQ_SIGNAL_DETECT && seq.out.inc_reacq, "signal detect times out and counts");
+    seq_in.power[2] = 0x100;
+
+    /* loss of signal during the scan aborts it without a count */
+    seq_run(&seq, &cfg, 129);
+    expect(seq.out.state == LDBM_SEQ_CD_SCAN, "second scan");
+    seq_run(&seq, &cfg, 10);
+    seq_in.los = 1;
+    seq_run(&seq, &cfg, 1);
+    expect(seq.out.state == LDBM_SEQ_SIGNAL_DETECT && seq.out.scan_abort && !seq.out.inc_reacq,
+           "loss of signal aborts the scan");
+    seq_in.los = 0;
+
+    /* a completed format change beats the time-out */
+    seq_run(&seq, &cfg, 129);
+    seq_in.scan_done = 1;
+    seq_run(&seq, &cfg, 1);
+    seq_in.scan_done = 0;
+    seq_in.bank_done = 1;
+    seq_run(&seq, &cfg, 1);
+    seq_in.bank_done = 0;
+    seq_in.bin_valid = seq_in.bin_half = 1;
+    seq_in.tr_err = 0;
+    seq_run(&seq, &cfg, 65);
+    seq_in.bin_valid = seq_in.bin_half = 0;
+    expect(seq.out.state == LDBM_SEQ_CMA, "third pass reaches CMA");
+    cfg.timeout[LDBM_SEQ_TO_CMA] = 100;
+    seq_run(&seq, &cfg, 100);
+    seq_in.format_done = 1;
+    seq_run(&seq, &cfg, 1);
+    seq_in.format_done = 0;
+    expect(seq.out.state == LDBM_SEQ_CMA && seq.out.mimo_init && !seq.out.inc_reacq,
+           "a format change in CMA restarts CMA before the time-out");
+    cfg.timeout[LDBM_SEQ_TO_CMA] = 0;
+    seq_run(&seq, &cfg, 4095);
+    expect(seq.out.state == LDBM_SEQ_CMA, "time-out 0 never fires");
+
+    /* clearing AUTO returns to IDLE */
+    seq_in.auto_mode = 0;
+    seq_run(&seq, &cfg, 1);
+    expect(seq.out.state == LDBM_SEQ_IDLE && !seq.out.tr_en && seq.out.mimo_mode == 0 && !seq.out.inc_reacq,
+           "AUTO clear returns to IDLE");
+
+    /* a host scan in manual mode ends with scan_host_done */
+    seq_in.host_scan_start = 1;
+    seq_run(&seq, &cfg, 1);
+    seq_in.host_scan_start = 0;
+    expect(seq.out.scan_start && seq.out.state == LDBM_SEQ_IDLE, "START passes to the scan in manual mode");
+    seq_run(&seq, &cfg, 30);
+    seq_in.scan_done = 1;
+    seq_run(&seq, &cfg, 1);
+    seq_in.scan_done = 0;
+    expect(seq.out.scan_host_done && !seq.out.bank_req, "the host scan ends with scan_host_done");
+    seq_run(&seq, &cfg, 1);
+    expect(!seq.out.scan_host_done, "scan_host_done is one clock");
+    seq_in.auto_mode = 1;
+    seq_in.host_scan_start = 1;
+    seq_run(&seq, &cfg, 1);
+    seq_in.host_scan_start = 0;
+    expect(!seq.out.scan_start && seq.out.state == LDBM_SEQ_SIGNAL_DETECT, "START is ignored in automatic mode");
+}
+
 int ldbm_selftest(void)
 {
     checks = 0;
@@ -343,9 +1018,22 @@ int ldbm_selftest(void)
     test_round_trip(256, 41.2);
     test_ingress_identity(16);
     test_ingress_identity(256);
+    test_mimo_rings();
+    test_mimo_checks();
+    test_mimo_actions();
+    test_mimo_modes();
+    test_cpr_cordic();
+    test_cpr_refinement();
     test_chain(16);
     test_chain(64);
     test_chain(256);
+    test_scan_ramp(16);
+    test_scan_ramp(256);
+    test_scan_figures();
+    test_scan(16, 400);
+    test_scan(64, 150);
+    test_scan(256, 60);
+    test_seq();
     printf("model self-test: %d checks, %d failures\n", checks, failures);
     return failures ? -failures : checks;
 }

@@ -5,6 +5,31 @@ module tb_top;
 
   parameter int LANES = 16;
 
+  localparam logic [15:0] A_ID = 16'h0000;
+  localparam logic [15:0] A_PARAMS = 16'h0004;
+  localparam logic [15:0] A_CTRL = 16'h0008;
+  localparam logic [15:0] A_COMMIT = 16'h000C;
+  localparam logic [15:0] A_STATUS = 16'h0010;
+  localparam logic [15:0] A_IRQ_STATUS = 16'h0014;
+  localparam logic [15:0] A_STALL_CLOCKS = 16'h001C;
+  localparam logic [15:0] A_CTRL_EFF = 16'h0020;
+  localparam logic [15:0] A_CNT_CLIP = 16'h0080;
+  localparam logic [15:0] A_CNT_OVERFLOW = 16'h0090;
+  localparam logic [15:0] A_CNT_PARTIAL = 16'h0094;
+  localparam logic [15:0] A_CNT_CMA_RESTART = 16'h009C;
+  localparam logic [15:0] A_CNT_SLIP_X = 16'h00A0;
+  localparam logic [15:0] A_CNT_SLIP_Y = 16'h00A4;
+  localparam logic [15:0] A_CNT_REACQ = 16'h0098;
+  localparam logic [15:0] A_ING_LOS = 16'h0108;
+  localparam logic [15:0] A_CD_ACTIVE = 16'h0210;
+  localparam logic [15:0] A_CD_SECSUM = 16'h0214;
+  localparam logic [15:0] A_SCAN_COST = 16'h024C;
+  localparam logic [15:0] A_SEC_SMOOTH_5 = 16'h068C;
+  localparam logic [15:0] A_TR_PHASE = 16'h0224;
+  localparam logic [15:0] A_MIMO_CTRL = 16'h0800;
+  localparam logic [15:0] A_FOE_FREQ = 16'h0904;
+  localparam logic [15:0] A_CPR_WIN = 16'h0A00;
+  localparam logic [15:0] A_FORMAT = 16'h0B00;
   localparam logic [15:0] A_UNMAPPED = 16'h3000;
 
   `include "ldb_tb_top.svh"
@@ -24,6 +49,14 @@ module tb_top;
   longint segment_words;
   bit sparse_sink;
   longint dropped_beats;
+  bit acq_on;
+  longint first_word_cycle;
+  longint lock_beat_cycle[$];
+  longint lock_beat_index[$];
+  int lock_beat_words[$];
+  int lock_beat_user[$];
+  longint acq_beats;
+
 
   function automatic int count_clipped(
       input bit [ADC_BUS_MAX-1:0] xi, input bit [ADC_BUS_MAX-1:0] xq,
@@ -42,6 +75,7 @@ module tb_top;
       input bit [ADC_BUS_MAX-1:0] xi, input bit [ADC_BUS_MAX-1:0] xq,
       input bit [ADC_BUS_MAX-1:0] yi, input bit [ADC_BUS_MAX-1:0] yq);
     int beats;
+    if (first_word_cycle < 0) first_word_cycle = cycle + 1;
     if (segment == 2) segment_words++;
     if (!model_on || !rst_n) return;
     clipped_samples += 64'(count_clipped(xi, xq, yi, yq));
@@ -59,7 +93,7 @@ module tb_top;
   function automatic void beat_taken(input logic [BEAT_W-1:0] data, input logic [2:0] user);
     longint entered;
     int from_segment;
-    if (!scoreboard_on) return;
+    if (!scoreboard_on || !chain_checks_on) return;
     if (sparse_sink) begin
       int dropped;
       if (top_model_check_beat_dropping(model, BEAT_BUS_MAX'(data), int'(user), dropped) != 0)
@@ -88,6 +122,20 @@ module tb_top;
       if (cycle + 1 - entered > latency_max) latency_max = cycle + 1 - entered;
     end
   endfunction
+
+  // automatic mode: beats are kept for the bit count, and each beat marked first starts a lock
+  always @(posedge clk) begin
+    if (acq_on && rst_n && m_axis_tvalid && m_axis_tready) begin
+      top_model_record_beat(model, BEAT_BUS_MAX'(m_axis_tdata));
+      if (m_axis_tuser[2]) begin
+        lock_beat_cycle.push_back(cycle + 1);
+        lock_beat_index.push_back(acq_beats);
+        lock_beat_words.push_back(int'(adc_words_sent));
+        lock_beat_user.push_back(int'(m_axis_tuser));
+      end
+      acq_beats++;
+    end
+  end
 
   always @(negedge clk) if (adc_on && segment == 2) segment_clocks++;
 
@@ -361,6 +409,317 @@ module tb_top;
     if (latency_max - latency_min > 1) fail("latency varies by more than the block parity");
   endtask
 
+  // counter against the model and, when the case gives one, against the expected count
+  task automatic expect_count(input logic [15:0] address, input int model_count, input int expected,
+                              input string what);
+    logic [31:0] data;
+    apb_read(address, data);
+    checks++;
+    if (data != 32'(model_count))
+      fail($sformatf("%s counter reads %0d, the model counted %0d", what, data, model_count));
+    if (expected >= 0) begin
+      checks++;
+      if (model_count != expected)
+        fail($sformatf("%s: %0d counted, the case expects %0d", what, model_count, expected));
+    end
+  endtask
+
+  // loop cases: blind start, optional decision-directed step on a drained chain, then the figures
+  task automatic loops_case(input int tr_start);
+    int words;
+    int dd_at;
+    int measure_words;
+    int format;
+    real snr[2];
+    int symbol_errors[2];
+    int symbols[2];
+    int turns[2];
+    int distinct[2];
+    int expected_restarts;
+    int expected_slips;
+    int expected_turns;
+    logic [31:0] data;
+
+    words = adc_cfg_int("words", 0);
+    dd_at = adc_cfg_int("dd_at", 0);
+    format = adc_cfg_int("format", 0);
+    measure_words = adc_cfg_int("measure_words", words / 4);
+    expected_restarts = adc_cfg_int("expect_restarts", -1);
+    expected_slips = adc_cfg_int("expect_slips", -1);
+    expected_turns = adc_cfg_int("expect_turns", -1);
+
+    // a new FORMAT holds LLR_EN low until its token has left, so LLRs start on a drained chain
+    start_phase(tr_start);
+    segment = 1;
+    wait_commit_done(20);
+    wait_clocks(800);
+    apb_write(A_CTRL, 32'(adc_cfg_int("ctrl", 32'h3E) | 2));
+    if (dd_at > 0) begin
+      run_segment(dd_at, 20, READY_ALWAYS);
+      wait_clocks(800);
+      load_registers({case_base, ".regs"}, 3);
+      apb_write(A_CTRL, 32'(adc_cfg_int("ctrl_dd", 32'h7E)));
+    end
+    segment = 2;
+    run_segment(words - int'(adc_words_sent), 20, READY_ALWAYS);
+
+    wait_clocks(600);
+    for (int which = 0; which <= Q_TR; which++) begin
+      checks++;
+      if (top_model_pending(model, which) != 0)
+        fail($sformatf("model queue %0d still holds %0d entries after the drain", which,
+                       top_model_pending(model, which)));
+    end
+
+    // the sink stays ready, because the chain model has no output FIFO to overflow
+    apb_expect(A_CNT_OVERFLOW, 32'hFFFF_FFFF, 32'h0);
+    expect_count(A_CNT_CMA_RESTART, top_model_count(model, 0), expected_restarts, "CMA restart");
+    expect_count(A_CNT_SLIP_X, top_model_count(model, 1), -1, "slip X");
+    expect_count(A_CNT_SLIP_Y, top_model_count(model, 2), -1, "slip Y");
+    if (expected_slips >= 0) begin
+      checks++;
+      if (top_model_count(model, 1) + top_model_count(model, 2) != expected_slips)
+        fail($sformatf("%0d slips counted on X and Y, the case expects %0d",
+                       top_model_count(model, 1) + top_model_count(model, 2), expected_slips));
+    end
+    apb_read(A_IRQ_STATUS, data);
+    checks++;
+    if (data[3] !== (top_model_count(model, 0) != 0) ||
+        data[5] !== (top_model_count(model, 1) + top_model_count(model, 2) != 0))
+      fail($sformatf("IRQ_STATUS %h against %0d restarts and %0d slips", data,
+                     top_model_count(model, 0), top_model_count(model, 1) + top_model_count(model, 2)));
+
+    for (int which = 0; which < 2; which++)
+      if (top_model_analyse_any(model, which, words - measure_words - 32, words - 32, format, snr[which],
+                                symbol_errors[which], symbols[which], turns[which], distinct[which]) != 0)
+        fail("analysis of the output failed");
+    $display("result %s: design SNR %0.2f dB, %0d symbol errors in %0d, %0d quarter turns; model SNR %0.2f dB",
+             name, snr[0], symbol_errors[0], symbols[0], turns[0], snr[1]);
+    checks++;
+    if (snr[0] != snr[1] || symbol_errors[0] != symbol_errors[1] || turns[0] != turns[1])
+      fail("design and model figures differ");
+    checks++;
+    if (distinct[0] == 0) fail("both outputs carry the same polarization");
+    checks++;
+    if (snr[0] * 10.0 < real'(adc_cfg_int("min_snr_db10", 100)) ||
+        longint'(symbol_errors[0]) * 1000000 > longint'(adc_cfg_int("max_ser_ppm", 1000)) * symbols[0])
+      fail($sformatf("SNR %0.2f dB with %0d symbol errors in %0d is below the case's limits", snr[0],
+                     symbol_errors[0], symbols[0]));
+    if (expected_turns >= 0) begin
+      checks++;
+      if (turns[0] != expected_turns)
+        fail($sformatf("output turned %0d times, the case expects %0d", turns[0], expected_turns));
+    end
+  endtask
+
+  // automatic mode, from reset to AUTO with the input still off
+  task automatic acq_setup();
+    logic [31:0] status;
+    chain_checks_on = 1'b0;
+    tb_acq_pkg::compare_on = 1'b1;
+    acq_on = 1'b1;
+    model = top_model_new(LANES);
+    model_on = 1'b1;
+    scoreboard_on = 1'b1;
+    reset_block(6);
+    wait_clocks(3);
+    apb_expect(A_ID, 32'hFFFF_FFFF, RST_ID);
+    apb_expect(A_STATUS, 32'hF10, 32'h0);
+    load_registers({case_base, ".regs"}, 1);
+    commit();
+
+    // no word yet, so the stall completes the commit
+    do apb_read(A_STATUS, status); while (status[0]);
+    top_model_commit_now(model);
+    apb_write(A_CTRL, 32'h1);
+    apb_expect(A_STATUS, 32'hF10, 32'h100);
+    apb_expect(A_CTRL_EFF, 32'h7E, 32'h0);
+  endtask
+
+  // traffic without gaps until lock number index shows, or until the word limit
+  task automatic acq_until_lock(input int index, input int limit);
+    adc_gap_percent = 0;
+    ready_mode = READY_ALWAYS;
+    adc_on = 1'b1;
+    while (lock_beat_cycle.size() <= index && int'(adc_words_sent) < limit) @(negedge clk);
+  endtask
+
+  task automatic acq_check_status(input bit locked);
+    logic [31:0] data;
+    apb_read(A_STATUS, data);
+    checks++;
+    if (data[4] !== locked || (locked && data[11:8] !== 4'd8))
+      fail($sformatf("STATUS %h, expected LOCKED %0b", data, locked));
+  endtask
+
+  // bulk plus section sum against the link, and the bit errors of the llrs since the last lock
+  task automatic acq_check_result(input int lock);
+    logic [31:0] active, secsum, reacq, cost;
+    int link, found, tolerance, errors, bits, guess, llr_words, per_word, first;
+    real ber, ber_max;
+
+    apb_read(A_CD_ACTIVE, active);
+    apb_read(A_CD_SECSUM, secsum);
+    apb_read(A_CNT_REACQ, reacq);
+    apb_read(A_SCAN_COST, cost);
+    link = adc_cfg_int("link", 0);
+    tolerance = adc_cfg_int("est_tolerance", 50);
+    found = int'($signed(active[15:0])) + int'($signed(secsum[15:0]));
+    checks++;
+    if (found > link + tolerance || found < link - tolerance)
+      fail($sformatf("bulk %0d plus sections %0d is %0d ps/nm, the link has %0d", $signed(active[15:0]),
+                     $signed(secsum[15:0]), found, link));
+
+    per_word = LANES * adc_cfg_int("bits_per_symbol", 2);
+    llr_words = int'((acq_beats - lock_beat_index[lock]) * 6 * LANES / per_word);
+    first = 8;
+    // the first llr word left the ingress about one chain latency before its beat
+    guess = (lock_beat_words[lock] - (LANES == 256 ? 214 : 200) - 3) * LANES / 2;
+    if (top_model_llr_ber(model, int'(lock_beat_index[lock]), first, llr_words, guess,
+                          LANES < 256 ? 2048 : 8 * LANES, errors, bits) != 0)
+      fail("bit count of the llrs failed");
+    ber = bits ? real'(errors) / real'(bits) : 1.0;
+    ber_max = real'(adc_cfg_int("ber_max_ppm", 1000)) * 1.0e-6;
+    checks++;
+    if (bits < 1000 || ber > ber_max)
+      fail($sformatf("lock %0d: %0d bit errors in %0d", lock, errors, bits));
+    $display("result %s lock %0d: bulk %0d ps/nm, sections %0d ps/nm, scan cost %0d, CNT_REACQ %0d, %0d errors in %0d bits",
+             name, lock, $signed(active[15:0]), $signed(secsum[15:0]), cost, reacq, errors, bits);
+  endtask
+
+  // a stall in the present sequencer state with a commit pending, which commit_now must end
+  task automatic acq_stall_commit(input int state, input int value);
+    logic [31:0] status;
+    int waited;
+    adc_on = 1'b0;
+    wait_clocks(2);
+    apb_write(A_SEC_SMOOTH_5, 32'(value));
+    commit();
+    waited = 0;
+    do begin
+      apb_read(A_STATUS, status);
+      waited += 4;
+    end while (status[0] && waited < 70000);
+    checks++;
+    if (status[0] || !status[5])
+      fail($sformatf("state %0d: STATUS %h after a stalled commit, %0d clocks", state, status, waited));
+    top_model_commit_now(model);
+    $display("stalled commit in state %0d ended after about %0d clocks", state, waited);
+  endtask
+
+  task automatic run_acquisition();
+    string scenario;
+    int record_words;
+    int measure;
+    int target;
+    int locks;
+    logic [31:0] data;
+    bit error;
+
+    if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "acquire";
+    record_words = adc_cfg_int("words", 0) - 400;
+    measure = adc_cfg_int("measure_words", 1500);
+    target = adc_cfg_int("target_clocks", 0);
+    locks = adc_cfg_int("locks", 1);
+    acq_setup();
+
+    if (scenario == "format") begin
+      // a format commit before lock restarts the sequencer at CMA
+      adc_on = 1'b1;
+      do apb_read(A_STATUS, data); while (data[11:8] != 4'd4 && int'(adc_words_sent) < record_words);
+      adc_on = 1'b0;
+      load_registers({case_base, ".regs"}, 2);
+      commit();
+      wait_generator();
+      apb_expect(A_CTRL_EFF, 32'h2, 32'h0);
+    end
+
+    if (scenario == "stall") begin
+      int states[7] = '{1, 2, 3, 4, 5, 7, 8};
+      foreach (states[k]) begin
+        adc_on = 1'b1;
+        do apb_read(A_STATUS, data); while (data[11:8] != 4'(states[k]) && int'(adc_words_sent) < record_words);
+        acq_stall_commit(states[k], 16 * k + 1);
+      end
+    end
+
+    acq_until_lock(0, record_words - measure);
+    checks++;
+    if (lock_beat_cycle.size() == 0) begin
+      fail($sformatf("no lock within %0d words", int'(adc_words_sent)));
+    end else begin
+      longint clocks;
+      clocks = lock_beat_cycle[0] - first_word_cycle;
+      $display("acquisition %s: %0d clocks from the first valid word to the first LLR beat (target %0d)", name,
+               clocks, target);
+      if (lock_beat_user[0][1:0] != adc_cfg_int("format", 0))
+        fail($sformatf("first beat TUSER %0d", lock_beat_user[0]));
+      if (target > 0 && clocks > target)
+        fail($sformatf("acquisition took %0d clocks, the target is %0d", clocks, target));
+    end
+
+    // loss and reacquisition: later locks come after the bursts of the case
+    for (int lock = 1; lock < locks; lock++) begin
+      if (scenario == "commit_reacq" && lock == 1) begin
+        do apb_read(A_STATUS, data); while (data[4] && int'(adc_words_sent) < record_words);
+        adc_on = 1'b0;
+        load_registers({case_base, ".regs"}, 2);
+        commit();
+        wait_generator();
+        apb_expect(A_STATUS, 32'h1, 32'h1);
+      end
+      acq_until_lock(lock, record_words - measure);
+      checks++;
+      if (lock_beat_cycle.size() <= lock)
+        fail($sformatf("lock %0d not reached within %0d words", lock, int'(adc_words_sent)));
+      else
+        $display("acquisition %s: lock %0d at clock %0d", name, lock, lock_beat_cycle[lock] - first_word_cycle);
+    end
+
+    // a section added while locked: the bulk follows the estimate and the lock holds
+    if (scenario == "section_change") begin
+      logic [31:0] active, secsum;
+      int expected;
+      run_segment(measure, 0, READY_ALWAYS);
+      load_registers({case_base, ".regs"}, 2);
+      commit();
+      wait_generator();
+      wait_commit_done(0);
+      apb_read(A_CD_ACTIVE, active);
+      apb_read(A_CD_SECSUM, secsum);
+      expected = tb_acq_pkg::scan_model_estimate - adc_cfg_int("new_secsum", 0);
+      checks++;
+      if (int'($signed(active[15:0])) != expected)
+        fail($sformatf("CD_ACTIVE %0d after the section commit, expected %0d", $signed(active[15:0]),
+                       expected));
+      acq_check_status(1'b1);
+      apb_expect(A_CNT_REACQ, 32'hFFFF_FFFF, 32'h0);
+    end
+
+    // llrs of the last lock, then the status while the input still runs
+    run_segment(measure, 0, READY_ALWAYS);
+    adc_on = 1'b1;
+    acq_check_status(1'b1);
+    apb_read(A_IRQ_STATUS, data);
+    checks++;
+    if (!data[6] || (locks > 1 && !data[1]))
+      fail($sformatf("IRQ_STATUS %h after %0d locks", data, locks));
+    if (scenario == "los") begin
+      checks++;
+      if (!data[2]) fail("no loss of signal was flagged");
+    end
+    if (scenario == "format") begin
+      apb_write(A_FORMAT, 32'h0);
+      apb_write(A_COMMIT, 32'h1, 1'b1);
+      apb_write(A_FORMAT, 32'(adc_cfg_int("format", 0)));
+    end
+    adc_on = 1'b0;
+    if (lock_beat_cycle.size() > 0) acq_check_result(lock_beat_cycle.size() - 1);
+    checks++;
+    if (lock_beat_cycle.size() != locks)
+      fail($sformatf("%0d locks, the case expects %0d", lock_beat_cycle.size(), locks));
+  endtask
+
   initial begin
     int words;
     int phase_a_words;
@@ -385,15 +744,27 @@ module tb_top;
       );
     if (top_model_load_bits(case_base, adc_cfg_int("bits_per_symbol", 2)) != 0)
       $fatal(1, "tb_top: cannot read %s.bits", case_base);
+    dropped_beats = 0;
+    sparse_sink = 1'b0;
+    acq_on = 1'b0;
+    first_word_cycle = -1;
+    acq_beats = 0;
+    // every sink pattern keeps the duty that the interface asks of the format
+    ready_period = 3;
+    ready_high = adc_cfg_int("bits_per_symbol", 2) / 2;
+    if ($test$plusargs("ACQ")) begin
+      watchdog_limit = 64'(adc_cfg_int("words", 0)) * 3 + 200000;
+      run_acquisition();
+      errors += tb_acq_pkg::errors;
+      checks += tb_acq_pkg::checks;
+      if (errors != 0 || checks == 0) $fatal(1, "tb_top: %0d errors", errors);
+      $display("PASS %s checks=%0d", name, checks);
+      $finish;
+    end
     words = adc_cfg_int("words", 0);
     phase_a_words = adc_cfg_int("reset_words", 400);
     tr_start = adc_cfg_int("tr_start", 32'h6000);
     watchdog_limit = 64'(words + phase_a_words) * 4 + 200000;
-    dropped_beats = 0;
-    sparse_sink = 1'b0;
-    // every sink pattern keeps the duty that the interface asks of the format
-    ready_period = 3;
-    ready_high = adc_cfg_int("bits_per_symbol", 2) / 2;
     latency_min = 64'h7FFF_FFFF;
     latency_max = 0;
     model = top_model_new(LANES);
@@ -401,6 +772,12 @@ module tb_top;
 
     scoreboard_on = 1'b1;
     reset_block(6);
+    if (adc_cfg_int("loops", 0) != 0) begin
+      loops_case(tr_start);
+      if (errors != 0 || checks == 0) $fatal(1, "tb_top: %0d errors", errors);
+      $display("PASS %s checks=%0d", name, checks);
+      $finish;
+    end
     start_phase(tr_start);
     segment = 0;
     run_segment(phase_a_words, 30, READY_RANDOM);

@@ -66,9 +66,42 @@ package tb_top_pkg;
     output int bits
   );
 
+  import "DPI-C" function int top_model_analyse_any(
+    input chandle model,
+    input int which,
+    input int first_word,
+    input int last_word,
+    input int format,
+    output real snr_db,
+    output int symbol_errors,
+    output int symbols,
+    output int turns,
+    output int distinct
+  );
+  import "DPI-C" function int top_model_count(
+    input chandle model,
+    input int which
+  );
+  import "DPI-C" function void top_model_record_beat(
+    input chandle model,
+    input bit [BEAT_BUS_MAX-1:0] data
+  );
+  import "DPI-C" function int top_model_llr_ber(
+    input chandle model,
+    input int base_beat,
+    input int first_word,
+    input int last_word,
+    input int guess,
+    input int span,
+    output int errors,
+    output int bits
+  );
+
   chandle model;
   // low until the first reset, while the design runs from its power-up state
   bit scoreboard_on;
+  // low in automatic mode, where the model does not follow the sequencer past the ingress
+  bit chain_checks_on = 1'b1;
 
   // set by the testbench around a TR_PHASE write
   bit tr_write_pending;
