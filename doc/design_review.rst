@@ -51,6 +51,9 @@ known-issues list in the README carries it.
        commit during an input stall completes through ``commit_now``.
      - Register test (``regs``): two commits two clocks apart, a dispersion
        write two clocks after a commit, a commit during an input stall.
+       Top-level test ``top_swap``: four commits of new bulk and section
+       banks under traffic with input gaps, every boundary word and LLR
+       compared with the model.
    * - R4
      - CMA converged to x = s_x(n) and y = s_x(n−1). The zero-lag
        cross-correlation stays small, so a correlation test takes no
@@ -87,12 +90,19 @@ known-issues list in the README carries it.
      - Unit tests with random ``adc_valid`` gaps compared word for word
        with the gap-free run (``ing_skew``, ``cd_bulk``, ``mimo_cma``,
        ``mimo_dd_gaps``, ``cpr``, the model comparisons and ``top_qpsk``).
+       The top-level random regression (``top_rand1`` to ``top_rand4``)
+       with gaps in every phase.
    * - R8
      - At 64QAM one TREADY-low clock fills the four-beat FIFO for good.
      - medium
      - The interface states the sink's TREADY duty for each format.
      - Packer unit test (``output``): minimum duty for QPSK and 16QAM drops
        nothing, 64QAM with sparse TREADY drops are counted and interrupt.
+       At the top level, every sink pattern keeps the duty of the format,
+       ``top_qpsk`` and ``top_bp_16qam`` run at the minimum duty with no
+       drop, and ``top_bp_64qam_sparse`` matches every beat taken with the
+       model and counts the dropped ones against CNT_OVERFLOW and the
+       interrupt.
    * - R9
      - Look-ahead units switching at their input filter old word n with new
        coefficients.
@@ -100,6 +110,8 @@ known-issues list in the README carries it.
      - A unit loads its active copy when the token reaches its output.
      - Unit tests of a commit under traffic in every unit with settings
        (``ing_commit``, ``dbp_commit``, ``mimo_t15``, ``cpr``, ``output``).
+       Top-level test ``top_swap``: bank swaps under traffic, every unit
+       compared word by word with the model.
    * - R10
      - Two 20-bit adder levels take about 2.2 ns, over the 2.08 ns clock,
        and the section latency grew past its budget.
