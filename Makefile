@@ -9,7 +9,7 @@ LINT_LANES := 64 256
 VERILATOR_LINT := verilator --lint-only -Wall --top-module ldb_top
 SLANG := slang --top ldb_top -q
 
-.PHONY: all check lint cases pyselftest test elab sweep dbp-gain accuracy acq vl-top clean
+.PHONY: all check lint cases pyselftest test elab sweep dbp-gain dbp-gain-fixed accuracy acq vl-top clean
 
 # test inputs are generated into build/cases, never kept in git
 CASE_GENERATORS := $(sort $(wildcard dv/*/gen_*.py))
@@ -48,6 +48,10 @@ sweep:
 
 dbp-gain:
 	@python3 dv/py/dbp_gain.py $(SWEEP_ARGS)
+
+# the bit-true chain's DBP gain on the span against the double-precision gain, 85 % required
+dbp-gain-fixed:
+	@prlimit --as=6000000000 python3 dv/acc/dbp_gain_fixed.py $(GAIN_ARGS)
 
 # bit-true chain against double precision; fails while a row misses 0.3 dB
 accuracy:
