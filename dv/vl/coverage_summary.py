@@ -6,8 +6,8 @@ import re
 import sys
 
 POINT = re.compile(r"^C '(.*)' (\d+)$")
-# line points that mark one arm of a decision
-BRANCH_KINDS = ("if", "else", "elsif", "case", "casez", "casex", "default", "cond", "branch")
+# constant tables are generated case statements, reported apart from the logic
+TABLES = "rtl/include/"
 
 
 def fields(text):
@@ -25,7 +25,6 @@ def main():
     path, prefix = sys.argv[1], sys.argv[2]
     lines = collections.defaultdict(int)
     branches = collections.defaultdict(int)
-    kinds = collections.Counter()
     with open(path, errors="replace") as handle:
         for raw in handle:
             match = POINT.match(raw.rstrip("\n"))
@@ -34,13 +33,13 @@ def main():
             point = fields(match.group(1))
             count = int(match.group(2))
             source = point.get("f", "")
-            if not source.startswith(prefix) or not point.get("page", "").startswith("v_line"):
+            if not source.startswith(prefix):
                 continue
-            kind = point.get("o", "")
-            kinds[kind] += 1
-            lines[(source, point.get("l"))] += count
-            if kind.split()[0] in BRANCH_KINDS if kind else False:
-                branches[(source, point.get("l"), point.get("n", ""), kind)] += count
+            page = point.get("page", "")
+            if page.startswith("v_line"):
+                lines[(source, point.get("l"))] += count
+            elif page.startswith("v_branch"):
+                branches[(source, point.get("l"), point.get("n", ""), point.get("o", ""))] += count
 
     if not lines:
         print("no line coverage points of %s in %s" % (prefix, path))
@@ -55,17 +54,21 @@ def main():
 
     print("%-40s %8s %8s %9s %9s" % ("file", "lines", "hit", "branches", "hit"))
     total = [0, 0, 0, 0]
+    tables = [0, 0, 0, 0]
     for source in sorted(per_file):
         row = per_file[source]
-        total = [a + b for a, b in zip(total, row)]
         print("%-40s %8d %8d %9d %9d" % (source, *row))
-    line_pct = 100.0 * total[1] / total[0]
-    branch_pct = 100.0 * total[3] / total[2] if total[2] else 0.0
+        if source.startswith(TABLES):
+            tables = [a + b for a, b in zip(tables, row)]
+        else:
+            total = [a + b for a, b in zip(total, row)]
+    print("%-40s %8d %8d %9d %9d" % ("tables (not in the totals)", *tables))
     print("%-40s %8d %8d %9d %9d" % ("total", *total))
-    print("line coverage %.1f %%, branch coverage %.1f %%" % (line_pct, branch_pct))
-    if not total[2]:
-        print("no branch points found, kinds seen: %s" % ", ".join(sorted(kinds)))
+    if not total[0] or not total[2]:
+        print("no line or branch points of the logic found")
         return 1
+    print("line coverage %.1f %%, branch coverage %.1f %%" % (100.0 * total[1] / total[0],
+                                                            100.0 * total[3] / total[2]))
     return 0
 
 
