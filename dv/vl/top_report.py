@@ -19,6 +19,8 @@ RESULT = re.compile(r"^result (\S+): design SNR (\S+) dB, BER (\d+)/(\d+); model
 
 def float_snr(name):
     case = gen_top.read_case(os.path.join(ROOT, "dv", "tests", "cases", name + ".txt"))
+    if "random_seed" in case:
+        case = gen_top.random_case(case)
     base = os.path.join(ROOT, "build", "cases", "top", name)
     field, bits = channel.read_record(base, case["format"])
     settings = fc.Settings(case["format"], lanes=int(case["lanes"]), bulk_disp=float(case["disp"]))
