@@ -31,9 +31,9 @@ known-issues list in the README carries it.
      - Bulk CD unit test (``cd_bulk``): overlap-save against linear
        convolution at 0, ±half range and ±full range, with and without a
        2.5 GHz offset. The linear invariant tests (``inv_*``) at the top
-       level. Top-level test ``top_cd_m7500_l256``: −7,500 ps/nm through the
-       bulk filter at LANES = 256, every boundary word and LLR compared with
-       the model.
+       level. Top-level tests ``top_cd_p7500_l256`` and
+       ``top_cd_m7500_l256``: ±7,500 ps/nm through the bulk filter at
+       LANES = 256, every boundary word and LLR compared with the model.
    * - R2
      - With ping-pong banks and one select per commit, a commit of an
        unrelated field brought back the previous CD bank (0 ps/nm after a
