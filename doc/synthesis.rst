@@ -61,11 +61,11 @@ A run is started from the repository root.
        Every unit is run, and the target fails at the end if any unit
        failed.
 
-The design is read from ``syn/synth.f``, which is ``rtl/ldb.f`` plus
-``syn/ldb_dbp_section.v``. That wrapper holds one back-propagation section
-(``ldb_dbp_nl`` followed by ``ldb_dbp_fir``), which ``ldb_dbp_chain``
-repeats six times. Each run writes its results into
-``build/syn/<module>_l<LANES>/``.
+The design is read from ``syn/synth.f``, which includes ``rtl/ldb.f``. One
+back-propagation section is the module ``ldb_dbp_section`` (``ldb_dbp_nl``
+followed by ``ldb_dbp_fir``), which ``ldb_dbp_chain`` instantiates six
+times, so a section is synthesized from the same RTL as the chain. Each run
+writes its results into ``build/syn/<module>_l<LANES>/``.
 
 .. list-table::
    :header-rows: 1
@@ -158,11 +158,11 @@ because synthesis trades every picosecond to spare for area.
      - ``make synth-units``
    * - ``ldb_dbp_section``
      - 16
-     - 522,508
-     - -1
-     - ``u_fir.g_lane[11].g_tap[1].x_ri_s3[2]``
-     - ``u_fir.g_lane[11].x_ri_s4[23]``
-     - ``make synth-units``
+     - 525,306
+     - 7
+     - ``u_fir.fir_coef_active[251]``
+     - ``u_fir.g_lane[0].g_tap[12].y_ii_s3[19]``
+     - ``make synth UNIT=ldb_dbp_section LANES=16``
    * - ``ldb_mimo_eq``
      - 16
      - 1,285,538
@@ -269,6 +269,12 @@ because synthesis trades every picosecond to spare for area.
      - ``held[0][834]``
      - ``make synth UNIT=ldb_llr_pack LANES=256``
 
+The dispersion FIR of a section adds its 13 tap products as two partial
+sums (taps 0 to 6 and 7 to 12) and joins them in the stage that forms the
+complex output, with no change of latency. The section missed the clock by
+1 ps at 16 lanes when one clock added all 13 products. The 64-lane row of
+``ldb_dbp_section`` was measured before that change.
+
 ``make synth-units`` took four and a half minutes and at most 4 GB of
 memory. The largest single runs above (two million cells) took under two and
 a half minutes and 8 GB.
@@ -297,13 +303,6 @@ change of the text.
        register into the gradient products of ``ldb_mimo_grad``, which
        synthesis builds with about 5 ps to spare at ideal inputs. A copy of
        the row register per filter was tried and gave -69 ps.
-   * - ``ldb_dbp_section`` at 16
-     - ``u_fir.g_lane[11].g_tap[1].x_ri_s3`` to ``u_fir.g_lane[11].x_ri_s4``
-     - -1
-     - ``rtl/ldb_dbp_fir.v`` (lines 221 to 236) adds the 13 tap products in
-       one clock. At 64 lanes the same path meets the clock with 15 ps to
-       spare, so the margin is at the level of the scatter between runs.
-       Splitting the tap sum over two clocks would give it room.
    * - ``ldb_cpr`` at 64
      - ``u_dd_x.g_upd[8].table_s25`` to ``u_dd_x.g_upd[12].ic_s26``
      - -34

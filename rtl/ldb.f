@@ -38,6 +38,7 @@ rtl/ldb_tr_corr.v
 rtl/ldb_timing.v
 rtl/ldb_dbp_nl.v
 rtl/ldb_dbp_fir.v
+rtl/ldb_dbp_section.v
 rtl/ldb_dbp_chain.v
 rtl/ldb_mimo_tree.v
 rtl/ldb_mimo_sym.v

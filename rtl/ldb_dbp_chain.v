@@ -63,49 +63,27 @@ module ldb_dbp_chain (
   genvar section;
   generate
     for (section = 0; section < SECTIONS; section = section + 1) begin : g_section
-      wire [SMP_BUS_W-1:0] nl_x;
-      wire [SMP_BUS_W-1:0] nl_y;
-      wire nl_valid;
-      wire nl_token;
-
-      ldb_dbp_nl #(
+      ldb_dbp_section #(
           .LANES(LANES)
-      ) u_nl (
-          .clk(clk),
-          .rst_n(rst_n),
-          .commit_now(commit_now),
-          .sh_bypass(sh_sec_ctrl_bypass[section]),
-          .sh_taylor2(sh_sec_ctrl_taylor2[section]),
-          .sh_smooth_en(sh_sec_ctrl_smooth_en[section]),
-          .sh_gamma(sh_sec_gamma[GAMMA_W*section+:GAMMA_W]),
-          .sh_smooth(sh_sec_smooth[SMOOTH_W*section+:SMOOTH_W]),
-          .nl_x_in(dbp_x_link[section]),
-          .nl_y_in(dbp_y_link[section]),
-          .nl_valid_in(dbp_valid_link[section]),
-          .nl_token_in(dbp_token_link[section]),
-          .nl_x_out(nl_x),
-          .nl_y_out(nl_y),
-          .nl_valid_out(nl_valid),
-          .nl_token_out(nl_token)
-      );
-
-      ldb_dbp_fir #(
-          .LANES(LANES)
-      ) u_fir (
-          .clk(clk),
-          .rst_n(rst_n),
-          .commit_now(commit_now),
-          .sh_bypass(sh_sec_ctrl_bypass[section]),
-          .sh_taps(sh_sec_ctrl_taps[TAPS_W*section+:TAPS_W]),
-          .sh_coef(sh_sec_coef[SEC_COEF_W*section+:SEC_COEF_W]),
-          .fir_x_in(nl_x),
-          .fir_y_in(nl_y),
-          .fir_valid_in(nl_valid),
-          .fir_token_in(nl_token),
-          .fir_x_out(dbp_x_link[section+1]),
-          .fir_y_out(dbp_y_link[section+1]),
-          .fir_valid_out(dbp_valid_link[section+1]),
-          .fir_token_out(dbp_token_link[section+1])
+      ) u_section (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .commit_now   (commit_now),
+          .sh_bypass    (sh_sec_ctrl_bypass[section]),
+          .sh_taylor2   (sh_sec_ctrl_taylor2[section]),
+          .sh_smooth_en (sh_sec_ctrl_smooth_en[section]),
+          .sh_taps      (sh_sec_ctrl_taps[TAPS_W*section+:TAPS_W]),
+          .sh_gamma     (sh_sec_gamma[GAMMA_W*section+:GAMMA_W]),
+          .sh_smooth    (sh_sec_smooth[SMOOTH_W*section+:SMOOTH_W]),
+          .sh_coef      (sh_sec_coef[SEC_COEF_W*section+:SEC_COEF_W]),
+          .sec_x_in     (dbp_x_link[section]),
+          .sec_y_in     (dbp_y_link[section]),
+          .sec_valid_in (dbp_valid_link[section]),
+          .sec_token_in (dbp_token_link[section]),
+          .sec_x_out    (dbp_x_link[section+1]),
+          .sec_y_out    (dbp_y_link[section+1]),
+          .sec_valid_out(dbp_valid_link[section+1]),
+          .sec_token_out(dbp_token_link[section+1])
       );
     end
   endgenerate

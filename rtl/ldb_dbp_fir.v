@@ -38,6 +38,7 @@ module ldb_dbp_fir (
   localparam integer WINDOW_W = 2 * SMP_W * (LANES + 2 * REACH);
   localparam integer EDGE_W = 2 * SMP_W * REACH;
   localparam integer PIPE_DEPTH = 6;
+  localparam integer LOW_TAPS = 7;
 
   localparam signed [OUT_SUM_W-1:0] OUT_HALF = 1 << (OUT_SHIFT - 1);
   localparam signed [OUT_SUM_W-1:0] SAMPLE_MAX = (1 << (SMP_W - 1)) - 1;
@@ -216,39 +217,93 @@ module ldb_dbp_fir (
           y_ir_s3 <= coef_im * yi_s2;
         end
 
-        assign sum_rr[tap+1]   = sum_rr[tap] + widen(x_rr_s3);
-        assign sum_ii[tap+1]   = sum_ii[tap] + widen(x_ii_s3);
-        assign sum_ri[tap+1]   = sum_ri[tap] + widen(x_ri_s3);
-        assign sum_ir[tap+1]   = sum_ir[tap] + widen(x_ir_s3);
-        assign sum_y_rr[tap+1] = sum_y_rr[tap] + widen(y_rr_s3);
-        assign sum_y_ii[tap+1] = sum_y_ii[tap] + widen(y_ii_s3);
-        assign sum_y_ri[tap+1] = sum_y_ri[tap] + widen(y_ri_s3);
-        assign sum_y_ir[tap+1] = sum_y_ir[tap] + widen(y_ir_s3);
+        // Taps from LOW_TAPS on start a second partial sum. Thirteen products in one add missed
+        // the clock by 1 ps at 16 lanes, so the two halves are joined in the combine stage.
+        wire restart = (tap == LOW_TAPS);
+        wire signed [TAP_SUM_W-1:0] base_rr = restart ? {TAP_SUM_W{1'b0}} : sum_rr[tap];
+        wire signed [TAP_SUM_W-1:0] base_ii = restart ? {TAP_SUM_W{1'b0}} : sum_ii[tap];
+        wire signed [TAP_SUM_W-1:0] base_ri = restart ? {TAP_SUM_W{1'b0}} : sum_ri[tap];
+        wire signed [TAP_SUM_W-1:0] base_ir = restart ? {TAP_SUM_W{1'b0}} : sum_ir[tap];
+        wire signed [TAP_SUM_W-1:0] base_y_rr = restart ? {TAP_SUM_W{1'b0}} : sum_y_rr[tap];
+        wire signed [TAP_SUM_W-1:0] base_y_ii = restart ? {TAP_SUM_W{1'b0}} : sum_y_ii[tap];
+        wire signed [TAP_SUM_W-1:0] base_y_ri = restart ? {TAP_SUM_W{1'b0}} : sum_y_ri[tap];
+        wire signed [TAP_SUM_W-1:0] base_y_ir = restart ? {TAP_SUM_W{1'b0}} : sum_y_ir[tap];
+
+        assign sum_rr[tap+1]   = base_rr + widen(x_rr_s3);
+        assign sum_ii[tap+1]   = base_ii + widen(x_ii_s3);
+        assign sum_ri[tap+1]   = base_ri + widen(x_ri_s3);
+        assign sum_ir[tap+1]   = base_ir + widen(x_ir_s3);
+        assign sum_y_rr[tap+1] = base_y_rr + widen(y_rr_s3);
+        assign sum_y_ii[tap+1] = base_y_ii + widen(y_ii_s3);
+        assign sum_y_ri[tap+1] = base_y_ri + widen(y_ri_s3);
+        assign sum_y_ir[tap+1] = base_y_ir + widen(y_ir_s3);
       end
 
-      // tap sums
-      reg signed [TAP_SUM_W-1:0] x_rr_s4, x_ii_s4, x_ri_s4, x_ir_s4;
-      reg signed [TAP_SUM_W-1:0] y_rr_s4, y_ii_s4, y_ri_s4, y_ir_s4;
+      // partial tap sums
+      reg signed [TAP_SUM_W-1:0] x_rr_low_s4, x_ii_low_s4, x_ri_low_s4, x_ir_low_s4;
+      reg signed [TAP_SUM_W-1:0] y_rr_low_s4, y_ii_low_s4, y_ri_low_s4, y_ir_low_s4;
+      reg signed [TAP_SUM_W-1:0] x_rr_high_s4, x_ii_high_s4, x_ri_high_s4, x_ir_high_s4;
+      reg signed [TAP_SUM_W-1:0] y_rr_high_s4, y_ii_high_s4, y_ri_high_s4, y_ir_high_s4;
 
       always @(posedge clk) begin
-        x_rr_s4 <= sum_rr[TAP_COUNT];
-        x_ii_s4 <= sum_ii[TAP_COUNT];
-        x_ri_s4 <= sum_ri[TAP_COUNT];
-        x_ir_s4 <= sum_ir[TAP_COUNT];
-        y_rr_s4 <= sum_y_rr[TAP_COUNT];
-        y_ii_s4 <= sum_y_ii[TAP_COUNT];
-        y_ri_s4 <= sum_y_ri[TAP_COUNT];
-        y_ir_s4 <= sum_y_ir[TAP_COUNT];
+        x_rr_low_s4  <= sum_rr[LOW_TAPS];
+        x_ii_low_s4  <= sum_ii[LOW_TAPS];
+        x_ri_low_s4  <= sum_ri[LOW_TAPS];
+        x_ir_low_s4  <= sum_ir[LOW_TAPS];
+        y_rr_low_s4  <= sum_y_rr[LOW_TAPS];
+        y_ii_low_s4  <= sum_y_ii[LOW_TAPS];
+        y_ri_low_s4  <= sum_y_ri[LOW_TAPS];
+        y_ir_low_s4  <= sum_y_ir[LOW_TAPS];
+        x_rr_high_s4 <= sum_rr[TAP_COUNT];
+        x_ii_high_s4 <= sum_ii[TAP_COUNT];
+        x_ri_high_s4 <= sum_ri[TAP_COUNT];
+        x_ir_high_s4 <= sum_ir[TAP_COUNT];
+        y_rr_high_s4 <= sum_y_rr[TAP_COUNT];
+        y_ii_high_s4 <= sum_y_ii[TAP_COUNT];
+        y_ri_high_s4 <= sum_y_ri[TAP_COUNT];
+        y_ir_high_s4 <= sum_y_ir[TAP_COUNT];
       end
 
       // complex combine and rounding
       reg signed [OUT_SUM_W-1:0] xi_s5, xq_s5, yi_s5, yq_s5;
 
       always @(posedge clk) begin
-        xi_s5 <= {x_rr_s4[TAP_SUM_W-1], x_rr_s4} - {x_ii_s4[TAP_SUM_W-1], x_ii_s4} + OUT_HALF;
-        xq_s5 <= {x_ri_s4[TAP_SUM_W-1], x_ri_s4} + {x_ir_s4[TAP_SUM_W-1], x_ir_s4} + OUT_HALF;
-        yi_s5 <= {y_rr_s4[TAP_SUM_W-1], y_rr_s4} - {y_ii_s4[TAP_SUM_W-1], y_ii_s4} + OUT_HALF;
-        yq_s5 <= {y_ri_s4[TAP_SUM_W-1], y_ri_s4} + {y_ir_s4[TAP_SUM_W-1], y_ir_s4} + OUT_HALF;
+        xi_s5 <= extend(
+            x_rr_low_s4
+        ) + extend(
+            x_rr_high_s4
+        ) - extend(
+            x_ii_low_s4
+        ) - extend(
+            x_ii_high_s4
+        ) + OUT_HALF;
+        xq_s5 <= extend(
+            x_ri_low_s4
+        ) + extend(
+            x_ri_high_s4
+        ) + extend(
+            x_ir_low_s4
+        ) + extend(
+            x_ir_high_s4
+        ) + OUT_HALF;
+        yi_s5 <= extend(
+            y_rr_low_s4
+        ) + extend(
+            y_rr_high_s4
+        ) - extend(
+            y_ii_low_s4
+        ) - extend(
+            y_ii_high_s4
+        ) + OUT_HALF;
+        yq_s5 <= extend(
+            y_ri_low_s4
+        ) + extend(
+            y_ri_high_s4
+        ) + extend(
+            y_ir_low_s4
+        ) + extend(
+            y_ir_high_s4
+        ) + OUT_HALF;
       end
 
       // output saturation
@@ -270,6 +325,13 @@ module ldb_dbp_fir (
     input signed [PRODUCT_W-1:0] value;
     begin
       widen = {{(TAP_SUM_W - PRODUCT_W) {value[PRODUCT_W-1]}}, value};
+    end
+  endfunction
+
+  function signed [OUT_SUM_W-1:0] extend;
+    input signed [TAP_SUM_W-1:0] value;
+    begin
+      extend = {value[TAP_SUM_W-1], value};
     end
   endfunction
 

@@ -1,2 +1,1 @@
 -f rtl/ldb.f
-syn/ldb_dbp_section.v

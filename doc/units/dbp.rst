@@ -3,8 +3,8 @@ Back-propagation sections
 
 The back-propagation chain (``ldb_dbp_chain``) follows the bulk CD
 compensator and contains six sections in physical order, section 0 first.
-Each section is a nonlinear operator (``ldb_dbp_nl``) followed by a
-dispersion FIR (``ldb_dbp_fir``), so the nonlinear rotation of every step is
+Each section (``ldb_dbp_section``) is a nonlinear operator (``ldb_dbp_nl``)
+followed by a dispersion FIR (``ldb_dbp_fir``), so the nonlinear rotation of every step is
 placed at mid-step. This is the time-domain split-step scheme of
 "Time-Domain Digital Back Propagation for Optical Communication in 28 nm
 FD-SOI" (chapter 2, Digital back propagation, and section 4.2.1, TD-DBP
@@ -304,7 +304,9 @@ with a carry-save reduction ahead of it. A clip or a saturation follows the
 addition in the same stage. The operator uses four 10 by 10 squares, three
 smoothing products of up to 17 by 10 bits, a 16 by 16 phase product, a 12
 by 12 square and eight 10 by 13 rotation products per sample. The FIR uses 52 products
-of 11 by 10 bits per sample and polarization.
+of 11 by 10 bits per sample and polarization. Its tap sum is formed as two
+partial sums (taps 0 to 6 and taps 7 to 12), which the stage that forms the
+complex output adds, because 13 products in one stage missed 480 MHz.
 
 Verification
 ------------
@@ -346,9 +348,9 @@ Verilator.
 Synthesis
 ---------
 
-One section (operator and FIR) was synthesized at LANES = 16 against the
-slow ASAP7 corner (RVT, SS) at 2083 ps, with 100 ps of input and output
-delay.
+One section (``ldb_dbp_section``) was synthesized at LANES = 16 against the
+slow ASAP7 corner with the constraints of the synthesis page, by ``make
+synth UNIT=ldb_dbp_section LANES=16``.
 
 .. list-table::
    :header-rows: 1
@@ -356,22 +358,21 @@ delay.
    * - Result
      - Value
    * - Cells
-     - 519,166
+     - 525,306
    * - Registers
-     - 68,495
+     - 71,439
    * - Area
-     - 79,066 um²
+     - 80,028 um²
    * - Worst slack
-     - +5 ps (with estimated wires, clock tree and port buffers)
+     - +7 ps (with estimated wires, clock tree and port buffers)
    * - Worst path
-     - Active G to the phase product of stage 7 (16 by 16 multiply),
-       arriving at 2052 ps against 2057 ps
+     - Active FIR coefficient to a tap product (``u_fir.fir_coef_active``
+       to ``y_ii_s3`` of tap 12)
 
-The slack is what remains after area recovery. A build aimed at speed is
-estimated at about 850 ps of slack. The worst path starts with the buffer
-tree of the active G, which drives the multipliers of every lane, so its
-fan-out at LANES = 256 is 16 times larger. About 81 % of the cells are in
-the FIR, so a section at LANES = 256 is roughly 8 million cells.
+The slack is what remains after area recovery. The active coefficients and
+the active G drive the multipliers of every lane, so their fan-out at
+LANES = 256 is 16 times larger than in this run. About 81 % of the cells
+are in the FIR, so a section at LANES = 256 is roughly 8 million cells.
 
 Linear invariant
 ----------------

@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/ldb_dbp_nl.v
 rtl/ldb_dbp_fir.v
+rtl/ldb_dbp_section.v
 rtl/ldb_dbp_chain.v
 dv/dbp/dbp_golden.c
 dv/dbp/tb_ldb_dbp_chain.sv

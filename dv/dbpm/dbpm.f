@@ -4,6 +4,7 @@
 rtl/ldb_dbp_chain.v
 rtl/ldb_dbp_nl.v
 rtl/ldb_dbp_fir.v
+rtl/ldb_dbp_section.v
 dv/model/ldbm_common.c
 dv/model/ldbm_fft.c
 dv/model/ldbm_cd.c
