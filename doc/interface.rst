@@ -388,7 +388,7 @@ Control and status
 
 IRQ_STATUS and IRQ_ENABLE bits: 0 OVERFLOW (beat dropped at a full FIFO),
 1 LOCK_LOST, 2 LOS (loss of signal asserted), 3 CMA_RESTART, 4 CAP_DONE,
-5 SLIP, 6 LOCKED (lock reached), 7 PARTIAL (partial beat dropped),
+5 SLIP (a cycle slip counted), 6 LOCKED (lock reached), 7 PARTIAL (partial beat dropped),
 8 COMMIT_DONE (a commit completed).
 
 Counters
@@ -430,10 +430,16 @@ increment as the new value.
      - CMA singularity restarts.
    * - 0x00A0
      - CNT_SLIP_X
-     - Cycle slips on X.
+     - Cycle slips on X (the word's count is added).
    * - 0x00A4
      - CNT_SLIP_Y
-     - Cycle slips on Y.
+     - The same for Y.
+   * - 0x00A8
+     - CNT_MIMO_DROP
+     - MIMO centering shifts that dropped one symbol per polarization.
+   * - 0x00AC
+     - CNT_MIMO_REPEAT
+     - MIMO centering shifts that repeated one symbol per polarization.
 
 Sample ingress
 ~~~~~~~~~~~~~~
@@ -862,7 +868,8 @@ MIMO equalizer
      - THRESH
      - RW
      - 4096
-     - Singularity threshold, fraction of 2^16.
+     - CMA singularity threshold on |det|² over the product of the row
+       energies, in units of 2^-16. 0 turns the check off.
    * - 0x0810
      - MIMO_TAP_SEL
      - 1:0
@@ -892,6 +899,21 @@ MIMO equalizer
      - RW
      - 0
      - Imaginary part.
+   * - 0x0818
+     - MIMO_CENTRE
+     - 7:0
+     - THRESH
+     - RW
+     - 16
+     - Tap centering threshold on the offset of the centre of gravity of
+       the tap energy, in units of 1/8 tap.
+   * -
+     -
+     - 8
+     - EN
+     - RW
+     - 1
+     - Tap centering on in CMA and radius-directed modes.
 
 Frequency offset and carrier phase
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -955,7 +977,9 @@ Frequency offset and carrier phase
      - THRESH
      - RW
      - 0x1C00
-     - Step between neighbouring groups counted as a slip, 2^-16 turn.
+     - Slip threshold, 2^-16 turn. A group whose first-pass phase step
+       from the group before it is at least THRESH in magnitude counts as
+       a cycle slip (see the CPR page).
    * - 0x0A08
      - CPR_PHASE_X
      - 15:0
