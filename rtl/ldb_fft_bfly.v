@@ -21,21 +21,35 @@ module ldb_fft_bfly #(
 
   generate
     if (INVERSE == 0) begin : g_forward
+      // Bit 1 of each sum or difference comes from the two low bits of the operands, so the
+      // ties-to-even carry in does not wait for the full add.
+      wire signed [SUM_W-1:0] even_sum_re = {{(SUM_W - 1) {1'b0}}, sum_bit1(a_re[1:0], b_re[1:0])};
+      wire signed [SUM_W-1:0] even_sum_im = {{(SUM_W - 1) {1'b0}}, sum_bit1(a_im[1:0], b_im[1:0])};
+      wire signed [SUM_W-1:0] even_diff_im = {
+        {(SUM_W - 1) {1'b0}}, diff_bit1(a_im[1:0], b_im[1:0])
+      };
+
       // the sign copy above bit 15 is dropped, because the halved sum fits 16 bits
       /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [SUM_W-1:0] top_re = (a_re + b_re + 17'sd1) >>> 1;
-      wire signed [SUM_W-1:0] top_im = (a_im + b_im + 17'sd1) >>> 1;
+      wire signed [SUM_W-1:0] top_re = (a_re + b_re + even_sum_re) >>> 1;
+      wire signed [SUM_W-1:0] top_im = (a_im + b_im + even_sum_im) >>> 1;
       wire signed [SUM_W-1:0] bot_re;
       wire signed [SUM_W-1:0] bot_im;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      // -j after rounding, so the negated part is the floor of the plain half
+      // -j after rounding, and ties to even is symmetric, so the negated part rounds b - a
       if (ROTATE != 0) begin : g_rotate
-        assign bot_re = (a_im - b_im + 17'sd1) >>> 1;
-        assign bot_im = (b_re - a_re) >>> 1;
+        wire signed [SUM_W-1:0] even_back_re = {
+          {(SUM_W - 1) {1'b0}}, diff_bit1(b_re[1:0], a_re[1:0])
+        };
+        assign bot_re = (a_im - b_im + even_diff_im) >>> 1;
+        assign bot_im = (b_re - a_re + even_back_re) >>> 1;
       end else begin : g_plain
-        assign bot_re = (a_re - b_re + 17'sd1) >>> 1;
-        assign bot_im = (a_im - b_im + 17'sd1) >>> 1;
+        wire signed [SUM_W-1:0] even_diff_re = {
+          {(SUM_W - 1) {1'b0}}, diff_bit1(a_re[1:0], b_re[1:0])
+        };
+        assign bot_re = (a_re - b_re + even_diff_re) >>> 1;
+        assign bot_im = (a_im - b_im + even_diff_im) >>> 1;
       end
 
       always @(posedge clk) begin
@@ -107,6 +121,19 @@ module ldb_fft_bfly #(
       end
     end
   endgenerate
+
+  // bit 1 of x + y and of x - y
+  function sum_bit1;
+    input [1:0] x;
+    input [1:0] y;
+    sum_bit1 = x[1] ^ y[1] ^ (x[0] & y[0]);
+  endfunction
+
+  function diff_bit1;
+    input [1:0] x;
+    input [1:0] y;
+    diff_bit1 = x[1] ^ y[1] ^ (~x[0] & y[0]);
+  endfunction
 
 endmodule
 

@@ -219,18 +219,20 @@ module ldb_ifft (
       assign diff_re = second_word_q ? minuend_re + odd_diff_im : minuend_re - odd_sum_re;
 
       ldb_round_sat #(
-          .IN_W (DIFF_W),
-          .SHIFT(OUT_SHIFT),
-          .OUT_W(SMP_W)
+          .IN_W     (DIFF_W),
+          .SHIFT    (OUT_SHIFT),
+          .OUT_W    (SMP_W),
+          .TIES_EVEN(1)
       ) u_round_re (
           .din (diff_re),
           .dout(y_round[2*SMP_W*lane+:SMP_W])
       );
 
       ldb_round_sat #(
-          .IN_W (DIFF_W),
-          .SHIFT(OUT_SHIFT),
-          .OUT_W(SMP_W)
+          .IN_W     (DIFF_W),
+          .SHIFT    (OUT_SHIFT),
+          .OUT_W    (SMP_W),
+          .TIES_EVEN(1)
       ) u_round_im (
           .din (diff_im),
           .dout(y_round[2*SMP_W*lane+SMP_W+:SMP_W])

@@ -63,21 +63,24 @@ Numbers
 
 Samples and bins are complex with signed two's complement parts. The
 internal values and the bins are 16 bits per part (FFT_W = 16). Twiddles are
-16 bits per part with 14 fraction bits. The rounding operators below follow
-the project rule (add half an LSB, shift right arithmetically, saturate
-symmetrically to ±(2^(W−1) − 1)):
+16 bits per part with 14 fraction bits. SAT and R14 follow the project rule
+(add half an LSB, shift right arithmetically, saturate symmetrically to
+±(2^(W−1) − 1)). RE1 and RE5 round to the nearest integer with ties to the
+even integer and then saturate the same way. In bits, REk(z) =
+(z + 2^(k−1) − 1 + z_k) >> k with an arithmetic shift, where z_k is bit k
+of z.
 
 .. list-table::
    :header-rows: 1
 
    * - Operator
      - Meaning
-   * - R1(z)
-     - ⌊(z + 1)/2⌋, saturated to 16 bits
+   * - RE1(z)
+     - z/2 rounded, ties to even, saturated to 16 bits
    * - SAT(z)
      - z saturated to 16 bits
-   * - R5(z)
-     - ⌊(z + 16)/32⌋, saturated to 10 bits
+   * - RE5(z)
+     - z/32 rounded, ties to even, saturated to 10 bits
    * - R14(z)
      - ⌊(z + 8192)/16384⌋, saturated to 16 bits
    * - T(v, w)
@@ -85,9 +88,16 @@ symmetrically to ±(2^(W−1) − 1)):
    * - −j·v, +j·v
      - (vi, −vr) and (−vi, vr), exact
 
-R1, SAT, R5 and R14 act on each part separately, after the exact complex
-sum, difference or product. The order of rounding and negation matters,
-because −R1(z) and R1(−z) differ.
+RE1, SAT, RE5 and R14 act on each part separately, after the exact complex
+sum, difference or product. RE1 and RE5 are odd functions, so −RE1(z) =
+RE1(−z) and a factor −j may be taken before or after the rounding. R14 is
+not, and the twiddle products are rounded exactly as written.
+
+Ties go to the even integer in the butterflies because half-up rounding
+adds a bias of a quarter LSB in every forward stage. The bias gathers at
+the first kept sample of each block, a spur at the block rate. With
+half-up rounding a full-scale tone at L = 256 came back 13.4 LSB off at
+that sample (the tone test of `Accuracy`_, run on the half-up design).
 
 Twiddle table
 ~~~~~~~~~~~~~
@@ -113,7 +123,7 @@ The forward FFT works on an array v[m], m = 0 to N − 1, of 16-bit values.
 2. For every stage t = 0 to S − 1, with span h = N/2^(t+1), form for every m
    with (m mod 2h) < h, from a = v[m] and b = v[m + h],
 
-       v[m] = R1(a + b),  v[m + h] = R1(a − b).
+       v[m] = RE1(a + b),  v[m + h] = RE1(a − b).
 
    Then apply the factor of the stage to every v[m]:
 
@@ -162,46 +172,91 @@ forward stages backwards without scaling.
 3. Stage 0: v[m] = +j·v[m] for m = 3·L to 4·L − 1, and only the differences
    are formed,
 
-       y[2·L + p] = R5(v[p] − v[p + 2·L]),  p = 0 to 2·L − 1.
+       y[2·L + p] = RE5(v[p] − v[p + 2·L]),  p = 0 to 2·L − 1.
 
-The unscaled inverse sum of Ŷ = X̂ is 32·x, and R5 returns it to 10-bit
+The unscaled inverse sum of Ŷ = X̂ is 32·x, and RE5 returns it to 10-bit
 samples. The inverse FFT saturates only where the result exceeds about
-1,023 in magnitude before R5, that is, where the 10-bit output saturates
+1,023 in magnitude before RE5, that is, where the 10-bit output saturates
 anyway.
 
 Accuracy
 ~~~~~~~~
 
-The bit-true model of this page was compared with NumPy in double precision
-on four blocks of Gaussian complex noise of σ LSB per part at the 10-bit
-input, rounded and clipped to ±511.
+The FFT testbench compares the RTL word for word with the bit-true model and
+measures the same records against NumPy in double precision. Forward bins
+are measured against (32/N)·X, the inverse output against the exact inverse
+sum of its own input bins divided by 32 (blocks whose bins could saturate
+are left out), and the round trip against the input samples. The SNR is
+taken over 124 blocks of Gaussian complex noise with σ = 64 LSB per part at
+the 10-bit input, rounded and clipped to ±511.
 
 .. list-table::
    :header-rows: 1
 
    * - L
-     - σ
      - Forward SNR (dB)
-     - Forward then inverse SNR (dB)
+     - Round-trip SNR (dB)
+     - Measured by
    * - 64
-     - 64
-     - 45.3
-     - 53.7
+     - 48.8
+     - 50.4
+     - ``make test T=fft_l64``
    * - 256
-     - 64
-     - 39.1
-     - 43.0
-   * - 256
-     - 128
-     - 45.2
-     - 49.0
-   * - 256
-     - 180
-     - 48.2
-     - 52.1
+     - 42.7
+     - 41.2
+     - ``make test T=fft_l256``
 
-The forward SNR is measured against (32/N)·X. The round trip includes the
-rounding of the output to 10 bits.
+Note that rounding ties to even removes the bias of the butterflies but
+doubles the variance of their rounding noise. The round-trip SNR is
+therefore lower than with half-up rounding (50.4 against 53.6 dB at L = 64
+and 41.2 against 43.1 dB at L = 256, the same tests on the half-up
+design), while the forward SNR is higher.
+
+The tone tests drive a full-scale tone (510.5 LSB, rounded and clipped to
+±511) of bin 1 at L = 16 and 64 and of bin 3 at L = 256 through both
+transforms, starting each block at a random sample so that every block
+sees a new phase. The largest errors, in LSB as a complex magnitude, are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - L
+     - Forward
+     - Inverse
+     - Round trip
+     - Tone, any sample
+     - Tone, mean at the first kept sample
+     - Measured by
+   * - 16
+     - 1.87
+     - 0.71
+     - 1.00
+     - 1.00
+     - 0.02
+     - ``make test T=fft_l16`` and ``T=fft_tone_l16``
+   * - 64
+     - 2.01
+     - 0.54
+     - 1.41
+     - 1.00
+     - 0.00
+     - ``make test T=fft_l64`` and ``T=fft_tone_l64``
+   * - 256
+     - 2.36
+     - 0.65
+     - 4.00
+     - 1.41
+     - 0.00
+     - ``make test T=fft_l256`` and ``T=fft_tone_l256``
+
+The round-trip figure at L = 256 comes from a full-scale impulse. A test
+fails where the forward error exceeds 2.5 LSB (3.0 at L = 256), the inverse
+error 1.0 LSB, the round-trip error 1.5 LSB at L = 16, 2.0 at L = 64 and
+4.5 at L = 256, the error of any sample of a tone block 1.5 LSB or the
+mean error of the first kept sample of the tone blocks 0.25 LSB, and where
+an SNR is more than 0.5 dB below the table. A run whose records hold no
+tone block also fails. Other widths are held to the bounds below.
 
 The error of a single bin or sample is bounded as follows, in LSB of the
 result and as a complex magnitude. A forward butterfly adds at most 0.71.
@@ -212,8 +267,8 @@ and adds 0.71. With P the number of multiplying engine stages, the forward
 bins are within 0.71·S + 1.71·(P + 1) of (32/N)·X. The inverse output is
 within 0.71 + (1.71/32)·(4 + Σ 2^(t+3)) of the exact inverse sum of its own
 input bins divided by 32, where the sum runs over the engine stages t that
-multiply, numbered from 0 at the engine input. The bounds are 7.68 and 1.78 at L = 16, 10.81 and 5.20 at L = 64
-and 13.94 and 18.88 at L = 256.
+multiply, numbered from 0 at the engine input. The bounds are 7.68 and 1.78
+at L = 16, 10.81 and 5.20 at L = 64 and 13.94 and 18.88 at L = 256.
 
 Timing
 ------

@@ -138,6 +138,11 @@ module tb_fft;
   bit [BIN_W-1:0] inv_bins[4];
   int inv_token;
 
+  // full-scale tone case: one tone on both streams, labelled for the NumPy check
+  localparam int LABEL_TONE = 2;
+  bit tone_case;
+  int case_tone;
+
   function automatic int clamp(int value);
     if (value > FULL) return FULL;
     if (value < -FULL) return -FULL;
@@ -219,14 +224,21 @@ module tb_fft;
     int token_dummy;
     int pattern;
     bit [WORD_W-1:0] word;
-    kind = $urandom_range(9);
+    kind = tone_case ? 0 : $urandom_range(9);
     if (kind < 6) begin
       pattern = (kind < 4) ? PAT_GAUSS : $urandom_range(PATTERNS - 1);
       source_tone = $urandom_range(N - 1);
+      // a random start gives the tone a new phase in every block
+      if (tone_case) begin
+        pattern = PAT_TONE;
+        source_tone = case_tone;
+        source_sample += $urandom_range(N - 1);
+      end
       for (int step = 0; step < 4; step++) begin
         word = make_word(pattern, source_tone, source_sample);
         source_sample += LANES;
-        if (step == 3) ldbm_dpi_record_label(pattern == PAT_GAUSS ? 1 : 0);
+        if (step == 3)
+          ldbm_dpi_record_label(pattern == PAT_GAUSS ? 1 : (pattern == PAT_TONE ? LABEL_TONE : 0));
         void'(ldbm_dpi_fft_step(source_model, word, 0, inv_bins[0], inv_bins[1], inv_bins[2],
                                 inv_bins[3], token_dummy));
       end
@@ -252,9 +264,9 @@ module tb_fft;
     int token;
     int token_out;
     if (stream_run == 0) begin
-      stream_pattern = $urandom_range(PATTERNS - 1);
+      stream_pattern = tone_case ? PAT_TONE : $urandom_range(PATTERNS - 1);
       stream_run = 2 * ($urandom_range(4) + 1);
-      stream_tone = $urandom_range(N - 1);
+      stream_tone = tone_case ? case_tone : $urandom_range(N - 1);
     end
     word = make_word(stream_pattern, stream_tone, stream_sample);
     stream_sample += LANES;
@@ -388,6 +400,8 @@ module tb_fft;
       record_path = $sformatf("build/fft/fft_l%0d_%0h.rec", LANES, $urandom);
     void'($system("mkdir -p build/fft"));
     if (ldbm_dpi_record_open(record_path) != 0) $fatal(1, "cannot open %s", record_path);
+    tone_case = $test$plusargs("TONE");
+    if (!$value$plusargs("TONE=%d", case_tone)) case_tone = 1;
     clk = 1'b0;
     fft_model = ldbm_dpi_fft_new(LANES);
     source_model = ldbm_dpi_fft_new(LANES);
@@ -422,13 +436,15 @@ module tb_fft;
   task automatic finish_test();
     ldbm_dpi_record_close();
     command = $sformatf("python3 dv/fft/fft_numpy.py %s %0d", record_path, LANES);
+    if (tone_case) command = {command, " --tone"};
     status = $system(command);
     if (status != 0) begin
       $error("NumPy comparison failed: %s", command);
       errors++;
     end else checks++;
     if (errors != 0) $fatal(1, "tb_fft: %0d errors", errors);
-    $display("PASS fft_l%0d checks=%0d", LANES, checks);
+    if (tone_case) $display("PASS fft_tone_l%0d checks=%0d", LANES, checks);
+    else $display("PASS fft_l%0d checks=%0d", LANES, checks);
     $finish;
   endtask
 

@@ -203,6 +203,15 @@ module tb_fft_float_body #(
     return saturate(value, width);
   endfunction
 
+  // nearest, ties to the even quotient, from the floor quotient and its remainder
+  function automatic int round_even(longint value, int shift, int width);
+    longint divisor = longint'(1) <<< shift;
+    longint quotient = value >>> shift;
+    longint remainder = value - quotient * divisor;
+    if (2 * remainder > divisor || (2 * remainder == divisor && quotient % 2 != 0)) quotient++;
+    return saturate(quotient, width);
+  endfunction
+
   function automatic int bit_reverse(int value, int bits);
     int result = 0;
     for (int b = 0; b < bits; b++) result = 2 * result + ((value >> b) & 1);
@@ -243,10 +252,10 @@ module tb_fft_float_body #(
         longint ai = work_im[m];
         longint br = work_re[m+span];
         longint bi = work_im[m+span];
-        work_re[m] = round_shift(ar + br, inverse ? 0 : 1, 16);
-        work_im[m] = round_shift(ai + bi, inverse ? 0 : 1, 16);
-        work_re[m+span] = round_shift(ar - br, inverse ? 0 : 1, 16);
-        work_im[m+span] = round_shift(ai - bi, inverse ? 0 : 1, 16);
+        work_re[m] = round_even(ar + br, inverse ? 0 : 1, 16);
+        work_im[m] = round_even(ai + bi, inverse ? 0 : 1, 16);
+        work_re[m+span] = round_even(ar - br, inverse ? 0 : 1, 16);
+        work_im[m+span] = round_even(ai - bi, inverse ? 0 : 1, 16);
       end
     end
   endtask
@@ -277,8 +286,8 @@ module tb_fft_float_body #(
     end
     stage_factor(0, 1);
     for (int p = 0; p < 2 * LANES; p++) begin
-      model_y_re[p] = round_shift(longint'(work_re[p]) - work_re[p+2*LANES], 5, 10);
-      model_y_im[p] = round_shift(longint'(work_im[p]) - work_im[p+2*LANES], 5, 10);
+      model_y_re[p] = round_even(longint'(work_re[p]) - work_re[p+2*LANES], 5, 10);
+      model_y_im[p] = round_even(longint'(work_im[p]) - work_im[p+2*LANES], 5, 10);
     end
   endtask
 
