@@ -610,11 +610,9 @@ Bulk CD and timing
      - SH
      - 0
      - Bulk dispersion to compensate in manual mode, signed, ps/nm. The
-       range is ±7,500·LANES/256. The sign is that of the bulk CD page
-       (``units/cd.rst``, Coefficient generator), which together with the
-       section rotation exp(−jφ) means that a span whose accumulated
-       dispersion is D·L is compensated by a register value of −D·L. SEC_DISP
-       and SCAN_EST use the same sign.
+       range is ±7,500·LANES/256. The value is the accumulated dispersion
+       D·L of the link, positive for standard fibre. SEC_DISP, SCAN_EST,
+       CD_ACTIVE and CD_SECSUM use the same sign.
    * - 0x0204
      - CD_TRIM
      - 4:0

@@ -32,7 +32,7 @@ module ldb_cd_coef #(
 
   reg        [          2:0] state;
   reg        [     STEP_W:0] count;
-  reg signed [         16:0] disp_neg;
+  reg signed [         16:0] disp_q;
   reg signed [PROD_HI_W-1:0] prod_hi;
   reg signed [PROD_LO_W-1:0] prod_lo;
   reg        [       FR-1:0] a_twice;
@@ -94,9 +94,9 @@ module ldb_cd_coef #(
 
   // dispersion to phase step
   always @(posedge clk) begin
-    if (cdc_start) disp_neg <= -$signed({cdc_disp[15], cdc_disp});
-    prod_hi <= disp_neg * $signed(11'sd991);
-    prod_lo <= disp_neg * $signed(10'sd284);
+    if (cdc_start) disp_q <= $signed({cdc_disp[15], cdc_disp});
+    prod_hi <= disp_q * $signed(11'sd991);
+    prod_lo <= disp_q * $signed(10'sd284);
   end
 
   // products are taken modulo 2^FR, so sign extend or truncate to FR bits

@@ -33,8 +33,8 @@ module ldb_cd_scan_ramp #(
   localparam [PH_W-1:0] PHASE_HALF = {{(PH_W - 1) {1'b0}}, 1'b1} << (13 + LOG2_N);
   localparam [COUNT_W-1:0] FIRST_SHIFT = 8'd6;
   localparam [COUNT_W-1:0] LAST_SHIFT = FIRST_SHIFT + DELTAS[COUNT_W-1:0] - 8'd1;
-  localparam [9:0] A_HIGH = 10'd991;
-  localparam [8:0] A_LOW = 9'd284;
+  localparam signed [10:0] RAMP_HIGH = -11'sd991;
+  localparam signed [9:0] RAMP_LOW = -10'sd284;
 
   reg               running;
   reg [COUNT_W-1:0] count;
@@ -88,7 +88,7 @@ module ldb_cd_scan_ramp #(
       wire signed [      11:0] ramp_cos;
       wire signed [      11:0] ramp_sin;
 
-      // candidate, then a_q times it, then the ramp start
+      // candidate, then -a_q times it, then the ramp start
       wire signed [      16:0] disp_short = disp[16:0];
       wire        [  PH_W-1:0] high_wide = {{(PH_W - MUL_W) {part_high[MUL_W-1]}}, part_high} << 10;
       wire        [  PH_W-1:0] low_wide = {{(PH_W - MUL_W) {part_low[MUL_W-1]}}, part_low};
@@ -101,8 +101,8 @@ module ldb_cd_scan_ramp #(
             8'd1: disp <= $signed(base) + $signed(offset);
             8'd2: begin
               in_range  <= ($signed(disp) <= $signed(last));
-              part_high <= disp_short * $signed({1'b0, A_HIGH});
-              part_low  <= disp_short * $signed({1'b0, A_LOW});
+              part_high <= disp_short * RAMP_HIGH;
+              part_low  <= disp_short * RAMP_LOW;
             end
             8'd3: freq <= high_wide + low_wide;
             8'd4: phase <= start_phase;

@@ -17,6 +17,8 @@ module ldb_tr_corr #(
   localparam [THETA_W-1:0] THETA_ROUND = {{(THETA_W - 1) {1'b0}}, 1'b1} << (13 + LOG2_N);
   localparam signed [18:0] SEC_MAX = 19'sd32767;
   localparam signed [18:0] SEC_MIN = -19'sd32767;
+  localparam signed [10:0] DISP_HIGH = -11'sd991;
+  localparam signed [9:0] DISP_LOW = -10'sd284;
 
   // section sum, saturated to 16 bits
   reg signed [16:0] pair_sum[0:2];
@@ -52,9 +54,11 @@ module ldb_tr_corr #(
   reg signed [25:0] prod_lo;
   reg [THETA_W-1:0] base;
 
+  // The registers hold the link dispersion, and the correction needs its negation. The
+  // constant carries the sign, so no negate is added to the path.
   always @(posedge clk) begin
-    prod_hi <= total * $signed(11'sd991);
-    prod_lo <= total * $signed(10'sd284);
+    prod_hi <= total * DISP_HIGH;
+    prod_lo <= total * DISP_LOW;
   end
 
   wire [THETA_W-1:0] hi_part = {{(THETA_W - 27) {prod_hi[26]}}, prod_hi} << 10;

@@ -122,12 +122,13 @@ Coefficient generator
 
 The generator computes the compensating phase of bin k in turns,
 
-    φ(k) = −A · D · (k/N)²,  A = λ²·fs²/(2·c) per ps/nm,
+    φ(k) = A · D · (k/N)²,  A = λ²·fs²/(2·c) per ps/nm,
 
-with λ = 1550 nm, fs = 122.88 GS/s and D the dispersion in ps/nm. Under the
-DFT convention X(k) = Σ x(n)·exp(−j2πkn/N), a fibre of dispersion D
-multiplies bin k by exp(+j2π·A·D·(k/N)²), so a positive D gives a negative
-phase here. A_q is round(A·2^24) with A = 0.0605027.
+with λ = 1550 nm, fs = 122.88 GS/s and D the value of ``cdc_disp`` in
+ps/nm, which is the accumulated dispersion of the link (CD_DISP in manual
+mode). Under the DFT convention X(k) = Σ x(n)·exp(−j2πkn/N), a link of
+dispersion D multiplies bin k by exp(−j2π·A·D·(k/N)²), so a positive D
+gives a positive phase here. A_q is round(A·2^24) with A = 0.0605027.
 
 Fixed-point recurrence
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -140,8 +141,8 @@ All phase quantities are integers modulo 2^FR, in units of 2^−FR turn.
    * - Quantity
      - Definition
    * - a
-     - (−D)·A_q mod 2^FR, formed from −D (17 bits) as
-       (−D)·991·2^10 + (−D)·284
+     - D·A_q mod 2^FR, formed from D (sign-extended to 17 bits) as
+       D·991·2^10 + D·284
    * - R
      - 2^(FR − 11), the rounding offset of the table index
    * - Φ_g(0)

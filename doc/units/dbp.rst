@@ -379,8 +379,9 @@ Linear invariant
 
 With SEC_GAMMA at zero in every section, the bulk filter and the sections
 form one linear filter. The chain must then equal the compensating response
-``exp(−j·2π·A·D·(f/fs)²)`` of the summed dispersion D, which is CD_DISP plus
+``exp(+j·2π·A·D·(f/fs)²)`` of the summed dispersion D, which is CD_DISP plus
 the dispersion of every active section, delayed by LANES + CD_TRIM samples.
+D is the link dispersion, with the sign of the interface specification.
 This is checked at the top level on ``ldb_top`` at LANES = 16, where the bulk
 filter covers ±468 ps/nm and each section up to 150 ps/nm.
 

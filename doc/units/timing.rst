@@ -34,17 +34,18 @@ on ``cdb_band_x`` and ``cdb_band_y``, slot s with X(k1) in bits
 16 bits.
 
 The bins come before the bank multiply, so they carry the whole link
-dispersion D_t, which is the bulk dispersion plus the section sum. A fibre of
-dispersion D turns P(δ) by −A·D·δ/N turns (bulk CD page, Coefficient
+dispersion D_t, which is the bulk dispersion plus the section sum. A link of
+dispersion D turns P(δ) by +A·D·δ/N turns (bulk CD page, Coefficient
 generator), and c(δ) turns it back by the phase index
 
-    θ(δ) = ⌊(A_q·D_t·δ + 2^(13 + log2 N)) / 2^(14 + log2 N)⌋ mod 1024
+    θ(δ) = ⌊(−A_q·D_t·δ + 2^(13 + log2 N)) / 2^(14 + log2 N)⌋ mod 1024
 
 in units of 2^−10 turn. c(δ) is the (cos, sin) pair of θ(δ) from the table.
 
 D_t is formed as ``cdc_disp`` plus the sum of ``sh_sec_disp`` over the
 sections whose ``sh_sec_ctrl_bypass`` bit is clear, that sum being saturated
-to 16 bits. These are the values that the next commit brings into use, and
+to 16 bits. Both hold the link dispersion with the sign of CD_DISP, and the
+unit multiplies D_t by −A_q. These are the values that the next commit brings into use, and
 they do not change while a commit is in flight. The unit computes the L/4
 values c(δ) from them continuously and loads them into its active copy at
 the bins of the block whose first word carries the token, or at

@@ -38,7 +38,7 @@ def bank(disp, lanes):
     """Closed form of the generator: a*k^2 rounded to 2^-10 turn, for k = 0 to 2*lanes."""
     fr = frac_bits(lanes)
     modulus = 1 << fr
-    a = (-disp * DISP_CONST) % modulus
+    a = (disp * DISP_CONST) % modulus
     offset = 1 << (fr - 11)
     values = []
     for k in range(2 * lanes + 1):
@@ -48,10 +48,10 @@ def bank(disp, lanes):
 
 
 def check_bank_float(disp, lanes, values):
-    """Largest distance of a bank from 1024*exp(-j*2*pi*A*D*(k/N)^2)."""
+    """Largest distance of a bank from 1024*exp(+j*2*pi*A*D*(k/N)^2)."""
     n = 4 * lanes
     k = np.arange(2 * lanes + 1)
-    ideal = TABLE_SCALE * np.exp(-2j * np.pi * turns_per_psnm() * disp * (k / n) ** 2)
+    ideal = TABLE_SCALE * np.exp(2j * np.pi * turns_per_psnm() * disp * (k / n) ** 2)
     got = np.array([c + 1j * s for c, s in values])
     return float(np.max(np.abs(got - ideal)))
 
@@ -92,7 +92,7 @@ def ideal_response(disp, lanes, trim, edge):
     """Float impulse response (N taps) of the bank multiply for an exact bank."""
     n = 4 * lanes
     k = np.fft.fftfreq(n, 1.0 / n).astype(int)
-    spectrum = np.exp(-2j * np.pi * turns_per_psnm() * disp * (k / n) ** 2)
+    spectrum = np.exp(2j * np.pi * turns_per_psnm() * disp * (k / n) ** 2)
     spectrum *= np.exp(-2j * np.pi * k * (lanes + trim) / n)
     spectrum[np.abs(k) > edge] = 0
     return np.fft.ifft(spectrum)
@@ -121,7 +121,7 @@ def linear_response(signal, disp, lanes, trim, all_pass, size):
     if all_pass:
         response = np.exp(-2j * np.pi * freq * lanes)
     else:
-        response = np.exp(-2j * np.pi * turns_per_psnm() * disp * freq ** 2)
+        response = np.exp(2j * np.pi * turns_per_psnm() * disp * freq ** 2)
         response *= np.exp(-2j * np.pi * freq * (lanes + trim))
     padded = np.zeros(size, dtype=complex)
     padded[:len(signal)] = signal
@@ -178,7 +178,7 @@ def dispersed_pulse(disp, span, steps, rolloff=0.1):
     magnitude = np.where(np.abs(freq) <= low, 1.0, 0.0)
     taper = (np.abs(freq) > low) & (np.abs(freq) < high)
     magnitude[taper] = np.sqrt(0.5 * (1 + np.cos(np.pi * (np.abs(freq[taper]) - low) / (high - low))))
-    fibre = np.exp(2j * np.pi * turns_per_psnm() * disp * freq ** 2)
+    fibre = np.exp(-2j * np.pi * turns_per_psnm() * disp * freq ** 2)
     pulse = np.fft.fftshift(np.fft.ifft(magnitude * fibre))
     peak = np.max(np.abs(np.fft.fftshift(np.fft.ifft(magnitude))))
     centre = size // 2

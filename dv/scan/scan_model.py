@@ -76,7 +76,7 @@ def ramp(lanes, disp):
     """(cos, sin) of the candidate's phase index for delta = -L/8 .. L/8-1."""
     log2_n = int(math.log2(4 * lanes))
     modulus = 1 << (24 + log2_n)
-    freq = (DISP_CONST * disp) % modulus
+    freq = (-DISP_CONST * disp) % modulus
     phase = ((1 << (13 + log2_n)) - (lanes // 8) * freq) % modulus
     out = []
     for _ in range(lanes // 4):
@@ -188,7 +188,7 @@ def float_costs(lanes, band, candidates):
             for i, ((ur, ui), (vr, vi)) in enumerate(blk[pol]):
                 tones[i] += complex(ur, ui) * complex(vr, -vi)
         for j, disp in enumerate(candidates):
-            c = np.exp(2j * np.pi * a * disp * deltas / (4 * lanes))
+            c = np.exp(-2j * np.pi * a * disp * deltas / (4 * lanes))
             powers[j] += abs(np.sum(tones * c)) ** 2
     del total
     return powers
