@@ -142,7 +142,8 @@ module ldb_mimo_check (
   reg [MOMENT_W-1:0] chk_moment_abs;
   reg chk_moment_pos_c12, chk_moment_neg_c12, chk_moment_pos_c13, chk_moment_neg_c13;
   reg [MOMENT_W+2:0] chk_moment_scaled;
-  reg [ TOTAL_W+7:0] chk_centre_limit;
+  reg [TOTAL_W+7:0] chk_centre_limit;
+  reg [7:0] chk_centre_thresh;
 
   always @(posedge clk) begin
     if (advance) begin
@@ -151,12 +152,15 @@ module ldb_mimo_check (
       chk_total_c11 <= chk_total_c10;
       chk_moment_c11 <= chk_moment_c10;
 
+      // thresholds are registered a stage ahead of their multiplies, which missed the clock
+      // behind the input delay
+      chk_centre_thresh <= cfg_mimo_centre_thresh;
       chk_total_c12 <= chk_total_c11;
       chk_moment_abs <= chk_moment_c11[MOMENT_W-1] ? -chk_moment_c11 : chk_moment_c11;
       chk_moment_pos_c12 <= !chk_moment_c11[MOMENT_W-1] && (chk_moment_c11 != 0);
       chk_moment_neg_c12 <= chk_moment_c11[MOMENT_W-1];
 
-      chk_centre_limit <= chk_total_c12 * cfg_mimo_centre_thresh;
+      chk_centre_limit <= chk_total_c12 * chk_centre_thresh;
       chk_moment_scaled <= {chk_moment_abs, 3'b000};
       chk_moment_pos_c13 <= chk_moment_pos_c12;
       chk_moment_neg_c13 <= chk_moment_neg_c12;
@@ -261,6 +265,7 @@ module ldb_mimo_check (
   /* verilator lint_on UNUSEDSIGNAL */
   reg [2*NORM_W-1:0] chk_n, chk_n_c13, chk_sing_limit;
   reg [NORM_W-1:0] chk_q;
+  reg [15:0] chk_sing_thresh;
 
   always @(posedge clk) begin
     if (advance) begin
@@ -273,11 +278,12 @@ module ldb_mimo_check (
       chk_n_im <= chk_d_im * chk_d_im;
       chk_q_prod <= chk_q_x * chk_q_y;
 
+      chk_sing_thresh <= cfg_mimo_sing;
       chk_n <= chk_n_re + chk_n_im;
       chk_q <= chk_q_prod[2*NORM_W-1-:NORM_W];
 
       chk_n_c13 <= chk_n;
-      chk_sing_limit <= chk_q * cfg_mimo_sing;
+      chk_sing_limit <= chk_q * chk_sing_thresh;
     end
   end
 
