@@ -165,10 +165,10 @@ because synthesis trades every picosecond to spare for area.
      - ``make synth-units``
    * - ``ldb_mimo_eq``
      - 16
-     - 1,285,538
-     - -31
-     - ``u_update.mup_row[371]``
-     - ``u_update.g_filter[0].g_tap[2].u_grad.g_sym[3].ri[24]``
+     - 1,344,308
+     - 6
+     - ``u_filter.g_sym[6].u_sym.g_out[0].u_tree_im.g_level[4].g_pair[0].total[0]``
+     - ``u_filter.g_sym[6].u_sym.g_out[0].u_tree_im.g_level[5].g_pair[0].total[29]``
      - ``make synth UNIT=ldb_mimo_eq LANES=16``
    * - ``ldb_foe``
      - 16
@@ -295,16 +295,6 @@ change of the text.
      - Worst path
      - Slack (ps)
      - Cause and likely fix
-   * - ``ldb_mimo_eq`` at 16
-     - ``u_update.mup_row`` to ``u_update.g_filter[*].g_tap[*].u_grad.g_sym[*].ri``
-     - -31
-     - The error is selected on its way into the row register of
-       ``rtl/ldb_mimo_update.v``, and the tap mask is applied before the tap
-       copy in ``rtl/ldb_mimo_filter.v``. That took the miss from -280 ps
-       to -31 ps. What is left is the wire and fan-out from the row
-       register into the gradient products of ``ldb_mimo_grad``, which
-       synthesis builds with about 5 ps to spare at ideal inputs. A copy of
-       the row register per filter was tried and gave -69 ps.
    * - ``ldb_dbp_section`` at 16
      - ``u_fir.g_lane[11].g_tap[1].x_ri_s3`` to ``u_fir.g_lane[11].x_ri_s4``
      - -1
@@ -312,6 +302,12 @@ change of the text.
        one clock. At 64 lanes the same path meets the clock with 15 ps to
        spare, so the margin is at the level of the scatter between runs.
        Splitting the tap sum over two clocks would give it room.
+
+``ldb_mimo_eq`` at 16 lanes has 196,336 registers and a cell area of
+209,891 µm² (``make synth UNIT=ldb_mimo_eq LANES=16``). It met the clock
+once the gradient subtracted its ``e_re·s_im`` terms in the first sum level
+instead of negating the products. That change alone gave a worst slack of
+25 ps, before the tap checks and the radius-directed error were added.
 
 ``ldb_regs`` meets the clock, but its worst path is combinational from the
 APB address (``paddr``) to the read data (``prdata``) through the group
@@ -338,6 +334,10 @@ The following has not been run, and these gaps stand as known issues.
   units grow about linearly with LANES (one section takes 8 GB at 64
   lanes, and ``ldb_mimo_eq`` has 1.4 million cells at 16), so their
   full-width runs are expected to exceed one machine as well.
+* ``make synth UNIT=ldb_mimo_eq LANES=64`` ran out of memory under a
+  limit of 8 GB, so the equalizer has no figures at 64 lanes. Its tap copy
+  is split per group of 16 output symbols for the full width, which no run
+  has timed.
 * ``ldb_dbp_chain`` is timed through one section. Six sections in one run
   were not synthesized.
 * Hold is not timed in synthesis, and the netlists have been neither
