@@ -12,5 +12,6 @@ rtl/ldb_mimo_err.v
 rtl/ldb_mimo_check.v
 rtl/ldb_mimo_update.v
 rtl/ldb_mimo_eq.v
+dv/checkers/ldb_mimo_chk.sv
 dv/mimo/tb_mimo.sv
 dv/mimo/mimo_gold.c

@@ -153,6 +153,19 @@ module tb_mimo;
       .inc_mimo_repeat         (inc_repeat)
   );
 
+  bind ldb_mimo_update ldb_mimo_chk u_chk (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (mup_in_valid),
+      .init_now     (mup_init_now),
+      .apply_mode   (mup_apply_mode),
+      .centre_en    (cfg_mimo_centre_en),
+      .restart      (mup_restart),
+      .drop         (mup_drop),
+      .repeat_symbol(mup_repeat),
+      .apply        (mup_apply)
+  );
+
   // restarts and centering shifts, counted like the register block does
   initial for (int i = 0; i < 3; i++) seen_events[i] = 0;
 

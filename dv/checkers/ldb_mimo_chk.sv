@@ -1,0 +1,52 @@
+module ldb_mimo_chk #(
+    parameter int D_UPD = 103
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       in_valid,
+    input logic       init_now,
+    input logic [1:0] apply_mode,
+    input logic       centre_en,
+    input logic       restart,
+    input logic       drop,
+    input logic       repeat_symbol,
+    input logic       apply
+);
+
+  int words_since;
+
+  // actions
+  one_action :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({restart, drop, repeat_symbol, apply}))
+  else $error("ldb_mimo_chk: more than one tap change in one clock");
+
+  action_on_valid_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(restart || drop || repeat_symbol || apply) || (in_valid && !init_now))
+  else $error("ldb_mimo_chk: tap change outside a valid word or with INIT");
+
+  restart_in_cma :
+  assert property (@(posedge clk) disable iff (!rst_n) !restart || apply_mode == 2'd1)
+  else $error("ldb_mimo_chk: restart in mode %0d", apply_mode);
+
+  shift_in_blind_modes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(drop || repeat_symbol) || (centre_en && (apply_mode == 2'd1 || apply_mode == 2'd2)))
+  else $error("ldb_mimo_chk: centering shift in mode %0d with EN %b", apply_mode, centre_en);
+
+  // nothing changes the taps in the D_UPD valid words after INIT, a restart or a shift
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      words_since <= 0;
+    end else if (in_valid) begin
+      if (init_now || restart || drop || repeat_symbol) words_since <= 0;
+      else words_since <= words_since + 1;
+    end
+  end
+
+  hold_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(restart || drop || repeat_symbol || apply) || words_since >= D_UPD)
+  else $error("ldb_mimo_chk: taps changed %0d valid words after a discard", $sampled(words_since));
+
+endmodule
