@@ -131,11 +131,24 @@ def make_run(lanes, upd, seed, words_per_segment):
     def enable_at(c):
         return 0 if off_start <= c < off_end else 1
 
+    # slip threshold of 0 around the reset, so every group but the first after it counts, and
+    # a lower one over a stretch of the first half
+    low_start = clocks[total // 6]
+    low_end = clocks[total // 6 + 20]
+
+    def thresh_at(c):
+        if reset_clock - 150 <= c < reset_clock + 150:
+            return 0
+        if low_start <= c < low_end:
+            return 0x0C00
+        return SLIP_THRESH
+
     # the reset loses every word in flight, and the model starts again after it
     parts = []
     for first, end in ((0, reset_word), (reset_word, total)):
         part = cpr_model.run_words(lanes, upd, words[first:end], rots[first:end], formats[first:end],
-                                   windows[first:end], tokens[first:end], clocks[first:end], enable_at)
+                                   windows[first:end], tokens[first:end], clocks[first:end], enable_at,
+                                   thresh_at=thresh_at)
         check_quality(part, sent[first:end], formats[first:end], enable_at, syms)
         parts.append((first, part))
     outputs = []
@@ -193,7 +206,7 @@ def make_run(lanes, upd, seed, words_per_segment):
         p.add(shadow_win[c], 3)
         p.add(1 if c == commit_now_clock else 0, 1)
         p.add(0 if reset_clock <= c < reset_clock + 2 else 1, 1)
-        p.add(SLIP_THRESH, 16)
+        p.add(thresh_at(c), 16)
         stim.append(p)
 
     expect = []
