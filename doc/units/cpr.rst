@@ -653,7 +653,9 @@ The ``cpr`` and ``cpr_l64`` cases have a carrier phase drifting through
 several quarter turns with a random walk and noise, random gaps in
 ``cpr_valid_in``, commits of every format and window under traffic, CPR_EN
 cleared over a stretch, a commit by ``commit_now`` in an input stall, and a
-reset for two clocks in the middle of back-to-back words. Their symbol
+reset for two clocks in the middle of back-to-back words. CPR_SLIP is 0
+around the reset, so that every group step counts but the first after it,
+and 0x0C00 over another stretch. Their symbol
 error rate must stay at or below 2% in every segment of format and window.
 The other cases are 64QAM at LANES = 64 with random gaps and the reset
 value of CPR_SLIP. Each of them also requires that, in every stretch between
