@@ -269,7 +269,7 @@ def write(name, lines, width):
 
 def main():
     os.makedirs(CASES, exist_ok=True)
-    for lanes, seed, per_segment in ((16, 11, 24), (64, 12, 10)):
+    for lanes, seed, per_segment in ((16, 11, 24), (32, 41, 12), (64, 12, 10), (128, 42, 6)):
         upd = min(16, lanes // 4)
         stim, expect = make_run(lanes, upd, seed, per_segment)
         write(f"stim_l{lanes}.hex", stim, stim[0].width)

@@ -260,6 +260,26 @@ module tb_cpr_l64;
   ) body ();
 endmodule
 
+module tb_cpr_l32;
+  tb_cpr_body #(
+      .LANES(32),
+      .UPD(8),
+      .NAME("cpr_l32"),
+      .STIM("build/cases/cpr/stim_l32.hex"),
+      .EXPECT("build/cases/cpr/expect_l32.hex")
+  ) body ();
+endmodule
+
+module tb_cpr_l128;
+  tb_cpr_body #(
+      .LANES(128),
+      .UPD(16),
+      .NAME("cpr_l128"),
+      .STIM("build/cases/cpr/stim_l128.hex"),
+      .EXPECT("build/cases/cpr/expect_l128.hex")
+  ) body ();
+endmodule
+
 module tb_cpr_case;
   tb_cpr_body #(
       .LANES(64),
