@@ -649,7 +649,7 @@ to show. A symbol error rate is taken once
 the quarter-turn ambiguity of each stretch without a slip is removed
 against the transmitted symbols.
 
-The ``cpr`` and ``cpr_l64`` cases have a carrier phase drifting through
+The ``cpr``, ``cpr_l32``, ``cpr_l64`` and ``cpr_l128`` cases have a carrier phase drifting through
 several quarter turns with a random walk and noise, random gaps in
 ``cpr_valid_in``, commits of every format and window under traffic, CPR_EN
 cleared over a stretch, a commit by ``commit_now`` in an input stall, and a
@@ -672,8 +672,14 @@ a receiver that knows the carrier.
    * - ``cpr``
      - LANES = 16, M1 from 0 to 7 (capped at m = 2), every format.
      - Symbol error rate.
+   * - ``cpr_l32``
+     - LANES = 32, M1 from 0 to 7 (capped at m = 4), every format.
+     - Symbol error rate.
    * - ``cpr_l64``
      - LANES = 64, M1 from 0 to 7, every format.
+     - Symbol error rate.
+   * - ``cpr_l128``
+     - LANES = 128, M1 from 0 to 7, every format.
      - Symbol error rate.
    * - ``cpr_drift45``
      - M1 = 7 (W = 64), 22 dB, carrier drifting from 30° to 60° on X and
