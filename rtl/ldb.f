@@ -9,6 +9,12 @@ rtl/ldb_regs_counter.v
 rtl/ldb_regs_events.v
 rtl/ldb_regs_sections.v
 rtl/ldb_regs_commit.v
+rtl/ldb_regs_ctrl.v
+rtl/ldb_regs_ingress.v
+rtl/ldb_regs_cd.v
+rtl/ldb_regs_recovery.v
+rtl/ldb_regs_monitor.v
+rtl/ldb_regs_read.v
 rtl/ldb_regs.v
 rtl/ldb_ing_tree.v
 rtl/ldb_ing_queue.v
@@ -40,6 +46,8 @@ rtl/ldb_mimo_tree.v
 rtl/ldb_mimo_sym.v
 rtl/ldb_mimo_filter.v
 rtl/ldb_mimo_grad.v
+rtl/ldb_mimo_err.v
+rtl/ldb_mimo_check.v
 rtl/ldb_mimo_update.v
 rtl/ldb_mimo_eq.v
 rtl/ldb_foe_cordic.v
@@ -53,6 +61,8 @@ rtl/ldb_cpr_dist.v
 rtl/ldb_cpr_est.v
 rtl/ldb_cpr_derot.v
 rtl/ldb_cpr_dd.v
+rtl/ldb_cpr_cordic.v
+rtl/ldb_cpr_refine.v
 rtl/ldb_cpr.v
 rtl/ldb_dmp_axis.v
 rtl/ldb_demap.v
