@@ -75,8 +75,13 @@ known-issues list in the README carries it.
        off.
      - medium
      - The scan covers ±8,400 ps/nm. In automatic mode the bulk value is
-       the estimate minus the section sum at every commit.
-     - Planned with the CD scan and sequencer.
+       the estimate minus the section sum at every commit and at every
+       sequencer bank update.
+     - Scan tests at ±8,400 ps/nm (``scan_l256_pos``, ``scan_l256_neg``).
+       The top-level sequencer test (``seq_top``) checks the bulk value
+       after the bank update with no section on. Acquisition at a link
+       total of ±8,400 ps/nm and a section change while locked are not
+       tested yet.
    * - R7
      - Loop results returned after a fixed number of clocks while delay
        lines advance on valid words, so a gap paired an error with the wrong
@@ -130,7 +135,8 @@ known-issues list in the README carries it.
      - A commit that changes the format is refused while LLRs are enabled,
        and the packer restarts whenever LLRs are enabled.
      - Register test of the refusal (``regs``). Packer unit test of the
-       restart (``output``).
+       restart (``output``). In automatic mode, ``seq_top`` commits a
+       format before lock and checks the refusal while locked.
    * - L1
      - The text had the bulk absorb the first half step of the last
        section.
