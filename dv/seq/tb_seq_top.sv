@@ -232,6 +232,11 @@ module tb_seq_top;
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
 
+    // random samples make the phase search slip all the time, so slips are held off except for the
+    // slip-rate case
+    force dut.inc_slip_x = 9'd0;
+    force dut.inc_slip_y = 9'd0;
+
     // short windows and thresholds, so every cause shows within a few hundred clocks
     write_reg(ADDR_ING_PWR_WIN, 32'd2);
     write_reg(ADDR_ING_LOS, {16'd2, 16'h0100});
@@ -268,6 +273,16 @@ module tb_seq_top;
     reacq++;
     read_reg(ADDR_CNT_PARTIAL, value);
     check(value >= partial_before, "CNT_PARTIAL went back");
+
+    // slip rate above SEQ_SLIP_MAX
+    write_reg(ADDR_SEQ_SLIP_MAX, 32'd2);
+    release dut.inc_slip_x;
+    release dut.inc_slip_y;
+    wait_state(SEQ_SIGNAL, 20000, "slips: no loss");
+    force dut.inc_slip_x = 9'd0;
+    force dut.inc_slip_y = 9'd0;
+    expect_loss("slip rate", reacq);
+    reacq++;
 
     // loss of signal
     source = SRC_ZERO;
