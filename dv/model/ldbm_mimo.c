@@ -225,9 +225,9 @@ static void take_snapshot(ldbm_mimo *mimo, const ldbm_mimo_cfg *cfg)
             snap->im[filter][j] = (int32_t)ldbm_asr(mimo->acc_im[filter][j], 8);
         }
 
-    /* thresholds go with the snapshot taken twelve valid words earlier */
-    if (mimo->inputs >= 12) {
-        late = &mimo->snapshot[(mimo->inputs - 12) % LDBM_MIMO_SNAPSHOTS];
+    /* thresholds go with the snapshot taken eleven valid words earlier */
+    if (mimo->inputs >= 11) {
+        late = &mimo->snapshot[(mimo->inputs - 11) % LDBM_MIMO_SNAPSHOTS];
         late->sing_thresh = cfg->sing_thresh;
         late->centre_thresh = cfg->centre_thresh;
         late->centre_en = cfg->centre_en;
