@@ -7,7 +7,7 @@ module tb_cprm;
   localparam int SYM_W = 24 * SYMS;
   localparam int ROT_BUS_W = 26 * UPD;
   localparam int ERR_W = 24 * UPD;
-  localparam int LATENCY = 24;
+  localparam int LATENCY = 49;
   localparam int ERR_LATENCY = 6;
   localparam int QUIET = 40;
   localparam int MAX_CYCLES = 100000;
@@ -39,6 +39,14 @@ module tb_cprm;
     input chandle handle,
     input int pol
   );
+  import "DPI-C" function void ldbm_dpi_cpr_slip_thresh(
+    input chandle handle,
+    input int thresh
+  );
+  import "DPI-C" function int ldbm_dpi_cpr_slips(
+    input chandle handle,
+    input int pol
+  );
 
   logic clk;
   logic rst_n;
@@ -48,6 +56,9 @@ module tb_cprm;
   logic [2:0] sh_cpr_win;
   logic [1:0] sh_format;
   logic cfg_eff_cpr_en;
+  logic [15:0] cfg_cpr_slip;
+  logic [8:0] inc_slip_x;
+  logic [8:0] inc_slip_y;
   logic [SYM_W-1:0] cpr_x_in;
   logic [SYM_W-1:0] cpr_y_in;
   logic [ROT_BUS_W-1:0] cpr_rot_in;
@@ -72,6 +83,7 @@ module tb_cprm;
     .sh_cpr_win(sh_cpr_win),
     .sh_format(sh_format),
     .cfg_eff_cpr_en(cfg_eff_cpr_en),
+    .cfg_cpr_slip(cfg_cpr_slip),
     .cpr_x_in(cpr_x_in),
     .cpr_y_in(cpr_y_in),
     .cpr_rot_in(cpr_rot_in),
@@ -85,7 +97,9 @@ module tb_cprm;
     .cpr_err_y(cpr_err_y),
     .cpr_err_valid(cpr_err_valid),
     .st_cpr_phase_x(st_cpr_phase_x),
-    .st_cpr_phase_y(st_cpr_phase_y)
+    .st_cpr_phase_y(st_cpr_phase_y),
+    .inc_slip_x(inc_slip_x),
+    .inc_slip_y(inc_slip_y)
   );
 
   chandle model;
@@ -106,12 +120,19 @@ module tb_cprm;
   real carrier;
   real drift;
   real noise;
+  int noise_level;
   int phase_checks;
+  int fixed_format;
+  int jump_rate;
+  int slips_seen;
+  int thresh_changes;
 
   bit [SYM_W-1:0] x_q[$];
   bit [SYM_W-1:0] y_q[$];
   int token_q[$];
   int out_cycle_q[$];
+  int slip_x_q[$];
+  int slip_y_q[$];
   bit [ERR_W-1:0] err_x_q[$];
   bit [ERR_W-1:0] err_y_q[$];
   int err_cycle_q[$];
@@ -162,7 +183,7 @@ module tb_cprm;
   endfunction
 
   task automatic new_shadow();
-    sh_format = 2'($urandom_range(2));
+    sh_format = (fixed_format >= 0) ? 2'(fixed_format) : 2'($urandom_range(2));
     sh_cpr_win = 3'($urandom_range(7));
     commit_wait = 2;
   endtask
@@ -178,7 +199,7 @@ module tb_cprm;
     int token;
     int token_out;
     carrier += drift;
-    if ($urandom_range(150) == 0) carrier += 1.2;
+    if ($urandom_range(jump_rate) == 0) carrier += ($urandom_range(1) != 0) ? 0.82 : -0.82;
     x = make_word(sh_format);
     y = make_word(sh_format);
     rot = make_rotation();
@@ -194,7 +215,10 @@ module tb_cprm;
     cpr_valid_in <= 1'b1;
     cpr_token_in <= token[0];
     ldbm_dpi_cpr_cfg(model, cpr_enable, sh_format, sh_cpr_win);
+    ldbm_dpi_cpr_slip_thresh(model, cfg_cpr_slip);
     if (ldbm_dpi_cpr_step(model, x, y, rot, token, x_out, y_out, token_out, err_x, err_y) != 0) begin
+      slip_x_q.push_back(ldbm_dpi_cpr_slips(model, 0));
+      slip_y_q.push_back(ldbm_dpi_cpr_slips(model, 1));
       x_q.push_back(x_out);
       y_q.push_back(y_out);
       token_q.push_back(token_out);
@@ -208,7 +232,14 @@ module tb_cprm;
   endtask
 
   task automatic check_output();
-    if (cpr_valid_out !== 1'b1) return;
+    if (cpr_valid_out !== 1'b1) begin
+      if (inc_slip_x !== 9'd0 || inc_slip_y !== 9'd0) begin
+        $error("cpr: slip increments %0d %0d without an output word in cycle %0d", inc_slip_x,
+               inc_slip_y, cycle);
+        errors++;
+      end
+      return;
+    end
     if (out_cycle_q.size() == 0) begin
       $error("cpr: unexpected output word in cycle %0d", cycle);
       errors++;
@@ -216,9 +247,10 @@ module tb_cprm;
     end
     checks++;
     if (out_cycle_q[0] != cycle || cpr_token_out !== token_q[0][0] || cpr_x_out !== x_q[0] ||
-        cpr_y_out !== y_q[0]) begin
-      $error("cpr: output word %0d mismatch in cycle %0d (expected cycle %0d token %0d)", words_out,
-             cycle, out_cycle_q[0], token_q[0]);
+        cpr_y_out !== y_q[0] || inc_slip_x !== 9'(slip_x_q[0]) || inc_slip_y !== 9'(slip_y_q[0])) begin
+      $error("cpr: output word %0d mismatch in cycle %0d (expected cycle %0d token %0d slips %0d %0d, seen %0d %0d)",
+             words_out, cycle, out_cycle_q[0], token_q[0], slip_x_q[0], slip_y_q[0], inc_slip_x,
+             inc_slip_y);
       for (int s = 0; s < SYMS; s++)
         if (cpr_x_out[24*s+:24] !== x_q[0][24*s+:24] || cpr_y_out[24*s+:24] !== y_q[0][24*s+:24])
           $display("  symbol %0d x seen %h expected %h, y seen %h expected %h", s,
@@ -226,6 +258,9 @@ module tb_cprm;
       errors++;
     end
     if (cpr_token_out === 1'b1) tokens_in_flight--;
+    slips_seen += slip_x_q[0] + slip_y_q[0];
+    void'(slip_x_q.pop_front());
+    void'(slip_y_q.pop_front());
     void'(x_q.pop_front());
     void'(y_q.pop_front());
     void'(token_q.pop_front());
@@ -282,6 +317,15 @@ module tb_cprm;
 
     if (gap > 0) begin
       gap--;
+      if (gap == 1 && cycle - last_valid_cycle > LATENCY + 2 && $urandom_range(1) == 0) begin
+        case ($urandom_range(3))
+          0: cfg_cpr_slip = 16'd0;
+          1: cfg_cpr_slip = 16'h1c00;
+          2: cfg_cpr_slip = 16'h2001 + 16'($urandom_range(4000));
+          default: cfg_cpr_slip = 16'($urandom_range(16'h2000));
+        endcase
+        thresh_changes++;
+      end
       if (gap == 0 && tokens_in_flight == 0 && commit_wait < 0 && $urandom_range(2) == 0) begin
         new_shadow();
         commit_wait = -1;
@@ -291,7 +335,7 @@ module tb_cprm;
     end
 
     if (commit_wait < 0 && tokens_in_flight == 0 && $urandom_range(60) == 0) new_shadow();
-    if ($urandom_range(119) == 0) gap = QUIET + $urandom_range(30);
+    if ($urandom_range(119) == 0) gap = QUIET + $urandom_range(40);
     else if ($urandom_range(4) != 0) drive_word();
   endtask
 
@@ -300,17 +344,21 @@ module tb_cprm;
     rst_n = 1'b0;
     if (!$value$plusargs("NAME=%s", name)) name = "cprm";
     if (!$value$plusargs("CPR_EN=%d", cpr_enable)) cpr_enable = 1;
+    if (!$value$plusargs("FORMAT=%d", fixed_format)) fixed_format = -1;
+    if (!$value$plusargs("JUMPS=%d", jump_rate)) jump_rate = 150;
+    if (!$value$plusargs("NOISE=%d", noise_level)) noise_level = 60;
     model = ldbm_dpi_cpr_new(LANES, UPD);
     cfg_eff_cpr_en = cpr_enable[0];
-    sh_format = 2'd0;
+    sh_format = (fixed_format >= 0) ? 2'(fixed_format) : 2'd0;
     sh_cpr_win = 3'd7;
+    cfg_cpr_slip = 16'h1c00;
     commit_now = 1'b0;
     cpr_valid_in = 1'b0;
     cpr_token_in = 1'b0;
     commit_wait = -1;
     carrier = 0.3;
     drift = 0.01;
-    noise = 60.0;
+    noise = real'(noise_level);
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
   end
@@ -336,10 +384,10 @@ module tb_cprm;
   end
 
   task automatic finish_test();
-    $display("cpr: %0d words, %0d commits by token, %0d by commit_now, %0d phase readbacks",
-             words_in, commits, immediate_commits, phase_checks);
-    if (commits < 5 || immediate_commits < 1) begin
-      $error("cpr: too few commits");
+    $display("cpr: %0d words, %0d commits by token, %0d by commit_now, %0d phase readbacks, %0d slips, %0d threshold changes",
+             words_in, commits, immediate_commits, phase_checks, slips_seen, thresh_changes);
+    if (commits < 5 || immediate_commits < 1 || slips_seen < 1 || thresh_changes < 1) begin
+      $error("cpr: too few commits, slips or threshold changes");
       errors++;
     end
     if (words_out != words_in - 1) begin

@@ -20,6 +20,23 @@ module tb_mimom;
     input int init_spike,
     input int cma_r2
   );
+  import "DPI-C" function void ldbm_dpi_mimo_checks(
+    input chandle handle,
+    input int format,
+    input int sing_thresh,
+    input int centre_thresh,
+    input int centre_en
+  );
+  import "DPI-C" function void ldbm_dpi_mimo_row_cfg(
+    input chandle handle,
+    input int word,
+    input int mode,
+    input int cma_r2
+  );
+  import "DPI-C" function int ldbm_dpi_mimo_events(
+    input chandle handle,
+    input int which
+  );
   import "DPI-C" function void ldbm_dpi_mimo_host_write(
     input chandle handle,
     input int filter,
@@ -54,6 +71,13 @@ module tb_mimom;
 
   logic commit_now;
   logic [3:0] sh_mimo_taps;
+  logic [1:0] sh_format;
+  logic [15:0] cfg_mimo_sing;
+  logic [7:0] cfg_mimo_centre_thresh;
+  logic cfg_mimo_centre_en;
+  logic inc_cma_restart;
+  logic inc_mimo_drop;
+  logic inc_mimo_repeat;
   logic [1:0] cfg_eff_mimo_mode;
   logic [3:0] cfg_mimo_ctrl_mu_shift;
   logic cfg_mimo_ctrl_init_spike;
@@ -83,11 +107,15 @@ module tb_mimom;
     .rst_n(rst_n),
     .commit_now(commit_now),
     .sh_mimo_taps(sh_mimo_taps),
+    .sh_format(sh_format),
     .cfg_eff_mimo_mode(cfg_eff_mimo_mode),
     .cfg_mimo_ctrl_mu_shift(cfg_mimo_ctrl_mu_shift),
     .cfg_mimo_ctrl_init_spike(cfg_mimo_ctrl_init_spike),
     .mimo_init(mimo_init),
     .cfg_mimo_cma_r2(cfg_mimo_cma_r2),
+    .cfg_mimo_sing(cfg_mimo_sing),
+    .cfg_mimo_centre_thresh(cfg_mimo_centre_thresh),
+    .cfg_mimo_centre_en(cfg_mimo_centre_en),
     .cfg_mimo_tap_sel_filter(cfg_mimo_tap_sel_filter),
     .cfg_mimo_tap_sel_tap(cfg_mimo_tap_sel_tap),
     .cfg_mimo_tap_data(cfg_mimo_tap_data),
@@ -103,7 +131,10 @@ module tb_mimom;
     .mimo_token_out(mimo_token_out),
     .mup_dd_err_x(mup_dd_err_x),
     .mup_dd_err_y(mup_dd_err_y),
-    .mup_dd_valid(mup_dd_valid)
+    .mup_dd_valid(mup_dd_valid),
+    .inc_cma_restart(inc_cma_restart),
+    .inc_mimo_drop(inc_mimo_drop),
+    .inc_mimo_repeat(inc_mimo_repeat)
   );
 
   chandle model;
@@ -123,9 +154,28 @@ module tb_mimom;
   int gap;
   int last_valid_cycle;
   int mode;
+  int sing_arg;
+  int centre_arg;
   bit pending_now;
   bit dd_due;
   real mix;
+  int format;
+  int modes;
+  int rde_at;
+  int random_checks;
+  int host_traffic;
+  string start;
+  int min_restarts;
+  int min_shifts;
+  int left_word;
+  bit starting;
+  bit row_due;
+  int mode_changes;
+  int event_checks;
+  int events_seen[3];
+
+  int event_q[$];
+  int event_cycle_q[$];
 
   bit [SYM_W-1:0] x_q[$];
   bit [SYM_W-1:0] y_q[$];
@@ -144,17 +194,24 @@ module tb_mimom;
     return 10'(rounded);
   endfunction
 
-  // two qpsk streams at two samples per symbol, mixed between polarizations
+  // one level of the format at an input RMS near 128 per part
+  function automatic real level();
+    int levels;
+    levels = (format == 0) ? 1 : ((format == 1) ? 2 : 4);
+    return real'((2 * int'($urandom_range(2 * levels - 1)) - 2 * levels + 1) * (128 / levels));
+  endfunction
+
+  // two streams at two samples per symbol, mixed between polarizations
   task automatic make_words(output bit [SMP_W-1:0] x, output bit [SMP_W-1:0] y);
     real a_re;
     real a_im;
     real b_re;
     real b_im;
     for (int s = 0; s < SYMS; s++) begin
-      a_re = ($urandom_range(1) != 0) ? 128.0 : -128.0;
-      a_im = ($urandom_range(1) != 0) ? 128.0 : -128.0;
-      b_re = ($urandom_range(1) != 0) ? 128.0 : -128.0;
-      b_im = ($urandom_range(1) != 0) ? 128.0 : -128.0;
+      a_re = level();
+      a_im = level();
+      b_re = level();
+      b_im = level();
       for (int half = 0; half < 2; half++) begin
         x[20*(2*s+half)+:10] = sample($cos(mix) * a_re - $sin(mix) * b_im + real'(uniform(20)));
         x[20*(2*s+half)+10+:10] = sample($cos(mix) * a_im + $sin(mix) * b_re + real'(uniform(20)));
@@ -167,6 +224,32 @@ module tb_mimom;
   task automatic push_cfg();
     ldbm_dpi_mimo_cfg(model, sh_mimo_taps, cfg_eff_mimo_mode, cfg_mimo_ctrl_mu_shift,
                       cfg_mimo_ctrl_init_spike, cfg_mimo_cma_r2);
+    ldbm_dpi_mimo_checks(model, sh_format, cfg_mimo_sing, cfg_mimo_centre_thresh, cfg_mimo_centre_en);
+  endtask
+
+  // loop settings that may change under traffic
+  task automatic change_settings();
+    if (rde_at > 0 && words_in == rde_at) begin
+      cfg_eff_mimo_mode = 2'd2;
+      mode_changes++;
+    end
+    if (modes != 0 && $urandom_range(99) == 0) begin
+      cfg_eff_mimo_mode = 2'($urandom_range(3));
+      mode_changes++;
+      $display("mimo: mode %0d from input word %0d, cycle %0d", cfg_eff_mimo_mode, words_in, cycle);
+    end
+    if (modes != 0 && $urandom_range(149) == 0) begin
+      cfg_mimo_cma_r2 = 20'(400000 + $urandom_range(300000));
+      $display("mimo: R2 %0d from input word %0d, cycle %0d", cfg_mimo_cma_r2, words_in, cycle);
+    end
+    if (modes != 0 && $urandom_range(149) == 0) begin
+      cfg_mimo_ctrl_mu_shift = 4'(8 + $urandom_range(3));
+      $display("mimo: MU_SHIFT %0d from input word %0d, cycle %0d", cfg_mimo_ctrl_mu_shift, words_in, cycle);
+    end
+    if (random_checks != 0 && $urandom_range(99) == 0) begin
+      cfg_mimo_sing = ($urandom_range(3) == 0) ? 16'd0 : 16'($urandom_range(20000));
+      cfg_mimo_centre_thresh = 8'($urandom_range(40));
+    end
   endtask
 
   task automatic drive_word();
@@ -177,6 +260,7 @@ module tb_mimom;
     int token;
     int token_out;
     make_words(x, y);
+    change_settings();
     token = (commit_wait == 0 && tokens_in_flight == 0 && words_in % 2 == 0) ? 1 : 0;
     if (token != 0) begin
       commit_wait = -1;
@@ -189,6 +273,11 @@ module tb_mimom;
     mimo_token_in <= token[0];
     push_cfg();
     if (ldbm_dpi_mimo_step(model, x, y, token, x_out, y_out, token_out) != 0) begin
+      for (int e = 0; e < 3; e++)
+        if (ldbm_dpi_mimo_events(model, 0) & (1 << e)) begin
+          event_q.push_back(e);
+          event_cycle_q.push_back(cycle);
+        end
       x_q.push_back(x_out);
       y_q.push_back(y_out);
       token_q.push_back(token_out);
@@ -221,8 +310,31 @@ module tb_mimom;
     void'(y_q.pop_front());
     void'(token_q.pop_front());
     void'(out_cycle_q.pop_front());
+    left_word = words_out;
+    row_due = 1'b1;
     words_out++;
     dd_due = 1'b1;
+  endtask
+
+  // restart, drop and repeat pulses in order, each within three clocks of the drive of its input word
+  task automatic check_events();
+    logic [2:0] pulses;
+    pulses = {inc_mimo_repeat, inc_mimo_drop, inc_cma_restart};
+    if (pulses === 3'b000) return;
+    for (int e = 0; e < 3; e++) if (pulses[e] === 1'b1) events_seen[e]++;
+    event_checks++;
+    checks++;
+    if ($countones(pulses) != 1 || event_q.size() == 0 || pulses !== 3'(1 << event_q[0]) ||
+        cycle < event_cycle_q[0] || cycle > event_cycle_q[0] + 3) begin
+      $error("mimo: check pulses %b in cycle %0d, expected %0d near cycle %0d", pulses, cycle,
+             (event_q.size() != 0) ? event_q[0] : -1,
+             (event_cycle_q.size() != 0) ? event_cycle_q[0] : -1);
+      errors++;
+    end
+    if (event_q.size() != 0) begin
+      void'(event_q.pop_front());
+      void'(event_cycle_q.pop_front());
+    end
   endtask
 
   // the phase recovery stand-in returns one error word per output word
@@ -259,6 +371,7 @@ module tb_mimom;
   endtask
 
   task automatic drive();
+    if (starting) return;
     mimo_valid_in <= 1'b0;
     mimo_token_in <= $urandom_range(1);
     mimo_x_in <= {LANES{$urandom}};
@@ -285,11 +398,12 @@ module tb_mimom;
 
     if (commit_wait < 0 && tokens_in_flight == 0 && $urandom_range(60) == 0) begin
       sh_mimo_taps = 4'($urandom_range(15));
+      if (modes != 0) sh_format = 2'($urandom_range(2));
       commit_wait = 2;
     end
     if ($urandom_range(149) == 0) gap = QUIET + 10 + $urandom_range(20);
     else if ($urandom_range(4) != 0) drive_word();
-    else if ($urandom_range(15) == 0) begin
+    else if (host_traffic != 0 && $urandom_range(15) == 0) begin
       // host image write, then and now an init that is served by the next word
       host_write();
       if ($urandom_range(2) == 0) begin
@@ -323,12 +437,29 @@ module tb_mimom;
     rst_n = 1'b0;
     if (!$value$plusargs("NAME=%s", name)) name = "mimom";
     if (!$value$plusargs("MODE=%d", mode)) mode = 1;
+    if (!$value$plusargs("FORMAT=%d", format)) format = 0;
+    if (!$value$plusargs("MODES=%d", modes)) modes = 0;
+    if (!$value$plusargs("RDE_AT=%d", rde_at)) rde_at = 0;
+    if (!$value$plusargs("CHECKS=%d", random_checks)) random_checks = 0;
+    if (!$value$plusargs("HOST=%d", host_traffic)) host_traffic = 1;
+    if (!$value$plusargs("START=%s", start)) start = "spike";
+    starting = (start != "spike");
+    if (!$value$plusargs("MIN_RESTARTS=%d", min_restarts)) min_restarts = 0;
+    if (!$value$plusargs("MIN_SHIFTS=%d", min_shifts)) min_shifts = 0;
     model = ldbm_dpi_mimo_new(LANES);
     sh_mimo_taps = 4'd15;
     cfg_eff_mimo_mode = 2'(mode);
     cfg_mimo_ctrl_mu_shift = 4'(mode == 3 ? 4 : 9);
     cfg_mimo_ctrl_init_spike = 1'b1;
     cfg_mimo_cma_r2 = 20'd524288;
+    sh_format = 2'(format);
+    cfg_mimo_sing = 16'd4096;
+    cfg_mimo_centre_thresh = 8'd16;
+    cfg_mimo_centre_en = 1'b1;
+    if (!$value$plusargs("SING=%d", sing_arg)) sing_arg = 4096;
+    if (!$value$plusargs("CENTRE=%d", centre_arg)) centre_arg = 16;
+    cfg_mimo_sing = 16'(sing_arg);
+    cfg_mimo_centre_thresh = 8'(centre_arg);
     cfg_mimo_tap_sel_filter = '0;
     cfg_mimo_tap_sel_tap = '0;
     cfg_mimo_tap_data = '0;
@@ -342,7 +473,54 @@ module tb_mimom;
     mix = 0.4;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
+    if (starting) begin
+      @(negedge clk);
+      start_taps();
+      @(negedge clk);
+      mimo_init <= 1'b0;
+      starting = 1'b0;
+    end
   end
+
+  task automatic write_tap(int filter, int tap, int re);
+    cfg_mimo_tap_sel_filter <= 2'(filter);
+    cfg_mimo_tap_sel_tap <= 4'(tap);
+    cfg_mimo_tap_data <= {16'd0, 16'(re)};
+    mimo_tap_wr <= 1'b1;
+    ldbm_dpi_mimo_host_write(model, filter, tap, re);
+    @(negedge clk);
+    mimo_tap_wr <= 1'b0;
+  endtask
+
+  // host taps of a start case, loaded by INIT before the first word
+  task automatic start_taps();
+    case (start)
+      "late": begin
+        write_tap(0, 11, 8192);
+        write_tap(3, 11, 8192);
+      end
+      "early": begin
+        write_tap(0, 3, 8192);
+        write_tap(3, 3, 8192);
+      end
+      "sing0": begin
+        write_tap(0, 7, 8192);
+        write_tap(2, 7, 8192);
+        write_tap(3, 7, 0);
+      end
+      "sing1": begin
+        write_tap(0, 7, 8192);
+        write_tap(2, 9, 8192);
+        write_tap(3, 7, 0);
+      end
+      default: $fatal(1, "unknown start %s", start);
+    endcase
+    cfg_mimo_ctrl_init_spike = 1'b0;
+    mimo_init <= 1'b1;
+    push_cfg();
+    ldbm_dpi_mimo_request_init(model);
+    inits++;
+  endtask
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -358,6 +536,11 @@ module tb_mimom;
         immediate_commits++;
         pending_now = 1'b0;
       end else drive();
+      check_events();
+      if (row_due) begin
+        ldbm_dpi_mimo_row_cfg(model, left_word, cfg_eff_mimo_mode, cfg_mimo_cma_r2);
+        row_due = 1'b0;
+      end
       if (words_in >= WORDS && out_cycle_q.size() == 0 && cycle - last_valid_cycle > QUIET)
         finish_test();
     end
@@ -367,8 +550,22 @@ module tb_mimom;
   task automatic finish_test();
     $display("mimo: %0d words, %0d commits by token, %0d by commit_now, %0d inits, %0d host writes, %0d tap readbacks",
              words_in, commits, immediate_commits, inits, host_writes, tap_checks);
-    if (commits < 3 || immediate_commits < 1 || inits < 2 || tap_checks < 5) begin
+    $display("mimo: %0d restarts, %0d drops, %0d repeats (model %0d %0d %0d), %0d mode changes",
+             events_seen[0], events_seen[1], events_seen[2], ldbm_dpi_mimo_events(model, 1),
+             ldbm_dpi_mimo_events(model, 2), ldbm_dpi_mimo_events(model, 3), mode_changes);
+    if (commits < 3 || immediate_commits < 1 || (host_traffic != 0 && inits < 2) || tap_checks < 5) begin
       $error("mimo: too few commits, inits or readbacks");
+      errors++;
+    end
+    if (event_q.size() != 0 || events_seen[0] != ldbm_dpi_mimo_events(model, 1) ||
+        events_seen[1] != ldbm_dpi_mimo_events(model, 2) ||
+        events_seen[2] != ldbm_dpi_mimo_events(model, 3)) begin
+      $error("mimo: check pulses differ from the model");
+      errors++;
+    end
+    if (events_seen[0] < min_restarts || events_seen[1] + events_seen[2] < min_shifts ||
+        ((modes != 0 || rde_at > 0) && mode_changes < 1)) begin
+      $error("mimo: the case did not take its restarts, shifts or mode changes");
       errors++;
     end
     if (words_out != words_in - 1) begin
