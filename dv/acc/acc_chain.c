@@ -161,3 +161,22 @@ long acc_run(void *handle, const signed char *codes, long words, short *out, lon
     }
     return produced;
 }
+
+/* restarts, drops, repeats, then the slips counted on X and on Y */
+long acc_events(void *handle, int which)
+{
+    ldbm_chain *chain = &((acc_handle *)handle)->chain;
+
+    switch (which) {
+    case 0:
+        return chain->mimo.restarts;
+    case 1:
+        return chain->mimo.drops;
+    case 2:
+        return chain->mimo.repeats;
+    case 3:
+        return chain->cpr.slip_total[0];
+    default:
+        return chain->cpr.slip_total[1];
+    }
+}

@@ -40,11 +40,14 @@ R2_LIMIT = (1 << 20) - 1
 FOE_AVERAGE_SYMBOLS = 1 << 15
 
 # program of the bit-true chain, in symbols from the first word
-DD_FROM = 3 << 15
+TRACK_FROM = 3 << 15
 MEASURE_FROM = 3 << 16
 
 # the bit-true output ends a few words before the record
 TAIL_SYMBOLS = 2048
+
+# polarizations and delays are found from here on, because the mapping may change during acquisition
+ALIGN_MARGIN = 4096
 
 
 def build_library():
@@ -71,6 +74,8 @@ class BitTrueChain:
         lib.acc_mimo_init.argtypes = [ctypes.c_void_p]
         lib.acc_foe_write.argtypes = [ctypes.c_void_p, ctypes.c_int]
         lib.acc_commit_now.argtypes = [ctypes.c_void_p]
+        lib.acc_events.restype = ctypes.c_long
+        lib.acc_events.argtypes = [ctypes.c_void_p, ctypes.c_int]
         lib.acc_run.restype = ctypes.c_long
         lib.acc_run.argtypes = [ctypes.c_void_p, ctypes.c_void_p, ctypes.c_long, ctypes.c_void_p, ctypes.c_long]
         self.lib = lib
@@ -87,6 +92,11 @@ class BitTrueChain:
         for name, value in fields.items():
             if self.lib.acc_set(self.handle, name.replace("__", ".").encode(), int(value)) != 0:
                 raise KeyError(name)
+
+    def events(self):
+        """Restarts, centering shifts and the slips that the chain's own counters hold."""
+        counts = [self.lib.acc_events(self.handle, which) for which in range(5)]
+        return {"restarts": counts[0], "shifts": counts[1] + counts[2], "counted_slips": counts[3] + counts[4]}
 
     def section(self, index, bypass, taps, gamma, codes):
         real = np.ascontiguousarray(codes[:, 0], dtype=np.int32)
@@ -182,15 +192,20 @@ def bulk_disp(args, plan):
 def run_bit_true(codes, args, fmt, snr_db, plan, taps=None):
     chain = BitTrueChain(args.lanes)
     program_bit_true(chain, args, fmt, snr_db, plan, taps)
+    if args.foe_known:
+        # the known offset in FOE_FREQ, and a tracking gain too small to move it
+        chain.lib.acc_foe_write(chain.handle, int(round(args.offset / wf.BAUD * (1 << 24))))
+        chain.set(FOE_CTRL__ACQ=0, FOE_CTRL__GAIN_SHIFT=15)
     if taps is not None:
         chain.set(CTRL__MIMO_MODE=0)
     words = adc_words(codes, args.lanes)
-    switch = DD_FROM // (args.lanes // 2)
+    switch = TRACK_FROM // (args.lanes // 2)
     blind = chain.run(words[:switch])
-    chain.set(MIMO_CTRL__MU_SHIFT=args.dd_shift, FOE_CTRL__ACQ=0)
+    chain.set(MIMO_CTRL__MU_SHIFT=args.track_shift, FOE_CTRL__ACQ=0)
     if taps is None:
-        chain.set(CTRL__MIMO_MODE=3)
-    return np.concatenate([blind, chain.run(words[switch:])], axis=1)
+        chain.set(CTRL__MIMO_MODE=args.track_mode)
+    symbols = np.concatenate([blind, chain.run(words[switch:])], axis=1)
+    return symbols, chain.events()
 
 
 def held_taps(taps, codes, fmt):
@@ -234,28 +249,31 @@ def run_row(job):
     reference = run_float(codes, bits, args, fmt, plan, start, stop)
     taps = held_taps(reference.taps, codes, fmt) if args.held_taps else None
 
-    symbols = run_bit_true(codes, args, fmt, snr_db, plan, taps)
-    aligned, sent_bits, covered = align_bit_true(symbols, bits, fmt)
-    if covered < stop:
-        raise RuntimeError("the bit-true chain delivered %d symbols, %d are measured" % (covered, stop))
-    bit_true = fc.measure(aligned[:, start:stop], sent_bits[:, start:stop], fmt, guard=0)
+    symbols, events = run_bit_true(codes, args, fmt, snr_db, plan, taps)
+    aligned, sent_bits, covered = align_bit_true(symbols[:, start - ALIGN_MARGIN:], bits[:, start - ALIGN_MARGIN:], fmt)
+    if covered < stop - start + ALIGN_MARGIN:
+        raise RuntimeError("the bit-true chain delivered %d symbols, %d are measured" % (
+            covered + start - ALIGN_MARGIN, stop))
+    measured = slice(ALIGN_MARGIN, stop - start + ALIGN_MARGIN)
+    bit_true = fc.measure(aligned[:, measured], sent_bits[:, measured], fmt, guard=0)
     return {"format": fmt, "snr": snr_db, "bit_true": bit_true.snr_db, "float": reference.snr_db,
             "slips_bit_true": bit_true.slips, "slips_float": reference.slips, "symbols": stop - start,
-            "seconds": time.time() - begin}
+            "seconds": time.time() - begin, **events}
 
 
 def table(rows, args, seconds):
-    lines = ["%-7s %8s %10s %10s %8s %12s %10s  %s" % ("format", "snr_dB", "bit_dB", "float_dB", "diff_dB",
-                                                       "slips_bit", "slips_fl", "result")]
+    lines = ["%-7s %8s %10s %10s %8s %12s %10s %10s %8s  %s" % (
+        "format", "snr_dB", "bit_dB", "float_dB", "diff_dB", "slips_bit", "slips_fl", "cnt_slip", "shifts",
+        "result")]
     for row in rows:
         difference = row["float"] - row["bit_true"]
         verdict = "PASS" if difference <= TARGET_DB else "FAIL"
         if row["slips_bit_true"] or row["slips_float"]:
             verdict += " slips"
         row["pass"] = difference <= TARGET_DB
-        lines.append("%-7s %8.1f %10.3f %10.3f %8.3f %12d %10d  %s" % (
+        lines.append("%-7s %8.1f %10.3f %10.3f %8.3f %12d %10d %10d %8d  %s" % (
             row["format"], row["snr"], row["bit_true"], row["float"], difference, row["slips_bit_true"],
-            row["slips_float"], verdict))
+            row["slips_float"], row["counted_slips"], row["shifts"] + row["restarts"], verdict))
     lines.append("target: float minus bit-true effective SNR at most %.1f dB" % TARGET_DB)
     lines.append("LANES %d, %d symbols per polarization, measured on sent symbols %d to %d, link %.0f ps/nm, "
                  "%s, LO offset %.3g Hz, linewidth %.3g Hz, seed %d" % (
@@ -263,11 +281,14 @@ def table(rows, args, seconds):
                      "one section of %.0f ps/nm with %d taps and SEC_GAMMA %d" % (
                          args.section_disp, args.section_taps, args.section_gamma) if args.sections
                      else "sections bypassed", args.offset, args.linewidth, args.seed))
+    if args.foe_known:
+        lines.append("FOE_FREQ held at the link's offset")
     if args.held_taps:
         lines.append("bit-true equalizer held at the float chain's final taps, run time %.0f s" % seconds)
     else:
-        lines.append("MU_SHIFT %d for CMA, %d for decision-directed from symbol %d, run time %.0f s" % (
-            args.cma_shift, args.dd_shift, DD_FROM, seconds))
+        step = "decision-directed" if args.track_mode == 3 else "CMA"
+        lines.append("MU_SHIFT %d for CMA, %d for %s from symbol %d, run time %.0f s" % (
+            args.cma_shift, args.track_shift, step, TRACK_FROM, seconds))
     return "\n".join(lines)
 
 
@@ -286,7 +307,12 @@ def main():
     parser.add_argument("--offset", type=float, default=1e9, help="LO offset, Hz")
     parser.add_argument("--linewidth", type=float, default=100e3, help="combined linewidth, Hz")
     parser.add_argument("--cma-shift", type=int, default=10)
-    parser.add_argument("--dd-shift", type=int, default=10)
+    parser.add_argument("--track-shift", type=int, default=12,
+                        help="MU_SHIFT of the tracking step")
+    parser.add_argument("--track-mode", type=int, default=1, choices=(1, 3),
+                        help="MIMO_MODE of the tracking step, 1 CMA or 3 decision-directed")
+    parser.add_argument("--foe-known", action="store_true",
+                        help="FOE_FREQ written with the link's offset and held, instead of estimated")
     parser.add_argument("--held-taps", action="store_true",
                         help="bit-true equalizer held at the float chain's final taps")
     parser.add_argument("--seed", type=int, default=11)
