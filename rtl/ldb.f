@@ -43,6 +43,8 @@ rtl/ldb_mimo_tree.v
 rtl/ldb_mimo_sym.v
 rtl/ldb_mimo_filter.v
 rtl/ldb_mimo_grad.v
+rtl/ldb_mimo_err.v
+rtl/ldb_mimo_check.v
 rtl/ldb_mimo_update.v
 rtl/ldb_mimo_eq.v
 rtl/ldb_foe_cordic.v
@@ -56,6 +58,8 @@ rtl/ldb_cpr_dist.v
 rtl/ldb_cpr_est.v
 rtl/ldb_cpr_derot.v
 rtl/ldb_cpr_dd.v
+rtl/ldb_cpr_cordic.v
+rtl/ldb_cpr_refine.v
 rtl/ldb_cpr.v
 rtl/ldb_dmp_axis.v
 rtl/ldb_demap.v
