@@ -77,20 +77,6 @@ package tb_top_pkg;
     output int bits
   );
 
-  import "DPI-C" function void top_model_record_beat(
-    input chandle model,
-    input bit [BEAT_BUS_MAX-1:0] data
-  );
-  import "DPI-C" function int top_model_llr_ber(
-    input chandle model,
-    input int base_beat,
-    input int first_word,
-    input int last_word,
-    input int guess,
-    input int span,
-    output int errors,
-    output int bits
-  );
   import "DPI-C" function int top_model_analyse_any(
     input chandle model,
     input int which,
@@ -106,6 +92,20 @@ package tb_top_pkg;
   import "DPI-C" function int top_model_count(
     input chandle model,
     input int which
+  );
+  import "DPI-C" function void top_model_record_beat(
+    input chandle model,
+    input bit [BEAT_BUS_MAX-1:0] data
+  );
+  import "DPI-C" function int top_model_llr_ber(
+    input chandle model,
+    input int base_beat,
+    input int first_word,
+    input int last_word,
+    input int guess,
+    input int span,
+    output int errors,
+    output int bits
   );
 
   chandle model;
