@@ -78,12 +78,8 @@ module tb_seq_mon #(
     input int slip_x,
     input int slip_y,
     input int format_active,
-    input int scan_est
-  );
-  import "DPI-C" function void ldbm_dpi_seq_outputs(
-    input chandle handle,
-    output int flags,
-    output int scan_est
+    input int scan_est,
+    output int expected_est
   );
 
   localparam int CLIP_W = $clog2(LANES) + 1;
@@ -95,7 +91,10 @@ module tb_seq_mon #(
   int expected_est;
   logic [3:0] last_state;
 
+  longint trace_at;
+
   initial begin
+    if (!$value$plusargs("SEQ_TRACE=%d", trace_at)) trace_at = -100;
     seq = ldbm_dpi_seq_new(LANES);
     cycle = 0;
     words = 0;
@@ -113,29 +112,17 @@ module tb_seq_mon #(
     cycle <= cycle + 1;
     if (!rst_n) begin
       ldbm_dpi_seq_reset(seq);
-      expected_flags = 0;
-      expected_est = 0;
       last_state = '0;
     end else if (compare_on) begin
       int flags;
       bit [31:0] clip;
 
-      // outputs of this clock against the model's decision of the last one
-      checks++;
-      if ($isunknown(seen_flags()) || seen_flags() != expected_flags || int'(seq_scan_est) != expected_est)
-        fail($sformatf(
-             "sequencer at clock %0d: outputs %05h scan_est %0d, model %05h scan_est %0d",
-             cycle,
-             seen_flags(),
-             $signed(seq_scan_est),
-             expected_flags,
-             $signed(16'(expected_est))
-             ));
       if (st_seq_state != last_state)
         $display("seq state %0d at clock %0d, word %0d", st_seq_state, cycle, words);
       last_state = st_seq_state;
       if (adc_valid) words++;
 
+      // the model gives the outputs of this clock, then takes its decisions
       ldbm_dpi_seq_cfg(seq, {cfg_seq_to_dd, cfg_seq_to_radius, cfg_seq_to_freq, cfg_seq_to_cma,
                              cfg_seq_to_timing, cfg_seq_to_scan, cfg_seq_to_signal},
                        int'(cfg_seq_slip_max), int'(cfg_seq_tr_err_max),
@@ -150,7 +137,7 @@ module tb_seq_mon #(
       clip[CLIP_W+:CLIP_W] = inc_clip_xq;
       clip[2*CLIP_W+:CLIP_W] = inc_clip_yi;
       clip[3*CLIP_W+:CLIP_W] = inc_clip_yq;
-      void'(ldbm_dpi_seq_clock(
+      expected_flags = ldbm_dpi_seq_clock(
           seq,
           flags,
           st_ing_power,
@@ -160,9 +147,23 @@ module tb_seq_mon #(
           int'(inc_slip_x),
           int'(inc_slip_y),
           int'(regs_format_active),
-          int'(scan_est)
-      ));
-      ldbm_dpi_seq_outputs(seq, expected_flags, expected_est);
+          int'(scan_est),
+          expected_est
+      );
+      // +SEQ_TRACE=clock prints the inputs and outputs around that clock
+      if (cycle >= trace_at - 8 && cycle <= trace_at + 4)
+        $display("seq trace %0d: inputs %03h est %0d, outputs %05h, model %05h", cycle, flags & 12'hFFF,
+                 $signed(scan_est), seen_flags(), expected_flags);
+      checks++;
+      if ($isunknown(seen_flags()) || seen_flags() != expected_flags || int'(seq_scan_est) != expected_est)
+        fail($sformatf(
+             "sequencer at clock %0d: outputs %05h scan_est %0d, model %05h scan_est %0d",
+             cycle,
+             seen_flags(),
+             $signed(seq_scan_est),
+             expected_flags,
+             $signed(16'(expected_est))
+             ));
     end
   end
 

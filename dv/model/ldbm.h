@@ -590,6 +590,7 @@ typedef struct {
 void ldbm_seq_cfg_reset(ldbm_seq_cfg *cfg);
 void ldbm_seq_init(ldbm_seq *seq, int lanes);
 void ldbm_seq_clock(ldbm_seq *seq, const ldbm_seq_cfg *cfg, const ldbm_seq_in *in);
+void ldbm_seq_follow(const ldbm_seq *seq, const ldbm_seq_in *in, ldbm_seq_out *out);
 
 /* whole chain */
 typedef struct {

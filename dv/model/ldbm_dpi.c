@@ -912,57 +912,63 @@ void ldbm_dpi_seq_cfg(void *handle, const svBitVecVal *timeouts, int slip_max, i
     seq->cfg.foe_log2_avg = foe_log2_avg & 15;
 }
 
-/*
- * inputs: bit 0 auto, 1 adc_valid, 2 los, 3 stall, 4 bin_valid, 5 bin_half, 6 cma_restart, 7 snr_low,
- * 8 format_done, 9 scan_done, 10 bank_done, 11 host_scan_start; outputs as ldbm_dpi_seq_outputs packs them
- */
-int ldbm_dpi_seq_clock(void *handle, int flags, const svBitVecVal *power, const svBitVecVal *clip, int clip_width,
-                       int tr_err, int slip_x, int slip_y, int format_active, int scan_est)
+static void seq_inputs(int flags, const svBitVecVal *power, const svBitVecVal *clip, int clip_width, int tr_err,
+                       int slip_x, int slip_y, int format_active, int scan_est, ldbm_seq_in *in)
 {
-    dpi_seq *seq = (dpi_seq *)handle;
-    ldbm_seq_in in;
     int k;
 
-    memset(&in, 0, sizeof(in));
-    in.auto_mode = flags & 1;
-    in.adc_valid = (flags >> 1) & 1;
-    in.los = (flags >> 2) & 1;
-    in.stall = (flags >> 3) & 1;
-    in.bin_valid = (flags >> 4) & 1;
-    in.bin_half = (flags >> 5) & 1;
-    in.cma_restart = (flags >> 6) & 1;
-    in.snr_low = (flags >> 7) & 1;
-    in.format_done = (flags >> 8) & 1;
-    in.scan_done = (flags >> 9) & 1;
-    in.bank_done = (flags >> 10) & 1;
-    in.host_scan_start = (flags >> 11) & 1;
+    memset(in, 0, sizeof(*in));
+    in->auto_mode = flags & 1;
+    in->adc_valid = (flags >> 1) & 1;
+    in->los = (flags >> 2) & 1;
+    in->stall = (flags >> 3) & 1;
+    in->bin_valid = (flags >> 4) & 1;
+    in->bin_half = (flags >> 5) & 1;
+    in->cma_restart = (flags >> 6) & 1;
+    in->snr_low = (flags >> 7) & 1;
+    in->format_done = (flags >> 8) & 1;
+    in->scan_done = (flags >> 9) & 1;
+    in->bank_done = (flags >> 10) & 1;
+    in->host_scan_start = (flags >> 11) & 1;
     for (k = 0; k < LDBM_ADC_LANES; k++) {
-        in.power[k] = (int)ldbm_get_bits((const uint32_t *)power, 20 * k, 20);
-        in.clip[k] = (int)ldbm_get_bits((const uint32_t *)clip, clip_width * k, clip_width);
+        in->power[k] = (int)ldbm_get_bits((const uint32_t *)power, 20 * k, 20);
+        in->clip[k] = (int)ldbm_get_bits((const uint32_t *)clip, clip_width * k, clip_width);
     }
-    in.tr_err = (int)ldbm_sext((uint64_t)(uint32_t)tr_err, 16);
-    in.slip_x = slip_x;
-    in.slip_y = slip_y;
-    in.format_active = format_active;
-    in.scan_est = (int)ldbm_sext((uint64_t)(uint32_t)scan_est, 16);
-    ldbm_seq_clock(&seq->seq, &seq->cfg, &in);
-    return seq->seq.out.state;
+    in->tr_err = (int)ldbm_sext((uint64_t)(uint32_t)tr_err, 16);
+    in->slip_x = slip_x;
+    in->slip_y = slip_y;
+    in->format_active = format_active;
+    in->scan_est = (int)ldbm_sext((uint64_t)(uint32_t)scan_est, 16);
+}
+
+static int pack_seq_out(const ldbm_seq_out *out)
+{
+    return (out->state & 15) | (out->locked << 4) | (out->llr_en << 5) | (out->tr_en << 6) | (out->foe_en << 7) |
+           (out->cpr_en << 8) | ((out->mimo_mode & 3) << 9) | (out->mimo_init << 11) | (out->scan_start << 12) |
+           (out->scan_abort << 13) | (out->bank_req << 14) | (out->inc_reacq << 15) | (out->ev_lock_lost << 16) |
+           (out->ev_locked << 17) | (out->scan_host_done << 18);
 }
 
 /*
- * outputs of the next clock: bits 3:0 state, 4 locked, 5 llr_en, 6 tr_en, 7 foe_en, 8 cpr_en, 10:9 mimo_mode,
- * 11 mimo_init, 12 scan_start, 13 scan_abort, 14 bank_req, 15 inc_reacq, 16 ev_lock_lost, 17 ev_locked,
- * 18 scan_host_done, and scan_est in the second word
+ * one clock: returns the outputs expected in this clock, packed as below, then takes the
+ * clock's decisions. Input flags: bit 0 auto, 1 adc_valid, 2 los, 3 stall, 4 bin_valid,
+ * 5 bin_half, 6 cma_restart, 7 snr_low, 8 format_done, 9 scan_done, 10 bank_done,
+ * 11 host_scan_start. Outputs: bits 3:0 state, 4 locked, 5 llr_en, 6 tr_en, 7 foe_en,
+ * 8 cpr_en, 10:9 mimo_mode, 11 mimo_init, 12 scan_start, 13 scan_abort, 14 bank_req,
+ * 15 inc_reacq, 16 ev_lock_lost, 17 ev_locked, 18 scan_host_done.
  */
-void ldbm_dpi_seq_outputs(void *handle, int *flags, int *scan_est)
+int ldbm_dpi_seq_clock(void *handle, int flags, const svBitVecVal *power, const svBitVecVal *clip, int clip_width,
+                       int tr_err, int slip_x, int slip_y, int format_active, int scan_est, int *expected_est)
 {
-    const ldbm_seq_out *out = &((dpi_seq *)handle)->seq.out;
+    dpi_seq *seq = (dpi_seq *)handle;
+    ldbm_seq_in in;
+    ldbm_seq_out now;
 
-    *flags = (out->state & 15) | (out->locked << 4) | (out->llr_en << 5) | (out->tr_en << 6) |
-             (out->foe_en << 7) | (out->cpr_en << 8) | ((out->mimo_mode & 3) << 9) | (out->mimo_init << 11) |
-             (out->scan_start << 12) | (out->scan_abort << 13) | (out->bank_req << 14) | (out->inc_reacq << 15) |
-             (out->ev_lock_lost << 16) | (out->ev_locked << 17) | (out->scan_host_done << 18);
-    *scan_est = out->scan_est & 0xffff;
+    seq_inputs(flags, power, clip, clip_width, tr_err, slip_x, slip_y, format_active, scan_est, &in);
+    ldbm_seq_follow(&seq->seq, &in, &now);
+    *expected_est = now.scan_est & 0xffff;
+    ldbm_seq_clock(&seq->seq, &seq->cfg, &in);
+    return pack_seq_out(&now);
 }
 
 void ldbm_dpi_free(void *handle)

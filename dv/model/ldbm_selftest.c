@@ -911,23 +911,31 @@ static void test_seq(void)
     expect(seq.out.state == LDBM_SEQ_IDLE && !seq.out.tr_en && seq.out.mimo_mode == 0 && !seq.out.inc_reacq,
            "AUTO clear returns to IDLE");
 
-    /* a host scan in manual mode ends with scan_host_done */
-    seq_in.host_scan_start = 1;
-    seq_run(&seq, &cfg, 1);
-    seq_in.host_scan_start = 0;
-    expect(seq.out.scan_start && seq.out.state == LDBM_SEQ_IDLE, "START passes to the scan in manual mode");
-    seq_run(&seq, &cfg, 30);
-    seq_in.scan_done = 1;
-    seq_run(&seq, &cfg, 1);
-    seq_in.scan_done = 0;
-    expect(seq.out.scan_host_done && !seq.out.bank_req, "the host scan ends with scan_host_done");
-    seq_run(&seq, &cfg, 1);
-    expect(!seq.out.scan_host_done, "scan_host_done is one clock");
-    seq_in.auto_mode = 1;
-    seq_in.host_scan_start = 1;
-    seq_run(&seq, &cfg, 1);
-    seq_in.host_scan_start = 0;
-    expect(!seq.out.scan_start && seq.out.state == LDBM_SEQ_SIGNAL_DETECT, "START is ignored in automatic mode");
+    /* a host scan in manual mode: START and done pass in their own clock */
+    {
+        ldbm_seq_out now;
+
+        seq_in.host_scan_start = 1;
+        ldbm_seq_follow(&seq, &seq_in, &now);
+        expect(now.scan_start && now.state == LDBM_SEQ_IDLE, "START passes to the scan in manual mode");
+        seq_run(&seq, &cfg, 1);
+        seq_in.host_scan_start = 0;
+        seq_run(&seq, &cfg, 30);
+        seq_in.scan_done = 1;
+        ldbm_seq_follow(&seq, &seq_in, &now);
+        expect(now.scan_host_done && !now.bank_req, "the host scan ends with scan_host_done");
+        seq_run(&seq, &cfg, 1);
+        seq_in.scan_done = 0;
+        ldbm_seq_follow(&seq, &seq_in, &now);
+        expect(!now.scan_host_done, "scan_host_done is one clock");
+        seq_in.auto_mode = 1;
+        seq_in.host_scan_start = 1;
+        ldbm_seq_follow(&seq, &seq_in, &now);
+        expect(!now.scan_start, "START is ignored in automatic mode");
+        seq_run(&seq, &cfg, 1);
+        seq_in.host_scan_start = 0;
+    }
+    expect(seq.out.state == LDBM_SEQ_SIGNAL_DETECT && !seq.out.scan_start, "START is ignored in automatic mode");
 }
 
 int ldbm_selftest(void)

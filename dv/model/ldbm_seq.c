@@ -100,7 +100,6 @@ void ldbm_seq_clock(ldbm_seq *seq, const ldbm_seq_cfg *cfg, const ldbm_seq_in *i
     int reacq = 0;
     int lock_lost = 0;
     int abort;
-    int host_done;
     int k;
 
     /* decision in priority order */
@@ -160,7 +159,6 @@ void ldbm_seq_clock(ldbm_seq *seq, const ldbm_seq_cfg *cfg, const ldbm_seq_in *i
         }
     }
     abort = state == LDBM_SEQ_CD_SCAN && next != LDBM_SEQ_CD_SCAN && !seq->scan_finished;
-    host_done = in->scan_done && seq->host_scan;
 
     /* count registers take this clock */
     if (clip_valid) {
@@ -206,7 +204,7 @@ void ldbm_seq_clock(ldbm_seq *seq, const ldbm_seq_cfg *cfg, const ldbm_seq_in *i
         seq->scan_est = in->scan_est;
         seq->bank_wait = 1;
     }
-    if (state == LDBM_SEQ_IDLE && !in->auto_mode && in->host_scan_start)
+    if (!in->auto_mode && in->host_scan_start)
         seq->host_scan = 1;
 
     if (next != state || reenter)
@@ -215,16 +213,22 @@ void ldbm_seq_clock(ldbm_seq *seq, const ldbm_seq_cfg *cfg, const ldbm_seq_in *i
         seq->host_scan = 0;
 
     /* registered outputs of the next clock */
-    seq->out.scan_start = (seq->state == LDBM_SEQ_CD_SCAN && (next != state || reenter)) ||
-                          (state == LDBM_SEQ_IDLE && !in->auto_mode && in->host_scan_start);
+    seq->out.scan_start = seq->state == LDBM_SEQ_CD_SCAN && (next != state || reenter);
     seq->out.mimo_init = seq->state == LDBM_SEQ_CMA && (next != state || reenter);
     seq->out.ev_locked = seq->state == LDBM_SEQ_LOCKED && (next != state || reenter);
     seq->out.scan_abort = abort;
     seq->out.inc_reacq = reacq;
     seq->out.ev_lock_lost = lock_lost;
-    seq->out.scan_host_done = host_done;
     fields_of(seq->state, &seq->out);
     seq->out.state = seq->state;
     seq->out.scan_est = seq->scan_est;
     seq->out.bank_req = seq->state == LDBM_SEQ_CD_SCAN && seq->bank_wait;
+}
+
+/* outputs that follow inputs of the same clock: a host START in manual mode and the done of its scan */
+void ldbm_seq_follow(const ldbm_seq *seq, const ldbm_seq_in *in, ldbm_seq_out *out)
+{
+    *out = seq->out;
+    out->scan_start |= !in->auto_mode && in->host_scan_start;
+    out->scan_host_done = in->scan_done && seq->host_scan;
 }
