@@ -5,21 +5,18 @@ top=$1 lanes=$2 flist=$3 sdc=$4 out=$5
 shift 5
 macros="$*"
 
-platform=$FLOW_HOME/platforms/asap7
-lib_dir=$platform/lib/NLDM
+here=$(cd "$(dirname "$0")" && pwd)
+# shellcheck source=tools/libs.sh
+source "$here/libs.sh"
 threads=${SYN_THREADS:-$(nproc)}
 
-# slow corner, regular threshold, as the platform lists WC_NLDM_LIB_FILES
-libs="$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
-$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
-$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
-$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
-
-# macro views go last because the first library sets the time unit
-for macro in $macros; do
+# units built apart stay black boxes here and are timed from their own models
+boxes=${SYN_BOXES:-}
+libs="$corner_libs
+$(macro_libs $macros)"
+for lib in ${SYN_BOX_LIBS:-}; do
   libs="$libs
-$lib_dir/$macro.lib"
+$lib"
 done
 for lib in $libs; do
   [ -f "$lib" ] || { echo "synth: missing library $lib" >&2; exit 2; }
@@ -33,7 +30,7 @@ rm -f "$out"/{netlist.v,timing.txt,worst_path.txt,cells.txt,result.txt,synth.log
 
 cat > "$out/synth.tcl" <<'EOF'
 lassign $argv top lanes flist sdc out threads
-set libs [split [string trim $::env(SYN_LIBS)] "\n"]
+set libs [regexp -all -inline {\S+} $::env(SYN_LIBS)]
 set dont_use [string trim $::env(SYN_DONT_USE)]
 
 proc read_file_list {path} {
@@ -72,7 +69,12 @@ set_dont_use $dont_use
 set_thread_count $threads
 set_design_rules -same_polarity
 
-set read_args [list -top $top -parameter LANES=$lanes]
+# SYN_PARAMETERS, where given, takes the place of LANES, for a module that has no LANES
+set read_args [list -top $top]
+set parameters [string trim $::env(SYN_PARAMETERS)]
+if {$parameters eq ""} { set parameters [list LANES=$lanes] }
+foreach parameter $parameters { lappend read_args -parameter $parameter }
+foreach box [string trim $::env(SYN_BOXES)] { lappend read_args -blackbox $box }
 foreach dir $include_dirs { lappend read_args -include $dir }
 read_rtl {*}$read_args $sources
 read_sdc $sdc
@@ -87,7 +89,7 @@ report_checks -path_count 1 >> $out/worst_path.txt
 EOF
 
 set +e
-SYN_LIBS="$libs" SYN_DONT_USE="$dont_use" \
+SYN_LIBS="$libs" SYN_DONT_USE="$dont_use" SYN_BOXES="$boxes" SYN_PARAMETERS="${SYN_PARAMETERS:-}" \
   gatesyn --run-record "$out/run.json" "$out/synth.tcl" "$top" "$lanes" "$flist" "$sdc" "$out" "$threads" \
   > "$out/synth.log" 2>&1
 status=$?
@@ -108,10 +110,14 @@ if [[ $estimate =~ is\ met\ with\ ([0-9]+)\ ps\ to\ spare ]]; then
   wns=${BASH_REMATCH[1]}
 elif [[ $estimate =~ is\ missed\ by\ ([0-9]+)\ ps ]]; then
   wns=-${BASH_REMATCH[1]}
+elif [[ -n ${SYN_BOXES:-} && $estimate =~ no\ timed\ path\ has\ logic ]]; then
+  # only wires between black boxes, which the caller times from their models
+  wns=none
 else
   wns=
 fi
 latest=$(grep -m1 '\[FLOW-046\]' "$out/synth.log" || true)
+[[ $wns == none ]] && latest="latest path runs from none to none"
 start=$(sed -n 's/.*latest path runs from \([^ ]*\) to .*/\1/p' <<< "$latest")
 end=$(sed -n 's/.*latest path runs from [^ ]* to \([^ ,;]*\).*/\1/p' <<< "$latest")
 
