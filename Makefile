@@ -1,4 +1,4 @@
-LANES ?= 64
+LANES ?= 256
 BUILD ?= build
 T ?=
 

@@ -8,10 +8,31 @@ SYN_UNITS := ldb_regs:256 ldb_ingress:16 ldb_fft:16 ldb_ifft:16 ldb_cd_bulk:16 l
              ldb_dbp_section:16 ldb_mimo_eq:16 ldb_foe:16 ldb_foe:64 ldb_cpr:16 ldb_demap:16 \
              ldb_llr_pack:16
 
+# The top is built from blocks, children first. A block named with children keeps them
+# as instances timed from their models, so each repeated part is synthesized once.
+SYN_TREE := ldb_regs \
+            ldb_ing_stats ldb_ing_skew ldb_ing_iq ldb_ingress:ldb_ing_stats,ldb_ing_skew,ldb_ing_iq \
+            ldb_fft ldb_ifft ldb_cd_bulk:ldb_fft,ldb_ifft \
+            ldb_timing \
+            ldb_dbp_nl ldb_dbp_fir ldb_dbp_chain:ldb_dbp_nl,ldb_dbp_fir \
+            ldb_mimo_sym ldb_mimo_grad ldb_mimo_eq:ldb_mimo_sym,ldb_mimo_grad \
+            ldb_foe \
+            ldb_cpr_est ldb_cpr:ldb_cpr_est \
+            ldb_demap ldb_llr_pack \
+            ldb_top:ldb_regs,ldb_ingress,ldb_cd_bulk,ldb_timing,ldb_dbp_chain,ldb_mimo_eq,ldb_foe,ldb_cpr,ldb_demap,ldb_llr_pack
+
+# inter-unit paths reported on their own: the decision-directed error from the CPR to the MIMO
+export SYN_TOP_THROUGH := u_cpr/cpr_err_*
+
 .PHONY: synth synth-units
 
+ifeq ($(UNIT),ldb_top)
+synth:
+	@syn/assemble.sh $(SYN_HOOK) $(STA_HOOK) $(LANES) $(SYN_DIR)/ldb_top_l$(LANES) "$(SYN_TREE)" -- $(SYN_MACROS)
+else
 synth:
 	@syn/run_unit.sh $(SYN_HOOK) $(UNIT) $(LANES) $(SYN_DIR)/$(UNIT)_l$(LANES) $(SYN_MACROS)
+endif
 
 # every unit runs, and the target fails afterwards if any of them failed
 synth-units:
