@@ -9,7 +9,7 @@ LINT_LANES := 64 256
 VERILATOR_LINT := verilator --lint-only -Wall --top-module ldb_top
 SLANG := slang --top ldb_top -q
 
-.PHONY: all check lint cases pyselftest test elab sweep dbp-gain accuracy clean
+.PHONY: all check lint cases test-cases pyselftest test elab sweep dbp-gain accuracy clean
 
 # test inputs are generated into build/cases, never kept in git
 CASE_GENERATORS := $(sort $(wildcard dv/*/gen_*.py))
@@ -26,11 +26,16 @@ lint-%:
 cases:
 	@for g in $(CASE_GENERATORS); do python3 $$g >/dev/null || { echo "case generator $$g failed"; exit 1; }; done
 
+# one test needs only the generators in the folder of its file list
+TEST_FOLDER = $(dir $(word 2,$(shell awk '$$1 == "$(T)"' dv/tests.list)))
+test-cases:
+	@for g in $(wildcard $(TEST_FOLDER)gen_*.py); do python3 $$g >/dev/null || { echo "case generator $$g failed"; exit 1; }; done
+
 pyselftest:
 	@python3 dv/py/selftest.py
 	@python3 dv/regs/check_regmap.py
 
-test: cases $(if $(T),,pyselftest)
+test: $(if $(T),test-cases,cases pyselftest)
 	@dv/run_tests.sh $(SIM_HOOK) $(BUILD)/test $(T)
 
 # the CI entry: everything in parallel, the test summary repeated last
