@@ -9,7 +9,7 @@ LINT_LANES := 64 256
 VERILATOR_LINT := verilator --lint-only -Wall --top-module ldb_top
 SLANG := slang --top ldb_top -q
 
-.PHONY: all check lint cases test-cases pyselftest test elab sweep dbp-gain accuracy clean
+.PHONY: all check lint cases test-cases pyselftest test elab mutants sweep dbp-gain accuracy clean
 
 # test inputs are generated into build/cases, never kept in git
 CASE_GENERATORS := $(sort $(wildcard dv/*/gen_*.py))
@@ -38,9 +38,14 @@ pyselftest:
 test: $(if $(T),test-cases,cases pyselftest)
 	@dv/run_tests.sh $(SIM_HOOK) $(BUILD)/test $(T)
 
-# the CI entry: everything in parallel, the test summary repeated last
-check: lint elab test
+# the CI entry: everything in parallel, the test and mutant summaries repeated last
+check: lint elab test mutants
 	@tail -n 1 $(BUILD)/test/summary.txt
+	@tail -n 1 $(BUILD)/mutants/summary.txt
+
+# deliberate test bugs of dv/mutants/table; ALL=1 also runs the units being rebuilt
+mutants: cases
+	@dv/mutants/run.sh $(SIM_HOOK) $(BUILD)/mutants $(if $(ALL),all,ci)
 
 elab:
 	@for l in $(LINT_LANES); do \
