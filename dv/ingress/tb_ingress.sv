@@ -97,6 +97,7 @@ module tb_ingress #(
   integer cycle = 0;
   integer checks = 0;
   integer out_checks = 0;
+  integer idle_checks = 0;
   integer clip_checks = 0;
   integer power_checks = 0;
   integer errors = 0;
@@ -167,6 +168,10 @@ module tb_ingress #(
              ));
       out_checks = out_checks + 1;
       out_index  = out_index + 1;
+    end else begin
+      // the token belongs to a valid word, so it is never seen alone
+      if (token_out) fail("token without a valid word");
+      idle_checks = idle_checks + 1;
     end
     if (rst_n) reset_held = 1'b0;
   end
@@ -329,7 +334,7 @@ module tb_ingress #(
       fail($sformatf("iq x readback %h, expected %h", iq_x, final_mem[0][91:64]));
     if (iq_y !== final_mem[0][123:96])
       fail($sformatf("iq y readback %h, expected %h", iq_y, final_mem[0][123:96]));
-    checks = out_checks + clip_checks + power_checks + 3;
+    checks = out_checks + idle_checks + clip_checks + power_checks + 3;
 
     if (errors != 0) $fatal(1, "%s: %0d errors", test_name, errors);
     $display("PASS %s checks=%0d", test_name, checks);
