@@ -17,11 +17,15 @@ failed=()
 
 block_dir() { echo "$out/blocks/$1"; }
 
+# a block is rebuilt when a file that it reads, or a script that builds it, has changed
 fresh() {
-  local dir=$1 child
-  shift
+  local dir=$1 module=$2 child file
+  shift 2
   [ -f "$dir/done" ] || return 1
-  [ -z "$(find rtl syn tools -type f -newer "$dir/done" -print -quit)" ] || return 1
+  for file in $(python3 syn/sources.py "$module" "$@") syn/ldb.sdc syn/port_model.py \
+    "$syn_hook" "$sta_hook" "$(dirname "$syn_hook")"/*.sh; do
+    [ "$file" -nt "$dir/done" ] && return 1
+  done
   for child in "$@"; do
     [ "$(block_dir "$child")/done" -ot "$dir/done" ] || return 1
   done
@@ -50,7 +54,7 @@ for entry in $tree; do
     continue
   fi
 
-  if fresh "$dir" "${children[@]}"; then
+  if fresh "$dir" "$module" "${children[@]}"; then
     echo "synth $module LANES=$lanes up to date"
   else
     rm -f "$dir/done"
