@@ -7,10 +7,9 @@ include syn/synth.mk
 
 LINT_LANES := 64 256
 space := $(subst ,, )
-VERILATOR_LINT := verilator --lint-only -Wall --top-module ldb_top
 SLANG := slang --top ldb_top -q
 
-.PHONY: all check lint lint-256 cases test-cases pyselftest test elab mutants sweep dbp-gain accuracy clean
+.PHONY: all check lint cases test-cases pyselftest test elab mutants sweep dbp-gain accuracy clean
 
 # test inputs are generated into build/cases, never kept in git
 CASE_GENERATORS := $(sort $(wildcard dv/*/gen_*.py))
@@ -19,31 +18,30 @@ all: check
 
 lint: $(addprefix lint-,$(LINT_LANES))
 
-lint-%:
-	@echo "lint LANES=$*"
-	@$(VERILATOR_LINT) -f rtl/ldb_l$*.f rtl/lint_waivers.vlt
-	@$(SLANG) -f rtl/ldb_l$*.f
-
-# The shipped build is linted in parts, so that make -j spreads it over the cores. Each part
-# is linted at LANES = 256 with port-only copies of the parts below it, which keeps every
-# connection check between them, and every part is linted itself.
+# Each width is linted in parts, so that make -j spreads the work over the cores. Each part
+# is linted with port-only copies of the parts below it, which keeps every connection check
+# between them, and every part is linted whole on its own.
 LINT_BOXES_ldb_top := ldb_regs ldb_ingress ldb_cd_bulk ldb_timing ldb_dbp_chain ldb_mimo_eq ldb_foe \
                       ldb_cpr ldb_demap ldb_llr_pack
 LINT_BOXES_ldb_cd_bulk := ldb_fft ldb_ifft
 LINT_BOXES_ldb_dbp_chain := ldb_dbp_nl ldb_dbp_fir
 LINT_PARTS := ldb_top $(LINT_BOXES_ldb_top) $(LINT_BOXES_ldb_cd_bulk) $(LINT_BOXES_ldb_dbp_chain)
 
-lint-256: $(addprefix lint-256-,$(LINT_PARTS))
-	@$(SLANG) -f rtl/ldb_l256.f
+lint-%: $(addprefix lint-%-,$(LINT_PARTS))
+	@$(SLANG) -f rtl/ldb_l$*.f
 
-lint-256-%:
-	@echo "lint LANES=256 $*"
-	@mkdir -p $(BUILD)/lint/$*
-	@python3 .ci/lint_stubs.py $(BUILD)/lint/$* $(LINT_BOXES_$*)
-	@grep -vE '^ *rtl/($(subst $(space),|,$(or $(LINT_BOXES_$*),none)))\.v *$$' rtl/ldb.f > $(BUILD)/lint/$*/part.f
-	@ls $(BUILD)/lint/$*/*.v >> $(BUILD)/lint/$*/part.f 2>/dev/null || true
-	@verilator --lint-only -Wall --top-module $* -f $(BUILD)/lint/$*/part.f -y rtl/macros -GLANES=256 \
-	  rtl/lint_waivers.vlt $(BUILD)/lint/$*/waivers.vlt
+define LINT_PART
+lint-$(1)-%:
+	@echo "lint LANES=$(1) $$*"
+	@mkdir -p $(BUILD)/lint/l$(1)/$$*
+	@python3 .ci/lint_stubs.py $(BUILD)/lint/l$(1)/$$* $$(LINT_BOXES_$$*)
+	@grep -vE '^ *rtl/($$(subst $$(space),|,$$(or $$(LINT_BOXES_$$*),none)))\.v *$$$$' rtl/ldb.f \
+	  > $(BUILD)/lint/l$(1)/$$*/part.f
+	@ls $(BUILD)/lint/l$(1)/$$*/*.v >> $(BUILD)/lint/l$(1)/$$*/part.f 2>/dev/null || true
+	@verilator --lint-only -Wall --top-module $$* -f $(BUILD)/lint/l$(1)/$$*/part.f -y rtl/macros \
+	  -GLANES=$(1) rtl/lint_waivers.vlt $(BUILD)/lint/l$(1)/$$*/waivers.vlt
+endef
+$(foreach lanes,$(LINT_LANES),$(eval $(call LINT_PART,$(lanes))))
 
 cases:
 	@for g in $(CASE_GENERATORS); do python3 $$g >/dev/null || { echo "case generator $$g failed"; exit 1; }; done
