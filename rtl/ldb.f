@@ -41,6 +41,7 @@ rtl/ldb_cd_scan_corr.v
 rtl/ldb_cd_scan.v
 rtl/ldb_dbp_nl.v
 rtl/ldb_dbp_fir.v
+rtl/ldb_dbp_section.v
 rtl/ldb_dbp_chain.v
 rtl/ldb_mimo_tree.v
 rtl/ldb_mimo_sym.v
