@@ -58,8 +58,9 @@ known-issues list in the README carries it.
      - high
      - Test the determinant of the 2x2 tap-sum matrix against a fraction of
        its row energies, which does not depend on the delay.
-     - Planned with the CMA singularity restart: zero-lag and one-symbol
-       delayed singular starts.
+     - ``mimo_sing0`` and ``mimo_sing1`` (zero-lag and one-symbol delayed
+       singular starts, each restarted and separated), ``top_sing0`` and
+       ``top_sing1`` in the chain.
    * - R5
      - The decision-directed error returned with the same rotation as the
        derotator leaves a residual of twice the phase, and LMS diverges.
@@ -147,7 +148,8 @@ known-issues list in the README carries it.
      - A tap-centering shift misapplies updates still in flight.
      - low
      - Updates in flight are discarded at a shift.
-     - Planned with tap centering.
+     - ``mimo_centre_late`` and ``mimo_centre_early``, compared word by word
+       with the discards, and the hold-off checked by ``ldb_mimo_chk``.
    * - D1
      - In 64QAM, first phases cover a quarter turn, so a window across the
        ±45° wrap sums z·â* of +45° and −45° groups. The refined phase walks
