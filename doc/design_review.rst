@@ -59,8 +59,9 @@ known-issues list in the README carries it.
      - Test the determinant of the 2x2 tap-sum matrix against a fraction of
        its row energies, which does not depend on the delay.
      - ``mimo_sing0`` and ``mimo_sing1`` (zero-lag and one-symbol delayed
-       singular starts, each restarted and separated), ``top_sing0`` and
-       ``top_sing1`` in the chain.
+       singular starts, each restarted and separated) and ``top_sing0`` in
+       the chain. ``top_sing1`` takes its restart but is a known failure,
+       because that channel is not acquired from the centre spike either.
    * - R5
      - The decision-directed error returned with the same rotation as the
        derotator leaves a residual of twice the phase, and LMS diverges.
