@@ -94,6 +94,7 @@ module ldb_seq #(
   reg scan_waiting;
   reg scan_host;
   reg seq_start;
+  reg host_start;
   reg [CLIP_DELAY-1:0] clip_word;
 
   // signal presence
@@ -264,6 +265,7 @@ module ldb_seq #(
       seq_mimo_mode <= MIMO_MODE_HOLD;
       seq_mimo_init <= 1'b0;
       seq_start     <= 1'b0;
+      host_start    <= 1'b0;
       scan_abort    <= 1'b0;
       inc_reacq     <= 1'b0;
       ev_lock_lost  <= 1'b0;
@@ -278,6 +280,7 @@ module ldb_seq #(
           (next_state == ST_CMA || next_state == ST_FREQ) ? MIMO_MODE_CMA : MIMO_MODE_HOLD;
       seq_mimo_init <= enter && (next_state == ST_CMA);
       seq_start <= enter && (next_state == ST_SCAN);
+      host_start <= (state == ST_IDLE) && !cfg_ctrl_auto && host_scan_start;
       scan_abort <= enter && (state == ST_SCAN) && (scan_waiting || seq_start);
       inc_reacq <= count_reacq;
       ev_lock_lost <= lost;
@@ -296,20 +299,20 @@ module ldb_seq #(
       if (seq_start) scan_waiting <= 1'b1;
       else if (scan_done || scan_abort) scan_waiting <= 1'b0;
 
-      if (seq_start) scan_host <= 1'b0;
-      else if (host_scan_start && !cfg_ctrl_auto) scan_host <= 1'b1;
-      else if (scan_done) scan_host <= 1'b0;
+      if (enter && next_state == ST_SCAN) scan_host <= 1'b0;
+      else if (state == ST_IDLE && !cfg_ctrl_auto && host_scan_start) scan_host <= 1'b1;
 
+      // the request is raised only while the sequencer stays in CD_SCAN
       if (scan_done && scan_waiting && state == ST_SCAN) begin
         seq_scan_est <= scan_est;
-        seq_bank_req <= 1'b1;
-      end else if (regs_bank_done || state != ST_SCAN) begin
+        seq_bank_req <= (next_state == ST_SCAN) && !enter;
+      end else if (regs_bank_done || next_state != ST_SCAN || enter) begin
         seq_bank_req <= 1'b0;
       end
     end
   end
 
-  assign scan_start = cfg_ctrl_auto ? seq_start : host_scan_start;
+  assign scan_start = seq_start || host_start;
   assign scan_host_done = scan_done && scan_host;
   assign st_seq_state = state;
   assign st_locked = (state == ST_LOCKED);

@@ -100,11 +100,12 @@ Leaving CD_SCAN before ``scan_done`` pulses ``scan_abort`` in the first clock
 of the next state. ``inc_reacq`` and ``ev_lock_lost`` also pulse in the first
 clock of the state that follows the time-out or the loss.
 
-In manual mode ``scan_start`` follows the SCAN_CTRL.START write pulse
-(``host_scan_start``), and the sequencer marks that scan as the host's. Its
-``scan_done`` then pulses ``scan_host_done``, which loads the host SCAN_EST.
-A scan started by the sequencer clears the mark. In automatic mode the START
-write is ignored.
+A SCAN_CTRL.START write pulse (``host_scan_start``) in a clock in which the
+sequencer is in IDLE and CTRL.AUTO is clear gives ``scan_start`` in the next
+clock, and the sequencer marks that scan as the host's at the same edge.
+``scan_host_done`` is ``scan_done`` while the mark is set, in the same clock,
+and it loads the host SCAN_EST. The mark is cleared at the edge at which the
+sequencer enters CD_SCAN. In automatic mode the START write is ignored.
 
 Effective fields
 ----------------
@@ -175,8 +176,11 @@ Scan estimate and bulk dispersion
 
 At ``scan_done`` in CD_SCAN the sequencer loads its SCAN_EST with
 ``scan_est`` at the edge that ends that clock, and from the next clock it
-holds ``seq_bank_req`` high until ``regs_bank_done``. The sequencer's
-SCAN_EST is zero after reset and changes only there.
+holds ``seq_bank_req`` high until ``regs_bank_done``. The request is high
+only while the sequencer is in CD_SCAN, so a ``scan_done`` in the clock of a
+decision to leave CD_SCAN loads SCAN_EST and raises no request, and leaving
+CD_SCAN drops the request in the first clock of the next state. The
+sequencer's SCAN_EST is zero after reset and changes only there.
 
 The register block takes the bank request in a clock in which no commit is
 pending or in flight and no COMMIT write is accepted. A bank update then
@@ -229,7 +233,9 @@ In LOCKED each of these causes is a loss of lock:
    * - Slip rate
      - The slips (``inc_slip_x`` plus ``inc_slip_y``) counted since the
        start of the current window of 65,536 valid words exceed
-       SEQ_SLIP_MAX. The first window starts with LOCKED.
+       SEQ_SLIP_MAX. The first window starts with LOCKED. In the clock of
+       the last valid word of a window the count restarts with the slips of
+       that clock, and the count stops growing at 2^16.
    * - Timing error
      - 16 consecutive block samples (taken as for the timing count) with
        \|TR_ERR\| above SEQ_TR_ERR_MAX.

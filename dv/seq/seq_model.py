@@ -44,13 +44,14 @@ class Sequencer:
         self.host = False
         self.est = 0
         self.bank_req = 0
-        self.pulses = dict(scan_start=0, scan_abort=0, mimo_init=0, reacq=0, lock_lost=0, ev_locked=0)
+        self.pulses = dict(scan_start=0, host_start=0, scan_abort=0, mimo_init=0, reacq=0, lock_lost=0,
+                           ev_locked=0)
         self.fields = FIELDS[IDLE]
 
     def outputs(self, inp):
         """Outputs in the current clock (registered values and the few combinational ones)."""
         tr, mode, foe, cpr, llr = self.fields
-        scan_start = self.pulses["scan_start"] if inp["auto"] else inp["host_start"]
+        scan_start = int(self.pulses["scan_start"] or self.pulses["host_start"])
         return dict(scan_start=scan_start, scan_abort=self.pulses["scan_abort"],
                     scan_host_done=int(inp["scan_done"] and self.host), bank_req=self.bank_req, llr_en=llr,
                     tr_en=tr, foe_en=foe, cpr_en=cpr, mimo_mode=mode, mimo_init=self.pulses["mimo_init"],
@@ -139,20 +140,20 @@ class Sequencer:
             self.waiting = True
         elif inp["scan_done"] or self.pulses["scan_abort"]:
             self.waiting = False
-        if self.pulses["scan_start"]:
+        if enter and nxt == SCAN:
             self.host = False
-        elif inp["host_start"] and not inp["auto"]:
+        elif self.state == IDLE and inp["host_start"] and not inp["auto"]:
             self.host = True
-        elif inp["scan_done"]:
-            self.host = False
+        stays = nxt == SCAN and not enter
         if inp["scan_done"] and self.waiting_before and self.state == SCAN:
             self.est = signed16(inp["scan_est"])
-            self.bank_req = 1
-        elif inp["bank_done"] or self.state != SCAN:
+            self.bank_req = int(stays)
+        elif inp["bank_done"] or not stays:
             self.bank_req = 0
 
         # entry pulses and fields registered with the next state
         self.pulses = dict(scan_start=int(enter and nxt == SCAN),
+                           host_start=int(self.state == IDLE and not inp["auto"] and inp["host_start"]),
                            scan_abort=int(enter and self.state == SCAN
                                           and (self.waiting_before or started)),
                            mimo_init=int(enter and nxt == CMA), reacq=int(reacq), lock_lost=int(lost),
