@@ -44,7 +44,7 @@ holds from clock t + 1.
      - SEQ_TO_SCAN
    * - TIMING_LOCK
      - 3
-     - the timing count reaches 64
+     - a full timing window with its sum at most 32·SEQ_TR_ERR_MAX
      - CMA
      - SEQ_TO_TIMING
    * - CMA
@@ -79,9 +79,13 @@ The counts of the exit conditions are as follows.
   and is cleared in any clock in which it is not. The signal is present
   when STATUS.LOS is clear and at least one lane of ING_POWER is at or
   above ING_LOS.THRESH.
-- The timing count is taken once per block, in each clock in which
-  ``cdb_bin_valid`` is high with ``cdb_bin_half`` high. It increments when
-  2·|TR_ERR| is at most SEQ_TR_ERR_MAX and is cleared otherwise.
+- The timing window is taken once per block, in each clock in which
+  ``cdb_bin_valid`` is high with ``cdb_bin_half`` high (a block sample).
+  A block sample adds |TR_ERR| to the window sum and increments the window
+  count. A sample that finds the count at 64 starts a new window with its
+  own value (count 1). The test passes in a clock in which the count is 64
+  and the sum is at most 32·SEQ_TR_ERR_MAX, which is a mean |TR_ERR| of at
+  most SEQ_TR_ERR_MAX/2 over 64 blocks.
 - The CMA and DD dwell counts restart from zero in a clock with
   ``inc_cma_restart`` (CMA), or with a nonzero ``inc_slip_x`` or
   ``inc_slip_y`` or the SNR-low input (DD).
@@ -237,7 +241,7 @@ In LOCKED each of these causes is a loss of lock:
        the last valid word of a window the count restarts with the slips of
        that clock, and the count stops growing at 2^16.
    * - Timing error
-     - 16 consecutive block samples (taken as for the timing count) with
+     - 16 consecutive block samples (taken as for the timing window) with
        \|TR_ERR\| above SEQ_TR_ERR_MAX.
    * - Low SNR
      - The SNR-low input ``pmon_snr_low`` is high.
