@@ -87,6 +87,7 @@ module ldb_seq #(
   reg [19:0] dwell;
   reg [7:0] signal_count;
   reg [6:0] timing_count;
+  reg [20:0] timing_sum;
   reg [4:0] clip_run;
   reg [4:0] tr_run;
   reg [15:0] slip_window;
@@ -108,7 +109,8 @@ module ldb_seq #(
   // timing error once per block
   wire block_sample = scan_bin_valid && scan_bin_half;
   wire [15:0] tr_err_abs = st_tr_err[15] ? (~st_tr_err + 16'd1) : st_tr_err;
-  wire tr_err_small = ({tr_err_abs, 1'b0} <= {1'b0, cfg_seq_tr_err_max});
+  wire timing_full = (timing_count == TIMING_BLOCKS);
+  wire timing_good = timing_full && (timing_sum <= {cfg_seq_tr_err_max, 5'd0});
   wire tr_err_large = (tr_err_abs > cfg_seq_tr_err_max);
 
   // clip totals arrive log2(L) + 1 clocks after their word
@@ -187,7 +189,7 @@ module ldb_seq #(
       case (state)
         ST_SIGNAL: if (signal_count == SIGNAL_WORDS) next_state = ST_SCAN;
         ST_SCAN:   if (regs_bank_done) next_state = ST_TIMING;
-        ST_TIMING: if (timing_count == TIMING_BLOCKS) next_state = ST_CMA;
+        ST_TIMING: if (timing_good) next_state = ST_CMA;
         ST_CMA:    if (dwell == CMA_WORDS) next_state = ST_FREQ;
         ST_FREQ:   if (dwell == freq_words) next_state = wide_format ? ST_RADIUS : ST_DD;
         ST_RADIUS: if (dwell == RADIUS_WORDS) next_state = ST_DD;
@@ -206,6 +208,7 @@ module ldb_seq #(
       dwell        <= 20'd0;
       signal_count <= 8'd0;
       timing_count <= 7'd0;
+      timing_sum   <= 21'd0;
       clip_run     <= 5'd0;
       tr_run       <= 5'd0;
       slip_window  <= 16'd0;
@@ -220,6 +223,7 @@ module ldb_seq #(
         dwell        <= 20'd0;
         signal_count <= 8'd0;
         timing_count <= 7'd0;
+        timing_sum   <= 21'd0;
         clip_run     <= 5'd0;
         tr_run       <= 5'd0;
         slip_window  <= 16'd0;
@@ -235,8 +239,9 @@ module ldb_seq #(
         else if (adc_valid && signal_count != SIGNAL_WORDS) signal_count <= signal_count + 8'd1;
 
         if (block_sample) begin
-          if (!tr_err_small) timing_count <= 7'd0;
-          else if (timing_count != TIMING_BLOCKS) timing_count <= timing_count + 7'd1;
+          // a sample that finds a full window starts the next one
+          timing_count <= timing_full ? 7'd1 : timing_count + 7'd1;
+          timing_sum   <= (timing_full ? 21'd0 : timing_sum) + {6'd0, tr_err_abs[14:0]};
           if (!tr_err_large) tr_run <= 5'd0;
           else if (tr_run != TR_RUN) tr_run <= tr_run + 5'd1;
         end

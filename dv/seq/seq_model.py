@@ -35,6 +35,7 @@ class Sequencer:
         self.dwell = 0
         self.signal = 0
         self.timing = 0
+        self.timing_sum = 0
         self.clip_run = 0
         self.tr_run = 0
         self.window = 0
@@ -83,7 +84,7 @@ class Sequencer:
             nxt = SCAN
         elif state == SCAN and inp["bank_done"]:
             nxt = TIMING
-        elif state == TIMING and self.timing >= 64:
+        elif state == TIMING and self.timing == 64 and self.timing_sum <= 32 * inp["tr_err_max"]:
             nxt = CMA
         elif state == CMA and self.dwell == 4096:
             nxt = FREQ
@@ -101,7 +102,7 @@ class Sequencer:
 
         # counts of the current state
         if enter:
-            self.words = self.dwell = self.signal = self.timing = 0
+            self.words = self.dwell = self.signal = self.timing = self.timing_sum = 0
             self.clip_run = self.tr_run = self.window = self.slips = 0
         else:
             if inp["valid"]:
@@ -119,7 +120,10 @@ class Sequencer:
                 self.signal = min(self.signal + 1, 128)
             if inp["bin_valid"] and inp["bin_half"]:
                 error = abs(signed16(inp["tr_err"]))
-                self.timing = min(self.timing + 1, 64) if 2 * error <= inp["tr_err_max"] else 0
+                if self.timing == 64:
+                    self.timing, self.timing_sum = 1, error
+                else:
+                    self.timing, self.timing_sum = self.timing + 1, self.timing_sum + error
                 self.tr_run = min(self.tr_run + 1, 16) if error > inp["tr_err_max"] else 0
             if self.valid_history[-1]:
                 total = inp["clip_xi"] + inp["clip_xq"] + inp["clip_yi"] + inp["clip_yq"]
