@@ -205,6 +205,20 @@ because synthesis trades every picosecond to spare for area.
      - ``cfg_eff_llr_en``
      - ``held[0][114]``
      - ``make synth-units``
+   * - ``ldb_cd_scan``
+     - 16
+     - 69,569
+     - 15
+     - ``scan_band_y[65]``
+     - ``u_corr.gen_slot[1].gen_pol[1].prod_ri[30]``
+     - ``make synth UNIT=ldb_cd_scan LANES=16``
+   * - ``ldb_seq``
+     - 16
+     - 998
+     - 242
+     - ``cfg_seq_slip_max[1]``
+     - ``dwell[11]``
+     - ``make synth UNIT=ldb_seq LANES=16``
    * - ``ldb_timing``
      - 256
      - 259,333

@@ -6,7 +6,7 @@ SYN_MACROS := $(basename $(notdir $(wildcard rtl/macros/*.v)))
 # units of synth-units as module:lanes
 SYN_UNITS := ldb_regs:256 ldb_ingress:16 ldb_fft:16 ldb_ifft:16 ldb_cd_bulk:16 ldb_timing:16 \
              ldb_dbp_section:16 ldb_mimo_eq:16 ldb_foe:16 ldb_foe:64 ldb_cpr:16 ldb_demap:16 \
-             ldb_llr_pack:16
+             ldb_llr_pack:16 ldb_cd_scan:16 ldb_seq:16
 
 .PHONY: synth synth-units
 
