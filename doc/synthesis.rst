@@ -214,10 +214,10 @@ because synthesis trades every picosecond to spare for area.
      - ``make synth UNIT=ldb_cd_scan LANES=16``
    * - ``ldb_seq``
      - 16
-     - 998
-     - 242
+     - 1,095
+     - 365
      - ``cfg_seq_slip_max[1]``
-     - ``dwell[11]``
+     - ``state_words[11]``
      - ``make synth UNIT=ldb_seq LANES=16``
    * - ``ldb_timing``
      - 256
