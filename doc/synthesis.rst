@@ -61,11 +61,11 @@ A run is started from the repository root.
        Every unit is run, and the target fails at the end if any unit
        failed.
 
-The design is read from ``syn/synth.f``, which is ``rtl/ldb.f`` plus
-``syn/ldb_dbp_section.v``. That wrapper holds one back-propagation section
-(``ldb_dbp_nl`` followed by ``ldb_dbp_fir``), which ``ldb_dbp_chain``
-repeats six times. Each run writes its results into
-``build/syn/<module>_l<LANES>/``.
+The design is read from ``syn/synth.f``, which includes ``rtl/ldb.f``. One
+back-propagation section is the module ``ldb_dbp_section`` (``ldb_dbp_nl``
+followed by ``ldb_dbp_fir``), which ``ldb_dbp_chain`` instantiates six
+times, so a section is synthesized from the same RTL as the chain. Each run
+writes its results into ``build/syn/<module>_l<LANES>/``.
 
 .. list-table::
    :header-rows: 1
@@ -158,17 +158,17 @@ because synthesis trades every picosecond to spare for area.
      - ``make synth-units``
    * - ``ldb_dbp_section``
      - 16
-     - 522,508
-     - -1
-     - ``u_fir.g_lane[11].g_tap[1].x_ri_s3[2]``
-     - ``u_fir.g_lane[11].x_ri_s4[23]``
-     - ``make synth-units``
+     - 525,306
+     - 7
+     - ``u_fir.fir_coef_active[251]``
+     - ``u_fir.g_lane[0].g_tap[12].y_ii_s3[19]``
+     - ``make synth UNIT=ldb_dbp_section LANES=16``
    * - ``ldb_mimo_eq``
      - 16
-     - 1,285,538
-     - -31
-     - ``u_update.mup_row[371]``
-     - ``u_update.g_filter[0].g_tap[2].u_grad.g_sym[3].ri[24]``
+     - 1,344,308
+     - 6
+     - ``u_filter.g_sym[6].u_sym.g_out[0].u_tree_im.g_level[4].g_pair[0].total[0]``
+     - ``u_filter.g_sym[6].u_sym.g_out[0].u_tree_im.g_level[5].g_pair[0].total[29]``
      - ``make synth UNIT=ldb_mimo_eq LANES=16``
    * - ``ldb_foe``
      - 16
@@ -283,6 +283,12 @@ because synthesis trades every picosecond to spare for area.
      - ``held[0][834]``
      - ``make synth UNIT=ldb_llr_pack LANES=256``
 
+The dispersion FIR of a section adds its 13 tap products as two partial
+sums (taps 0 to 6 and 7 to 12) and joins them in the stage that forms the
+complex output, with no change of latency. The section missed the clock by
+1 ps at 16 lanes when one clock added all 13 products. The 64-lane row of
+``ldb_dbp_section`` was measured before that change.
+
 The carrier phase recovery with its 64QAM refinement has an area of
 59,109 µm² at 16 lanes and 243,203 µm² at 64 lanes, RAM macros included,
 with 67,840 and 274,684 registers (``make synth UNIT=ldb_cpr LANES=16`` and
@@ -298,34 +304,13 @@ a half minutes and 8 GB.
 Units that miss the clock
 -------------------------
 
-Each case gives the file, the path and the slack. The RTL is left as it is
-until its owner has changed it, and the slack figures will move with any
-change of the text.
+No unit of the table above misses the clock at the widths listed.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit and width
-     - Worst path
-     - Slack (ps)
-     - Cause and likely fix
-   * - ``ldb_mimo_eq`` at 16
-     - ``u_update.mup_row`` to ``u_update.g_filter[*].g_tap[*].u_grad.g_sym[*].ri``
-     - -31
-     - The error is selected on its way into the row register of
-       ``rtl/ldb_mimo_update.v``, and the tap mask is applied before the tap
-       copy in ``rtl/ldb_mimo_filter.v``. That took the miss from -280 ps
-       to -31 ps. What is left is the wire and fan-out from the row
-       register into the gradient products of ``ldb_mimo_grad``, which
-       synthesis builds with about 5 ps to spare at ideal inputs. A copy of
-       the row register per filter was tried and gave -69 ps.
-   * - ``ldb_dbp_section`` at 16
-     - ``u_fir.g_lane[11].g_tap[1].x_ri_s3`` to ``u_fir.g_lane[11].x_ri_s4``
-     - -1
-     - ``rtl/ldb_dbp_fir.v`` (lines 221 to 236) adds the 13 tap products in
-       one clock. At 64 lanes the same path meets the clock with 15 ps to
-       spare, so the margin is at the level of the scatter between runs.
-       Splitting the tap sum over two clocks would give it room.
+``ldb_mimo_eq`` at 16 lanes has 196,336 registers and a cell area of
+209,891 µm² (``make synth UNIT=ldb_mimo_eq LANES=16``). It met the clock
+once the gradient subtracted its ``e_re·s_im`` terms in the first sum level
+instead of negating the products. That change alone gave a worst slack of
+25 ps, before the tap checks and the radius-directed error were added.
 
 ``ldb_regs`` meets the clock, but its worst path is combinational from the
 APB address (``paddr``) to the read data (``prdata``) through the group
@@ -352,6 +337,10 @@ The following has not been run, and these gaps stand as known issues.
   units grow about linearly with LANES (one section takes 8 GB at 64
   lanes, and ``ldb_mimo_eq`` has 1.4 million cells at 16), so their
   full-width runs are expected to exceed one machine as well.
+* ``make synth UNIT=ldb_mimo_eq LANES=64`` ran out of memory under a
+  limit of 8 GB, so the equalizer has no figures at 64 lanes. Its tap copy
+  is split per group of 16 output symbols for the full width, which no run
+  has timed.
 * ``ldb_dbp_chain`` is timed through one section. Six sections in one run
   were not synthesized.
 * Hold is not timed in synthesis, and the netlists have been neither

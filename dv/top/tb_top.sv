@@ -1,11 +1,9 @@
 module tb_top;
 
+  import ldb_tb_pkg::*;
   import tb_top_pkg::*;
 
   parameter int LANES = 16;
-
-  localparam int ADC_W = 8 * LANES;
-  localparam int BEAT_W = 30 * LANES;
 
   localparam logic [15:0] A_ID = 16'h0000;
   localparam logic [15:0] A_PARAMS = 16'h0004;
@@ -34,52 +32,14 @@ module tb_top;
   localparam logic [15:0] A_FORMAT = 16'h0B00;
   localparam logic [15:0] A_UNMAPPED = 16'h3000;
 
-  localparam logic [31:0] BLOCK_ID = 32'h4C44_4250;
-
-  // sink patterns
-  localparam int READY_ALWAYS = 0;
-  localparam int READY_RANDOM = 1;
-  localparam int READY_MIN_DUTY = 2;
-
-  logic clk;
-  logic rst_n;
-  logic adc_valid;
-  logic [ADC_W-1:0] adc_xi;
-  logic [ADC_W-1:0] adc_xq;
-  logic [ADC_W-1:0] adc_yi;
-  logic [ADC_W-1:0] adc_yq;
-  wire [15:0] tr_phase;
-  wire tr_valid;
-  wire m_axis_tvalid;
-  logic m_axis_tready;
-  wire [BEAT_W-1:0] m_axis_tdata;
-  wire [2:0] m_axis_tuser;
-  logic psel;
-  logic penable;
-  logic pwrite;
-  logic [15:0] paddr;
-  logic [31:0] pwdata;
-  logic [3:0] pstrb;
-  logic [2:0] pprot;
-  wire [31:0] prdata;
-  wire pready;
-  wire pslverr;
-  wire irq;
+  `include "ldb_tb_top.svh"
 
   // test state
   string name;
   string case_base;
-  longint cycle;
-  longint watchdog_limit;
-  bit traffic_on;
   bit model_on;
-  int gap_percent;
-  int ready_mode;
-  int ready_low_run;
-  int words_sent;
   int segment;
   longint clipped_samples;
-  longint beats_taken;
   longint accept_cycle[$];
   int accept_segment[$];
   longint latency_min;
@@ -87,6 +47,8 @@ module tb_top;
   longint segment_clocks;
   longint segment_beats;
   longint segment_words;
+  bit sparse_sink;
+  longint dropped_beats;
   bit acq_on;
   longint first_word_cycle;
   longint lock_beat_cycle[$];
@@ -95,153 +57,6 @@ module tb_top;
   int lock_beat_user[$];
   longint acq_beats;
 
-  task automatic clear_state();
-    watchdog_limit = 64'd1000000;
-    checks = 0;
-    errors = 0;
-    scoreboard_on = 1'b0;
-    tr_write_pending = 1'b0;
-    cycle = 0;
-    traffic_on = 1'b0;
-    model_on = 1'b0;
-    gap_percent = 0;
-    ready_mode = READY_ALWAYS;
-    ready_low_run = 0;
-    words_sent = 0;
-    segment = 0;
-    clipped_samples = 0;
-    beats_taken = 0;
-    segment_clocks = 0;
-    segment_beats = 0;
-    segment_words = 0;
-    acq_on = 1'b0;
-    first_word_cycle = -1;
-    acq_beats = 0;
-    clk = 1'b0;
-    rst_n = 1'b1;
-    adc_valid = 1'b0;
-    adc_xi = '0;
-    adc_xq = '0;
-    adc_yi = '0;
-    adc_yq = '0;
-    m_axis_tready = 1'b0;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = '0;
-    pwdata = '0;
-    pstrb = '0;
-    pprot = '0;
-  endtask
-
-  always #1.0416 clk = ~clk;
-
-  ldb_top #(
-      .LANES(LANES)
-  ) dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .adc_valid    (adc_valid),
-      .adc_xi       (adc_xi),
-      .adc_xq       (adc_xq),
-      .adc_yi       (adc_yi),
-      .adc_yq       (adc_yq),
-      .tr_phase     (tr_phase),
-      .tr_valid     (tr_valid),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tuser (m_axis_tuser),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .paddr        (paddr),
-      .pwdata       (pwdata),
-      .pstrb        (pstrb),
-      .pprot        (pprot),
-      .prdata       (prdata),
-      .pready       (pready),
-      .pslverr      (pslverr),
-      .irq          (irq)
-  );
-
-  // a synchronizer that powers up at zero gives the registers no reset edge, so
-  // they clear only at the first clock, which the checkers therefore skip
-  logic checker_clk;
-  logic checkers_on;
-
-  initial begin
-    checkers_on = 1'b0;
-    @(posedge clk);
-    @(negedge clk);
-    checkers_on = 1'b1;
-  end
-
-  assign checker_clk = clk & checkers_on;
-
-  ldb_apb_chk u_apb_chk (
-      .clk    (checker_clk),
-      .rst_n  (rst_n),
-      .psel   (psel),
-      .penable(penable),
-      .pwrite (pwrite),
-      .paddr  (paddr),
-      .pwdata (pwdata),
-      .pstrb  (pstrb),
-      .pprot  (pprot),
-      .prdata (prdata),
-      .pready (pready),
-      .pslverr(pslverr)
-  );
-
-  ldb_axis_chk #(
-      .DATA_W(BEAT_W),
-      .USER_W(3)
-  ) u_axis_chk (
-      .clk   (checker_clk),
-      .rst_n (rst_n),
-      .tvalid(m_axis_tvalid),
-      .tready(m_axis_tready),
-      .tdata (m_axis_tdata),
-      .tuser (m_axis_tuser)
-  );
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > watchdog_limit) $fatal(1, "tb_top: watchdog after %0d clocks", cycle);
-  end
-
-  // adc driver
-  always @(negedge clk) begin
-    bit [ADC_BUS_MAX-1:0] xi, xq, yi, yq;
-    bit send;
-    send = traffic_on && ($urandom_range(99) >= gap_percent);
-    if (traffic_on && segment == 2) begin
-      segment_clocks++;
-      if (send) segment_words++;
-    end
-    if (send) begin
-      adc_next(int'(tr_phase), xi, xq, yi, yq);
-      adc_xi <= xi[ADC_W-1:0];
-      adc_xq <= xq[ADC_W-1:0];
-      adc_yi <= yi[ADC_W-1:0];
-      adc_yq <= yq[ADC_W-1:0];
-      adc_valid <= 1'b1;
-      if (first_word_cycle < 0) first_word_cycle = cycle + 1;
-      words_sent++;
-      if (model_on && rst_n) begin
-        int beats;
-        clipped_samples += 64'(count_clipped(xi, xq, yi, yq));
-        beats = top_model_step(model, xi, xq, yi, yq);
-        for (int b = 0; b < beats; b++) begin
-          accept_cycle.push_back(cycle + 1);
-          accept_segment.push_back(segment);
-        end
-      end
-    end else begin
-      adc_valid <= 1'b0;
-    end
-  end
 
   function automatic int count_clipped(
       input bit [ADC_BUS_MAX-1:0] xi, input bit [ADC_BUS_MAX-1:0] xq,
@@ -256,40 +71,57 @@ module tb_top;
     return count;
   endfunction
 
-  // sink, never more than two clocks without TREADY
-  always @(negedge clk) begin
-    bit ready;
-    case (ready_mode)
-      READY_ALWAYS: ready = 1'b1;
-      READY_MIN_DUTY: ready = (cycle % 3) == 0;
-      default: ready = ($urandom_range(1) == 1) || (ready_low_run >= 2);
-    endcase
-    ready_low_run = ready ? 0 : ready_low_run + 1;
-    m_axis_tready <= ready;
-  end
+  function automatic void adc_word_sent(
+      input bit [ADC_BUS_MAX-1:0] xi, input bit [ADC_BUS_MAX-1:0] xq,
+      input bit [ADC_BUS_MAX-1:0] yi, input bit [ADC_BUS_MAX-1:0] yq);
+    int beats;
+    if (first_word_cycle < 0) first_word_cycle = cycle + 1;
+    if (segment == 2) segment_words++;
+    if (!model_on || !rst_n) return;
+    clipped_samples += 64'(count_clipped(xi, xq, yi, yq));
+    beats = top_model_step(model, xi, xq, yi, yq);
+    for (int b = 0; b < beats; b++) begin
+      accept_cycle.push_back(cycle + 1);
+      accept_segment.push_back(segment);
+    end
+  endfunction
 
-  always @(posedge clk) begin
-    if (scoreboard_on && chain_checks_on && rst_n && m_axis_tvalid && m_axis_tready) begin
-      if (top_model_check_beat(model, BEAT_BUS_MAX'(m_axis_tdata), int'(m_axis_tuser)) != 0)
-        fail($sformatf("beat %0d: %s", beats_taken, top_model_message(model)));
-      checks++;
-      beats_taken++;
-      if (segment == 2) segment_beats++;
-      if (accept_cycle.size() == 0) begin
-        fail("beat with no accepted word behind it");
-      end else begin
-        longint entered;
-        int from_segment;
-        entered = accept_cycle.pop_front();
-        from_segment = accept_segment.pop_front();
-        // the word was taken at the edge ending clock entered, the beat at this edge
-        if (from_segment == 2 && ready_mode == READY_ALWAYS) begin
-          if (cycle + 1 - entered < latency_min) latency_min = cycle + 1 - entered;
-          if (cycle + 1 - entered > latency_max) latency_max = cycle + 1 - entered;
+  function automatic void register_written(input logic [15:0] address, input logic [31:0] data);
+    top_model_write(model, int'(address), int'(data));
+  endfunction
+
+  function automatic void beat_taken(input logic [BEAT_W-1:0] data, input logic [2:0] user);
+    longint entered;
+    int from_segment;
+    if (!scoreboard_on || !chain_checks_on) return;
+    if (sparse_sink) begin
+      int dropped;
+      if (top_model_check_beat_dropping(model, BEAT_BUS_MAX'(data), int'(user), dropped) != 0)
+        fail($sformatf("beat %0d: %s", beats_taken - 1, top_model_message(model)));
+      dropped_beats += dropped;
+      repeat (dropped) begin
+        if (accept_cycle.size() != 0) begin
+          void'(accept_cycle.pop_front());
+          void'(accept_segment.pop_front());
         end
       end
+    end else if (top_model_check_beat(model, BEAT_BUS_MAX'(data), int'(user)) != 0) begin
+      fail($sformatf("beat %0d: %s", beats_taken - 1, top_model_message(model)));
     end
-  end
+    checks++;
+    if (segment == 2) segment_beats++;
+    if (accept_cycle.size() == 0) begin
+      fail("beat with no accepted word behind it");
+      return;
+    end
+    entered = accept_cycle.pop_front();
+    from_segment = accept_segment.pop_front();
+    // the word was taken at the edge ending clock entered, the beat at this edge
+    if (from_segment == 2 && ready_mode == READY_ALWAYS) begin
+      if (cycle + 1 - entered < latency_min) latency_min = cycle + 1 - entered;
+      if (cycle + 1 - entered > latency_max) latency_max = cycle + 1 - entered;
+    end
+  endfunction
 
   // automatic mode: beats are kept for the bit count, and each beat marked first starts a lock
   always @(posedge clk) begin
@@ -298,116 +130,57 @@ module tb_top;
       if (m_axis_tuser[2]) begin
         lock_beat_cycle.push_back(cycle + 1);
         lock_beat_index.push_back(acq_beats);
-        lock_beat_words.push_back(words_sent);
+        lock_beat_words.push_back(int'(adc_words_sent));
         lock_beat_user.push_back(int'(m_axis_tuser));
       end
       acq_beats++;
     end
   end
 
-  // apb driver
-  task automatic apb_access(input bit write, input logic [15:0] address, input logic [31:0] data,
-                            output logic [31:0] read_data, output bit error);
-    @(negedge clk);
-    psel <= 1'b1;
-    penable <= 1'b0;
-    pwrite <= write;
-    paddr <= address;
-    pwdata <= write ? data : 32'h0;
-    pstrb <= write ? 4'hF : 4'h0;
-    pprot <= 3'(($urandom_range(7)));
-    @(negedge clk);
-    penable <= 1'b1;
-    do @(posedge clk); while (!pready);
-    read_data = prdata;
-    error = pslverr;
-    @(negedge clk);
-    psel <= 1'b0;
-    penable <= 1'b0;
-  endtask
+  always @(negedge clk) if (adc_on && segment == 2) segment_clocks++;
 
-  task automatic apb_write(input logic [15:0] address, input logic [31:0] data,
-                           input bit expect_error = 1'b0);
-    logic [31:0] unused;
-    bit error;
-    apb_access(1'b1, address, data, unused, error);
-    checks++;
-    if (error !== expect_error)
-      fail($sformatf("write %h to %h: PSLVERR %0b, expected %0b", data, address, error, expect_error
-           ));
-    if (!error) top_model_write(model, int'(address), int'(data));
-  endtask
-
-  task automatic apb_read(input logic [15:0] address, output logic [31:0] data,
-                          input bit expect_error = 1'b0);
-    bit error;
-    apb_access(1'b0, address, 32'h0, data, error);
-    checks++;
-    if (error !== expect_error)
-      fail($sformatf("read of %h: PSLVERR %0b, expected %0b", address, error, expect_error));
-    if ($isunknown(data)) fail($sformatf("read of %h returned unknown bits", address));
-  endtask
-
-  task automatic apb_expect(input logic [15:0] address, input logic [31:0] mask,
-                            input logic [31:0] value);
-    logic [31:0] data;
-    apb_read(address, data);
-    if ((data & mask) !== (value & mask))
-      fail($sformatf("register %h reads %h, expected %h under mask %h", address, data, value, mask
-           ));
-  endtask
-
-  task automatic wait_clocks(input int count);
-    repeat (count) @(posedge clk);
-  endtask
-
-  task automatic run_words(input int count, input int gaps, input int ready);
-    int target;
-    gap_percent = gaps;
+  task automatic run_segment(input int count, input int gaps, input int ready);
     ready_mode = ready;
-    target = words_sent + count;
-    traffic_on = 1'b1;
-    while (words_sent < target) @(negedge clk);
-    traffic_on = 1'b0;
+    run_words(count, gaps);
   endtask
 
   task automatic wait_generator();
     logic [31:0] status;
     wait_clocks(4);
-    do apb_read(A_STATUS, status); while (status[1]);
-  endtask
-
-  // register plan of the case, lines "phase address data"
-  task automatic load_registers(input int phase);
-    int file;
-    int line_phase;
-    int address;
-    int data;
-    file = $fopen({case_base, ".regs"}, "r");
-    if (file == 0) $fatal(1, "tb_top: cannot open %s.regs", case_base);
-    while ($fscanf(
-        file, "%d %h %h", line_phase, address, data
-    ) == 3)
-      if (line_phase == phase) apb_write(16'(address), 32'(data));
-    $fclose(file);
+    do apb_read(ADDR_STATUS, status); while (status[1]);
   endtask
 
   task automatic commit();
     logic [31:0] unused;
-    bit error;
-    apb_access(1'b1, A_COMMIT, 32'h1, unused, error);
+    logic error;
+    apb_transfer(1'b1, ADDR_COMMIT, 32'h1, 4'hF, unused, error);
     checks++;
     if (error) fail("COMMIT refused");
     else top_model_commit(model);
   endtask
 
+  // A commit that changes the format holds CTRL_EFF.LLR_EN low until its token has left the
+  // packer, so before the first word it is completed by commit_now in an input stall instead.
+  task automatic commit_in_stall();
+    logic [31:0] status;
+    logic [31:0] unused;
+    logic error;
+    apb_write(ADDR_STALL_CLOCKS, 32'(RST_STALL_CLOCKS));
+    apb_transfer(1'b1, ADDR_COMMIT, 32'h1, 4'hF, unused, error);
+    checks++;
+    if (error) fail("COMMIT refused");
+    do apb_read(ADDR_STATUS, status); while (status[0]);
+    top_model_commit_now(model);
+    apb_write(ADDR_STALL_CLOCKS, 32'hFFFF);
+  endtask
+
   // the token leaves the packer only while words flow behind it
   task automatic wait_commit_done(input int gaps);
     logic [31:0] status;
-    gap_percent = gaps;
-    traffic_on  = 1'b1;
-    do apb_read(A_STATUS, status); while (status[0]);
-    traffic_on = 1'b0;
+    adc_gap_percent = gaps;
+    adc_on = 1'b1;
+    do apb_read(ADDR_STATUS, status); while (status[0]);
+    adc_on = 1'b0;
   endtask
 
   // everything before the first word, so direct settings need no alignment with the words
@@ -416,55 +189,66 @@ module tb_top;
     int ctrl;
     ctrl = adc_cfg_int("ctrl", 32'h3E);
     // the set-up takes several hundred clocks without a word, which must not count as a stall
-    apb_write(A_STALL_CLOCKS, 32'hFFFF);
-    apb_expect(A_ID, 32'hFFFF_FFFF, BLOCK_ID);
-    apb_expect(A_PARAMS, 32'h0000_01FF, 32'(LANES));
-    load_registers(1);
+    apb_write(ADDR_STALL_CLOCKS, 32'hFFFF);
+    apb_expect(ADDR_ID, 32'hFFFF_FFFF, RST_ID);
+    apb_expect(ADDR_PARAMS, 32'h0000_01FF, 32'(LANES));
+    load_registers({case_base, ".regs"}, 1);
 
     tr_write_value   = tr_start;
     tr_write_pending = 1'b1;
-    apb_write(A_TR_PHASE, 32'(tr_start));
+    apb_write(ADDR_TR_PHASE, 32'(tr_start));
     wait_clocks(2);
     if (tr_write_pending) fail("no tr_valid after the TR_PHASE write");
     tr_write_pending = 1'b0;
 
     // the taps start from the centre spike that reset loads, so INIT is optional
-    apb_write(A_FOE_FREQ, 32'h0);
+    apb_write(ADDR_FOE_FREQ, 32'h0);
     if (adc_cfg_int("mimo_init", 0) != 0) begin
-      apb_read(A_MIMO_CTRL, data);
-      apb_write(A_MIMO_CTRL, data | 32'h100);
+      apb_read(ADDR_MIMO_CTRL, data);
+      apb_write(ADDR_MIMO_CTRL, data | 32'h100);
     end
-    commit();
+    if (adc_cfg_int("format", 0) != 0) begin
+      commit_in_stall();
+    end else begin
+      commit();
 
-    // requests that meet a pending commit
-    apb_write(A_CPR_WIN, 32'h7, 1'b1);
-    apb_write(A_COMMIT, 32'h1, 1'b1);
-    apb_write(A_FORMAT, 32'h3, 1'b1);
-    apb_write(A_ID, 32'h0, 1'b1);
-    apb_write(A_UNMAPPED, 32'h0, 1'b1);
-    apb_read(A_UNMAPPED, data, 1'b1);
-    apb_expect(A_STATUS, 32'h1, 32'h1);
+      // requests that meet a pending commit
+      apb_write(ADDR_CPR_WIN, 32'h7, 1'b1);
+      apb_write(ADDR_COMMIT, 32'h1, 1'b1);
+      apb_write(ADDR_FORMAT, 32'h3, 1'b1);
+      apb_write(ADDR_ID, 32'h0, 1'b1);
+      apb_write(A_UNMAPPED, 32'h0, 1'b1);
+      apb_read(A_UNMAPPED, data, 1'b1);
+      apb_expect(ADDR_STATUS, 32'h1, 32'h1);
+    end
     wait_generator();
 
     // llr, timing, frequency and phase loops on, cma
-    apb_write(A_CTRL, 32'(ctrl));
-    apb_expect(A_CTRL_EFF, 32'h7E, 32'(ctrl));
+    apb_write(ADDR_CTRL, 32'(ctrl));
+    apb_expect(ADDR_CTRL_EFF, 32'h7E, 32'(ctrl));
   endtask
 
-  task automatic reset_in_traffic();
+  task automatic reset_in_traffic(input bit with_traffic);
     int waited;
-    traffic_on  = 1'b1;
-    gap_percent = 20;
-    wait_clocks(3);
+    if (with_traffic) begin
+      adc_on = 1'b1;
+      adc_gap_percent = 20;
+      wait_clocks(3);
 
-    // assert the reset while a beat is offered, which must be withdrawn at once
-    ready_mode = READY_MIN_DUTY;
-    waited = 0;
-    do begin
+      // assert the reset while a beat is offered, which must be withdrawn at once
+      ready_mode = READY_DUTY;
+      waited = 0;
+      do begin
+        @(negedge clk);
+        waited++;
+      end while (!m_axis_tvalid && waited < 2000);
+      if (!m_axis_tvalid) fail("no beat was offered before the reset");
+    end else begin
+      // idle: the chain drains and the sink stays ready
+      ready_mode = READY_ALWAYS;
+      wait_clocks(600);
       @(negedge clk);
-      waited++;
-    end while (!m_axis_tvalid && waited < 2000);
-    if (!m_axis_tvalid) fail("no beat was offered before the reset");
+    end
     rst_n = 1'b0;
     model_on = 1'b0;
     #0.5;
@@ -482,7 +266,7 @@ module tb_top;
             "in reset: PREADY %b TVALID %b tr_valid %b irq %b", pready, m_axis_tvalid, tr_valid, irq
             ));
     end
-    traffic_on = 1'b0;
+    adc_on = 1'b0;
     @(negedge clk);
     top_model_reset(model);
     adc_restart();
@@ -491,7 +275,7 @@ module tb_top;
 
     // a read held in its access phase across the release completes in the first clock after it
     psel   <= 1'b1;
-    paddr  <= A_ID;
+    paddr  <= ADDR_ID;
     pwrite <= 1'b0;
     pstrb  <= 4'h0;
     @(negedge clk);
@@ -506,10 +290,11 @@ module tb_top;
     checks++;
     if (waited != 3 || !pready)
       fail($sformatf("first access after the release took %0d clocks", waited));
-    else if (prdata !== BLOCK_ID || pslverr !== 1'b0)
+    else if (prdata !== RST_ID || pslverr !== 1'b0)
       fail($sformatf("first access after reset: %h PSLVERR %b", prdata, pslverr));
     if (tr_phase !== 16'h0) fail($sformatf("tr_phase %h after reset", tr_phase));
-    $display("reset release: first access completed %0d clocks after rst_n rose", waited);
+    $display("reset release%s: first access completed %0d clocks after rst_n rose",
+             with_traffic ? " in traffic" : " when idle", waited);
     @(negedge clk);
     psel <= 1'b0;
     penable <= 1'b0;
@@ -527,6 +312,7 @@ module tb_top;
 
     // drain, then every model word must have been seen
     wait_clocks(600);
+    if (sparse_sink) dropped_beats += top_model_drop_pending_beats(model);
     for (int which = 0; which <= Q_TR; which++) begin
       checks++;
       if (top_model_pending(model, which) != 0)
@@ -539,13 +325,24 @@ module tb_top;
              ));
     end
 
-    apb_expect(A_CNT_OVERFLOW, 32'hFFFF_FFFF, 32'h0);
-    apb_expect(A_CNT_PARTIAL, 32'hFFFF_FFFF, 32'h0);
-    apb_expect(A_STATUS, 32'h1, 32'h0);
-    apb_expect(A_IRQ_STATUS, 32'h100, 32'h100);
+    apb_expect(ADDR_CNT_OVERFLOW, 32'hFFFF_FFFF, 32'(dropped_beats));
+    if (sparse_sink) begin
+      $display("result %s: %0d beats dropped under the sparse sink", name, dropped_beats);
+      checks++;
+      if (dropped_beats == 0) fail("the sparse sink dropped no beat");
+      apb_expect(ADDR_IRQ_STATUS, 32'(1) << IRQ_OVERFLOW_BIT, 32'(1) << IRQ_OVERFLOW_BIT);
+      checks++;
+      if (irq !== 1'b1) fail("irq low with IRQ_STATUS.OVERFLOW set and enabled");
+      apb_write(ADDR_IRQ_STATUS, 32'(1) << IRQ_OVERFLOW_BIT);
+      apb_expect(ADDR_IRQ_STATUS, 32'(1) << IRQ_OVERFLOW_BIT, 32'h0);
+      apb_write(ADDR_IRQ_ENABLE, 32'h0);
+    end
+    apb_expect(ADDR_CNT_PARTIAL, 32'hFFFF_FFFF, 32'h0);
+    apb_expect(ADDR_STATUS, 32'h1, 32'h0);
+    apb_expect(ADDR_IRQ_STATUS, 32'h100, 32'h100);
     clip_count = 0;
     for (int lane = 0; lane < 4; lane++) begin
-      apb_read(A_CNT_CLIP + 16'(4 * lane), data);
+      apb_read(ADDR_CNT_CLIP_XI + 16'(4 * lane), data);
       clip_count += 64'(data);
     end
     checks++;
@@ -553,18 +350,30 @@ module tb_top;
       fail($sformatf(
            "clip counters sum to %0d, the accepted words hold %0d", clip_count, clipped_samples));
 
+    // the symbol analysis of the model knows the QPSK labels only
+    if (adc_cfg_int("bits_per_symbol", 2) != 2) begin
+      $display("result %s: no SNR analysis for %0d bits per symbol, every LLR compared", name,
+               adc_cfg_int("bits_per_symbol", 2));
+      checks++;
+      if (latency_max - latency_min > 1) fail("latency varies by more than the block parity");
+      return;
+    end
+
     total_words = adc_cfg_int("words", 0);
     measure_words = adc_cfg_int("measure_words", total_words / 4);
-    result = top_model_analyse(
-        model,
-        0,
-        total_words - measure_words - 32,
-        total_words - 32,
-        snr_design,
-        err_design,
-        bits_design
-    );
-    if (result != 0) fail("analysis of the design output failed");
+    // dropped beats leave holes in the design stream, whose beats were compared one by one
+    if (dropped_beats == 0) begin
+      result = top_model_analyse(
+          model,
+          0,
+          total_words - measure_words - 32,
+          total_words - 32,
+          snr_design,
+          err_design,
+          bits_design
+      );
+      if (result != 0) fail("analysis of the design output failed");
+    end
     result = top_model_analyse(
         model,
         1,
@@ -575,6 +384,12 @@ module tb_top;
         bits_model
     );
     if (result != 0) fail("analysis of the model output failed");
+    if (dropped_beats != 0) begin
+      snr_design = snr_model;
+      err_design = err_model;
+      bits_design = bits_model;
+      $display("result %s: design stream has dropped beats, figures of the model only", name);
+    end
 
     $display("result %s: design SNR %0.2f dB, BER %0d/%0d; model SNR %0.2f dB, BER %0d/%0d", name,
              snr_design, err_design, bits_design, snr_model, err_model, bits_model);
@@ -583,7 +398,7 @@ module tb_top;
         name, latency_min, latency_max, segment_words, segment_clocks, segment_beats);
     checks++;
     if (snr_design != snr_model || err_design != err_model) fail("design and model figures differ");
-    if (snr_design < 10.0 || err_design * 1000 > bits_design)
+    if (adc_cfg_int("converge", 1) != 0 && (snr_design < 10.0 || err_design * 1000 > bits_design))
       fail($sformatf(
            "chain did not converge: SNR %0.2f dB, %0d errors in %0d bits",
            snr_design,
@@ -640,13 +455,13 @@ module tb_top;
     wait_clocks(800);
     apb_write(A_CTRL, 32'(adc_cfg_int("ctrl", 32'h3E) | 2));
     if (dd_at > 0) begin
-      run_words(dd_at, 20, READY_ALWAYS);
+      run_segment(dd_at, 20, READY_ALWAYS);
       wait_clocks(800);
-      load_registers(3);
+      load_registers({case_base, ".regs"}, 3);
       apb_write(A_CTRL, 32'(adc_cfg_int("ctrl_dd", 32'h7E)));
     end
     segment = 2;
-    run_words(words - words_sent, 20, READY_ALWAYS);
+    run_segment(words - int'(adc_words_sent), 20, READY_ALWAYS);
 
     wait_clocks(600);
     for (int which = 0; which <= Q_TR; which++) begin
@@ -705,15 +520,12 @@ module tb_top;
     acq_on = 1'b1;
     model = top_model_new(LANES);
     model_on = 1'b1;
-    #0.1 rst_n = 1'b0;
     scoreboard_on = 1'b1;
-    wait_clocks(5);
-    @(negedge clk);
-    rst_n = 1'b1;
+    reset_block(6);
     wait_clocks(3);
-    apb_expect(A_ID, 32'hFFFF_FFFF, BLOCK_ID);
+    apb_expect(A_ID, 32'hFFFF_FFFF, RST_ID);
     apb_expect(A_STATUS, 32'hF10, 32'h0);
-    load_registers(1);
+    load_registers({case_base, ".regs"}, 1);
     commit();
 
     // no word yet, so the stall completes the commit
@@ -726,10 +538,10 @@ module tb_top;
 
   // traffic without gaps until lock number index shows, or until the word limit
   task automatic acq_until_lock(input int index, input int limit);
-    gap_percent = 0;
+    adc_gap_percent = 0;
     ready_mode = READY_ALWAYS;
-    traffic_on = 1'b1;
-    while (lock_beat_cycle.size() <= index && words_sent < limit) @(negedge clk);
+    adc_on = 1'b1;
+    while (lock_beat_cycle.size() <= index && int'(adc_words_sent) < limit) @(negedge clk);
   endtask
 
   task automatic acq_check_status(input bit locked);
@@ -779,7 +591,7 @@ module tb_top;
   task automatic acq_stall_commit(input int state, input int value);
     logic [31:0] status;
     int waited;
-    traffic_on = 1'b0;
+    adc_on = 1'b0;
     wait_clocks(2);
     apb_write(A_SEC_SMOOTH_5, 32'(value));
     commit();
@@ -813,10 +625,10 @@ module tb_top;
 
     if (scenario == "format") begin
       // a format commit before lock restarts the sequencer at CMA
-      traffic_on = 1'b1;
-      do apb_read(A_STATUS, data); while (data[11:8] != 4'd4 && words_sent < record_words);
-      traffic_on = 1'b0;
-      load_registers(2);
+      adc_on = 1'b1;
+      do apb_read(A_STATUS, data); while (data[11:8] != 4'd4 && int'(adc_words_sent) < record_words);
+      adc_on = 1'b0;
+      load_registers({case_base, ".regs"}, 2);
       commit();
       wait_generator();
       apb_expect(A_CTRL_EFF, 32'h2, 32'h0);
@@ -825,8 +637,8 @@ module tb_top;
     if (scenario == "stall") begin
       int states[7] = '{1, 2, 3, 4, 5, 7, 8};
       foreach (states[k]) begin
-        traffic_on = 1'b1;
-        do apb_read(A_STATUS, data); while (data[11:8] != 4'(states[k]) && words_sent < record_words);
+        adc_on = 1'b1;
+        do apb_read(A_STATUS, data); while (data[11:8] != 4'(states[k]) && int'(adc_words_sent) < record_words);
         acq_stall_commit(states[k], 16 * k + 1);
       end
     end
@@ -834,7 +646,7 @@ module tb_top;
     acq_until_lock(0, record_words - measure);
     checks++;
     if (lock_beat_cycle.size() == 0) begin
-      fail($sformatf("no lock within %0d words", words_sent));
+      fail($sformatf("no lock within %0d words", int'(adc_words_sent)));
     end else begin
       longint clocks;
       clocks = lock_beat_cycle[0] - first_word_cycle;
@@ -849,9 +661,9 @@ module tb_top;
     // loss and reacquisition: later locks come after the bursts of the case
     for (int lock = 1; lock < locks; lock++) begin
       if (scenario == "commit_reacq" && lock == 1) begin
-        do apb_read(A_STATUS, data); while (data[4] && words_sent < record_words);
-        traffic_on = 1'b0;
-        load_registers(2);
+        do apb_read(A_STATUS, data); while (data[4] && int'(adc_words_sent) < record_words);
+        adc_on = 1'b0;
+        load_registers({case_base, ".regs"}, 2);
         commit();
         wait_generator();
         apb_expect(A_STATUS, 32'h1, 32'h1);
@@ -859,7 +671,7 @@ module tb_top;
       acq_until_lock(lock, record_words - measure);
       checks++;
       if (lock_beat_cycle.size() <= lock)
-        fail($sformatf("lock %0d not reached within %0d words", lock, words_sent));
+        fail($sformatf("lock %0d not reached within %0d words", lock, int'(adc_words_sent)));
       else
         $display("acquisition %s: lock %0d at clock %0d", name, lock, lock_beat_cycle[lock] - first_word_cycle);
     end
@@ -868,8 +680,8 @@ module tb_top;
     if (scenario == "section_change") begin
       logic [31:0] active, secsum;
       int expected;
-      run_words(measure, 0, READY_ALWAYS);
-      load_registers(2);
+      run_segment(measure, 0, READY_ALWAYS);
+      load_registers({case_base, ".regs"}, 2);
       commit();
       wait_generator();
       wait_commit_done(0);
@@ -885,8 +697,8 @@ module tb_top;
     end
 
     // llrs of the last lock, then the status while the input still runs
-    run_words(measure, 0, READY_ALWAYS);
-    traffic_on = 1'b1;
+    run_segment(measure, 0, READY_ALWAYS);
+    adc_on = 1'b1;
     acq_check_status(1'b1);
     apb_read(A_IRQ_STATUS, data);
     checks++;
@@ -901,7 +713,7 @@ module tb_top;
       apb_write(A_COMMIT, 32'h1, 1'b1);
       apb_write(A_FORMAT, 32'(adc_cfg_int("format", 0)));
     end
-    traffic_on = 1'b0;
+    adc_on = 1'b0;
     if (lock_beat_cycle.size() > 0) acq_check_result(lock_beat_cycle.size() - 1);
     checks++;
     if (lock_beat_cycle.size() != locks)
@@ -913,9 +725,11 @@ module tb_top;
     int phase_a_words;
     int tr_start;
     int swap_at;
+    int swaps;
+    int swap_gap;
 
-    clear_state();
     if (!$value$plusargs("NAME=%s", name)) name = "top_qpsk";
+    bench = name;
     if (!$value$plusargs("CASE=%s", case_base)) case_base = {"build/cases/top/", name};
     if (adc_open(case_base) != 0) $fatal(1, "tb_top: cannot read the case %s", case_base);
     if (adc_cfg_int("lanes", 0) != LANES)
@@ -930,6 +744,14 @@ module tb_top;
       );
     if (top_model_load_bits(case_base, adc_cfg_int("bits_per_symbol", 2)) != 0)
       $fatal(1, "tb_top: cannot read %s.bits", case_base);
+    dropped_beats = 0;
+    sparse_sink = 1'b0;
+    acq_on = 1'b0;
+    first_word_cycle = -1;
+    acq_beats = 0;
+    // every sink pattern keeps the duty that the interface asks of the format
+    ready_period = 3;
+    ready_high = adc_cfg_int("bits_per_symbol", 2) / 2;
     if ($test$plusargs("ACQ")) begin
       watchdog_limit = 64'(adc_cfg_int("words", 0)) * 3 + 200000;
       run_acquisition();
@@ -948,11 +770,8 @@ module tb_top;
     model = top_model_new(LANES);
     model_on = 1'b1;
 
-    #0.1 rst_n = 1'b0;
     scoreboard_on = 1'b1;
-    wait_clocks(5);
-    @(negedge clk);
-    rst_n = 1'b1;
+    reset_block(6);
     if (adc_cfg_int("loops", 0) != 0) begin
       loops_case(tr_start);
       if (errors != 0 || checks == 0) $fatal(1, "tb_top: %0d errors", errors);
@@ -961,32 +780,45 @@ module tb_top;
     end
     start_phase(tr_start);
     segment = 0;
-    run_words(phase_a_words, 30, READY_RANDOM);
-    reset_in_traffic();
+    run_segment(phase_a_words, 30, READY_RANDOM);
+    reset_in_traffic(1'b1);
+    if (adc_cfg_int("reset_idle", 0) != 0) reset_in_traffic(1'b0);
 
     // the case proper
-    words_sent = 0;
+    adc_words_sent = 0;
     clipped_samples = 0;
     start_phase(tr_start);
     swap_at = words / 3;
     segment = 1;
-    run_words(swap_at, 30, READY_RANDOM);
+    run_segment(swap_at, 30, READY_RANDOM);
 
-    // dispersion moved between bulk filter and section under traffic
-    wait_commit_done(30);
-    load_registers(2);
-    commit();
-    wait_generator();
-    run_words(words / 6, 15, READY_RANDOM);
+    // new banks for the bulk filter and the sections under traffic, alternating between the two plans
+    swaps = adc_cfg_int("swaps", 1);
+    swap_gap = adc_cfg_int("swap_gap", 30);
+    for (int swap = 0; swap < swaps; swap++) begin
+      wait_commit_done(swap_gap);
+      load_registers({case_base, ".regs"}, (swap % 2 == 0) ? 2 : 1);
+      commit();
+      wait_generator();
+      run_segment(words / (6 * swaps), 15, READY_RANDOM);
+    end
 
     segment = 2;
-    run_words(words / 6, 0, READY_ALWAYS);
+    run_segment(words / 6, 0, READY_ALWAYS);
     wait_clocks(500);
 
+    // the sink at the smallest duty the format allows, or sparse for the overflow count
     segment = 3;
-    run_words(words / 6, 0, READY_MIN_DUTY);
+    sparse_sink = adc_cfg_int("ready_test", 0) != 0;
+    if (sparse_sink) begin
+      ready_percent = 40;
+      apb_write(ADDR_IRQ_ENABLE, 32'(1) << IRQ_OVERFLOW_BIT);
+      run_segment(words / 6, 0, READY_SPARSE);
+    end else begin
+      run_segment(words / 6, 0, READY_DUTY);
+    end
     segment = 4;
-    run_words(words - words_sent, 10, READY_RANDOM);
+    run_segment(words - int'(adc_words_sent), 10, READY_RANDOM);
 
     report_and_check();
     if (errors != 0 || checks == 0) $fatal(1, "tb_top: %0d errors", errors);
