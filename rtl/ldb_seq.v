@@ -87,6 +87,7 @@ module ldb_seq #(
   reg [19:0] dwell;
   reg [7:0] signal_count;
   reg [6:0] timing_count;
+  reg [20:0] timing_sum;
   reg [4:0] clip_run;
   reg [4:0] tr_run;
   reg [15:0] slip_window;
@@ -94,6 +95,7 @@ module ldb_seq #(
   reg scan_waiting;
   reg scan_host;
   reg seq_start;
+  reg host_start;
   reg [CLIP_DELAY-1:0] clip_word;
 
   // signal presence
@@ -107,7 +109,8 @@ module ldb_seq #(
   // timing error once per block
   wire block_sample = scan_bin_valid && scan_bin_half;
   wire [15:0] tr_err_abs = st_tr_err[15] ? (~st_tr_err + 16'd1) : st_tr_err;
-  wire tr_err_small = ({tr_err_abs, 1'b0} <= {1'b0, cfg_seq_tr_err_max});
+  wire timing_full = (timing_count == TIMING_BLOCKS);
+  wire timing_good = timing_full && (timing_sum <= {cfg_seq_tr_err_max, 5'd0});
   wire tr_err_large = (tr_err_abs > cfg_seq_tr_err_max);
 
   // clip totals arrive log2(L) + 1 clocks after their word
@@ -186,7 +189,7 @@ module ldb_seq #(
       case (state)
         ST_SIGNAL: if (signal_count == SIGNAL_WORDS) next_state = ST_SCAN;
         ST_SCAN:   if (regs_bank_done) next_state = ST_TIMING;
-        ST_TIMING: if (timing_count == TIMING_BLOCKS) next_state = ST_CMA;
+        ST_TIMING: if (timing_good) next_state = ST_CMA;
         ST_CMA:    if (dwell == CMA_WORDS) next_state = ST_FREQ;
         ST_FREQ:   if (dwell == freq_words) next_state = wide_format ? ST_RADIUS : ST_DD;
         ST_RADIUS: if (dwell == RADIUS_WORDS) next_state = ST_DD;
@@ -205,6 +208,7 @@ module ldb_seq #(
       dwell        <= 20'd0;
       signal_count <= 8'd0;
       timing_count <= 7'd0;
+      timing_sum   <= 21'd0;
       clip_run     <= 5'd0;
       tr_run       <= 5'd0;
       slip_window  <= 16'd0;
@@ -219,6 +223,7 @@ module ldb_seq #(
         dwell        <= 20'd0;
         signal_count <= 8'd0;
         timing_count <= 7'd0;
+        timing_sum   <= 21'd0;
         clip_run     <= 5'd0;
         tr_run       <= 5'd0;
         slip_window  <= 16'd0;
@@ -234,8 +239,9 @@ module ldb_seq #(
         else if (adc_valid && signal_count != SIGNAL_WORDS) signal_count <= signal_count + 8'd1;
 
         if (block_sample) begin
-          if (!tr_err_small) timing_count <= 7'd0;
-          else if (timing_count != TIMING_BLOCKS) timing_count <= timing_count + 7'd1;
+          // a sample that finds a full window starts the next one
+          timing_count <= timing_full ? 7'd1 : timing_count + 7'd1;
+          timing_sum   <= (timing_full ? 21'd0 : timing_sum) + {6'd0, tr_err_abs[14:0]};
           if (!tr_err_large) tr_run <= 5'd0;
           else if (tr_run != TR_RUN) tr_run <= tr_run + 5'd1;
         end
@@ -264,6 +270,7 @@ module ldb_seq #(
       seq_mimo_mode <= MIMO_MODE_HOLD;
       seq_mimo_init <= 1'b0;
       seq_start     <= 1'b0;
+      host_start    <= 1'b0;
       scan_abort    <= 1'b0;
       inc_reacq     <= 1'b0;
       ev_lock_lost  <= 1'b0;
@@ -278,6 +285,7 @@ module ldb_seq #(
           (next_state == ST_CMA || next_state == ST_FREQ) ? MIMO_MODE_CMA : MIMO_MODE_HOLD;
       seq_mimo_init <= enter && (next_state == ST_CMA);
       seq_start <= enter && (next_state == ST_SCAN);
+      host_start <= (state == ST_IDLE) && !cfg_ctrl_auto && host_scan_start;
       scan_abort <= enter && (state == ST_SCAN) && (scan_waiting || seq_start);
       inc_reacq <= count_reacq;
       ev_lock_lost <= lost;
@@ -296,20 +304,20 @@ module ldb_seq #(
       if (seq_start) scan_waiting <= 1'b1;
       else if (scan_done || scan_abort) scan_waiting <= 1'b0;
 
-      if (seq_start) scan_host <= 1'b0;
-      else if (host_scan_start && !cfg_ctrl_auto) scan_host <= 1'b1;
-      else if (scan_done) scan_host <= 1'b0;
+      if (enter && next_state == ST_SCAN) scan_host <= 1'b0;
+      else if (state == ST_IDLE && !cfg_ctrl_auto && host_scan_start) scan_host <= 1'b1;
 
+      // the request is raised only while the sequencer stays in CD_SCAN
       if (scan_done && scan_waiting && state == ST_SCAN) begin
         seq_scan_est <= scan_est;
-        seq_bank_req <= 1'b1;
-      end else if (regs_bank_done || state != ST_SCAN) begin
+        seq_bank_req <= (next_state == ST_SCAN) && !enter;
+      end else if (regs_bank_done || next_state != ST_SCAN || enter) begin
         seq_bank_req <= 1'b0;
       end
     end
   end
 
-  assign scan_start = cfg_ctrl_auto ? seq_start : host_scan_start;
+  assign scan_start = seq_start || host_start;
   assign scan_host_done = scan_done && scan_host;
   assign st_seq_state = state;
   assign st_locked = (state == ST_LOCKED);

@@ -35,6 +35,7 @@ class Sequencer:
         self.dwell = 0
         self.signal = 0
         self.timing = 0
+        self.timing_sum = 0
         self.clip_run = 0
         self.tr_run = 0
         self.window = 0
@@ -44,13 +45,14 @@ class Sequencer:
         self.host = False
         self.est = 0
         self.bank_req = 0
-        self.pulses = dict(scan_start=0, scan_abort=0, mimo_init=0, reacq=0, lock_lost=0, ev_locked=0)
+        self.pulses = dict(scan_start=0, host_start=0, scan_abort=0, mimo_init=0, reacq=0, lock_lost=0,
+                           ev_locked=0)
         self.fields = FIELDS[IDLE]
 
     def outputs(self, inp):
         """Outputs in the current clock (registered values and the few combinational ones)."""
         tr, mode, foe, cpr, llr = self.fields
-        scan_start = self.pulses["scan_start"] if inp["auto"] else inp["host_start"]
+        scan_start = int(self.pulses["scan_start"] or self.pulses["host_start"])
         return dict(scan_start=scan_start, scan_abort=self.pulses["scan_abort"],
                     scan_host_done=int(inp["scan_done"] and self.host), bank_req=self.bank_req, llr_en=llr,
                     tr_en=tr, foe_en=foe, cpr_en=cpr, mimo_mode=mode, mimo_init=self.pulses["mimo_init"],
@@ -82,7 +84,7 @@ class Sequencer:
             nxt = SCAN
         elif state == SCAN and inp["bank_done"]:
             nxt = TIMING
-        elif state == TIMING and self.timing >= 64:
+        elif state == TIMING and self.timing == 64 and self.timing_sum <= 32 * inp["tr_err_max"]:
             nxt = CMA
         elif state == CMA and self.dwell == 4096:
             nxt = FREQ
@@ -100,7 +102,7 @@ class Sequencer:
 
         # counts of the current state
         if enter:
-            self.words = self.dwell = self.signal = self.timing = 0
+            self.words = self.dwell = self.signal = self.timing = self.timing_sum = 0
             self.clip_run = self.tr_run = self.window = self.slips = 0
         else:
             if inp["valid"]:
@@ -118,7 +120,10 @@ class Sequencer:
                 self.signal = min(self.signal + 1, 128)
             if inp["bin_valid"] and inp["bin_half"]:
                 error = abs(signed16(inp["tr_err"]))
-                self.timing = min(self.timing + 1, 64) if 2 * error <= inp["tr_err_max"] else 0
+                if self.timing == 64:
+                    self.timing, self.timing_sum = 1, error
+                else:
+                    self.timing, self.timing_sum = self.timing + 1, self.timing_sum + error
                 self.tr_run = min(self.tr_run + 1, 16) if error > inp["tr_err_max"] else 0
             if self.valid_history[-1]:
                 total = inp["clip_xi"] + inp["clip_xq"] + inp["clip_yi"] + inp["clip_yq"]
@@ -139,20 +144,20 @@ class Sequencer:
             self.waiting = True
         elif inp["scan_done"] or self.pulses["scan_abort"]:
             self.waiting = False
-        if self.pulses["scan_start"]:
+        if enter and nxt == SCAN:
             self.host = False
-        elif inp["host_start"] and not inp["auto"]:
+        elif self.state == IDLE and inp["host_start"] and not inp["auto"]:
             self.host = True
-        elif inp["scan_done"]:
-            self.host = False
+        stays = nxt == SCAN and not enter
         if inp["scan_done"] and self.waiting_before and self.state == SCAN:
             self.est = signed16(inp["scan_est"])
-            self.bank_req = 1
-        elif inp["bank_done"] or self.state != SCAN:
+            self.bank_req = int(stays)
+        elif inp["bank_done"] or not stays:
             self.bank_req = 0
 
         # entry pulses and fields registered with the next state
         self.pulses = dict(scan_start=int(enter and nxt == SCAN),
+                           host_start=int(self.state == IDLE and not inp["auto"] and inp["host_start"]),
                            scan_abort=int(enter and self.state == SCAN
                                           and (self.waiting_before or started)),
                            mimo_init=int(enter and nxt == CMA), reacq=int(reacq), lock_lost=int(lost),
