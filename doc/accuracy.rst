@@ -4,9 +4,9 @@ Fixed-point accuracy
 The statement of work asks for an effective SNR at the demapper input within
 0.3 dB of a double-precision model of the same chain, for every format at
 channel SNRs of 10 to 20 dB. The figure is measured on the bit-true C model
-in ``dv/model``, which the top-level tests ``top_qpsk``, ``top_qpsk_l64``
-and ``top_qpsk_l256`` show equal to the RTL at every unit boundary and every
-LLR. The reference is the double-precision chain of ``dv/py/float_chain.py``.
+in ``dv/model``, which the top-level tests ``top_qpsk``, ``top_qpsk_l64``,
+``top_qpsk_l256``, ``top_sing0``, ``top_dd16_p2g`` and ``top_dd16_m2g`` show
+equal to the RTL at every unit boundary and every LLR. The reference is the double-precision chain of ``dv/py/float_chain.py``.
 Both chains take the same 8-bit ADC codes, so the ADC quantization is common
 to both, and the difference is that of the datapath behind the ADC and of
 the adaptive loops.
@@ -14,10 +14,10 @@ the adaptive loops.
 The measurement is made by ``python3 dv/acc/accuracy.py``. It builds the
 model sources and ``dv/acc/acc_chain.c`` (entry points for register fields,
 the MIMO host image and a run over ADC words) with ``gcc -O2`` into
-``build/acc/libacc.so`` and loads the library through ctypes. The nine rows
-run in parallel, in about 70 s on 8 cores, and the table is written to
+``build/acc/libacc.so`` and loads the library through ctypes. The rows run
+in parallel, one process each (``--jobs``), and the table is written to
 ``build/acc/accuracy.txt``. The exit status is 1 when a row misses the
-target.
+target, so ``make accuracy`` fails while any row misses.
 
 Waveform
 --------
@@ -86,10 +86,15 @@ The settings below are loaded before the first word and made active by
      - LOG2_AVG 10 (32,768 symbols per estimate), GAIN_SHIFT 2
    * - FOE_FREQ
      - 0
+   * - MIMO_SING, MIMO_CENTRE, CPR_SLIP
+     - Reset values (4,096, THRESH 16 with EN set, 0x1C00)
 
-The adaptation follows two steps. The decision-directed step starts once
-the equalizer has converged and the frequency estimator has delivered its
-first estimates.
+The adaptation follows two steps. The tracking step starts once the
+equalizer has converged and the frequency estimator has delivered its first
+estimates. It keeps CMA with a four times smaller step, because
+decision-directed tracking lost against it at 10 and 15 dB (see `Rows that
+miss`_). ``--track-mode 3`` makes the tracking step decision-directed, and
+``--track-shift`` sets its MU_SHIFT.
 
 .. list-table::
    :header-rows: 1
@@ -103,8 +108,8 @@ first estimates.
      - 10
      - 1
    * - 98,304
-     - 3 (decision-directed)
-     - 10
+     - 1 (CMA)
+     - 12
      - 0
 
 CMA diverged at MU_SHIFT 9 on 16QAM at 20 dB (LANES = 64, 16 update
@@ -157,13 +162,13 @@ chain do not reach.
      - Bit-true chain
      - Float chain
    * - Equalizer adaptation
-     - CMA, then decision-directed LMS on the errors returned by the CPR.
-       The taps keep adapting during the measurement.
+     - CMA, then CMA with a smaller step. The taps keep adapting during the
+       measurement.
      - CMA (QPSK) or radius-directed (16QAM, 64QAM) over the record with the
        step falling tenfold twice, then two decision-directed passes. The
        final taps are applied to the whole record.
    * - Radius-directed mode
-     - Not built (MIMO_MODE 2 holds the taps)
+     - Not used by the program
      - Used for 16QAM and 64QAM
    * - Equalizer output power
      - Set by MIMO_CMA_R2
@@ -172,8 +177,9 @@ chain do not reach.
      - One estimate per 32,768 symbols, then a first-order loop
      - One spectral peak over the record
    * - 64QAM phase refinement
-     - Not built
-     - Decision-aided refinement of every group
+     - As on the CPR page: window cut at the current word, angle by a
+       12-step CORDIC
+     - Decision-aided refinement of every group over the full window
    * - Ingress
      - DC removal and IQ correction, 10-bit output
      - Ideal
@@ -182,23 +188,31 @@ Measurement
 -----------
 
 Both chains are measured at the CPR output, in MIMO output units, by
-``float_chain.measure``. Each output polarization is matched to a sent
-polarization and delay by correlation, the quarter turn is resolved for
-every block of 64 symbols, and one complex gain is fitted over both
-polarizations. The effective SNR is the ratio of the fitted signal power to
-the power of the remaining error. The bit-true output is aligned over the
-whole record and then cut, so that both chains are measured on the same sent
-symbols, 196,608 to 522,240 of each polarization (325,632 symbols).
+``float_chain.measure``, in the same way. Each output polarization is
+matched to a sent polarization and delay by correlation, the quarter turn is
+resolved against the sent symbols for every block of 64 symbols, and one
+complex gain is fitted over both polarizations. The effective SNR is the
+ratio of the fitted signal power to the power of the remaining error. Both
+chains are measured on the same sent symbols, 196,608 to 522,240 of each
+polarization (325,632 symbols). The bit-true output is matched from 4,096
+symbols before them, because its polarization mapping may change during
+acquisition.
 
-A change of the quarter turn between neighbouring blocks counts as a slip.
-A row with slips is flagged, because each slip costs up to one block of
-symbol errors and the figure then depends on where the slips fall.
+When either chain slips, every stretch between slips is therefore scored
+against its own quarter turn, and a slip costs at most the errors of the
+block in which it falls. A change of the quarter turn between neighbouring
+blocks counts as a slip, and these slips are listed beside each SNR for both
+chains. The table also gives the slips that the bit-true CPR counted itself
+(CNT_SLIP_X plus CNT_SLIP_Y over the whole record, acquisition included). A
+row with slips is flagged, because the figure then depends on where the
+slips fall. The equalizer of the bit-true chain took no singularity restart
+and no centering shift in any row.
 
 Results
 -------
 
-Measured with ``python3 dv/acc/accuracy.py`` (LANES = 64, section 0 on).
-The difference is the float SNR minus the bit-true SNR.
+Measured with ``make accuracy`` (LANES = 64, section 0 on). The difference
+is the float SNR minus the bit-true SNR.
 
 .. list-table::
    :header-rows: 1
@@ -210,85 +224,139 @@ The difference is the float SNR minus the bit-true SNR.
      - Difference (dB)
      - Slips, bit-true
      - Slips, float
+     - Slips counted by the CPR
      - Result
    * - QPSK
      - 10.0
      - 9.96
      - 9.99
-     - 0.02
+     - 0.03
      - 0
      - 0
+     - 306
      - PASS
    * - QPSK
      - 15.0
-     - 14.89
+     - 14.88
      - 14.94
-     - 0.04
+     - 0.05
      - 0
      - 0
+     - 382
      - PASS
    * - QPSK
      - 20.0
-     - 19.67
+     - 19.64
      - 19.77
-     - 0.10
+     - 0.13
      - 0
      - 0
+     - 269
      - PASS
    * - 16QAM
      - 10.0
-     - 8.24
+     - 9.46
      - 9.59
-     - 1.35
-     - 355
+     - 0.14
+     - 38
      - 28
-     - FAIL (slips)
+     - 1029
+     - PASS (slips)
    * - 16QAM
      - 15.0
-     - 14.84
+     - 14.80
      - 14.91
-     - 0.07
+     - 0.11
      - 0
      - 0
+     - 922
      - PASS
    * - 16QAM
      - 20.0
-     - 19.69
+     - 19.58
      - 19.78
-     - 0.09
+     - 0.20
      - 0
      - 0
+     - 438
      - PASS
    * - 64QAM
      - 10.0
-     - 5.33
+     - 8.49
      - 8.99
-     - 3.67
-     - 1844
+     - 0.51
+     - 448
      - 109
+     - 2905
      - FAIL (slips)
    * - 64QAM
      - 15.0
-     - 10.96
+     - 14.14
      - 14.24
-     - 3.28
-     - 315
+     - 0.10
+     - 22
      - 4
-     - FAIL (slips)
+     - 1060
+     - PASS (slips)
    * - 64QAM
      - 20.0
-     - 19.43
+     - 19.48
      - 19.81
-     - 0.38
-     - 1
+     - 0.33
      - 0
-     - FAIL (slips)
+     - 0
+     - 936
+     - FAIL
+
+The tracking step decides the rows at low SNR. The table below gives the
+difference (and the bit-true slips) of the rows that miss in one of the
+programs, measured with ``make accuracy`` and the ``ACC_ARGS`` named in the
+heading. The decision-directed columns were measured before the bit-true
+output was matched on the measured part only, which changes nothing where
+its polarization mapping stays fixed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - SNR (dB)
+     - Decision-directed, MU_SHIFT 10 (``--track-mode 3 --track-shift 10``)
+     - Decision-directed, MU_SHIFT 12 (``--track-mode 3``)
+     - CMA, MU_SHIFT 12 (no arguments)
+     - CMA, MU_SHIFT 12, offset known (``--foe-known``)
+   * - 16QAM
+     - 10.0
+     - 1.39 (378)
+     - 0.89 (214)
+     - 0.14 (38)
+     - not run
+   * - 64QAM
+     - 10.0
+     - 2.80 (1,704)
+     - 13.30 (4,100)
+     - 0.51 (448)
+     - 0.31 (284)
+   * - 64QAM
+     - 15.0
+     - 1.33 (157)
+     - 0.38 (32)
+     - 0.10 (22)
+     - 0.04 (19)
+   * - 64QAM
+     - 20.0
+     - 0.19 (0)
+     - 0.25 (0)
+     - 0.33 (0)
+     - not run
 
 With ``--held-taps`` the bit-true equalizer is loaded with the final taps of
 the float chain (scaled to the nominal output power) and held in MIMO_MODE
 0. The rest of the program is unchanged. This separates the fixed-point
 datapath (ingress, bulk CD, section, MIMO filter, FOE, CPR) from the
-adaptation of the equalizer.
+adaptation of the equalizer. This table and the next were measured with the
+former program (decision-directed tracking at MU_SHIFT 10) and before the
+64QAM refinement was added, so their 64QAM rows are out of date, and so are
+the adapted rows of the next table.
 
 .. list-table::
    :header-rows: 1
@@ -464,26 +532,78 @@ are nearly the same, so the section costs little.
 Rows that miss
 --------------
 
-QPSK passes at every SNR, and 16QAM passes at 15 and 20 dB. With the taps
-held, QPSK and 16QAM stay within 0.06 dB at every SNR, so the fixed-point
-datapath costs little on these formats and most of the difference in the
-first table comes from the adaptation of the equalizer.
+QPSK and 16QAM pass at every SNR, and 64QAM passes at 15 dB. 64QAM misses
+at 10 dB by 0.51 dB with 448 slips against 109 of the float chain, and at
+20 dB by 0.33 dB without slips. The causes below were found by runs of the
+bit-true model.
 
-16QAM at 10 dB misses because the bit-true chain slips far more often than
-the float chain. With the taps held, the bit-true chain slips exactly as
-often as the float chain and lands within 0.05 dB of it. The extra slips
-therefore come from the decision-directed equalizer, whose errors at 10 dB
-are taken from wrong decisions, and not from the CPR arithmetic.
+The 64QAM refinement of the CPR page is the largest single gain. Without it
+64QAM missed at every SNR (0.38 dB at 20 dB and 3.28 dB at 15 dB in the
+former results of this page). With it and the former decision-directed
+tracking at MU_SHIFT 10, 64QAM at 20 dB passes with 0.19 dB.
 
-64QAM misses at every SNR, with the taps adapted or held. At 10 and 15 dB
-the bit-true chain slips several times more often than the float chain. At
-20 dB it misses by 0.08 dB with one slip when the taps adapt, and by 0.03 dB
-without slips when they are held. The part left with the taps held is the
-frequency estimate and the phase search, and the largest difference there is
-the 64QAM refinement pass, which is not built. The 64QAM rows should be
-measured again once the refinement is in. Note that the float chain itself
-slips on 16QAM at 10 dB and on 64QAM at 10 and 15 dB, so those rows do not
-give a reliable figure even then.
+Decision-directed tracking takes its error from the decisions of the CPR.
+At 10 dB, and for 64QAM at 15 dB, many of those decisions are wrong, and the
+taps keep adapting on those errors through the measurement, which shows as
+extra slips. A smaller step helps, and CMA, whose error
+does not depend on decisions, removes the miss of 16QAM at 10 dB and of
+64QAM at 15 dB (table above). At MU_SHIFT 12 decision-directed tracking of
+64QAM at 10 dB loses lock altogether. At 20 dB the decisions are right, and
+decision-directed tracking leaves less noise on 64QAM than CMA, whose error
+does not vanish on the rings of a multi-ring format. No single tracking step
+passes every row. Decision-directed tracking at 20 dB and CMA below it would
+pass every row except 64QAM at 10 dB, but the block has no SNR estimate to
+choose between them.
+
+64QAM at 10 dB is limited by the frequency estimate. With FOE_FREQ written
+with the link's offset and held (``--foe-known``), the difference falls from
+0.51 to 0.31 dB and the slips from 448 to 284. The fourth-power estimator
+gives one estimate per 32,768 symbols, and its error at 10 dB on 64QAM
+costs this much, while the float chain takes one spectral peak over the
+whole record. The rest of the miss
+comes with the slips, and the float chain itself slips 109 times in this
+row, so the figure depends on where the slips fall.
+
+The fixed-point datapath behind the equalizer is not the cause of the
+misses of QPSK and 16QAM. With the taps held at the float chain's taps, they
+stay within 0.06 dB (table above).
+
+Jones rotations
+---------------
+
+``make jones`` runs ``dv/acc/jones.py``. It measures the bit-true chain of
+`Bit-true chain settings`_ at a channel SNR of 15 dB on QPSK and 16QAM, once
+through the identity and once through each of ten random Jones matrices,
+with the measurement above. The matrices are Haar-random unitary matrices,
+so the rotations are uniform on the Poincaré sphere, and each has a random
+common phase. Every run of a format takes the same symbols and noise, so
+the differences come from the chain alone. The target is that no rotation
+moves the effective SNR by 0.1 dB or more from the identity, and the exit
+status is 1 when one does or when a run cannot be aligned.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - SNR, identity (dB)
+     - Largest change, other rotations (dB)
+     - Rotations that miss
+     - Result
+   * - QPSK
+     - 14.87
+     - 0.025 (rotation 8)
+     - none
+     - PASS
+   * - 16QAM
+     - 14.83
+     - 0.011 (rotation 3)
+     - rotation 8: 18.32 dB lower, 6,897 slips
+     - FAIL
+
+With rotation 8 the 16QAM equalizer does not separate the polarizations.
+Its rows are orthogonal at DC, so no singularity restart is taken, and each
+output still correlates with one sent polarization, but the measured SNR is
+−3.5 dB on both. The cause is not found.
 
 Parameter range
 ---------------
