@@ -176,6 +176,8 @@ module tb_mimom;
 
   int event_q[$];
   int event_cycle_q[$];
+  int pulse_q[$];
+  int pulse_cycle_q[$];
 
   bit [SYM_W-1:0] x_q[$];
   bit [SYM_W-1:0] y_q[$];
@@ -316,22 +318,34 @@ module tb_mimom;
     dd_due = 1'b1;
   endtask
 
-  // restart, drop and repeat pulses in order, each within three clocks of the drive of its input word
+  // restart, drop and repeat pulses against the model's actions in order, each within three clocks of
+  // the drive of its input word
   task automatic check_events();
     logic [2:0] pulses;
     pulses = {inc_mimo_repeat, inc_mimo_drop, inc_cma_restart};
-    if (pulses === 3'b000) return;
-    for (int e = 0; e < 3; e++) if (pulses[e] === 1'b1) events_seen[e]++;
-    event_checks++;
-    checks++;
-    if ($countones(pulses) != 1 || event_q.size() == 0 || pulses !== 3'(1 << event_q[0]) ||
-        cycle < event_cycle_q[0] || cycle > event_cycle_q[0] + 3) begin
-      $error("mimo: check pulses %b in cycle %0d, expected %0d near cycle %0d", pulses, cycle,
-             (event_q.size() != 0) ? event_q[0] : -1,
-             (event_cycle_q.size() != 0) ? event_cycle_q[0] : -1);
-      errors++;
+    if (pulses !== 3'b000) begin
+      for (int e = 0; e < 3; e++) if (pulses[e] === 1'b1) events_seen[e]++;
+      if ($countones(pulses) != 1) begin
+        $error("mimo: check pulses %b together in cycle %0d", pulses, cycle);
+        errors++;
+      end
+      for (int e = 0; e < 3; e++)
+        if (pulses[e] === 1'b1) begin
+          pulse_q.push_back(e);
+          pulse_cycle_q.push_back(cycle);
+        end
     end
-    if (event_q.size() != 0) begin
+    while (pulse_q.size() != 0 && event_q.size() != 0) begin
+      event_checks++;
+      checks++;
+      if (pulse_q[0] != event_q[0] || pulse_cycle_q[0] < event_cycle_q[0] - 3 ||
+          pulse_cycle_q[0] > event_cycle_q[0] + 3) begin
+        $error("mimo: check pulse %0d in cycle %0d, the model acts with %0d at the word driven in cycle %0d",
+               pulse_q[0], pulse_cycle_q[0], event_q[0], event_cycle_q[0]);
+        errors++;
+      end
+      void'(pulse_q.pop_front());
+      void'(pulse_cycle_q.pop_front());
       void'(event_q.pop_front());
       void'(event_cycle_q.pop_front());
     end
@@ -557,7 +571,7 @@ module tb_mimom;
       $error("mimo: too few commits, inits or readbacks");
       errors++;
     end
-    if (event_q.size() != 0 || events_seen[0] != ldbm_dpi_mimo_events(model, 1) ||
+    if (event_q.size() != 0 || pulse_q.size() != 0 || events_seen[0] != ldbm_dpi_mimo_events(model, 1) ||
         events_seen[1] != ldbm_dpi_mimo_events(model, 2) ||
         events_seen[2] != ldbm_dpi_mimo_events(model, 3)) begin
       $error("mimo: check pulses differ from the model");
