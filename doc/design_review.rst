@@ -58,8 +58,10 @@ known-issues list in the README carries it.
      - high
      - Test the determinant of the 2x2 tap-sum matrix against a fraction of
        its row energies, which does not depend on the delay.
-     - Planned with the CMA singularity restart: zero-lag and one-symbol
-       delayed singular starts.
+     - ``mimo_sing0`` and ``mimo_sing1`` in the unit, ``mimom_sing0`` and
+       ``mimom_sing1`` against the model (zero-lag and one-symbol delayed
+       singular starts, the restart taken and pulsed), and ``top_sing0`` at
+       the top level (restart counted, both polarizations recovered).
    * - R5
      - The decision-directed error returned with the same rotation as the
        derotator leaves a residual of twice the phase, and LMS diverges.
@@ -67,8 +69,9 @@ known-issues list in the README carries it.
      - The error is rotated by the exact conjugate of the applied FOE and
        CPR rotations, with the same table values.
      - CPR unit test of the error return (``cpr``, ``cprm``) and the MIMO
-       DD path (``mimo_dd``). Planned: DD convergence at ±2 GHz with 16QAM
-       and 64QAM.
+       DD path (``mimo_dd``). Decision-directed acquisition of 16QAM at
+       +2 GHz and −2 GHz at the top level (``top_dd16_p2g``,
+       ``top_dd16_m2g``).
    * - R6
      - Bulk 7,500 plus six sections of 150 gives 8,400 ps/nm, outside a
        ±7,500 scan. Enabling sections while locked left the bulk 750 ps/nm
@@ -114,8 +117,9 @@ known-issues list in the README carries it.
      - medium
      - Decision-aided refinement by the angle of the window sum of z·â*.
      - ``cpr_windows``, ``cpr_boundary`` and ``cpr_walk``, exact against
-       the unit model. The effective SNR of 64QAM against double precision
-       has not been measured with the refinement.
+       the unit model, and ``cprm_q64`` and ``cprm_q64_l64``, exact against
+       the bit-true model. With the refinement, 64QAM is within 0.10 dB of
+       double precision at 15 dB and 0.33 dB at 20 dB (``make accuracy``).
    * - R12
      - Full-width simulation and a flat full-width synthesis do not fit the
        machines.
@@ -141,7 +145,9 @@ known-issues list in the README carries it.
      - A tap-centering shift misapplies updates still in flight.
      - low
      - Updates in flight are discarded at a shift.
-     - Planned with tap centering.
+     - ``mimom_centre_late`` and ``mimom_centre_early``: taps two symbols
+       off centre are brought back by two shifts under CMA updates, exact
+       against the model.
    * - D1
      - In 64QAM, first phases cover a quarter turn, so a window across the
        ±45° wrap sums z·â* of +45° and −45° groups. The refined phase walks
