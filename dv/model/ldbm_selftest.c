@@ -624,6 +624,8 @@ static void test_cpr_refinement(void)
     expect(slips[0] == 49 * 4 - 1 && slips[1] == 49 * 4 - 1, "THRESH 0 counts every group after the first");
     worst = cpr_qam64_run(64, 400, phase, 8.0, slips, turns, 0x2001);
     expect(slips[0] == 0 && slips[1] == 0, "THRESH above 0x2000 counts none");
+}
+
 /* ramp of the scan against the phase index of the timing page */
 static void test_scan_ramp(int lanes)
 {
