@@ -623,6 +623,7 @@ module tb_top;
     int expected_restarts;
     int expected_slips;
     int expected_turns;
+    int slips_before;
     logic [31:0] data;
 
     words = adc_cfg_int("words", 0);
@@ -645,6 +646,9 @@ module tb_top;
       load_registers(3);
       apb_write(A_CTRL, 32'(adc_cfg_int("ctrl_dd", 32'h7E)));
     end
+
+    // the case's slip count covers the words after the tracking step, not the acquisition
+    slips_before = top_model_count(model, 1) + top_model_count(model, 2);
     segment = 2;
     run_words(words - words_sent, 20, READY_ALWAYS);
 
@@ -663,9 +667,10 @@ module tb_top;
     expect_count(A_CNT_SLIP_Y, top_model_count(model, 2), -1, "slip Y");
     if (expected_slips >= 0) begin
       checks++;
-      if (top_model_count(model, 1) + top_model_count(model, 2) != expected_slips)
-        fail($sformatf("%0d slips counted on X and Y, the case expects %0d",
-                       top_model_count(model, 1) + top_model_count(model, 2), expected_slips));
+      if (top_model_count(model, 1) + top_model_count(model, 2) - slips_before != expected_slips)
+        fail($sformatf("%0d slips counted on X and Y after the tracking step, the case expects %0d",
+                       top_model_count(model, 1) + top_model_count(model, 2) - slips_before,
+                       expected_slips));
     end
     apb_read(A_IRQ_STATUS, data);
     checks++;
