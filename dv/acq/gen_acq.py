@@ -20,6 +20,7 @@ import waveform as wf  # noqa: E402
 OUT = os.path.join(ROOT, "build", "cases", "acq")
 
 ING_LOS = 0x0108
+SEQ_TR_ERR_MAX = 0x0D20
 SCAN_CTRL = 0x0240
 SCAN_STEP = 0x0244
 
@@ -60,6 +61,8 @@ def register_plan(case, lanes):
               (SCAN_STEP, int(case.get("scan_coarse", 150)) | (int(case.get("scan_fine", 25)) << 16))]
     if "start_format" in case:
         first.append((gen_top.FORMAT, wf.FORMATS[case["start_format"]]["code"]))
+    if "tr_err_max" in case:
+        first.append((SEQ_TR_ERR_MAX, int(case["tr_err_max"], 0)))
     if "los_words" in case:
         first.append((ING_LOS, 0x100 | (int(case["los_words"]) << 16)))
 

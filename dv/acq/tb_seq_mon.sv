@@ -151,9 +151,9 @@ module tb_seq_mon #(
           expected_est
       );
       // +SEQ_TRACE=clock prints the inputs and outputs around that clock
-      if (cycle >= trace_at - 8 && cycle <= trace_at + 4)
-        $display("seq trace %0d: inputs %03h est %0d, outputs %05h, model %05h", cycle, flags & 12'hFFF,
-                 $signed(scan_est), seen_flags(), expected_flags);
+      if (trace_at >= 0 && cycle >= trace_at - 8 && cycle <= trace_at + 4)
+        $display("seq trace %0d: inputs %03h est %0d tr_err %0d, outputs %05h, model %05h", cycle,
+                 flags & 12'hFFF, $signed(scan_est), $signed(st_tr_err), seen_flags(), expected_flags);
       checks++;
       if ($isunknown(seen_flags()) || seen_flags() != expected_flags || int'(seq_scan_est) != expected_est)
         fail($sformatf(
