@@ -76,7 +76,11 @@ known-issues list in the README carries it.
      - medium
      - The scan covers ±8,400 ps/nm. In automatic mode the bulk value is
        the estimate minus the section sum at every commit.
-     - Planned with the CD scan and sequencer.
+     - ``acq_section_l16``: a section added while locked moves the bulk to
+       the estimate minus the new section sum and the lock holds.
+       ``acq_commit_reacq_l16``: a section commit during a reacquisition.
+       Planned: acquisition at a link of ±8,400 ps/nm at LANES = 256
+       (``acq_cd_p7500``, ``acq_cd_m7500`` in ``make acq``).
    * - R7
      - Loop results returned after a fixed number of clocks while delay
        lines advance on valid words, so a gap paired an error with the wrong
@@ -169,14 +173,18 @@ known-issues list in the README carries it.
      - The generator runs for every commit whose bulk value (the estimate
        minus the section sum being committed) differs from the active one.
      - Register test: bypass change in automatic mode starts the generator
-       with the new bulk value.
+       with the new bulk value. ``acq_section_l16``: CD_ACTIVE equals the
+       scan estimate minus the new section sum after the commit.
    * - D4
      - A COMMIT issued before the ADC starts never reaches a block boundary,
        so COMMIT_BUSY never ends.
      - high
      - The input-stall detector runs in every state and mode, and a pending
        or travelling commit completes through ``commit_now``.
-     - Register test: commit with no valid word after reset.
+     - Register test: commit with no valid word after reset. The ``acq_``
+       tests commit before the first word, and ``acq_stall_l16`` completes
+       a commit during an input stall in SIGNAL_DETECT, CD_SCAN,
+       TIMING_LOCK, CMA, FREQ_ACQ, DD and LOCKED.
    * - D5
      - Synthesizing units one at a time at the largest width that fits
        hides the widest fan-out paths and never times the paths between
