@@ -164,7 +164,9 @@ known-issues list in the README carries it.
      - The effective LLR enable stays low while a commit that changes the
        format is in flight.
      - Register test: LLR enable raised while a format commit is in
-       flight. Planned: restart of acquisition after such a commit.
+       flight. ``acq_format_qpsk_l16``: a format commit in CMA keeps
+       CTRL_EFF.LLR_EN low, restarts CMA and locks in the new format, and a
+       format commit while locked is refused.
    * - D3
      - In automatic mode, bypassing a section leaves the total dispersion
        unchanged, so no bank is written and the bulk filter keeps the old

@@ -897,7 +897,8 @@ module tb_top;
       if (!data[2]) fail("no loss of signal was flagged");
     end
     if (scenario == "format") begin
-      apb_write(A_FORMAT, 32'h0);
+      // a format change while LLRs are on is refused
+      apb_write(A_FORMAT, 32'((adc_cfg_int("format", 0) + 1) % 3));
       apb_write(A_COMMIT, 32'h1, 1'b1);
       apb_write(A_FORMAT, 32'(adc_cfg_int("format", 0)));
     end
