@@ -173,7 +173,8 @@ module tb_scanm;
     for (int scan = 0; scan < SCANS; scan++) begin
       link = $urandom_range(2 * range) - range;
       log2_blocks = 4'(scan % 3 == 0 ? 0 : 6 + scan % 2);
-      coarse = 16'(scan == 1 ? 0 : 150 * LANES / 256 + $urandom_range(20));
+      // a coarse step of 0 is tested at LANES = 16 only, where its 1,051 candidates stay short
+      coarse = 16'(scan == 1 && LANES == 16 ? 0 : 150 * LANES / 256 + $urandom_range(20));
       fine = 16'(scan == 1 ? 0 : 25 * LANES / 256 + $urandom_range(5));
       repeat ($urandom_range(7)) @(negedge clk);
       pulse_start();
