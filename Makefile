@@ -1,4 +1,4 @@
-LANES ?= 64
+LANES ?= 256
 BUILD ?= build
 T ?=
 
@@ -6,10 +6,10 @@ include tools/tools.mk
 include syn/synth.mk
 
 LINT_LANES := 64 256
-VERILATOR_LINT := verilator --lint-only -Wall --top-module ldb_top
+space := $(subst ,, )
 SLANG := slang --top ldb_top -q
 
-.PHONY: all check lint cases pyselftest test elab sweep dbp-gain accuracy acq clean
+.PHONY: all check lint cases test-cases pyselftest test elab mutants sweep dbp-gain accuracy jones acq vl-top clean
 
 # test inputs are generated into build/cases, never kept in git
 CASE_GENERATORS := $(sort $(wildcard dv/*/gen_*.py))
@@ -18,24 +18,54 @@ all: check
 
 lint: $(addprefix lint-,$(LINT_LANES))
 
-lint-%:
-	@echo "lint LANES=$*"
-	@$(VERILATOR_LINT) -f rtl/ldb_l$*.f rtl/lint_waivers.vlt
+# Each width is linted in parts, so that make -j spreads the work over the cores. Each part
+# is linted with port-only copies of the parts below it, which keeps every connection check
+# between them, and every part is linted whole on its own.
+LINT_BOXES_ldb_top := ldb_regs ldb_ingress ldb_cd_bulk ldb_timing ldb_dbp_chain ldb_mimo_eq ldb_foe \
+                      ldb_cpr ldb_demap ldb_llr_pack
+LINT_BOXES_ldb_cd_bulk := ldb_fft ldb_ifft
+LINT_BOXES_ldb_dbp_chain := ldb_dbp_nl ldb_dbp_fir
+LINT_PARTS := ldb_top $(LINT_BOXES_ldb_top) $(LINT_BOXES_ldb_cd_bulk) $(LINT_BOXES_ldb_dbp_chain)
+
+lint-%: $(addprefix lint-%-,$(LINT_PARTS))
 	@$(SLANG) -f rtl/ldb_l$*.f
+
+define LINT_PART
+lint-$(1)-%:
+	@echo "lint LANES=$(1) $$*"
+	@mkdir -p $(BUILD)/lint/l$(1)/$$*
+	@python3 .ci/lint_stubs.py $(BUILD)/lint/l$(1)/$$* $$(LINT_BOXES_$$*)
+	@grep -vE '^ *rtl/($$(subst $$(space),|,$$(or $$(LINT_BOXES_$$*),none)))\.v *$$$$' rtl/ldb.f \
+	  > $(BUILD)/lint/l$(1)/$$*/part.f
+	@ls $(BUILD)/lint/l$(1)/$$*/*.v >> $(BUILD)/lint/l$(1)/$$*/part.f 2>/dev/null || true
+	@verilator --lint-only -Wall --top-module $$* -f $(BUILD)/lint/l$(1)/$$*/part.f -y rtl/macros \
+	  -GLANES=$(1) rtl/lint_waivers.vlt $(BUILD)/lint/l$(1)/$$*/waivers.vlt
+endef
+$(foreach lanes,$(LINT_LANES),$(eval $(call LINT_PART,$(lanes))))
 
 cases:
 	@for g in $(CASE_GENERATORS); do python3 $$g >/dev/null || { echo "case generator $$g failed"; exit 1; }; done
+
+# one test needs only the generators in the folder of its file list
+TEST_FOLDER = $(dir $(word 2,$(shell awk '$$1 == "$(T)"' dv/tests.list)))
+test-cases:
+	@for g in $(wildcard $(TEST_FOLDER)gen_*.py); do python3 $$g >/dev/null || { echo "case generator $$g failed"; exit 1; }; done
 
 pyselftest:
 	@python3 dv/py/selftest.py
 	@python3 dv/regs/check_regmap.py
 
-test: cases $(if $(T),,pyselftest)
+test: $(if $(T),test-cases,cases pyselftest)
 	@dv/run_tests.sh $(SIM_HOOK) $(BUILD)/test $(T)
 
-# the CI entry: everything in parallel, the test summary repeated last
-check: lint elab test
+# the CI entry: everything in parallel, the test and mutant summaries repeated last
+check: lint elab test mutants
 	@tail -n 1 $(BUILD)/test/summary.txt
+	@tail -n 1 $(BUILD)/mutants/summary.txt
+
+# deliberate test bugs of dv/mutants/table; ALL=1 also runs the units being rebuilt
+mutants: cases
+	@dv/mutants/run.sh $(SIM_HOOK) $(BUILD)/mutants $(if $(ALL),all,ci)
 
 elab:
 	@for l in $(LINT_LANES); do \
@@ -53,11 +83,24 @@ dbp-gain:
 accuracy:
 	@python3 dv/acc/accuracy.py $(ACC_ARGS)
 
+# bit-true chain under random Jones rotations; fails when one moves the SNR by 0.1 dB or more
+jones:
+	@python3 dv/acc/jones.py $(ACC_ARGS)
+
 # acquisition at LANES = 256 on the long records, outside CI; prints the clocks of each case
 acq:
 	@python3 dv/acq/gen_acq.py --long
 	@TEST_LIST=dv/acq.list dv/run_tests.sh $(SIM_HOOK) $(BUILD)/acq $(T); status=$$?; \
 	  grep -h "^acquisition " $(BUILD)/acq/*/sim.log; exit $$status
+
+# top-level tests of dv/tests.list in Verilator, VL_COV=1 adds line and branch coverage of the RTL
+VT ?= top_qpsk
+VL_COV ?= 0
+VL_THREADS ?= 4
+VL_MEM ?= 12000000000
+
+vl-top: cases
+	@prlimit --as=$(VL_MEM) dv/vl/run_vl.sh $(BUILD)/vl $(VL_COV) $(VL_THREADS) $(VT)
 
 clean:
 	rm -rf $(BUILD)

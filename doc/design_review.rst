@@ -75,12 +75,16 @@ known-issues list in the README carries it.
        off.
      - medium
      - The scan covers ±8,400 ps/nm. In automatic mode the bulk value is
-       the estimate minus the section sum at every commit.
-     - ``acq_section_l16``: a section added while locked moves the bulk to
-       the estimate minus the new section sum and the lock holds.
-       ``acq_commit_reacq_l16``: a section commit during a reacquisition.
-       Planned: acquisition at a link of ±8,400 ps/nm at LANES = 256
-       (``acq_cd_p7500``, ``acq_cd_m7500`` in ``make acq``).
+       the estimate minus the section sum at every commit and at every
+       sequencer bank update.
+     - Scan tests at ±8,400 ps/nm (``scan_l256_pos``, ``scan_l256_neg``).
+       The top-level sequencer test (``seq_top``) checks the bulk value
+       after the bank update with no section on. ``acq_section_l16``: a
+       section added while locked moves the bulk to the estimate minus the
+       new section sum and the lock holds. ``acq_commit_reacq_l16``: a
+       section commit during a reacquisition. Acquisition at a link total
+       of ±8,400 ps/nm at LANES = 256 (``acq_cd_p7500``, ``acq_cd_m7500``
+       in ``make acq``) is not run yet.
    * - R7
      - Loop results returned after a fixed number of clocks while delay
        lines advance on valid words, so a gap paired an error with the wrong
@@ -134,7 +138,8 @@ known-issues list in the README carries it.
      - A commit that changes the format is refused while LLRs are enabled,
        and the packer restarts whenever LLRs are enabled.
      - Register test of the refusal (``regs``). Packer unit test of the
-       restart (``output``).
+       restart (``output``). In automatic mode, ``seq_top`` commits a
+       format before lock and checks the refusal while locked.
    * - L1
      - The text had the bulk absorb the first half step of the last
        section.
