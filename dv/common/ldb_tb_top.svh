@@ -140,7 +140,8 @@ bind ldb_regs ldb_commit_chk u_commit_chk (
     .pk_token_out    (pk_token_out),
     .cdc_start       (cdc_start),
     .regs_commit_busy(regs_commit_busy),
-    .regs_stall      (regs_stall)
+    .regs_stall      (regs_stall),
+    .regs_bank_done  (regs_bank_done)
 );
 
 bind ldb_llr_pack ldb_axis_chk #(

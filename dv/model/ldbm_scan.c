@@ -98,7 +98,7 @@ static void correlate(const ldbm_scan *scan, int disp, const ldbm_cplx *tone, in
     int lanes = scan->lanes;
     int bits = 24 + log2_of(4 * lanes);
     uint64_t mask = ((uint64_t)1 << bits) - 1;
-    uint64_t step = (uint64_t)((int64_t)DISP_CONSTANT * disp) & mask;
+    uint64_t step = (uint64_t)(-(int64_t)DISP_CONSTANT * disp) & mask;
     uint64_t phase = (((uint64_t)1 << (bits - 11)) - (uint64_t)(lanes / 8) * step) & mask;
     int slot;
 
@@ -146,7 +146,7 @@ int ldbm_scan_ramp_index(int lanes, int disp, int slot)
 {
     int bits = 24 + log2_of(4 * lanes);
     uint64_t mask = ((uint64_t)1 << bits) - 1;
-    uint64_t step = (uint64_t)((int64_t)DISP_CONSTANT * disp) & mask;
+    uint64_t step = (uint64_t)(-(int64_t)DISP_CONSTANT * disp) & mask;
     uint64_t phase = (((uint64_t)1 << (bits - 11)) - (uint64_t)(lanes / 8) * step + (uint64_t)slot * step) & mask;
 
     return (int)(phase >> (bits - 10));

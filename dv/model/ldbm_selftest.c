@@ -716,7 +716,7 @@ static void test_scan_ramp(int lanes)
 
         for (slot = 0; slot < lanes / 4; slot++) {
             int64_t delta = slot - lanes / 8;
-            int64_t numerator = (int64_t)1015068 * disp * delta + ((int64_t)1 << (13 + log2_n));
+            int64_t numerator = -(int64_t)1015068 * disp * delta + ((int64_t)1 << (13 + log2_n));
             int want = (int)(ldbm_asr(numerator, 14 + log2_n) & 1023);
 
             bad += ldbm_scan_ramp_index(lanes, disp, slot) != want;

@@ -95,9 +95,9 @@ module tb_scanm;
         real turn;
         delta = -LANES / 8 + 2 * slot + half;
         turn = 0.0605027 * link * delta / (4.0 * LANES);
-        band_x[64*slot+:32] <= bin_value(amplitude * $cos(2 * pi * turn), -amplitude * $sin(2 * pi * turn));
+        band_x[64*slot+:32] <= bin_value(amplitude * $cos(2 * pi * turn), amplitude * $sin(2 * pi * turn));
         band_x[64*slot+32+:32] <= bin_value(amplitude, 0);
-        band_y[64*slot+:32] <= bin_value(amplitude / 2 * $cos(2 * pi * turn), -amplitude / 2 * $sin(2 * pi * turn));
+        band_y[64*slot+:32] <= bin_value(amplitude / 2 * $cos(2 * pi * turn), amplitude / 2 * $sin(2 * pi * turn));
         band_y[64*slot+32+:32] <= bin_value(amplitude / 2, 0);
       end
       bin_valid <= 1'b1;
