@@ -89,9 +89,12 @@ known-issues list in the README carries it.
        sequencer bank update.
      - Scan tests at ±8,400 ps/nm (``scan_l256_pos``, ``scan_l256_neg``).
        The top-level sequencer test (``seq_top``) checks the bulk value
-       after the bank update with no section on. Acquisition at a link
-       total of ±8,400 ps/nm and a section change while locked are not
-       tested yet.
+       after the bank update with no section on. ``acq_section_l16``: a
+       section added while locked moves the bulk to the estimate minus the
+       new section sum and the lock holds. ``acq_commit_reacq_l16``: a
+       section commit during a reacquisition. Acquisition at a link total
+       of ±8,400 ps/nm at LANES = 256 (``acq_cd_p7500``, ``acq_cd_m7500``
+       in ``make acq``) is not run yet.
    * - R7
      - Loop results returned after a fixed number of clocks while delay
        lines advance on valid words, so a gap paired an error with the wrong
@@ -189,7 +192,9 @@ known-issues list in the README carries it.
      - The effective LLR enable stays low while a commit that changes the
        format is in flight.
      - Register test: LLR enable raised while a format commit is in
-       flight. Planned: restart of acquisition after such a commit.
+       flight. ``acq_format_qpsk_l16``: a format commit in CMA keeps
+       CTRL_EFF.LLR_EN low, restarts CMA and locks in the new format, and a
+       format commit while locked is refused.
    * - D3
      - In automatic mode, bypassing a section leaves the total dispersion
        unchanged, so no bank is written and the bulk filter keeps the old
@@ -198,14 +203,18 @@ known-issues list in the README carries it.
      - The generator runs for every commit whose bulk value (the estimate
        minus the section sum being committed) differs from the active one.
      - Register test: bypass change in automatic mode starts the generator
-       with the new bulk value.
+       with the new bulk value. ``acq_section_l16``: CD_ACTIVE equals the
+       scan estimate minus the new section sum after the commit.
    * - D4
      - A COMMIT issued before the ADC starts never reaches a block boundary,
        so COMMIT_BUSY never ends.
      - high
      - The input-stall detector runs in every state and mode, and a pending
        or travelling commit completes through ``commit_now``.
-     - Register test: commit with no valid word after reset.
+     - Register test: commit with no valid word after reset. The ``acq_``
+       tests commit before the first word, and ``acq_stall_l16`` completes
+       a commit during an input stall in SIGNAL_DETECT, CD_SCAN,
+       TIMING_LOCK, CMA, FREQ_ACQ, DD and LOCKED.
    * - D5
      - Synthesizing units one at a time at the largest width that fits
        hides the widest fan-out paths and never times the paths between
