@@ -341,10 +341,14 @@ Every row of the delay line holds the CMA or the radius-directed error of
 its output word, never both, and a kind bit that says which. The kind, R2
 and the format are taken in the clock after output word n leaves the filter:
 the row holds the radius-directed error when ``cfg_eff_mimo_mode`` is 2 in
-that clock and the CMA error otherwise. The format is the unit's own active
-copy of FORMAT, which is loaded when the output word that carries the token
-leaves, and by ``commit_now``, so the word with the token and every later
-word use the new format.
+that clock and the CMA error otherwise. Output word n leaves in the clock in
+which it is at ``mimo_x_out`` with ``mimo_valid_out`` high. A setting taken in
+a clock is the value sampled at the rising edge that ends that clock, here as
+elsewhere on this page. A change of MIMO_MODE or MIMO_CMA_R2 that arrives in
+the clock after word n leaves therefore already applies to row n. The format
+is the unit's own active copy of FORMAT, which is loaded when the output word
+that carries the token leaves, and by ``commit_now``, so the word with the
+token and every later word use the new format.
 
 Gradient and tap update
 ~~~~~~~~~~~~~~~~~~~~~~~
