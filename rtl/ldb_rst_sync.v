@@ -6,14 +6,21 @@ module ldb_rst_sync (
     output wire rst_n_out
 );
 
-  reg [1:0] sync_q;
+  // two scalar stages, so lint sees the first as data only and the second as the reset
+  reg meta_q;
+  reg sync_q;
 
   always @(posedge clk or negedge rst_n_in) begin
-    if (!rst_n_in) sync_q <= 2'b00;
-    else sync_q <= {sync_q[0], 1'b1};
+    if (!rst_n_in) begin
+      meta_q <= 1'b0;
+      sync_q <= 1'b0;
+    end else begin
+      meta_q <= 1'b1;
+      sync_q <= meta_q;
+    end
   end
 
-  assign rst_n_out = sync_q[1];
+  assign rst_n_out = sync_q;
 
 endmodule
 
