@@ -25,7 +25,9 @@ LINT_BOXES_ldb_top := ldb_regs ldb_ingress ldb_cd_bulk ldb_timing ldb_dbp_chain 
                       ldb_cpr ldb_demap ldb_llr_pack
 LINT_BOXES_ldb_cd_bulk := ldb_fft ldb_ifft
 LINT_BOXES_ldb_dbp_chain := ldb_dbp_nl ldb_dbp_fir
-LINT_PARTS := ldb_top $(LINT_BOXES_ldb_top) $(LINT_BOXES_ldb_cd_bulk) $(LINT_BOXES_ldb_dbp_chain)
+LINT_BOXES_ldb_cpr := ldb_cpr_est
+LINT_PARTS := ldb_top $(LINT_BOXES_ldb_top) $(LINT_BOXES_ldb_cd_bulk) $(LINT_BOXES_ldb_dbp_chain) \
+              $(LINT_BOXES_ldb_cpr)
 
 lint-%: $(addprefix lint-%-,$(LINT_PARTS))
 	@$(SLANG) -f rtl/ldb_l$*.f
