@@ -44,6 +44,79 @@ libraries.
 release from the reset synchronizer must meet recovery at every register.
 There are no false paths or multicycle paths.
 
+Assembled top
+-------------
+
+The full-width top is too large to synthesize flat on one machine (about 5.6
+million cells at LANES = 16, and it grows about linearly with LANES). ``make synth``
+therefore builds it from blocks, each synthesized once at the LANES of the
+top with its own units kept as black boxes. The blocks and their order are
+listed in ``SYN_TREE`` in ``syn/synth.mk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Units kept as black boxes
+     - Instances in the top
+   * - ``ldb_ingress``
+     - ``ldb_ing_stats``, ``ldb_ing_skew``, ``ldb_ing_iq``
+     - one each
+   * - ``ldb_mimo_eq``
+     - ``ldb_mimo_sym`` (one symbol), ``ldb_mimo_grad`` (one tap)
+     - LANES/2 symbols, 60 taps
+   * - ``ldb_cpr``
+     - ``ldb_cpr_est``
+     - two
+   * - ``ldb_cd_bulk``
+     - ``ldb_fft``, ``ldb_ifft``
+     - two each
+   * - ``ldb_dbp_chain``
+     - ``ldb_dbp_nl``, ``ldb_dbp_fir``
+     - six each
+   * - ``ldb_top``
+     - the ten units of the chain
+     - one
+   * - ``ldb_regs``, ``ldb_timing``, ``ldb_foe``, ``ldb_demap``,
+       ``ldb_llr_pack``
+     - none
+     - one each
+
+After a block is synthesized, the worst setup slack of every port bit is
+taken from its netlist (ideal clock, no wire load) under ``syn/ldb.sdc``, and
+``syn/port_model.py`` writes a Liberty cell of the block from those slacks.
+An input gets a setup time equal to the delay of its worst path into the
+block, and an output a clock-to-output delay equal to its worst path out of
+the block. The parent block is synthesized with that cell in place of the
+unit, so the paths from its own logic into and out of the unit are timed
+in its synthesis. Each parent is also timed once more from its netlist and
+the cells of its units, with ideal clocks and no wire load, which covers the
+paths that run from one unit to another through wires only. That second
+figure decides for a block whose synthesis found no path with logic on it
+(``ldb_dbp_chain``) and for the top. Elsewhere it is kept for reference,
+because it leaves the buffering of high fan-out nets to layout and is far
+more negative on them.
+
+The linked netlist (``linked.v``) holds the netlist of every block, each
+once, and ``ldb_top`` instantiates them. The run fails when a block fails or
+exceeds the memory limit, when a unit of a parent has no model, when a
+block was built at another LANES than the top, when the linked netlist
+instantiates a module that is neither a library cell, a macro nor a block,
+when a slack cannot be parsed, and when the worst slack of any block or of
+the top is negative. Each block runs under a memory limit of 12 GB
+(``SYN_MEMORY_LIMIT``, in bytes), one block at a time. A block is
+synthesized again only when a file that it reads has changed.
+
+The decision-directed error from the CPR to the MIMO (``cpr_err_x``,
+``cpr_err_y``, ``cpr_err_valid``) is reported on its own in
+``blocks/ldb_top/sta/through.txt``.
+
+Note that the port models are conservative for a port bit whose worst paths
+inside the block run through a combinational path to an output, and that the
+paths between units are timed without the wire between them. The fifth of
+the period that ``syn/ldb.sdc`` leaves at every port of a unit covers that
+wire.
+
 Running
 -------
 
@@ -54,8 +127,11 @@ A run is started from the repository root.
 
    * - Command
      - What it runs
+   * - ``make synth``
+     - The assembled top at LANES = 256 (``UNIT=ldb_top``, the default).
+       ``LANES=16`` or ``64`` builds the same top at that width.
    * - ``make synth UNIT=<module> LANES=<n>``
-     - One module at one width. ``UNIT`` defaults to ``ldb_top``.
+     - One module at one width, flat.
    * - ``make synth-units``
      - The list ``SYN_UNITS`` in ``syn/synth.mk``, one unit after the other.
        Every unit is run, and the target fails at the end if any unit
@@ -64,8 +140,10 @@ A run is started from the repository root.
 The design is read from ``syn/synth.f``, which is ``rtl/ldb.f`` plus
 ``syn/ldb_dbp_section.v``. That wrapper holds one back-propagation section
 (``ldb_dbp_nl`` followed by ``ldb_dbp_fir``), which ``ldb_dbp_chain``
-repeats six times. Each run writes its results into
-``build/syn/<module>_l<LANES>/``.
+repeats six times. A single module writes its results into
+``build/syn/<module>_l<LANES>/``, and the assembled top into
+``build/syn/ldb_top_l<LANES>/``, with one folder per block under
+``blocks/``.
 
 .. list-table::
    :header-rows: 1
@@ -83,6 +161,15 @@ repeats six times. Each run writes its results into
    * - ``result.txt``
      - Cells, registers, area, worst setup slack and the ends of the worst
        path, one ``name=value`` per line.
+   * - ``ports.txt``, ``model.lib`` (blocks)
+     - Worst setup slack of every port bit, and the Liberty cell written
+       from it.
+   * - ``sta/`` (blocks with units)
+     - Slack, worst paths and worst endpoints of the block timed from the
+       models of its units.
+   * - ``blocks.txt``, ``linked.v``, ``report.txt`` (assembled top)
+     - One line per block, the linked netlist, and the cells of the whole
+       design with the worst slack.
 
 Every run prints one line ``synth <module> LANES=<n> cells=<c> wns=<ps> ps``,
 followed by the ends of the worst path when the clock is missed. A run fails
@@ -97,8 +184,141 @@ those nets. That figure is kept in ``timing.txt`` for reference and does not
 decide a run. Hold is not timed in synthesis. The minimum delays of the SDC
 take effect in layout.
 
-Results
--------
+Results of the assembled top
+----------------------------
+
+At LANES = 16 the assembled top was built completely (``make synth
+LANES=16``). It holds 5,638,214 cells in an area of 849,096 um2, and its
+worst setup slack is -1 ps, in ``ldb_cd_bulk`` (from
+``u_mult.gen_word[0].gen_lane[1].coef_im_b[1]`` to
+``u_mult.gen_word[0].gen_lane[1].u_mul_x.prod_ri[26]``). Every other block
+meets the clock. The worst path between units runs from ``commit_now`` of
+``ldb_regs`` to ``ldb_cd_bulk`` with 300 ps to spare, and the
+decision-directed error from the CPR to the MIMO has 1,732 ps to spare.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block at LANES = 16
+     - Instances
+     - Cells
+     - Worst setup slack (ps)
+   * - ``ldb_regs``, ``ldb_timing``, ``ldb_foe``, ``ldb_demap``,
+       ``ldb_llr_pack``
+     - one each
+     - 14,342, 16,915, 108,177, 40,996, 9,953
+     - 9, 13, 5, 21, 176
+   * - ``ldb_ingress`` with ``ldb_ing_stats``, ``ldb_ing_skew``,
+       ``ldb_ing_iq``
+     - one each
+     - 8,163, 13,020, 136,155, 61,220
+     - 17, 241, 5, 18
+   * - ``ldb_cd_bulk`` with ``ldb_fft``, ``ldb_ifft``
+     - one, two, two
+     - 184,597, 68,886, 78,980
+     - -1, 7, 26
+   * - ``ldb_dbp_chain`` with ``ldb_dbp_nl``, ``ldb_dbp_fir``
+     - one, six, six
+     - 12, 96,461, 423,240
+     - 561 (wires only), 13, 12
+   * - ``ldb_mimo_eq`` with ``ldb_mimo_sym``, ``ldb_mimo_grad``
+     - one, eight, 60
+     - 74,675, 90,025, 8,217
+     - 54, 4, 7
+   * - ``ldb_cpr`` with ``ldb_cpr_est``
+     - one, two
+     - 56,594, 143,160
+     - 45, 71
+   * - ``ldb_top``
+     - one
+     - 16
+     - 253 (synthesis), 300 (between units)
+
+At LANES = 256 the run (``make synth``) did not reach the top. The blocks
+below were synthesized at full width. The others were not run to an end,
+for the reasons given in the last column.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block at LANES = 256
+     - Cells
+     - Area (um2)
+     - Worst setup slack (ps)
+     - Worst path
+     - State
+   * - ``ldb_mimo_sym``
+     - 90,025
+     - 13,655
+     - 4
+     - ``win_y[1]`` to ``g_out[1].g_in[1].g_tap[14].rr[24]``
+     - model written
+   * - ``ldb_mimo_grad`` (UPD = 16)
+     - 29,936
+     - 4,171
+     - 4
+     - ``smp[181]`` to ``g_sym[9].rr[24]``
+     - model written
+   * - ``ldb_mimo_eq`` (128 symbols and 60 taps as models)
+     - 317,408 (13.6 million with its units)
+     - 2,062,409 with its units
+     - 23
+     - ``u_update.u_check.chk_dc[2][1]`` to ``u_update.u_check.chk_b_rr[30]``
+     - model written
+   * - ``ldb_cpr_est``
+     - 2,437,446
+     - 348,854
+     - -156
+     - ``format_s2[1]`` to ``g_sym[127].u_dist.g_phase[8].err_i_s3[0]``
+     - no model: the port timing run was stopped by the machine running
+       out of memory (4.9 GB resident at that moment), so ``ldb_cpr`` was
+       not run
+   * - ``ldb_regs``
+     - 14,763
+     - 2,352
+     - 7
+     - ``paddr[10]`` to ``cap_start``
+     - model written
+   * - ``ldb_foe``
+     - 1,567,544
+     - 214,298
+     - 6
+     - ``u_est.level3_re[1][1]`` to ``u_est.word_re[26]``
+     - model written
+   * - ``ldb_demap``
+     - 706,231
+     - 97,319
+     - 27
+     - ``scale_s2[2]`` to ``g_axis[174].g_bit[0].product[24]``
+     - model written
+   * - ``ldb_llr_pack``
+     - 165,642
+     - 24,270
+     - 155
+     - ``cfg_eff_llr_en`` to ``held[0][834]``
+     - model written
+   * - ``ldb_timing``
+     - 259,333
+     - 35,141
+     - 29
+     - ``tr_band_x[83]`` to ``gen_slot[1].gen_pol[0].prod_ir[30]``
+     - model written
+   * - ``ldb_ing_stats``
+     - 175,915
+     - 27,665
+     - 14
+     - ``total_shift[4]`` to ``biased[115]``
+     - model written
+   * - ``ldb_ing_skew``
+     - none
+     - none
+     - none
+     - none
+     - stopped by the machine running out of memory at 6.6 GB resident, in
+       an earlier run of the same target
+
+Results of single units
+-----------------------
 
 The table was measured with the commands given in its last column, on one
 machine with 8 threads. The slack is near zero wherever the clock is met,
@@ -295,6 +515,21 @@ change of the text.
      - Worst path
      - Slack (ps)
      - Cause and likely fix
+   * - ``ldb_cpr_est`` at 256, in ``make synth``
+     - ``format_s2`` to ``g_sym[*].u_dist.g_phase[*].err_i_s3``
+     - -156
+     - The format select enters ``ldb_cpr_est`` as one port and reaches the
+       slicers of all 128 symbols and 32 test phases in ``rtl/ldb_cpr_dist.v``
+       (line 57 and the slicer instances). Its fan-out grows with LANES, so
+       the path met the clock at 16 lanes (71 ps). A copy of the format
+       register per group of symbols in ``rtl/ldb_cpr.v`` would shorten it.
+   * - ``ldb_cd_bulk`` at 16, in ``make synth LANES=16``
+     - ``u_mult.gen_word[0].gen_lane[1].coef_im_b`` to
+       ``u_mult.gen_word[0].gen_lane[1].u_mul_x.prod_ri``
+     - -1
+     - One multiply stage of ``rtl/ldb_cd_mult.v``. The same unit built flat
+       met the clock by 8 ps, so the miss is within the scatter between
+       runs.
    * - ``ldb_mimo_eq`` at 16
      - ``u_update.mup_row`` to ``u_update.g_filter[*].g_tap[*].u_grad.g_sym[*].ri``
      - -31
@@ -324,21 +559,19 @@ Not run
 
 The following has not been run, and these gaps stand as known issues.
 
-* The assembled top (``make synth`` of ``ldb_top`` at LANES = 256 and
-  480 MHz) is still owed. Runs of single units at reduced width hide the
-  widest fan-out paths and never time the paths between units. The inverse
-  FFT showed the first effect, since its single twiddle select met the
-  clock at 16 lanes and was 150 ps late at 256. The full-width top is to be timed from synthesized
-  lane slices and must fail when a unit is missing or narrower. That flow
-  is not built. By the sizes measured above, a flat run of ``ldb_top`` at 16
-  lanes holds about 5.7 million cells and would need about 22 GB, close to
-  the 24 GiB of one machine. At full width it is far beyond that.
-* Full width is measured only for ``ldb_regs``, ``ldb_timing``,
-  ``ldb_fft``, ``ldb_ifft``, ``ldb_demap`` and ``ldb_llr_pack``. The other
-  units grow about linearly with LANES (one section takes 8 GB at 64
-  lanes, and ``ldb_mimo_eq`` has 1.4 million cells at 16), so their
-  full-width runs are expected to exceed one machine as well.
-* ``ldb_dbp_chain`` is timed through one section. Six sections in one run
-  were not synthesized.
+* The assembled top at LANES = 256 has not been timed, because
+  ``ldb_ing_skew`` and the port timing of ``ldb_cpr_est`` were stopped by
+  the machine running out of memory, and the blocks after them in
+  ``SYN_TREE`` had not finished when the results above were taken. The
+  flow itself ran to the end at LANES = 16.
+* Several blocks at full width are near or above the memory of one shared
+  machine. ``ldb_dbp_fir`` holds 423,240 cells at 16 lanes, so about 6.8
+  million at 256, which is beyond the 12 GB limit by the sizes measured
+  here. Its largest width that fits is not measured, and 64 lanes fitted in
+  8 GB for the whole section.
+* The port models carry no wire between units, and the second timing of a
+  parent leaves high fan-out nets unbuffered (``ldb_mimo_eq`` at 256 shows
+  -461 ps there on ``u_update.mup_read_addr``, which drives 59 pins from
+  one inverter), so only the synthesis estimate decides inside a block.
 * Hold is not timed in synthesis, and the netlists have been neither
   simulated nor checked for equivalence against the RTL.
