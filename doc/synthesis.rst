@@ -309,13 +309,26 @@ for the reasons given in the last column.
      - 14
      - ``total_shift[4]`` to ``biased[115]``
      - model written
+   * - ``ldb_ing_iq``
+     - 752,393
+     - 112,554
+     - 45
+     - ``g_pol[0].phase_acc[17]`` to ``g_pol[0].g_sample[223].phase_prod_r6[23]``
+     - model written
+   * - ``ldb_fft``
+     - 1,964,703
+     - 303,540
+     - 16
+     - ``u_engine0.g_forward.g_stage[3].g_position[34].g_bfly.u_bfly.bot[16]``
+       to a twiddle product of ``g_position[50]``
+     - model written
    * - ``ldb_ing_skew``
      - none
      - none
      - none
      - none
-     - stopped by the machine running out of memory at 6.6 GB resident, in
-       an earlier run of the same target
+     - stopped twice by the machine running out of memory, at 6.6 GB and
+       6.1 GB resident, so ``ldb_ingress`` was not run
 
 Results of single units
 -----------------------
