@@ -322,6 +322,12 @@ for the reasons given in the last column.
      - ``u_engine0.g_forward.g_stage[3].g_position[34].g_bfly.u_bfly.bot[16]``
        to a twiddle product of ``g_position[50]``
      - model written
+   * - ``ldb_ifft``
+     - 2,184,593
+     - 330,581
+     - 18
+     - ``twiddle_half_q[125]`` to ``g_stage1[125].u_twiddle1.g_multiply.im_im_q[29]``
+     - model written
    * - ``ldb_ing_skew``
      - none
      - none
@@ -574,9 +580,10 @@ The following has not been run, and these gaps stand as known issues.
 
 * The assembled top at LANES = 256 has not been timed, because
   ``ldb_ing_skew`` and the port timing of ``ldb_cpr_est`` were stopped by
-  the machine running out of memory, and the blocks after them in
-  ``SYN_TREE`` had not finished when the results above were taken. The
-  flow itself ran to the end at LANES = 16.
+  the machine running out of memory, and ``ldb_cd_bulk``, ``ldb_dbp_nl``,
+  ``ldb_dbp_fir`` and ``ldb_dbp_chain`` had not been run when the results
+  above were taken. ``make synth`` therefore fails at full width. The flow
+  itself ran to the end at LANES = 16.
 * Several blocks at full width are near or above the memory of one shared
   machine. ``ldb_dbp_fir`` holds 423,240 cells at 16 lanes, so about 6.8
   million at 256, which is beyond the 12 GB limit by the sizes measured
