@@ -328,6 +328,12 @@ for the reasons given in the last column.
      - 18
      - ``twiddle_half_q[125]`` to ``g_stage1[125].u_twiddle1.g_multiply.im_im_q[29]``
      - model written
+   * - ``ldb_cd_bulk`` (two of each FFT as models)
+     - 2,862,919 (11.2 million with its units)
+     - 1,674,923 with its units
+     - 14 (146 between its units)
+     - ``u_coef.phase[7][7]`` to ``u_coef.phase[7][43]``
+     - model written
    * - ``ldb_ing_skew``
      - none
      - none
@@ -580,9 +586,9 @@ The following has not been run, and these gaps stand as known issues.
 
 * The assembled top at LANES = 256 has not been timed, because
   ``ldb_ing_skew`` and the port timing of ``ldb_cpr_est`` were stopped by
-  the machine running out of memory, and ``ldb_cd_bulk``, ``ldb_dbp_nl``,
-  ``ldb_dbp_fir`` and ``ldb_dbp_chain`` had not been run when the results
-  above were taken. ``make synth`` therefore fails at full width. The flow
+  the machine running out of memory, and ``ldb_dbp_nl``, ``ldb_dbp_fir``
+  and ``ldb_dbp_chain`` had not finished when the results above were
+  taken. ``make synth`` therefore fails at full width. The flow
   itself ran to the end at LANES = 16.
 * Several blocks at full width are near or above the memory of one shared
   machine. ``ldb_dbp_fir`` holds 423,240 cells at 16 lanes, so about 6.8
