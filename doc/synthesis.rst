@@ -334,6 +334,19 @@ for the reasons given in the last column.
      - 14 (146 between its units)
      - ``u_coef.phase[7][7]`` to ``u_coef.phase[7][43]``
      - model written
+   * - ``ldb_dbp_nl``
+     - 1,574,113
+     - 235,955
+     - 34
+     - ``nl_gamma_active[2]`` to ``g_lane[77].gamma_product_s7[31]``
+     - model written
+   * - ``ldb_dbp_fir``
+     - none
+     - none
+     - none
+     - none
+     - out of memory under the 12 GB limit after about a minute, so
+       ``ldb_dbp_chain`` was not run
    * - ``ldb_ing_skew``
      - none
      - none
@@ -586,15 +599,14 @@ The following has not been run, and these gaps stand as known issues.
 
 * The assembled top at LANES = 256 has not been timed, because
   ``ldb_ing_skew`` and the port timing of ``ldb_cpr_est`` were stopped by
-  the machine running out of memory, and ``ldb_dbp_nl``, ``ldb_dbp_fir``
-  and ``ldb_dbp_chain`` had not finished when the results above were
-  taken. ``make synth`` therefore fails at full width. The flow
+  the machine running out of memory, and ``ldb_dbp_fir`` did not fit in
+  the 12 GB limit. ``make synth`` therefore fails at full width. The flow
   itself ran to the end at LANES = 16.
-* Several blocks at full width are near or above the memory of one shared
-  machine. ``ldb_dbp_fir`` holds 423,240 cells at 16 lanes, so about 6.8
-  million at 256, which is beyond the 12 GB limit by the sizes measured
-  here. Its largest width that fits is not measured, and 64 lanes fitted in
-  8 GB for the whole section.
+* ``ldb_dbp_fir`` does not fit one shared machine at full width. It holds
+  423,240 cells at 16 lanes, so about 6.8 million at 256. The largest width
+  that fitted is 64 lanes, where the whole section took 8 GB
+  (``make synth UNIT=ldb_dbp_section LANES=64``, table below). A width of
+  128 was not tried.
 * The port models carry no wire between units, and the second timing of a
   parent leaves high fan-out nets unbuffered (``ldb_mimo_eq`` at 256 shows
   -461 ps there on ``u_update.mup_read_addr``, which drives 59 pins from
