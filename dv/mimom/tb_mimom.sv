@@ -168,8 +168,10 @@ module tb_mimom;
   int min_restarts;
   int min_shifts;
   int left_word;
+  int row_word;
   bit starting;
   bit row_due;
+  bit row_pending;
   int mode_changes;
   int event_checks;
   int events_seen[3];
@@ -551,8 +553,14 @@ module tb_mimom;
         pending_now = 1'b0;
       end else drive();
       check_events();
+      // a row takes the settings of the clock after its word leaves, driven one negedge later
+      if (row_pending) begin
+        ldbm_dpi_mimo_row_cfg(model, row_word, cfg_eff_mimo_mode, cfg_mimo_cma_r2);
+        row_pending = 1'b0;
+      end
       if (row_due) begin
-        ldbm_dpi_mimo_row_cfg(model, left_word, cfg_eff_mimo_mode, cfg_mimo_cma_r2);
+        row_word = left_word;
+        row_pending = 1'b1;
         row_due = 1'b0;
       end
       if (words_in >= WORDS && out_cycle_q.size() == 0 && cycle - last_valid_cycle > QUIET)
