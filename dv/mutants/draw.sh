@@ -37,7 +37,9 @@ done > "$candidates"
 
 drawn_control=0 drawn_data=0 half=$((count / 2))
 declare -A per_file
-next=$(($(grep -c '^m[0-9]' "$table" 2>/dev/null || true) + 1))
+# ids follow the highest one, so a row that left never lends its id to a new one
+last=$(grep -oE '^m[0-9]+' "$table" 2>/dev/null | tr -d m | sort -n | tail -n 1)
+next=$((10#${last:-0} + 1))
 while IFS=$'\t' read -r file number text; do
   old=$(sed -E 's/^\s+//; s/\s+$//' <<< "$text")
   grep -qF -- "$(printf '\t%s\t' "$old")" "$table" 2>/dev/null && continue
