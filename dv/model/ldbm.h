@@ -576,6 +576,7 @@ typedef struct {
     long words;
     int signal_count;
     int timing_count;
+    long timing_sum;
     long dwell;
     int scan_finished;
     int bank_wait;

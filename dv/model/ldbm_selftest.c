@@ -872,21 +872,31 @@ static void test_seq(void)
     expect(seq.out.state == LDBM_SEQ_TIMING_LOCK && seq.out.tr_en && !seq.out.bank_req && !seq.out.scan_abort,
            "bank done starts timing lock");
 
-    /* timing count over block samples */
+    /* timing windows of 64 block samples */
     seq_in.bin_valid = 1;
     seq_in.bin_half = 1;
     seq_in.tr_err = 0x1000;
     seq_run(&seq, &cfg, 63);
+    expect(seq.out.state == LDBM_SEQ_TIMING_LOCK, "63 block samples are not a window");
     seq_in.tr_err = -0x1001;
     seq_run(&seq, &cfg, 1);
-    seq_in.tr_err = -0x1000;
     seq_in.bin_half = 0;
     seq_run(&seq, &cfg, 5);
+    expect(seq.out.state == LDBM_SEQ_TIMING_LOCK, "a window sum one above 32*SEQ_TR_ERR_MAX holds timing lock");
     seq_in.bin_half = 1;
-    seq_run(&seq, &cfg, 64);
-    expect(seq.out.state == LDBM_SEQ_TIMING_LOCK, "timing count restarts at a large error");
+    seq_in.tr_err = -0x7174;
     seq_run(&seq, &cfg, 1);
-    expect(seq.out.state == LDBM_SEQ_CMA && seq.out.mimo_init && seq.out.mimo_mode == 1, "64 blocks enter CMA");
+    seq_in.tr_err = 0xe74;
+    seq_run(&seq, &cfg, 62);
+    seq_in.bin_half = 0;
+    seq_run(&seq, &cfg, 3);
+    expect(seq.out.state == LDBM_SEQ_TIMING_LOCK, "the next window starts with its own sample");
+    seq_in.bin_half = 1;
+    seq_run(&seq, &cfg, 1);
+    expect(seq.out.state == LDBM_SEQ_TIMING_LOCK, "the window count of the 64th sample decides a clock later");
+    seq_run(&seq, &cfg, 1);
+    expect(seq.out.state == LDBM_SEQ_CMA && seq.out.mimo_init && seq.out.mimo_mode == 1,
+           "a window sum of exactly 32*SEQ_TR_ERR_MAX enters CMA despite an outlier");
     seq_in.bin_valid = 0;
 
     /* cma dwell restarts at a singularity restart */
@@ -980,21 +990,29 @@ static void test_seq(void)
     seq_run(&seq, &cfg, 4095);
     expect(seq.out.state == LDBM_SEQ_CMA, "time-out 0 never fires");
 
-    /* clearing AUTO returns to IDLE */
+    /* clearing AUTO returns to IDLE, and START outside IDLE is ignored */
     seq_in.auto_mode = 0;
+    seq_in.host_scan_start = 1;
     seq_run(&seq, &cfg, 1);
+    seq_in.host_scan_start = 0;
     expect(seq.out.state == LDBM_SEQ_IDLE && !seq.out.tr_en && seq.out.mimo_mode == 0 && !seq.out.inc_reacq,
            "AUTO clear returns to IDLE");
+    expect(!seq.out.scan_start, "START with AUTO clear outside IDLE is ignored");
+    seq_run(&seq, &cfg, 1);
+    expect(!seq.out.scan_start, "START outside IDLE gives no later scan start");
 
-    /* a host scan in manual mode: START and done pass in their own clock */
+    /* a host scan in manual mode starts a clock after START, and its done passes in its own clock */
     {
         ldbm_seq_out now;
 
         seq_in.host_scan_start = 1;
         ldbm_seq_follow(&seq, &seq_in, &now);
-        expect(now.scan_start && now.state == LDBM_SEQ_IDLE, "START passes to the scan in manual mode");
+        expect(!now.scan_start && now.state == LDBM_SEQ_IDLE, "START does not pass to the scan in its own clock");
         seq_run(&seq, &cfg, 1);
         seq_in.host_scan_start = 0;
+        expect(seq.out.scan_start && seq.out.state == LDBM_SEQ_IDLE, "START in IDLE starts the scan a clock later");
+        seq_run(&seq, &cfg, 1);
+        expect(!seq.out.scan_start, "a host scan start is one clock");
         seq_run(&seq, &cfg, 30);
         seq_in.scan_done = 1;
         ldbm_seq_follow(&seq, &seq_in, &now);
@@ -1011,6 +1029,86 @@ static void test_seq(void)
         seq_in.host_scan_start = 0;
     }
     expect(seq.out.state == LDBM_SEQ_SIGNAL_DETECT && !seq.out.scan_start, "START is ignored in automatic mode");
+
+    /* bank request only while staying in CD_SCAN */
+    seq_run(&seq, &cfg, 129);
+    expect(seq.out.state == LDBM_SEQ_CD_SCAN && seq.out.scan_start, "fourth scan");
+    seq_in.scan_done = 1;
+    seq_in.scan_est = 777;
+    seq_in.los = 1;
+    seq_run(&seq, &cfg, 1);
+    seq_in.scan_done = 0;
+    seq_in.los = 0;
+    expect(seq.out.state == LDBM_SEQ_SIGNAL_DETECT && seq.out.scan_est == 777 && !seq.out.bank_req,
+           "scan done in the clock of leaving CD_SCAN loads the estimate and raises no request");
+    seq_run(&seq, &cfg, 1);
+    expect(!seq.out.bank_req, "no request after leaving CD_SCAN");
+    seq_run(&seq, &cfg, 129);
+    expect(seq.out.state == LDBM_SEQ_CD_SCAN, "fifth scan");
+    seq_in.scan_done = 1;
+    seq_in.scan_est = -5;
+    seq_run(&seq, &cfg, 1);
+    seq_in.scan_done = 0;
+    seq_run(&seq, &cfg, 3);
+    expect(seq.out.bank_req && seq.out.scan_est == -5, "the request waits for the bank update");
+    seq_in.los = 1;
+    seq_run(&seq, &cfg, 1);
+    seq_in.los = 0;
+    expect(seq.out.state == LDBM_SEQ_SIGNAL_DETECT && !seq.out.bank_req && !seq.out.scan_abort,
+           "leaving CD_SCAN drops the request in the first clock of the next state");
+}
+
+static int seq_until(ldbm_seq *seq, const ldbm_seq_cfg *cfg, int state, int limit)
+{
+    int c;
+
+    for (c = 0; c < limit && seq->out.state != state; c++)
+        ldbm_seq_clock(seq, cfg, &seq_in);
+    return seq->out.state == state;
+}
+
+/* the slip count restarts with the slips of the last word of a window */
+static void test_seq_slip_window(void)
+{
+    ldbm_seq seq;
+    ldbm_seq_cfg cfg;
+    int k;
+
+    ldbm_seq_init(&seq, 16);
+    ldbm_seq_cfg_reset(&cfg);
+    memset(&seq_in, 0, sizeof(seq_in));
+    seq_in.auto_mode = 1;
+    seq_in.adc_valid = 1;
+    for (k = 0; k < LDBM_ADC_LANES; k++)
+        seq_in.power[k] = 0x100;
+
+    expect(seq_until(&seq, &cfg, LDBM_SEQ_CD_SCAN, 200), "walk reaches CD_SCAN");
+    seq_in.scan_done = 1;
+    seq_run(&seq, &cfg, 1);
+    seq_in.scan_done = 0;
+    seq_in.bank_done = 1;
+    seq_run(&seq, &cfg, 1);
+    seq_in.bank_done = 0;
+    seq_in.bin_valid = seq_in.bin_half = 1;
+    expect(seq_until(&seq, &cfg, LDBM_SEQ_CMA, 100), "walk reaches CMA");
+    seq_in.bin_valid = seq_in.bin_half = 0;
+    expect(seq_until(&seq, &cfg, LDBM_SEQ_LOCKED, 10000), "walk reaches LOCKED");
+
+    seq_in.slip_x = 16;
+    seq_run(&seq, &cfg, 1);
+    seq_in.slip_x = 0;
+    seq_in.adc_valid = 0;
+    seq_run(&seq, &cfg, 7);
+    seq_in.adc_valid = 1;
+    seq_run(&seq, &cfg, 65534);
+    expect(seq.out.state == LDBM_SEQ_LOCKED, "SEQ_SLIP_MAX slips in a window keep the lock");
+    seq_in.slip_y = 17;
+    seq_run(&seq, &cfg, 1);
+    seq_in.slip_y = 0;
+    expect(seq.out.state == LDBM_SEQ_LOCKED, "slips of the last word of a window go to the next window");
+    seq_run(&seq, &cfg, 1);
+    expect(seq.out.state == LDBM_SEQ_SIGNAL_DETECT && seq.out.ev_lock_lost && seq.out.inc_reacq,
+           "the next window starts with the slips of the last word");
 }
 
 int ldbm_selftest(void)
@@ -1044,6 +1142,7 @@ int ldbm_selftest(void)
     test_scan(64, 150);
     test_scan(256, 60);
     test_seq();
+    test_seq_slip_window();
     printf("model self-test: %d checks, %d failures\n", checks, failures);
     return failures ? -failures : checks;
 }

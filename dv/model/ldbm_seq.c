@@ -9,6 +9,7 @@
 #define DD_WORDS 2048
 #define RUN_LIMIT 16
 #define SLIP_WINDOW 65536
+#define SLIP_LIMIT 65536
 
 static int log2_of(int n)
 {
@@ -78,6 +79,7 @@ static void enter(ldbm_seq *seq, int state)
     seq->dwell = 0;
     seq->signal_count = 0;
     seq->timing_count = 0;
+    seq->timing_sum = 0;
     seq->scan_finished = 0;
     seq->bank_wait = 0;
     seq->slip_window = 0;
@@ -100,6 +102,7 @@ void ldbm_seq_clock(ldbm_seq *seq, const ldbm_seq_cfg *cfg, const ldbm_seq_in *i
     int reacq = 0;
     int lock_lost = 0;
     int abort;
+    int host_start;
     int k;
 
     /* decision in priority order */
@@ -135,7 +138,7 @@ void ldbm_seq_clock(ldbm_seq *seq, const ldbm_seq_cfg *cfg, const ldbm_seq_in *i
                 next = LDBM_SEQ_TIMING_LOCK;
             break;
         case LDBM_SEQ_TIMING_LOCK:
-            if (seq->timing_count >= TIMING_BLOCKS)
+            if (seq->timing_count == TIMING_BLOCKS && seq->timing_sum <= 32L * cfg->tr_err_max)
                 next = LDBM_SEQ_CMA;
             break;
         case LDBM_SEQ_CMA:
@@ -172,7 +175,13 @@ void ldbm_seq_clock(ldbm_seq *seq, const ldbm_seq_cfg *cfg, const ldbm_seq_in *i
         seq->valid_line[k] = seq->valid_line[k - 1];
     seq->valid_line[0] = valid;
     if (block_sample) {
-        seq->timing_count = 2 * magnitude <= cfg->tr_err_max ? seq->timing_count + 1 : 0;
+        if (seq->timing_count == TIMING_BLOCKS) {
+            seq->timing_count = 1;
+            seq->timing_sum = magnitude;
+        } else {
+            seq->timing_count++;
+            seq->timing_sum += magnitude;
+        }
         seq->tr_err_run = magnitude > cfg->tr_err_max ? seq->tr_err_run + 1 : 0;
     }
     seq->words += valid;
@@ -193,18 +202,24 @@ void ldbm_seq_clock(ldbm_seq *seq, const ldbm_seq_cfg *cfg, const ldbm_seq_in *i
     else
         seq->dwell += valid;
     if (state == LDBM_SEQ_LOCKED) {
-        seq->slips += in->slip_x + in->slip_y;
+        long slips = in->slip_x + in->slip_y;
+
         if (valid && ++seq->slip_window == SLIP_WINDOW) {
             seq->slip_window = 0;
-            seq->slips = 0;
+            seq->slips = slips;
+        } else {
+            seq->slips += slips;
         }
+        if (seq->slips > SLIP_LIMIT)
+            seq->slips = SLIP_LIMIT;
     }
     if (state == LDBM_SEQ_CD_SCAN && in->scan_done && !seq->scan_finished) {
         seq->scan_finished = 1;
         seq->scan_est = in->scan_est;
         seq->bank_wait = 1;
     }
-    if (!in->auto_mode && in->host_scan_start)
+    host_start = state == LDBM_SEQ_IDLE && !in->auto_mode && in->host_scan_start;
+    if (host_start)
         seq->host_scan = 1;
 
     if (next != state || reenter)
@@ -213,7 +228,7 @@ void ldbm_seq_clock(ldbm_seq *seq, const ldbm_seq_cfg *cfg, const ldbm_seq_in *i
         seq->host_scan = 0;
 
     /* registered outputs of the next clock */
-    seq->out.scan_start = seq->state == LDBM_SEQ_CD_SCAN && (next != state || reenter);
+    seq->out.scan_start = host_start || (seq->state == LDBM_SEQ_CD_SCAN && (next != state || reenter));
     seq->out.mimo_init = seq->state == LDBM_SEQ_CMA && (next != state || reenter);
     seq->out.ev_locked = seq->state == LDBM_SEQ_LOCKED && (next != state || reenter);
     seq->out.scan_abort = abort;
@@ -225,10 +240,9 @@ void ldbm_seq_clock(ldbm_seq *seq, const ldbm_seq_cfg *cfg, const ldbm_seq_in *i
     seq->out.bank_req = seq->state == LDBM_SEQ_CD_SCAN && seq->bank_wait;
 }
 
-/* outputs that follow inputs of the same clock: a host START in manual mode and the done of its scan */
+/* scan_host_done follows scan_done in its own clock */
 void ldbm_seq_follow(const ldbm_seq *seq, const ldbm_seq_in *in, ldbm_seq_out *out)
 {
     *out = seq->out;
-    out->scan_start |= !in->auto_mode && in->host_scan_start;
     out->scan_host_done = in->scan_done && seq->host_scan;
 }
