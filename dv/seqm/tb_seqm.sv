@@ -189,8 +189,16 @@ module tb_seqm;
   int clip_left;
   int tr_bad_left;
 
+  // the slip window case has no random events and places slips around the end of each first window in LOCKED
+  bit slip_window_case;
+  int locked_words;
+  int lock_losses;
+  bit valid_now;
+  int word_now;
+
   always @(negedge clk) begin
     if (!rst_n) begin
+      locked_words <= 0;
       block_phase <= 0;
       scan_left <= 0;
       bank_left <= 0;
@@ -199,7 +207,10 @@ module tb_seqm;
       clip_left <= 0;
       tr_bad_left <= 0;
     end else begin
-      adc_valid <= stall_left == 0 && $urandom_range(99) >= 10;
+      valid_now = stall_left == 0 && $urandom_range(99) >= 10;
+      adc_valid <= valid_now;
+      word_now = state == 4'd8 && valid_now ? locked_words + 1 : 0;
+      locked_words <= state == 4'd8 ? locked_words + int'(valid_now) : 0;
       block_phase <= (block_phase + 1) % 5;
       bin_valid <= block_phase >= 3;
       bin_half <= block_phase == 4;
@@ -213,8 +224,13 @@ module tb_seqm;
       stall <= stall_left > 0 && stall_left < 1000;
       for (int k = 0; k < 4; k++) clip[k] <= CLIP_W'(clip_left > 0 ? $urandom_range(3) : 0);
 
-      slip_x <= rare(2) ? 9'($urandom_range(1, 2)) : 9'd0;
-      slip_y <= rare(2) ? 9'd1 : 9'd0;
+      if (slip_window_case) begin
+        slip_x <= word_now == 60000 || word_now == 65536 ? 9'd10 : 9'd0;
+        slip_y <= word_now == 65537 ? 9'd7 : 9'd0;
+      end else begin
+        slip_x <= rare(2) ? 9'($urandom_range(1, 2)) : 9'd0;
+        slip_y <= rare(2) ? 9'd1 : 9'd0;
+      end
       cma_restart <= rare(2);
       snr_low <= 1'b0;
       format_done <= rare();
@@ -240,12 +256,16 @@ module tb_seqm;
     if (rst_n) begin
       visits[state]++;
       if (inc_reacq) reacqs++;
+      if (ev_lock_lost) lock_losses++;
     end
   end
 
   initial begin
     if (!$value$plusargs("NAME=%s", name)) name = "seqm";
     if (!$value$plusargs("RATE=%d", event_rate)) event_rate = 40;
+    slip_window_case = $test$plusargs("SLIP_WINDOW");
+    if (slip_window_case) event_rate = 0;
+    lock_losses = 0;
     clk = 1'b0;
     rst_n = 1'b0;
     auto_mode = 1'b0;
@@ -282,7 +302,7 @@ module tb_seqm;
     auto_mode = 1'b1;
 
     // settings change in manual mode only, where a host scan may also run
-    for (int run = 0; run < 8; run++) begin
+    for (int run = 0; run < (slip_window_case ? 0 : 8); run++) begin
       repeat (CLOCKS / 8) @(negedge clk);
       auto_mode = 1'b0;
       repeat (20) @(negedge clk);
@@ -301,9 +321,17 @@ module tb_seqm;
       auto_mode = 1'b1;
     end
 
-    $display("seqm: clocks per state %p, %0d reacquisitions", visits, reacqs);
+    if (slip_window_case) repeat (CLOCKS) @(negedge clk);
+    $display("seqm: clocks per state %p, %0d reacquisitions, %0d losses of lock", visits, reacqs, lock_losses);
     checks++;
     if (visits[8] == 0) fail("LOCKED never reached");
+
+    // 10 slips in each window keep the lock, and the 7 after the window end lose it only when
+    // the new window starts with the 10 slips of its last word
+    if (slip_window_case) begin
+      checks++;
+      if (lock_losses == 0) fail("no loss of lock at the slip window end");
+    end
     if (errors != 0 || checks == 0) $fatal(1, "tb_seqm: %0d errors", errors);
     $display("PASS %s checks=%0d", name, checks);
     $finish;
