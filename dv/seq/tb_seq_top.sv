@@ -22,7 +22,7 @@ module tb_seq_top;
   localparam int SEQ_LOCKED = 8;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   always #5 clk = !clk;
 
   string name;
@@ -228,6 +228,9 @@ module tb_seq_top;
     int reacq;
     if (!$value$plusargs("NAME=%s", name)) name = "seq_top";
     reacq = 0;
+
+    // a falling edge, so the asynchronous resets act before the first clock
+    #0.1 rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
