@@ -87,8 +87,9 @@ known-issues list in the README carries it.
      - The scan covers ±8,400 ps/nm. In automatic mode the bulk value is
        the estimate minus the section sum at every commit and at every
        sequencer bank update.
-     - Scan tests at ±8,400 ps/nm (``scan_l256_pos``, ``scan_l256_neg``).
-       The top-level sequencer test (``seq_top``) checks the bulk value
+     - Scan test at ±8,400 ps/nm (``scan_l256_pos``). ``scan_l256_neg``
+       is a known failure, because it lands two fine steps from the link at
+       −300 ps/nm. The top-level sequencer test (``seq_top``) checks the bulk value
        after the bank update with no section on. ``acq_section_l16``: a
        section added while locked moves the bulk to the estimate minus the
        new section sum and the lock holds. ``acq_commit_reacq_l16``: a
@@ -143,14 +144,19 @@ known-issues list in the README carries it.
      - ``cpr_windows``, ``cpr_boundary`` and ``cpr_walk``, exact against
        the unit model, and ``cprm_q64`` and ``cprm_q64_l64``, exact against
        the bit-true model. With the refinement, 64QAM is within 0.10 dB of
-       double precision at 15 dB and 0.33 dB at 20 dB (``make accuracy``).
+       double precision at 15 dB and 0.33 dB at 20 dB, which misses the
+       0.3 dB target (``make accuracy``).
    * - R12
      - Full-width simulation and a flat full-width synthesis do not fit the
        machines.
      - medium
      - Linear-channel stimulus streamed in chunks, split-step only for
        short records, synthesis unit by unit.
-     - Planned with the acquisition test and ``make synth``.
+     - ``make acq`` holds the LANES = 256 acquisition records, streamed in
+       chunks, but has not been run to the end, because the simulator runs
+       too slowly at that width. ``make synth`` builds the top from blocks
+       synthesized one at a time, and three blocks did not fit in memory at
+       full width (see the synthesis page).
    * - R13
      - A format commit at a block boundary inside a QPSK beat gives one beat
        of two formats.
@@ -222,4 +228,9 @@ known-issues list in the README carries it.
      - medium
      - ``make synth`` must time the full-width top, built from synthesized
        lane slices, and fail when a unit is missing or narrower.
-     - Planned with ``make synth``.
+     - ``make synth`` builds the top from blocks synthesized once, links
+       the netlists and times the top from port models of the units. It
+       fails when a block is missing, narrower than the top or without a
+       report. At LANES = 16 the assembled top was timed (``make synth
+       LANES=16``). At LANES = 256 three blocks did not fit in memory, so
+       the full-width top is not timed yet.
