@@ -6,7 +6,7 @@ module ldb_cpr_est #(
     input  wire                     clk,
     input  wire                     rst_n,
     input  wire [ 24*(LANES/2)-1:0] sym_in,
-    input  wire [              1:0] format_s2,
+    input  wire [              1:0] format_s1,
     input  wire                     valid_s6,
     input  wire [              7:0] term_en_s6,
     input  wire                     prev_en_s6,
@@ -19,7 +19,8 @@ module ldb_cpr_est #(
     output reg  [              4:0] slip_count_s15
 );
 
-  localparam integer SYMS = LANES / 2;
+  `include "ldb_params.vh"
+
   localparam integer GROUPS = SYMS / 8;
   localparam integer PHASES = 32;
   localparam integer DIST_W = 13;
@@ -28,6 +29,17 @@ module ldb_cpr_est #(
   localparam integer PAIR_W = 17;
   localparam integer STEP_W = 7;
   localparam integer PREFIX_LEVELS = 4;
+
+  // format select, one copy per group
+  reg [2*GROUPS-1:0] format_s2;
+
+  // One format register for every slicer missed the clock at 256 lanes on its fan-out
+  // alone. The keep stops synthesis from joining the copies again.
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) format_s2 <= {GROUPS{FMT_QPSK}};
+    else format_s2 <= {GROUPS{format_s1}};
+  end
 
   // distances, stage 4
   wire [PHASES*DIST_W-1:0] dist_s4[0:SYMS-1];
@@ -39,7 +51,7 @@ module ldb_cpr_est #(
           .clk      (clk),
           .z_i      (sym_in[24*s+:12]),
           .z_q      (sym_in[24*s+12+:12]),
-          .format_s2(format_s2),
+          .format_s2(format_s2[2*(s/8)+:2]),
           .dist_s4  (dist_s4[s])
       );
     end
