@@ -30,15 +30,15 @@ module ldb_cpr_est #(
   localparam integer STEP_W = 7;
   localparam integer PREFIX_LEVELS = 4;
 
-  // format select, one copy per group
-  reg [2*GROUPS-1:0] format_s2;
+  // format select, one copy per symbol
+  reg [2*SYMS-1:0] format_s2;
 
-  // One format register for every slicer missed the clock at 256 lanes on its fan-out
+  // A single format register for all slicers missed the clock at 256 lanes on its fan-out
   // alone. The keep stops synthesis from joining the copies again.
   (* keep *)
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) format_s2 <= {GROUPS{FMT_QPSK}};
-    else format_s2 <= {GROUPS{format_s1}};
+    if (!rst_n) format_s2 <= {SYMS{FMT_QPSK}};
+    else format_s2 <= {SYMS{format_s1}};
   end
 
   // distances, stage 4
@@ -51,7 +51,7 @@ module ldb_cpr_est #(
           .clk      (clk),
           .z_i      (sym_in[24*s+:12]),
           .z_q      (sym_in[24*s+12+:12]),
-          .format_s2(format_s2[2*(s/8)+:2]),
+          .format_s2(format_s2[2*s+:2]),
           .dist_s4  (dist_s4[s])
       );
     end
