@@ -265,11 +265,11 @@ for the reasons given in the last column.
      - 23
      - ``u_update.u_check.chk_dc[2][1]`` to ``u_update.u_check.chk_b_rr[30]``
      - model written
-   * - ``ldb_cpr_est``
-     - 2,437,446
-     - 348,854
-     - -156
-     - ``format_s2[1]`` to ``g_sym[127].u_dist.g_phase[8].err_i_s3[0]``
+   * - ``ldb_cpr_est`` (``make synth UNIT=ldb_cpr_est LANES=256``)
+     - 2,419,727
+     - 346,113
+     - -11
+     - ``sym_in[2965]`` to ``g_sym[123].u_dist.g_step[16].cos_q[18]``
      - no model: the port timing run was stopped by the machine running
        out of memory (4.9 GB resident at that moment), so ``ldb_cpr`` was
        not run
@@ -571,14 +571,20 @@ Each case gives the path, the slack and the likely fix.
      - Worst path
      - Slack (ps)
      - Cause and likely fix
-   * - ``ldb_cpr_est`` at 256, in ``make synth``
-     - ``format_s2`` to ``g_sym[*].u_dist.g_phase[*].err_i_s3``
-     - -156
-     - The format select enters ``ldb_cpr_est`` as one port and reaches the
-       slicers of all 128 symbols and 32 test phases in ``rtl/ldb_cpr_dist.v``
-       (line 57 and the slicer instances). Its fan-out grows with LANES, so
-       the path met the clock at 16 lanes (71 ps). A copy of the format
-       register per group of symbols in ``rtl/ldb_cpr.v`` would shorten it.
+   * - ``ldb_cpr_est`` at 256, in ``make synth UNIT=ldb_cpr_est LANES=256``
+     - ``sym_in`` to ``g_sym[*].u_dist.g_step[16].cos_q``
+     - -11
+     - The symbol input arrives with the port budget and goes straight into
+       the stage 1 products of ``rtl/ldb_cpr_dist.v``, and every input bit
+       drives the cosine and sine products of all 17 steps. In ``ldb_cpr``
+       the input comes from the stage 0 register (``x_s0``, ``y_s0``), so the
+       path can be timed as a whole once ``ldb_cpr`` is assembled. A register
+       on the input would take the port budget off it but adds a clock of
+       latency. The format select, which missed by 156 ps here while one
+       register drove every slicer, is now copied per symbol, and the worst
+       path of the run no longer starts at it.
+       With one copy per 8-symbol group the same target ended at -198 ps on
+       this ``sym_in`` path, so its slack moves widely between builds.
    * - ``ldb_cd_bulk`` at 16, in ``make synth LANES=16``
      - ``u_mult.gen_word[0].gen_lane[1].coef_im_b`` to
        ``u_mult.gen_word[0].gen_lane[1].u_mul_x.prod_ri``
