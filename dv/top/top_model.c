@@ -999,6 +999,30 @@ static int axis_level(long symbol, int pol, int first, int bits_per_axis)
     return sent_bit(symbol, pol, first) ? -level : level;
 }
 
+/* correlation of output polarization pol with sent polarization tx at a symbol lag, over [from, to) */
+static void correlate_sent(const record *rec, int syms, int pol, int tx, long lag, long from, long to,
+                           int bits_per_axis, double *sum_re, double *sum_im)
+{
+    long m;
+
+    *sum_re = 0.0;
+    *sum_im = 0.0;
+    for (m = from; m < to; m++) {
+        long s = m + lag;
+        long word = m / syms;
+        ldbm_cplx z = rec->symbol[2 * syms * word + pol * syms + m % syms];
+        int a_i;
+        int a_q;
+
+        if (s < 0 || s >= sent_symbols)
+            continue;
+        a_i = axis_level(s, tx, 0, bits_per_axis);
+        a_q = axis_level(s, tx, bits_per_axis, bits_per_axis);
+        *sum_re += z.re * a_i + z.im * a_q;
+        *sum_im += z.im * a_i - z.re * a_q;
+    }
+}
+
 static int decide_level(double value, int levels)
 {
     int k = (int)floor(value / 2.0);
@@ -1060,23 +1084,11 @@ int top_model_analyse_any(void *handle, int which, int first_word, int last_word
         /* polarization and lag by the magnitude of the correlation, which ignores the quarter turn */
         for (tx = 0; tx < 2; tx++)
             for (lag = -syms - 64; lag <= syms + 64; lag++) {
-                double sum_re = 0.0;
-                double sum_im = 0.0;
+                double sum_re;
+                double sum_im;
 
-                for (m = first; m < first + 512 && m < last; m++) {
-                    long s = m + lag;
-                    long word = m / syms;
-                    ldbm_cplx z = rec->symbol[2 * syms * word + pol * syms + m % syms];
-                    int a_i;
-                    int a_q;
-
-                    if (s < 0 || s >= sent_symbols)
-                        continue;
-                    a_i = axis_level(s, tx, 0, bits_per_axis);
-                    a_q = axis_level(s, tx, bits_per_axis, bits_per_axis);
-                    sum_re += z.re * a_i + z.im * a_q;
-                    sum_im += z.im * a_i - z.re * a_q;
-                }
+                correlate_sent(rec, syms, pol, tx, lag, first, first + 512 < last ? first + 512 : last,
+                               bits_per_axis, &sum_re, &sum_im);
                 if (sum_re * sum_re + sum_im * sum_im > best_match) {
                     best_match = sum_re * sum_re + sum_im * sum_im;
                     best_pol = tx;
@@ -1087,24 +1099,12 @@ int top_model_analyse_any(void *handle, int which, int first_word, int last_word
 
         /* quarter turn per block, then the gain over the window */
         for (block = first; block < last; block += 64) {
-            double sum_re = 0.0;
-            double sum_im = 0.0;
+            double sum_re;
+            double sum_im;
             int quarter;
 
-            for (m = block; m < block + 64 && m < last; m++) {
-                long s = m + best_lag;
-                long word = m / syms;
-                ldbm_cplx z = rec->symbol[2 * syms * word + pol * syms + m % syms];
-                int a_i;
-                int a_q;
-
-                if (s < 0 || s >= sent_symbols)
-                    continue;
-                a_i = axis_level(s, best_pol, 0, bits_per_axis);
-                a_q = axis_level(s, best_pol, bits_per_axis, bits_per_axis);
-                sum_re += z.re * a_i + z.im * a_q;
-                sum_im += z.im * a_i - z.re * a_q;
-            }
+            correlate_sent(rec, syms, pol, best_pol, best_lag, block, block + 64 < last ? block + 64 : last,
+                           bits_per_axis, &sum_re, &sum_im);
             quarter = ((int)floor(atan2(sum_im, sum_re) / (M_PI / 2.0) + 0.5) + 4) % 4;
             if (last_quarter >= 0 && quarter != last_quarter)
                 (*turns)++;
