@@ -65,10 +65,9 @@ known-issues list in the README carries it.
        its row energies, which does not depend on the delay.
      - ``mimo_sing0`` and ``mimo_sing1`` in the unit, ``mimom_sing0`` and
        ``mimom_sing1`` against the model (zero-lag and one-symbol delayed
-       singular starts, the restart taken and pulsed), and ``top_sing0`` at
-       the top level (restart counted, both polarizations recovered).
-       ``top_sing1`` takes its restart but is a known failure, because that
-       channel is not acquired from the centre spike either.
+       singular starts, the restart taken and pulsed), and ``top_sing0``
+       and ``top_sing1`` at the top level (restart counted, both
+       polarizations recovered).
    * - R5
      - The decision-directed error returned with the same rotation as the
        derotator leaves a residual of twice the phase, and LMS diverges.
