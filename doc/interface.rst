@@ -1043,21 +1043,25 @@ Performance monitor
      - LOG2_SYMBOLS
      - RW
      - 12
-     - Window of 2^LOG2_SYMBOLS symbols per polarization.
+     - Window of 2^LOG2_SYMBOLS symbols per polarization, taken in the
+       range log2(LANES/2) to 24. A write restarts the window.
    * - 0x0C04
      - PMON_SIG_X
      - 31:0
      - SUM
      - RO
      - 0
-     - Sum of |â|² over the last window, X.
+     - Sum of |â|² over the last window of X, divided by the symbols
+       counted, output LSB² with 8 fraction bits. A read also holds the
+       PMON_ERR_X value of the same window.
    * - 0x0C08
      - PMON_ERR_X
      - 31:0
      - SUM
      - RO
      - 0
-     - Sum of |z − â|² over the last window, X.
+     - Sum of |z − â|² of the window held by the last PMON_SIG_X read, in
+       the same units.
    * - 0x0C0C
      - PMON_SIG_Y
      - 31:0
@@ -1071,15 +1075,26 @@ Performance monitor
      - SUM
      - RO
      - 0
-     - As PMON_ERR_X for Y.
+     - As PMON_ERR_X for Y, held by the last PMON_SIG_Y read.
    * - 0x0C14
      - PMON_SNR_MIN
      - 15:0
      - RATIO
      - RW
      - 1024
-     - Lock is lost when SIG·256 < ERR·RATIO on either polarization. Not
-       acted on until the performance monitor is built.
+     - Lock is lost when SIG·256 < ERR·RATIO on either polarization at a
+       window end (RATIO is the SNR with 8 fraction bits).
+   * - 0x0C18
+     - PMON_SCAN_EST
+     - 15:0
+     - EST
+     - RO
+     - 0
+     - Scan estimate in effect, signed, ps/nm: the sequencer's in automatic
+       mode, the host SCAN_EST in manual mode.
+
+The windows, the decisions, the read order of a pair and the SNR-low flag
+are specified on the performance monitor page (``units/pmon.rst``).
 
 Sequencer
 ~~~~~~~~~
@@ -1222,9 +1237,9 @@ Capture
      - 0
      - I in [11:0] and Q in [23:12], or four LLRs in [19:0] at the LLR tap.
 
-The performance monitor and the capture buffer are not built yet. Their
-registers are stored and read back as specified, their read-only fields read
-as zero, and their commands have no effect. The sequencer is specified on its
+The capture buffer is not built yet. Its registers are stored and read back
+as specified, its read-only fields read as zero, and its commands have no
+effect. The sequencer is specified on its
 own page (``units/seq.rst``) and the blind CD scan on the scan page
 (``units/scan.rst``).
 
@@ -1274,6 +1289,9 @@ Where requests meet on one register or resource, the outcome is as follows.
      - The write wins.
    * - FOE_FREQ write in the clock of a tracking update
      - The write wins.
+   * - PMON_SIG_X or PMON_SIG_Y read in the clock before the monitor sums
+       load
+     - The read returns the old signal sum and holds the old error sum.
    * - MIMO_TAP_DATA write while the taps adapt
      - Only the host image changes, and the taps change at INIT.
    * - COMMIT while the input is stalled

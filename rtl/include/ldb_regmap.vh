@@ -91,6 +91,7 @@ localparam [15:0] ADDR_PMON_ERR_X = 16'h0C08;
 localparam [15:0] ADDR_PMON_SIG_Y = 16'h0C0C;
 localparam [15:0] ADDR_PMON_ERR_Y = 16'h0C10;
 localparam [15:0] ADDR_PMON_SNR_MIN = 16'h0C14;
+localparam [15:0] ADDR_PMON_SCAN_EST = 16'h0C18;
 
 // sequencer
 localparam [15:0] ADDR_SEQ_TO_SIGNAL = 16'h0D00;
