@@ -87,9 +87,10 @@ Units
      - none
      - ``units/common.rst``
 
-The performance monitor (``ldb_pmon``) and the capture buffer
-(``ldb_capture``) have their registers reserved in the interface
-specification and are not built yet.
+The capture buffer (``ldb_capture``, prefix ``cap``) is specified on its
+own page (``units/capture.rst``). The performance monitor (``ldb_pmon``) has
+its registers reserved in the interface specification and is not built
+yet.
 
 Words
 -----

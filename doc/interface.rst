@@ -109,8 +109,9 @@ All ports are synchronous to the rising edge of ``clk`` except ``rst_n``.
    * - ``pready``
      - out
      - 1
-     - High in the access phase of every access (no wait states), low while
-       the block is in reset.
+     - High in the access phase of every access, low while the block is in
+       reset. The one exception is a CAP_DATA read, which is held with
+       PREADY low until the capture read-out is ready (`Capture`_).
    * - ``pslverr``
      - out
      - 1
@@ -1169,7 +1170,8 @@ Capture
      - START
      - WO
      - 0
-     - Starts a capture.
+     - Starts a capture with the TAP, POL and TRIG of the same write. A
+       START during a capture abandons it and starts anew.
    * -
      -
      - 4:1
@@ -1177,7 +1179,8 @@ Capture
      - RW
      - 0
      - 0 ingress out, 1 bulk CD out, 2 to 7 section 0 to 5 out, 8 MIMO out,
-       9 FOE out, 10 CPR out, 11 LLR out.
+       9 FOE out, 10 CPR out, 11 LLR out (demapper), 12 ingress in (ADC).
+       13 to 15 are reserved and capture zeros.
    * -
      -
      - 5
@@ -1187,44 +1190,50 @@ Capture
      - 0 X, 1 Y.
    * -
      -
-     - 10:8
+     - 11:8
      - TRIG
      - RW
      - 0
-     - Start on loss of signal (bit 8), lock loss (bit 9), CMA restart
-       (bit 10).
+     - 0 captures at once. Otherwise the capture is armed and starts on the
+       first enabled event: loss of signal (bit 8), lock loss (bit 9), CMA
+       restart (bit 10), cycle slip on either polarization (bit 11).
    * - 0x0E04
      - CAP_STATUS
      - 1:0
      - BUSY, DONE
      - RO
      - 0
-     - Bit 0 busy, bit 1 done.
+     - Bit 0 busy (armed or running), bit 1 done (the RAM holds a finished
+       capture).
    * - 0x0E08
      - CAP_ADDR
      - 5:0
      - WORD
      - RW
      - 0
-     - Captured word to read.
+     - Captured word to read, 0 the first.
    * -
      -
      - 23:8
      - LANE
      - RW
      - 0
-     - Sample of that word.
+     - Entry of that word.
    * - 0x0E0C
      - CAP_DATA
      - 23:0
      - DATA
      - RO
      - 0
-     - I in [11:0] and Q in [23:12], or four LLRs in [19:0] at the LLR tap.
+     - I in [11:0] and Q in [23:12], sign-extended to 12 bits, or four LLRs
+       in [19:0] at the LLR tap. Zero for an entry the word does not have
+       and while no capture is held.
 
-The performance monitor and the capture buffer are not built yet. Their
-registers are stored and read back as specified, their read-only fields read
-as zero, and their commands have no effect. The sequencer is specified on its
+The capture buffer is specified on its own page (``units/capture.rst``),
+which gives the boundary of each tap, the timing of START and of the events,
+and the read-out latency. The performance monitor is not built yet. Its
+registers are stored and read back as specified, its read-only fields read
+as zero, and PMON_SNR_MIN is not acted on. The sequencer is specified on its
 own page (``units/seq.rst``) and the blind CD scan on the scan page
 (``units/scan.rst``).
 
@@ -1267,6 +1276,17 @@ Where requests meet on one register or resource, the outcome is as follows.
      - The bit stays set.
    * - Read of CAP_DATA during a capture
      - PSLVERR, read data zero.
+   * - Read of CAP_DATA with DONE set, before the read-out of the last
+       CAP_ADDR write is ready
+     - PREADY is held low until it is ready, at most L+1 clocks
+       (``units/capture.rst``, Read-out).
+   * - START during a capture
+     - The capture in progress is abandoned without CAP_DONE, and a new
+       one starts with the settings of the new write.
+   * - CAP_CTRL write without START during a capture
+     - TAP, POL and TRIG are stored and take effect at the next START.
+   * - START in the clock a capture completes
+     - The START wins, DONE stays clear and no CAP_DONE event is raised.
    * - Host write of a SEQ field in automatic mode
      - The host value is stored and read back, and the sequencer's value
        stays in effect until AUTO is cleared.

@@ -54,9 +54,11 @@ section and skew storage.
 APB access
 ~~~~~~~~~~
 
-The slave has no wait states. PREADY is driven by the synchronized reset, so
-it is low exactly while the block is in reset and high from the first clock
-after it. PRDATA and PSLVERR are decoded from PADDR, PWRITE, PWDATA and PSTRB
+PREADY is driven by the synchronized reset, so it is low while the block is
+in reset and high from the first clock after it. The one wait state is on a
+CAP_DATA read with CAP_STATUS.DONE set while ``st_cap_ready`` is low (capture
+page, Read-out). PREADY is then low and PRDATA zero until the read-out is
+ready. PRDATA and PSLVERR are decoded from PADDR, PWRITE, PWDATA and PSTRB
 in the access phase without a register, so an access in the first clock
 after reset sees the reset values. PRDATA is zero for a write and for an
 access with PSLVERR. A write takes effect at the clock edge that ends its

@@ -1,0 +1,332 @@
+Capture buffer
+==============
+
+The capture buffer (``ldb_capture``) records 64 valid words of one
+polarization at a chosen unit boundary into a RAM of 64 rows, one row per
+word, and lets the host read them back by word and lane over APB. A capture
+starts at once or waits for an event. The registers are CAP_CTRL, CAP_STATUS,
+CAP_ADDR and CAP_DATA (interface specification, Capture).
+
+Taps
+----
+
+CAP_CTRL.TAP selects the boundary and CAP_CTRL.POL the polarization (0 X,
+1 Y). A boundary is named by the signals it has in ``ldb_top``. A word "on
+the boundary in clock c" is a word with the boundary's valid high in clock c.
+
+.. list-table::
+   :header-rows: 1
+
+   * - TAP
+     - Boundary
+     - Words (X, Y) and valid
+     - Entries per word
+     - Width
+   * - 12
+     - Ingress input (ADC)
+     - ``adc_xi`` and ``adc_xq``, ``adc_yi`` and ``adc_yq``, ``adc_valid``
+     - LANES samples
+     - 8
+   * - 0
+     - Ingress output
+     - ``ing_x_out``, ``ing_y_out``, ``ing_valid_out``
+     - LANES samples
+     - 10
+   * - 1
+     - Bulk CD output
+     - ``cdb_x_out``, ``cdb_y_out``, ``cdb_valid_out``
+     - LANES samples
+     - 10
+   * - 2 + s
+     - Output of section s (0 to 5, section 5 is the chain output)
+     - ``sec_x_out``, ``sec_y_out``, ``sec_valid_out`` of section s in
+       ``ldb_dbp_chain``
+     - LANES samples
+     - 10
+   * - 8
+     - MIMO output
+     - ``mimo_x_out``, ``mimo_y_out``, ``mimo_valid_out``
+     - LANES/2 symbols
+     - 12
+   * - 9
+     - FOE output
+     - ``foe_x_out``, ``foe_y_out``, ``foe_valid_out``
+     - LANES/2 symbols
+     - 12
+   * - 10
+     - CPR output
+     - ``cpr_x_out``, ``cpr_y_out``, ``cpr_valid_out``
+     - LANES/2 symbols
+     - 12
+   * - 11
+     - Demapper output
+     - ``dmp_llr_out`` with ``dmp_format_out``, ``dmp_valid_out``
+     - B·LANES/8 lanes of four LLRs
+     - 5 per LLR
+   * - 13 to 15
+     - Reserved
+     - zero words, ``adc_valid``
+     - none
+     -
+
+Samples before the MIMO are at two samples per symbol and symbols after it
+at one. A bypassed section still has an output (its matched delay), so every
+section tap works with any bypass setting.
+
+Entry format
+------------
+
+A row holds LANES entries of 24 bits, entry l in bits ``[24*l +: 24]``.
+CAP_DATA returns one entry. For every tap but the demapper output, entry l
+holds sample or symbol l of the word, I in bits [11:0] and Q in bits [23:12].
+The ADC input takes I from ``adc_xi`` (or ``adc_yi``) and Q from ``adc_xq``
+(or ``adc_yq``), lane l at ``[8*l +: 8]``. The word buses take I and Q of
+lane l from ``[2*W*l +: W]`` and ``[2*W*l+W +: W]``. No boundary is wider
+than 12 bits, so every value is kept exactly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Boundary width
+     - To 12 bits
+   * - 8 (ADC input)
+     - Sign-extended, bits [11:8] copy bit 7
+   * - 10 (ingress, bulk CD and section outputs)
+     - Sign-extended, bits [11:10] copy bit 9
+   * - 12 (MIMO, FOE and CPR outputs)
+     - Taken as they are
+
+Entries that the word does not have are zero: entries LANES/2 and above at
+the MIMO, FOE and CPR outputs, and every entry of a reserved tap.
+
+At the demapper output a word holds B LLRs per symbol (B is 2, 4 or 6 for
+QPSK, 16QAM and 64QAM, from ``dmp_format_out`` of the word). The LLRs of the
+selected polarization are numbered i = B·s + k, with s the symbol of that
+polarization (0 to LANES/2−1) and k the bit within the symbol, as on the
+output page. Entry l holds LLRs 4·l to 4·l+3 in bits ``[5*j +: 5]`` for
+LLR 4·l + j, as the 5-bit values of the demapper, and bits [23:20] are zero.
+Entries B·LANES/8 and above are zero, so a 64QAM word fills 3·LANES/4
+entries and a QPSK word LANES/4.
+
+Starting a capture
+------------------
+
+A write of CAP_CTRL with START set starts a capture with the TAP, POL and
+TRIG of the same write. Let s be the clock of the access phase of that
+write. BUSY is set and DONE cleared from clock s+1.
+
+With TRIG zero the capture takes the first valid word on the boundary in
+clock s+2 or later. With TRIG bits set the capture is armed and fires on the
+first enabled event in clock s+1 or later. An event in clock e makes the
+first valid word on the boundary in clock e+2 or later the first captured
+word. Events during the capture are ignored, and a capture that is armed
+stays armed until its event or a new START.
+
+.. list-table::
+   :header-rows: 1
+
+   * - TRIG bit
+     - Event in clock e
+   * - 8
+     - Loss of signal: ``st_los`` is high in e and was low in e−1
+       (the event of IRQ_STATUS.LOS)
+   * - 9
+     - Lock lost: ``ev_lock_lost`` (IRQ_STATUS.LOCK_LOST)
+   * - 10
+     - CMA restart: ``inc_cma_restart`` (IRQ_STATUS.CMA_RESTART)
+   * - 11
+     - Cycle slip: ``inc_slip_x`` or ``inc_slip_y`` not zero, on either
+       polarization (IRQ_STATUS.SLIP)
+
+Loss of signal is an edge. If it is already asserted when the capture is
+armed, the capture fires only at the next rise.
+
+The capture takes 64 valid words of the boundary. Clocks without a valid
+word are skipped, so the rows hold consecutive words of the stream whatever
+the gaps. The n-th captured word (n from 0) is written to row n.
+
+Completion and interrupt
+------------------------
+
+Let c be the clock of the 64th captured word on the boundary. BUSY is
+cleared and DONE set in clock c+4, and IRQ_STATUS.CAP_DONE is set in the same
+clock, so ``irq`` rises if IRQ_ENABLE bit 4 is set. STATUS.CAP_BUSY and
+STATUS.CAP_DONE read the same bits as CAP_STATUS. DONE stays set until the
+next START or reset, and reading the buffer does not clear it.
+
+Read-out
+--------
+
+CAP_ADDR selects a row (WORD) and an entry of it (LANE). CAP_DATA returns
+that entry while DONE is set. While neither BUSY nor DONE is set (after
+reset) it reads zero, and an entry with LANE at or above LANES reads zero.
+A read of CAP_DATA while BUSY is set, armed or running, returns PSLVERR and
+zero.
+
+The read-out is pipelined. With L the number of 4:1 select levels over the
+entries, ⌈log4 LANES⌉ (2, 3 and 4 at LANES = 16, 64 and 256), CAP_DATA holds
+the selected entry from clock t+2+L, where t is the clock of the access
+phase of the last CAP_ADDR write, and from clock d+1+L, where d is the clock
+in which DONE is first read as set. A CAP_DATA read whose access phase comes
+earlier is held with PREADY low until that clock and then completes. This is
+the only access of the block with wait states. A read right after a CAP_ADDR
+write therefore waits L clocks.
+
+Requests during a capture
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Outcome
+   * - START while BUSY (armed or running)
+     - The capture in progress is abandoned and a new one starts with the
+       settings of the new write, timed from it as from idle. No CAP_DONE
+       event is raised for the abandoned capture, and its rows are
+       overwritten by the new one.
+   * - START while DONE
+     - DONE is cleared and the buffer is captured again.
+   * - CAP_CTRL write without START while BUSY
+     - TAP, POL and TRIG are stored and read back, and take effect at the
+       next START. The capture in progress keeps the values of its own
+       START.
+   * - CAP_ADDR write while BUSY
+     - Stored. It selects the entry read once DONE is set.
+   * - Read of CAP_DATA while BUSY
+     - PSLVERR, read data zero.
+   * - START and the 64th word's completion in one clock
+     - The START wins: DONE stays clear and no CAP_DONE event is raised.
+
+Reset
+-----
+
+Reset clears BUSY, DONE, the armed state and the in-flight writes, and no
+CAP_DONE event is raised for a capture cut by reset. The RAM is not reset,
+and CAP_DATA reads zero until a capture completes. The stored TAP, POL,
+TRIG and CAP_ADDR return to zero with the register block.
+
+Structure
+---------
+
+The tap select runs in three stages, so that every stage is one level of
+AND-OR or OR over a row of ``24*LANES`` bits. The 26 word buses (13
+boundaries, two polarizations) are widened to rows next to their sources
+and taken in seven group registers of four buses, each a one-hot AND-OR.
+The demapper group picks the polarization and, for Y, the offset B·LANES/2
+of its LLRs in the dense word. Every select of an unused group is zero, so
+its row is zero and the next two stages are OR trees of four and two rows
+with no select. The selects are loaded in the clock after START and held
+until the 64th word, and are zero while no capture runs, so the tap
+registers do not toggle then.
+
+The control keeps its state at the boundary. It picks the valid of the
+selected boundary (a 13-input select of single bits), counts the words
+taken, and sends the write flag, the row and a last-word flag down three
+registers beside the data, so the RAM is written in clock c+3 for a word on
+the boundary in clock c. The events are registered once before they arm
+the capture.
+
+The RAM is one ``ldb_ram_sp`` of 64 words of ``24*LANES`` bits. It is
+written during a capture and read at CAP_ADDR.WORD in every clock with DONE
+set. The lane select is L registered levels of 4:1 over the entries, padded
+with zeros to a power of four, and the last level zeroes the entry when the
+lane is out of range or no capture is held.
+
+.. list-table::
+   :header-rows: 1
+
+   * - LANES
+     - Row (bits)
+     - Macros (fakeram7_64x256)
+     - Bits left unused
+   * - 16
+     - 384
+     - 2
+     - 128 per row
+   * - 64
+     - 1,536
+     - 6
+     - none
+   * - 256
+     - 6,144
+     - 24 side by side
+     - none
+
+At LANES = 256 the buffer is 64 × 6,144 bits, 24 columns of 64 × 256 macros
+with one shared address and enable.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - Clock and synchronized active-low reset.
+   * - ``cap_start``
+     - in
+     - 1
+     - START write pulse.
+   * - ``cfg_cap_ctrl_tap``, ``cfg_cap_ctrl_pol``, ``cfg_cap_ctrl_trig``
+     - in
+     - 4, 1, 4
+     - Stored CAP_CTRL fields.
+   * - ``cfg_cap_addr_word``, ``cfg_cap_addr_lane``
+     - in
+     - 6, 16
+     - Stored CAP_ADDR fields.
+   * - ``st_los``, ``ev_lock_lost``, ``inc_cma_restart``, ``inc_slip_x``,
+       ``inc_slip_y``
+     - in
+     - 1, 1, 1, 9, 9
+     - Trigger events.
+   * - ``cap_adc_xi``, ``cap_adc_xq``, ``cap_adc_yi``, ``cap_adc_yq``,
+       ``cap_adc_valid``
+     - in
+     - ``8*LANES``, 1
+     - Ingress input.
+   * - ``cap_ing_x``, ``cap_ing_y``, ``cap_ing_valid``
+     - in
+     - ``20*LANES``, 1
+     - Ingress output, and likewise ``cap_cdb_`` for the bulk CD output.
+   * - ``cap_sec_x``, ``cap_sec_y``, ``cap_sec_valid``
+     - in
+     - ``6*20*LANES``, 6
+     - Section outputs, section s at ``[s*20*LANES +: 20*LANES]`` and bit
+       s.
+   * - ``cap_mimo_x``, ``cap_mimo_y``, ``cap_mimo_valid``
+     - in
+     - ``12*LANES``, 1
+     - MIMO output, and likewise ``cap_foe_`` and ``cap_cpr_``.
+   * - ``cap_llr``, ``cap_llr_format``, ``cap_llr_valid``
+     - in
+     - ``30*LANES``, 2, 1
+     - Demapper output.
+   * - ``st_cap_busy``, ``st_cap_done``
+     - out
+     - 1
+     - BUSY and DONE.
+   * - ``st_cap_data``
+     - out
+     - 24
+     - CAP_DATA.
+   * - ``st_cap_ready``
+     - out
+     - 1
+     - CAP_DATA holds the entry of the current CAP_ADDR. The register
+       block holds PREADY low on a CAP_DATA read with DONE set until it is
+       high.
+   * - ``ev_cap_done``
+     - out
+     - 1
+     - Completion pulse to IRQ_STATUS.CAP_DONE.
+
+``ldb_dbp_chain`` brings its section outputs out as ``dbp_sec_x_out``,
+``dbp_sec_y_out`` and ``dbp_sec_valid_out`` in the same layout.
