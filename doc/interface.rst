@@ -109,8 +109,9 @@ All ports are synchronous to the rising edge of ``clk`` except ``rst_n``.
    * - ``pready``
      - out
      - 1
-     - High in the access phase of every access (no wait states), low while
-       the block is in reset.
+     - High in the access phase of every access, low while the block is in
+       reset. The one exception is a CAP_DATA read, which is held with
+       PREADY low until the capture read-out is ready (`Capture`_).
    * - ``pslverr``
      - out
      - 1
@@ -1043,21 +1044,25 @@ Performance monitor
      - LOG2_SYMBOLS
      - RW
      - 12
-     - Window of 2^LOG2_SYMBOLS symbols per polarization.
+     - Window of 2^LOG2_SYMBOLS symbols per polarization, taken in the
+       range log2(LANES/2) to 24. A write restarts the window.
    * - 0x0C04
      - PMON_SIG_X
      - 31:0
      - SUM
      - RO
      - 0
-     - Sum of |â|² over the last window, X.
+     - Sum of |â|² over the last window of X, divided by the symbols
+       counted, output LSB² with 8 fraction bits. A read also holds the
+       PMON_ERR_X value of the same window.
    * - 0x0C08
      - PMON_ERR_X
      - 31:0
      - SUM
      - RO
      - 0
-     - Sum of |z − â|² over the last window, X.
+     - Sum of |z − â|² of the window held by the last PMON_SIG_X read, in
+       the same units.
    * - 0x0C0C
      - PMON_SIG_Y
      - 31:0
@@ -1071,15 +1076,26 @@ Performance monitor
      - SUM
      - RO
      - 0
-     - As PMON_ERR_X for Y.
+     - As PMON_ERR_X for Y, held by the last PMON_SIG_Y read.
    * - 0x0C14
      - PMON_SNR_MIN
      - 15:0
      - RATIO
      - RW
      - 1024
-     - Lock is lost when SIG·256 < ERR·RATIO on either polarization. Not
-       acted on until the performance monitor is built.
+     - Lock is lost when SIG·256 < ERR·RATIO on either polarization at a
+       window end (RATIO is the SNR with 8 fraction bits).
+   * - 0x0C18
+     - PMON_SCAN_EST
+     - 15:0
+     - EST
+     - RO
+     - 0
+     - Scan estimate in effect, signed, ps/nm: the sequencer's in automatic
+       mode, the host SCAN_EST in manual mode.
+
+The windows, the decisions, the read order of a pair and the SNR-low flag
+are specified on the performance monitor page (``units/pmon.rst``).
 
 Sequencer
 ~~~~~~~~~
@@ -1169,7 +1185,8 @@ Capture
      - START
      - WO
      - 0
-     - Starts a capture.
+     - Starts a capture with the TAP, POL and TRIG of the same write. A
+       START during a capture abandons it and starts anew.
    * -
      -
      - 4:1
@@ -1177,7 +1194,8 @@ Capture
      - RW
      - 0
      - 0 ingress out, 1 bulk CD out, 2 to 7 section 0 to 5 out, 8 MIMO out,
-       9 FOE out, 10 CPR out, 11 LLR out.
+       9 FOE out, 10 CPR out, 11 LLR out (demapper), 12 ingress in (ADC).
+       13 to 15 are reserved and capture zeros.
    * -
      -
      - 5
@@ -1187,44 +1205,49 @@ Capture
      - 0 X, 1 Y.
    * -
      -
-     - 10:8
+     - 11:8
      - TRIG
      - RW
      - 0
-     - Start on loss of signal (bit 8), lock loss (bit 9), CMA restart
-       (bit 10).
+     - 0 captures at once. Otherwise the capture is armed and starts on the
+       first enabled event: loss of signal (bit 8), lock loss (bit 9), CMA
+       restart (bit 10), cycle slip on either polarization (bit 11).
    * - 0x0E04
      - CAP_STATUS
      - 1:0
      - BUSY, DONE
      - RO
      - 0
-     - Bit 0 busy, bit 1 done.
+     - Bit 0 busy (armed or running), bit 1 done (the RAM holds a finished
+       capture).
    * - 0x0E08
      - CAP_ADDR
      - 5:0
      - WORD
      - RW
      - 0
-     - Captured word to read.
+     - Captured word to read, 0 the first.
    * -
      -
      - 23:8
      - LANE
      - RW
      - 0
-     - Sample of that word.
+     - Entry of that word.
    * - 0x0E0C
      - CAP_DATA
      - 23:0
      - DATA
      - RO
      - 0
-     - I in [11:0] and Q in [23:12], or four LLRs in [19:0] at the LLR tap.
+     - I in [11:0] and Q in [23:12], sign-extended to 12 bits, or four LLRs
+       in [19:0] at the LLR tap. Zero for an entry the word does not have
+       and while no capture is held.
 
-The performance monitor and the capture buffer are not built yet. Their
-registers are stored and read back as specified, their read-only fields read
-as zero, and their commands have no effect. The sequencer is specified on its
+The performance monitor is specified on its own page (``units/pmon.rst``)
+and the capture buffer on its page (``units/capture.rst``), which gives the
+boundary of each tap, the timing of START and of the events, and the
+read-out latency. The sequencer is specified on its
 own page (``units/seq.rst``) and the blind CD scan on the scan page
 (``units/scan.rst``).
 
@@ -1267,6 +1290,17 @@ Where requests meet on one register or resource, the outcome is as follows.
      - The bit stays set.
    * - Read of CAP_DATA during a capture
      - PSLVERR, read data zero.
+   * - Read of CAP_DATA with DONE set, before the read-out of the last
+       CAP_ADDR write is ready
+     - PREADY is held low until it is ready, at most L+1 clocks
+       (``units/capture.rst``, Read-out).
+   * - START during a capture
+     - The capture in progress is abandoned without CAP_DONE, and a new
+       one starts with the settings of the new write.
+   * - CAP_CTRL write without START during a capture
+     - TAP, POL and TRIG are stored and take effect at the next START.
+   * - START in the clock a capture completes
+     - The START wins, DONE stays clear and no CAP_DONE event is raised.
    * - Host write of a SEQ field in automatic mode
      - The host value is stored and read back, and the sequencer's value
        stays in effect until AUTO is cleared.
@@ -1274,6 +1308,9 @@ Where requests meet on one register or resource, the outcome is as follows.
      - The write wins.
    * - FOE_FREQ write in the clock of a tracking update
      - The write wins.
+   * - PMON_SIG_X or PMON_SIG_Y read in the clock before the monitor sums
+       load
+     - The read returns the old signal sum and holds the old error sum.
    * - MIMO_TAP_DATA write while the taps adapt
      - Only the host image changes, and the taps change at INIT.
    * - COMMIT while the input is stalled
