@@ -949,7 +949,9 @@ Frequency offset and carrier phase
      - ACQ
      - RW
      - 1
-     - 1 sets the frequency from each estimate (open loop), 0 tracks.
+     - 1 sets the frequency from each estimate (open loop), 0 tracks. In
+       automatic mode the sequencer's value is used instead (sequencer
+       page, Effective fields).
    * - 0x0904
      - FOE_FREQ
      - 23:0

@@ -191,7 +191,8 @@ later the frequency becomes
    ACQ = 1:  F ← E
    ACQ = 0:  F ← (F + round_sat(d, GAIN_SHIFT, 24)) mod 2^24
 
-ACQ and FOE_EN are taken in the clock of the change. With
+ACQ and FOE_EN are taken in the clock of the change. ACQ is FOE_CTRL.ACQ
+in manual mode and the sequencer's value in automatic mode. With
 FOE_EN clear the frequency is not changed by the estimator, but the
 estimator keeps running and FOE_EST follows it.
 

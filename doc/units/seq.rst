@@ -127,9 +127,11 @@ clock of a state.
      - FOE_EN
      - CPR_EN
      - LLR_EN
+     - FOE ACQ
    * - IDLE, SIGNAL_DETECT, CD_SCAN
      - 0
      - 0 (held)
+     - 0
      - 0
      - 0
      - 0
@@ -139,9 +141,11 @@ clock of a state.
      - 0
      - 0
      - 0
+     - 0
    * - CMA
      - 1
      - 1 (CMA)
+     - 0
      - 0
      - 0
      - 0
@@ -151,11 +155,13 @@ clock of a state.
      - 1
      - 0
      - 0
+     - 1
    * - RADIUS
      - 1
      - 2 (radius-directed)
      - 1
      - 1
+     - 0
      - 0
    * - DD
      - 1
@@ -163,12 +169,22 @@ clock of a state.
      - 1
      - 1
      - 0
+     - 0
    * - LOCKED
      - 1
      - 3 (decision-directed)
      - 1
      - 1
      - 1
+     - 0
+
+FOE ACQ takes the place of FOE_CTRL.ACQ in automatic mode. The estimator
+sets the frequency from each estimate in FREQ_ACQ, and the first-order loop
+of the frequency-offset page tracks it from RADIUS on. The fourth-power
+estimate of 16QAM and 64QAM is noisy, and taken as the frequency while the
+phase recovery runs it makes the phase search slip. The host value of
+FOE_CTRL.ACQ applies in manual mode, and CTRL_EFF does not show the
+sequencer's value.
 
 STATUS.LOCKED is set in LOCKED. LLR enable falls in the first clock after
 LOCKED, and the packer then stops at a beat boundary, drops a partial beat
