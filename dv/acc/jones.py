@@ -63,7 +63,9 @@ def main():
     parser.add_argument("--lanes", type=int, default=64)
     parser.add_argument("--symbols", type=int, default=1 << 19)
     parser.add_argument("--measure-from", type=int, default=3 << 16)
-    parser.add_argument("--track-from", type=int, default=3 << 15)
+    # 4,096 words at LANES = 64, the CMA dwell of the sequencer, so that a rotation near an even power split has
+    # separated the polarizations before the frequency estimate is held
+    parser.add_argument("--track-from", type=int, default=1 << 17)
     parser.add_argument("--snr", type=float, default=15.0)
     parser.add_argument("--disp", type=float, default=1200.0)
     parser.add_argument("--section-disp", type=float, default=120.0)
