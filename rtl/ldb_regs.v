@@ -353,6 +353,12 @@ module ldb_regs #(
   wire rcv_shadow;
   wire [31:0] rcv_value;
 
+  // FOE_CTRL.ACQ is the sequencer's in automatic mode, set only in FREQ_ACQ
+  localparam [3:0] SEQ_STATE_FREQ = 4'd5;
+  wire foe_acq_host;
+
+  assign cfg_foe_ctrl_acq = ctrl_auto ? (st_seq_state == SEQ_STATE_FREQ) : foe_acq_host;
+
   ldb_regs_recovery u_recovery (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -375,7 +381,7 @@ module ldb_regs #(
       .mimo_tap_index (cfg_mimo_tap_sel_tap),
       .foe_log2_avg   (cfg_foe_ctrl_log2_avg),
       .foe_gain_shift (cfg_foe_ctrl_gain_shift),
-      .foe_acq        (cfg_foe_ctrl_acq),
+      .foe_acq        (foe_acq_host),
       .cpr_win        (sh_cpr_win),
       .cpr_slip       (cfg_cpr_slip),
       .format         (format),

@@ -1088,6 +1088,7 @@ module tb_regs #(
   endtask
 
   task automatic test_effective;
+    logic [3:0] acq_states[5] = '{4'd4, 4'd5, 4'd6, 4'd7, 4'd8};
     reset_and_wait();
     wr(16'h0008, 32'h5E);
     rd(16'h0020, 32'h5E);
@@ -1114,6 +1115,16 @@ module tb_regs #(
     rd(16'h0008, 32'h5F);
     check(cfg_ctrl_auto && cfg_eff_scan_est == 16'h1234 && cfg_eff_mimo_mode == 2'd3,
           "automatic effective fields");
+
+    // FOE_CTRL.ACQ follows the sequencer in automatic mode, set in FREQ_ACQ only
+    wr(16'h0900, 32'h0000_0404);
+    foreach (acq_states[k]) begin
+      st_seq_state = acq_states[k];
+      #1;
+      check(cfg_foe_ctrl_acq == (acq_states[k] == 4'd5),
+            $sformatf("sequencer ACQ in state %0d", acq_states[k]));
+    end
+    rd(16'h0900, 32'h0000_0404);
     wr(16'h0008, 32'h01);
     rd(16'h0008, 32'h01);
     rd(16'h0020, 32'h74);
@@ -1123,6 +1134,14 @@ module tb_regs #(
     wr(16'h0008, 32'h00);
     rd(16'h0020, 32'h00);
     check(cfg_eff_scan_est == 16'h0456, "host SCAN_EST back in effect");
+    st_seq_state = 4'd5;
+    #1;
+    check(!cfg_foe_ctrl_acq, "host ACQ of 0 in manual mode");
+    wr(16'h0900, 32'h0001_0404);
+    st_seq_state = 4'd7;
+    #1;
+    check(cfg_foe_ctrl_acq, "host ACQ of 1 in manual mode");
+    st_seq_state = 4'd0;
     seq_tr_en = 1'b0;
     seq_cpr_en = 1'b0;
     seq_mimo_mode = 2'd0;
