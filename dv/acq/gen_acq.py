@@ -20,7 +20,6 @@ import waveform as wf  # noqa: E402
 OUT = os.path.join(ROOT, "build", "cases", "acq")
 
 ING_LOS = 0x0108
-SEQ_TO_FREQ = 0x0D10
 SEQ_TR_ERR_MAX = 0x0D20
 SCAN_CTRL = 0x0240
 SCAN_STEP = 0x0244
@@ -54,7 +53,7 @@ def register_plan(case, lanes):
     first += [(gen_top.MIMO_TAPS, 15),
               (gen_top.MIMO_CTRL, int(case.get("mu_shift", 9)) | (1 << 9)),
               (gen_top.MIMO_CMA_R2, 524288),
-              (gen_top.FOE_CTRL, int(case.get("foe_log2_avg", 4)) | (4 << 8) | (1 << 16)),
+              (gen_top.FOE_CTRL, 4 | (4 << 8) | (1 << 16)),
               (gen_top.CPR_WIN, 7),
               (gen_top.FORMAT, wf.FORMATS[case["format"]]["code"]),
               (gen_top.LLR_SCALE, 256),
@@ -62,8 +61,6 @@ def register_plan(case, lanes):
               (SCAN_STEP, int(case.get("scan_coarse", 150)) | (int(case.get("scan_fine", 25)) << 16))]
     if "start_format" in case:
         first.append((gen_top.FORMAT, wf.FORMATS[case["start_format"]]["code"]))
-    if "seq_to_freq" in case:
-        first.append((SEQ_TO_FREQ, int(case["seq_to_freq"])))
     if "tr_err_max" in case:
         first.append((SEQ_TR_ERR_MAX, int(case["tr_err_max"], 0)))
     if "los_words" in case:
