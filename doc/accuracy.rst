@@ -608,8 +608,9 @@ separates the polarizations there only after about 2,500 words, against
 about 1,000 for the other rotations. With the tracking step at symbol 98,304
 the estimator's last open-loop estimate came from the mixed outputs, the
 first-order loop took until about word 9,000 to correct it, and the phase
-search slipped meanwhile, so rotation 8 measured 13.96 dB (0.87 dB below
-the identity). Its steady state is the same as that of the other rotations.
+search slipped meanwhile, so rotation 8 measured 13.96 dB (0.88 dB below
+the identity, ``make jones ACC_ARGS="--track-from 98304"``). Its steady
+state is the same as that of the other rotations.
 
 Parameter range
 ---------------

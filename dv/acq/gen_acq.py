@@ -52,8 +52,8 @@ def register_plan(case, lanes):
             first += gen_top.section_writes(section, 0.0, 25, 0, True)
     first += [(gen_top.MIMO_TAPS, 15),
               (gen_top.MIMO_CTRL, int(case.get("mu_shift", 9)) | (1 << 9)),
-              (gen_top.MIMO_CMA_R2, 524288),
-              (gen_top.FOE_CTRL, 4 | (4 << 8) | (1 << 16)),
+              (gen_top.MIMO_CMA_R2, int(case.get("cma_r2", 524288))),
+              (gen_top.FOE_CTRL, int(case.get("foe_log2_avg", 4)) | (4 << 8) | (1 << 16)),
               (gen_top.CPR_WIN, 7),
               (gen_top.FORMAT, wf.FORMATS[case["format"]]["code"]),
               (gen_top.LLR_SCALE, 256),
