@@ -68,5 +68,8 @@ rtl/ldb_cpr.v
 rtl/ldb_dmp_axis.v
 rtl/ldb_demap.v
 rtl/ldb_llr_pack.v
+rtl/ldb_pmon_slice.v
+rtl/ldb_pmon_sym.v
+rtl/ldb_pmon.v
 rtl/ldb_seq.v
 rtl/ldb_top.v

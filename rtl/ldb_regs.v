@@ -102,6 +102,7 @@ module ldb_regs #(
     output wire [           15:0] cfg_cpr_slip,
     output wire [            4:0] cfg_pmon_ctrl_log2_symbols,
     output wire [           15:0] cfg_pmon_snr_min,
+    output wire                   pmon_ctrl_wr,
     output wire [           15:0] cfg_seq_to_signal,
     output wire [           15:0] cfg_seq_to_scan,
     output wire [           15:0] cfg_seq_to_timing,
@@ -395,12 +396,14 @@ module ldb_regs #(
       .clk              (clk),
       .rst_n            (rst_n),
       .write            (write_ok),
+      .read             (read_ok),
       .word             (word),
       .merged           (merged),
       .st_pmon_sig_x    (st_pmon_sig_x),
       .st_pmon_err_x    (st_pmon_err_x),
       .st_pmon_sig_y    (st_pmon_sig_y),
       .st_pmon_err_y    (st_pmon_err_y),
+      .eff_scan_est     (cfg_eff_scan_est),
       .st_cap_busy      (st_cap_busy),
       .st_cap_done      (st_cap_done),
       .st_cap_data      (st_cap_data),
@@ -594,6 +597,7 @@ module ldb_regs #(
       pwdata[MIMO_CTRL_INIT_BIT];
   assign scan_start = write_ok && (word == ADDR_SCAN_CTRL[15:2]) && pstrb[0] &&
       pwdata[SCAN_CTRL_START_BIT];
+  assign pmon_ctrl_wr = write_ok && (word == ADDR_PMON_CTRL[15:2]) && pstrb[0];
   assign cap_start = write_ok && (word == ADDR_CAP_CTRL[15:2]) && pstrb[0] &&
       pwdata[CAP_CTRL_START_BIT];
 

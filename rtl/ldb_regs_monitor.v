@@ -4,12 +4,14 @@ module ldb_regs_monitor (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        write,
+    input  wire        read,
     input  wire [13:0] word,
     input  wire [31:0] merged,
     input  wire [31:0] st_pmon_sig_x,
     input  wire [31:0] st_pmon_err_x,
     input  wire [31:0] st_pmon_sig_y,
     input  wire [31:0] st_pmon_err_y,
+    input  wire [15:0] eff_scan_est,
     input  wire        st_cap_busy,
     input  wire        st_cap_done,
     input  wire [23:0] st_cap_data,
@@ -39,6 +41,20 @@ module ldb_regs_monitor (
   `include "ldb_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // error sums held by a read of the signal sum of the same pair
+  reg [31:0] held_err_x;
+  reg [31:0] held_err_y;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_err_x <= 32'd0;
+      held_err_y <= 32'd0;
+    end else if (read) begin
+      if (word == ADDR_PMON_SIG_X[15:2]) held_err_x <= st_pmon_err_x;
+      if (word == ADDR_PMON_SIG_Y[15:2]) held_err_y <= st_pmon_err_y;
+    end
+  end
+
   // register images
   wire [31:0] image_cap_ctrl = {21'd0, cap_trig, 2'd0, cap_pol, cap_tap, 1'b0};
   wire [31:0] image_cap_addr = {8'd0, cap_lane, 2'd0, cap_word};
@@ -56,7 +72,7 @@ module ldb_regs_monitor (
         read_only  = 1'b1;
       end
       ADDR_PMON_ERR_X[15:2]: begin
-        read_value = st_pmon_err_x;
+        read_value = held_err_x;
         read_only  = 1'b1;
       end
       ADDR_PMON_SIG_Y[15:2]: begin
@@ -64,10 +80,14 @@ module ldb_regs_monitor (
         read_only  = 1'b1;
       end
       ADDR_PMON_ERR_Y[15:2]: begin
-        read_value = st_pmon_err_y;
+        read_value = held_err_y;
         read_only  = 1'b1;
       end
       ADDR_PMON_SNR_MIN[15:2]: read_value = {16'd0, pmon_snr_min};
+      ADDR_PMON_SCAN_EST[15:2]: begin
+        read_value = {16'd0, eff_scan_est};
+        read_only  = 1'b1;
+      end
 
       ADDR_SEQ_TO_SIGNAL[15:2]: read_value = {16'd0, seq_to_signal};
       ADDR_SEQ_TO_SCAN[15:2]: read_value = {16'd0, seq_to_scan};

@@ -124,6 +124,7 @@ module ldb_top #(
   wire [15:0] cfg_cpr_slip;
   wire [4:0] cfg_pmon_ctrl_log2_symbols;
   wire [15:0] cfg_pmon_snr_min;
+  wire pmon_ctrl_wr;
   wire [15:0] cfg_seq_to_signal;
   wire [15:0] cfg_seq_to_scan;
   wire [15:0] cfg_seq_to_timing;
@@ -188,11 +189,12 @@ module ldb_top #(
   wire [15:0] scan_est;
   wire [31:0] st_scan_cost;
 
-  // performance monitor not built yet
-  wire [31:0] st_pmon_sig_x = 32'd0;
-  wire [31:0] st_pmon_err_x = 32'd0;
-  wire [31:0] st_pmon_sig_y = 32'd0;
-  wire [31:0] st_pmon_err_y = 32'd0;
+  // performance monitor
+  wire [31:0] st_pmon_sig_x;
+  wire [31:0] st_pmon_err_x;
+  wire [31:0] st_pmon_sig_y;
+  wire [31:0] st_pmon_err_y;
+  wire pmon_snr_low;
 
   // capture buffer not built yet
   wire st_cap_busy = 1'b0;
@@ -208,9 +210,6 @@ module ldb_top #(
   // cpr slips
   wire [8:0] inc_slip_x;
   wire [8:0] inc_slip_y;
-
-  // the performance monitor is not built, so the low-SNR cause of lock loss is held off
-  wire pmon_snr_low = 1'b0;
 
   // registers
   ldb_regs #(
@@ -312,6 +311,7 @@ module ldb_top #(
       .cfg_cpr_slip              (cfg_cpr_slip),
       .cfg_pmon_ctrl_log2_symbols(cfg_pmon_ctrl_log2_symbols),
       .cfg_pmon_snr_min          (cfg_pmon_snr_min),
+      .pmon_ctrl_wr              (pmon_ctrl_wr),
       .cfg_seq_to_signal         (cfg_seq_to_signal),
       .cfg_seq_to_scan           (cfg_seq_to_scan),
       .cfg_seq_to_timing         (cfg_seq_to_timing),
@@ -728,6 +728,28 @@ module ldb_top #(
       .dmp_format_out(dmp_format_out),
       .dmp_valid_out (dmp_valid_out),
       .dmp_token_out (dmp_token_out)
+  );
+
+  // performance monitor
+  ldb_pmon #(
+      .LANES(LANES)
+  ) u_pmon (
+      .clk                       (clk),
+      .rst_n                     (rst_sync_n),
+      .commit_now                (commit_now),
+      .sh_format                 (sh_format),
+      .cfg_pmon_ctrl_log2_symbols(cfg_pmon_ctrl_log2_symbols),
+      .pmon_ctrl_wr              (pmon_ctrl_wr),
+      .cfg_pmon_snr_min          (cfg_pmon_snr_min),
+      .pmon_x_in                 (cpr_x_out),
+      .pmon_y_in                 (cpr_y_out),
+      .pmon_valid_in             (cpr_valid_out),
+      .pmon_token_in             (cpr_token_out),
+      .st_pmon_sig_x             (st_pmon_sig_x),
+      .st_pmon_err_x             (st_pmon_err_x),
+      .st_pmon_sig_y             (st_pmon_sig_y),
+      .st_pmon_err_y             (st_pmon_err_y),
+      .pmon_snr_low              (pmon_snr_low)
   );
 
   // llr packer and stream output

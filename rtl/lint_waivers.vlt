@@ -3,8 +3,7 @@
 // every unit includes the shared localparam files and uses only part of them
 lint_off -rule UNUSEDPARAM -file "*rtl/include/*.vh" -match "*"
 
-// fields for the performance monitor and capture buffer, which are not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ldb_top.v" -match "*'cfg_pmon_*'"
+// fields for the capture buffer, which is not built yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ldb_top.v" -match "*'cfg_cap_*'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ldb_top.v" -match "*'cap_start'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ldb_top.v" -match "*'cfg_eff_scan_est'"

@@ -107,6 +107,7 @@ module tb_regs #(
   wire [15:0] cfg_cpr_slip;
   wire [4:0] cfg_pmon_ctrl_log2_symbols;
   wire [15:0] cfg_pmon_snr_min;
+  wire pmon_ctrl_wr;
   wire [15:0] cfg_seq_to_signal, cfg_seq_to_scan, cfg_seq_to_timing, cfg_seq_to_cma;
   wire [15:0] cfg_seq_to_freq, cfg_seq_to_radius, cfg_seq_to_dd, cfg_seq_slip_max;
   wire [15:0] cfg_seq_tr_err_max;
@@ -222,6 +223,7 @@ module tb_regs #(
       .cfg_cpr_slip              (cfg_cpr_slip),
       .cfg_pmon_ctrl_log2_symbols(cfg_pmon_ctrl_log2_symbols),
       .cfg_pmon_snr_min          (cfg_pmon_snr_min),
+      .pmon_ctrl_wr              (pmon_ctrl_wr),
       .cfg_seq_to_signal         (cfg_seq_to_signal),
       .cfg_seq_to_scan           (cfg_seq_to_scan),
       .cfg_seq_to_timing         (cfg_seq_to_timing),
@@ -338,7 +340,7 @@ module tb_regs #(
 
   // command pulses
   int tr_phase_writes = 0, foe_freq_writes = 0, mimo_tap_writes = 0;
-  int mimo_inits = 0, scan_starts = 0, cap_starts = 0;
+  int mimo_inits = 0, scan_starts = 0, cap_starts = 0, pmon_ctrl_writes = 0;
   logic [15:0] last_tr_phase;
   logic [23:0] last_foe_freq;
   logic [31:0] last_mimo_tap;
@@ -360,6 +362,7 @@ module tb_regs #(
       if (mimo_init) mimo_inits++;
       if (scan_start) scan_starts++;
       if (cap_start) cap_starts++;
+      if (pmon_ctrl_wr) pmon_ctrl_writes++;
     end
   end
 
@@ -698,6 +701,7 @@ module tb_regs #(
     add(16'h0C00, 32'd12, 32'h1F, K_RW);
     for (int i = 0; i < 4; i++) add(16'h0C04 + 16'(4 * i), 32'h0, 32'h0, K_RO);
     add(16'h0C14, 32'd1024, 32'hFFFF, K_RW);
+    add(16'h0C18, 32'h0, 32'h0, K_RO);
     add(16'h0D00, 32'd512, 32'hFFFF, K_RW);
     add(16'h0D04, 32'd9000, 32'hFFFF, K_RW);
     add(16'h0D08, 32'd6000, 32'hFFFF, K_RW);
@@ -734,7 +738,7 @@ module tb_regs #(
       16'h090C,
       16'h0A10,
       16'h0B08,
-      16'h0C18,
+      16'h0C1C,
       16'h0D24,
       16'h0E10,
       16'h0F00,
@@ -790,7 +794,7 @@ module tb_regs #(
   endtask
 
   task automatic test_access_types;
-    int start_scan, start_cap, start_init;
+    int start_scan, start_cap, start_init, start_pmon;
     reset_and_wait();
     start_scan = scan_starts;
     start_cap  = cap_starts;
@@ -843,6 +847,12 @@ module tb_regs #(
     check(foe_freq_writes == 1 && last_foe_freq == 24'hAA_BB56, "FOE_FREQ byte write pulse");
     wr(16'h0904, 32'hFF00_0000, 1'b0, 4'b1000);
     check(foe_freq_writes == 1, "FOE_FREQ write of byte 3 alone has no effect");
+    start_pmon = pmon_ctrl_writes;
+    wr(16'h0C00, 32'h0000_0005, 1'b0, 4'b0001);
+    check(pmon_ctrl_writes == start_pmon + 1, "PMON_CTRL write pulse");
+    wr(16'h0C00, 32'h0000_0300, 1'b0, 4'b0010);
+    check(pmon_ctrl_writes == start_pmon + 1, "PMON_CTRL write without byte 0 has no pulse");
+    rd(16'h0C00, 32'h0000_0005);
     wr(16'h0810, 32'h0000_0E02);
     check(cfg_mimo_tap_sel_filter == 2'd2 && cfg_mimo_tap_sel_tap == 4'd14, "MIMO_TAP_SEL outputs");
     wr(16'h0814, 32'hAABB_CCDD, 1'b0, 4'b1010);
@@ -932,6 +942,8 @@ module tb_regs #(
     wr(16'h024C, 32'h0, 1'b1);
     rd(16'h024C, 32'hDEAD_BEEF);
     st_pmon_err_y = 32'h1234_5678;
+    rd(16'h0C10, 32'h0);
+    rd(16'h0C0C, 32'h0);
     rd(16'h0C10, 32'h1234_5678);
     st_tr_err = 16'h8765;
     st_foe_est = 24'hFEDCBA;
@@ -945,8 +957,12 @@ module tb_regs #(
     rd(16'h0A08, 32'h0000_A5A5);
     rd(16'h0A0C, 32'h0000_5A5A);
     rd(16'h0C04, 32'h0102_0304);
+    st_pmon_err_x = 32'h0BAD_0BAD;
     rd(16'h0C08, 32'hF0E0_D0C0);
+    rd(16'h0C04, 32'h0102_0304);
+    rd(16'h0C08, 32'h0BAD_0BAD);
     rd(16'h0C0C, 32'h7FFF_0001);
+    rd(16'h0C10, 32'h1234_5678);
     wr(16'h0908, 32'h0, 1'b1);
     wr(16'h0A08, 32'h0, 1'b1);
     st_tr_err = 16'h0;
@@ -1097,6 +1113,7 @@ module tb_regs #(
         "manual effective fields");
     wr(16'h0248, 32'h0000_0123);
     check(cfg_eff_scan_est == 16'h0123, "manual SCAN_EST in effect");
+    rd(16'h0C18, 32'h0000_0123);
     seq_llr_en = 1'b0;
     seq_tr_en = 1'b1;
     seq_foe_en = 1'b0;
@@ -1120,9 +1137,11 @@ module tb_regs #(
     wr(16'h0248, 32'h0000_0456);
     rd(16'h0248, 32'h0000_0456);
     check(cfg_eff_scan_est == 16'h1234, "host SCAN_EST kept in automatic mode");
+    rd(16'h0C18, 32'h0000_1234);
     wr(16'h0008, 32'h00);
     rd(16'h0020, 32'h00);
     check(cfg_eff_scan_est == 16'h0456, "host SCAN_EST back in effect");
+    rd(16'h0C18, 32'h0000_0456);
     seq_tr_en = 1'b0;
     seq_cpr_en = 1'b0;
     seq_mimo_mode = 2'd0;
