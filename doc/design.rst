@@ -77,6 +77,10 @@ Units
      - ``ldb_seq``
      - ``seq``
      - ``units/seq.rst``
+   * - Performance monitor
+     - ``ldb_pmon``
+     - ``pmon``
+     - ``units/pmon.rst``
    * - Registers and control
      - ``ldb_regs``
      - ``regs``
@@ -87,9 +91,8 @@ Units
      - none
      - ``units/common.rst``
 
-The performance monitor (``ldb_pmon``) and the capture buffer
-(``ldb_capture``) have their registers reserved in the interface
-specification and are not built yet.
+The capture buffer (``ldb_capture``) has its registers reserved in the
+interface specification and is not built yet.
 
 Words
 -----

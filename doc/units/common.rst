@@ -457,6 +457,10 @@ from units that are not built yet can be tied to zero.
      - out
      - 16
      - PMON_SNR_MIN.
+   * - ``pmon_ctrl_wr``
+     - out
+     - 1
+     - A PMON_CTRL write with PSTRB[0] set, in its access clock.
    * - ``cfg_seq_to_signal``, ``cfg_seq_to_scan``, ``cfg_seq_to_timing``,
        ``cfg_seq_to_cma``, ``cfg_seq_to_freq``, ``cfg_seq_to_radius``,
        ``cfg_seq_to_dd``, ``cfg_seq_slip_max``, ``cfg_seq_tr_err_max``
@@ -543,7 +547,8 @@ from units that are not built yet can be tied to zero.
        ``st_pmon_err_y``
      - in
      - 32
-     - Monitor sums.
+     - Monitor sums. PMON_ERR_X and PMON_ERR_Y read hold registers that a
+       read of PMON_SIG_X or PMON_SIG_Y loads (performance monitor page).
    * - ``inc_clip_xi``, ``inc_clip_xq``, ``inc_clip_yi``, ``inc_clip_yq``
      - in
      - clog2(LANES)+1

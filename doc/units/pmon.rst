@@ -278,3 +278,36 @@ Pipeline
      - Sum of the halves.
    * - 8 + log2(SYMS)
      - Compare and load of the flag.
+
+Tests
+-----
+
+The testbench in ``dv/pmon`` drives the monitor and the register group
+``ldb_regs_monitor`` together. Its reference model is written from this page
+and shares no code with the RTL: it takes the decision as the nearest level
+by search, keeps the window sums as 64-bit integers and counts symbols rather
+than words. In every clock it compares the four sums and the flag, and every
+read of the group, against the model. The bound checker
+``dv/checkers/ldb_pmon_chk.sv`` is bound in the unit and the top-level
+testbenches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Contents
+   * - ``pmon``, ``pmon_seed9`` (LANES = 16), ``pmon_l64``
+     - Windows of every length from one word to 2^10 symbols under random
+       gaps, windows across long gaps, PMON_CTRL writes in the clock of a
+       word, commits of each format by the token and by ``commit_now``,
+       symbols at full scale, reads in the clock before and the clock after
+       each load, the flag on both sides of the threshold and exactly at it,
+       a reset in the middle of a window and a LOG2_SYMBOLS above the range.
+   * - ``pmon_max``
+     - One window of 2^24 symbols, each with the largest error, which must
+       give the largest PMON_ERR of `Sums`_.
+
+The checker asserts that the window length is in range, that a window ends
+after exactly its count of words, that the four sums change only after a
+window end, that the flag changes only at its compare, and that no sum leaves
+the range of `Sums`_.

@@ -247,9 +247,9 @@ In LOCKED each of these causes is a loss of lock:
      - The SNR-low input ``pmon_snr_low`` is high.
 
 A loss of lock goes to SIGNAL_DETECT, pulses ``ev_lock_lost``
-(IRQ_STATUS.LOCK_LOST) and ``inc_reacq``. The performance monitor is not
-built, so ``pmon_snr_low`` is tied low at the top and the low-SNR cause
-never fires.
+(IRQ_STATUS.LOCK_LOST) and ``inc_reacq``. The performance monitor sets
+``pmon_snr_low`` at a window end and holds it until the next one (performance
+monitor page).
 
 Loss of signal or an input stall in CD_SCAN to DD also returns to
 SIGNAL_DETECT, without a count or an event. In SIGNAL_DETECT they hold the
