@@ -1292,6 +1292,8 @@ Where requests meet on one register or resource, the outcome is as follows.
    * - PMON_SIG_X or PMON_SIG_Y read in the clock before the monitor sums
        load
      - The read returns the old signal sum and holds the old error sum.
+   * - PMON_SNR_MIN write in the clock the monitor sums load
+     - The new RATIO is first used at the next window end.
    * - MIMO_TAP_DATA write while the taps adapt
      - Only the host image changes, and the taps change at INIT.
    * - COMMIT while the input is stalled

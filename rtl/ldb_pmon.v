@@ -88,7 +88,7 @@ module ldb_pmon #(
 
   // word tags down to the window sums
   reg [  SUM_STAGE:1] valid_tag;
-  reg [  SUM_STAGE:1] first_tag;
+  reg [SUM_STAGE-1:1] first_tag;
   reg [  SUM_STAGE:1] last_tag;
   reg [2*SUM_STAGE:1] format_tag;
   reg [5*SUM_STAGE:1] log2_tag;
@@ -96,24 +96,31 @@ module ldb_pmon #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_tag  <= {SUM_STAGE{1'b0}};
-      first_tag  <= {SUM_STAGE{1'b0}};
+      first_tag  <= {(SUM_STAGE - 1) {1'b0}};
       last_tag   <= {SUM_STAGE{1'b0}};
       format_tag <= {(2 * SUM_STAGE) {1'b0}};
       log2_tag   <= {(5 * SUM_STAGE) {1'b0}};
     end else begin
       valid_tag  <= {valid_tag[SUM_STAGE-1:1], pmon_valid_in};
-      first_tag  <= {first_tag[SUM_STAGE-1:1], first_s0};
+      first_tag  <= {first_tag[SUM_STAGE-2:1], first_s0};
       last_tag   <= {last_tag[SUM_STAGE-1:1], last_s0};
       format_tag <= {format_tag[2*SUM_STAGE-2:1], format_s0};
       log2_tag   <= {log2_tag[5*SUM_STAGE-5:1], log2_s0};
     end
   end
 
-  wire                               valid_sum = valid_tag[SUM_STAGE];
-  wire                               first_sum = first_tag[SUM_STAGE];
-  wire                               last_sum = last_tag[SUM_STAGE];
-  wire [                        1:0] format_sum = format_tag[2*SUM_STAGE:2*SUM_STAGE-1];
-  wire [                        4:0] log2_sum = log2_tag[5*SUM_STAGE:5*SUM_STAGE-4];
+  wire       valid_sum = valid_tag[SUM_STAGE];
+  wire       last_sum = last_tag[SUM_STAGE];
+  wire [1:0] format_sum = format_tag[2*SUM_STAGE:2*SUM_STAGE-1];
+  wire [4:0] log2_sum = log2_tag[5*SUM_STAGE:5*SUM_STAGE-4];
+
+  // one copy of the window start per accumulator keeps its fan-out off the adders
+  reg  [3:0] first_copy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) first_copy <= 4'd0;
+    else first_copy <= {4{first_tag[SUM_STAGE-1]}};
+  end
 
   // symbol powers of both polarizations
   wire [SYMS*PMON_LEVEL_POWER_W-1:0] level_power_x;
@@ -199,13 +206,13 @@ module ldb_pmon #(
 
   always @(posedge clk) begin
     if (valid_sum) begin
-      level_sum_x <= (first_sum ? {LEVEL_ACC_W{1'b0}} : level_sum_x) +
+      level_sum_x <= (first_copy[0] ? {LEVEL_ACC_W{1'b0}} : level_sum_x) +
           {{(LEVEL_ACC_W - WORD_LEVEL_W) {1'b0}}, word_level_x};
-      level_sum_y <= (first_sum ? {LEVEL_ACC_W{1'b0}} : level_sum_y) +
+      level_sum_y <= (first_copy[1] ? {LEVEL_ACC_W{1'b0}} : level_sum_y) +
           {{(LEVEL_ACC_W - WORD_LEVEL_W) {1'b0}}, word_level_y};
-      error_sum_x <= (first_sum ? {ERROR_ACC_W{1'b0}} : error_sum_x) +
+      error_sum_x <= (first_copy[2] ? {ERROR_ACC_W{1'b0}} : error_sum_x) +
           {{(ERROR_ACC_W - WORD_ERROR_W) {1'b0}}, word_error_x};
-      error_sum_y <= (first_sum ? {ERROR_ACC_W{1'b0}} : error_sum_y) +
+      error_sum_y <= (first_copy[3] ? {ERROR_ACC_W{1'b0}} : error_sum_y) +
           {{(ERROR_ACC_W - WORD_ERROR_W) {1'b0}}, word_error_y};
     end
   end
@@ -271,6 +278,14 @@ module ldb_pmon #(
     end
   end
 
+  // RATIO is registered in the clock the sums load, to keep the port off the multipliers
+  reg [PMON_RATIO_W-1:0] ratio_held;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ratio_held <= {PMON_RATIO_W{1'b0}};
+    else ratio_held <= cfg_pmon_snr_min;
+  end
+
   // error sums times RATIO, in 16-bit halves
   reg [PMON_SUM_W-1:0] error_x_low;
   reg [PMON_SUM_W-1:0] error_x_high;
@@ -281,10 +296,10 @@ module ldb_pmon #(
   reg                  compare_s1;
 
   always @(posedge clk) begin
-    error_x_low  <= st_pmon_err_x[15:0] * cfg_pmon_snr_min;
-    error_x_high <= st_pmon_err_x[31:16] * cfg_pmon_snr_min;
-    error_y_low  <= st_pmon_err_y[15:0] * cfg_pmon_snr_min;
-    error_y_high <= st_pmon_err_y[31:16] * cfg_pmon_snr_min;
+    error_x_low  <= st_pmon_err_x[15:0] * ratio_held;
+    error_x_high <= st_pmon_err_x[31:16] * ratio_held;
+    error_y_low  <= st_pmon_err_y[15:0] * ratio_held;
+    error_y_high <= st_pmon_err_y[31:16] * ratio_held;
     signal_x_s1  <= st_pmon_sig_x;
     signal_y_s1  <= st_pmon_sig_y;
   end

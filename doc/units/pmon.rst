@@ -162,8 +162,9 @@ At every window end the monitor evaluates
    snr_low = (PMON_SIG_X*256 < PMON_ERR_X*RATIO) or (PMON_SIG_Y*256 < PMON_ERR_Y*RATIO)
 
 on the new register values, exactly (40 and 48 bits), with RATIO the value
-that PMON_SNR_MIN holds in the first clock in which the new sums can be
-read. RATIO is the SNR threshold with 8 fraction bits, so the reset value
+that PMON_SNR_MIN holds in the clock at whose end the sums load (clock
+5 + log2(LANES/2) above). A write of PMON_SNR_MIN in that clock takes effect
+at the next window end. RATIO is the SNR threshold with 8 fraction bits, so the reset value
 1024 is an SNR of 4 (6.0 dB). The flag ``pmon_snr_low`` changes three clocks
 after the sums load, at the end of clock 8 + log2(LANES/2), and holds until
 the next window end. It is low after reset until the first window ends. A
@@ -271,9 +272,10 @@ Pipeline
    * - 4 + log2(SYMS)
      - Window accumulation.
    * - 5 + log2(SYMS)
-     - Scaling and load of the registers.
+     - Scaling and load of the registers, and RATIO taken.
    * - 6 + log2(SYMS)
-     - Products of the error sums with RATIO, in 16-bit halves.
+     - Products of the error sums with the RATIO taken in the clock before,
+       in 16-bit halves.
    * - 7 + log2(SYMS)
      - Sum of the halves.
    * - 8 + log2(SYMS)
@@ -301,7 +303,8 @@ testbenches.
        gaps, windows across long gaps, PMON_CTRL writes in the clock of a
        word, commits of each format by the token and by ``commit_now``,
        symbols at full scale, reads in the clock before and the clock after
-       each load, the flag on both sides of the threshold and exactly at it,
+       each load, RATIO written in the clock of a load and the clock after,
+       the flag on both sides of the threshold and exactly at it,
        a reset in the middle of a window and a LOG2_SYMBOLS above the range.
    * - ``pmon_max``
      - One window of 2^24 symbols, each with the largest error, which must

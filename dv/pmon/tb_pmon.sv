@@ -131,6 +131,7 @@ module tb_pmon;
   longint held_x, held_y;
   int model_log2;
   int model_ratio;
+  int ratio_in_clock;
   int model_format;
   bit window_open;
   bit restart_pending;
@@ -177,6 +178,7 @@ module tb_pmon;
     held_y = 0;
     model_log2 = 12;
     model_ratio = 1024;
+    ratio_in_clock = 1024;
     model_format = 0;
     window_open = 0;
     restart_pending = 0;
@@ -230,6 +232,7 @@ module tb_pmon;
 
   // one clock of the model, with the inputs of this clock
   function automatic void model_clock();
+    ratio_in_clock = model_ratio;
     if (valid_in) begin
       int format;
       bit first;
@@ -295,8 +298,8 @@ module tb_pmon;
       vis_sig_y = loads[0].sig_y;
       vis_err_y = loads[0].err_y;
       flag.cycle = cycle + FLAG_AFTER_SUMS;
-      flag.value = (vis_sig_x * 256 < vis_err_x * model_ratio) ||
-          (vis_sig_y * 256 < vis_err_y * model_ratio);
+      flag.value = (vis_sig_x * 256 < vis_err_x * ratio_in_clock) ||
+          (vis_sig_y * 256 < vis_err_y * ratio_in_clock);
       flag_events.push_back(flag);
       last_load_cycle = cycle;
       void'(loads.pop_front());
@@ -410,8 +413,23 @@ module tb_pmon;
   // reads placed at random, and around each load of the sums
   int read_percent = 6;
 
+  bit ratio_poke = 0;
+  int ratio_writes_at_load;
+  int ratio_writes_after_load;
+
   task automatic maybe_read();
     if (reg_write) return;
+    if (ratio_poke && $urandom_range(0, 1) != 0) begin
+      if (loads.size() > 0 && loads[0].cycle == cycle + 1) begin
+        reg_access_write(WORD_SNR_MIN, ($urandom_range(0, 1) != 0) ? 1000 : 20000);
+        ratio_writes_at_load++;
+        return;
+      end else if (last_load_cycle == cycle) begin
+        reg_access_write(WORD_SNR_MIN, ($urandom_range(0, 1) != 0) ? 1000 : 20000);
+        ratio_writes_after_load++;
+        return;
+      end
+    end
     if (loads.size() > 0 && loads[0].cycle == cycle + 1) begin
       reg_access_read(($urandom_range(0, 1) != 0) ? WORD_SIG_X : WORD_SIG_Y);
       update_clock_reads++;
@@ -655,6 +673,15 @@ module tb_pmon;
     noise_sigma  = 30;
     traffic(40, 10);
 
+    // RATIO written in the clock the sums load and in the clock after
+    write_register(WORD_CTRL, LOG2_SYMS + 1);
+    set_format(0);
+    noise_sigma = 110;
+    ratio_poke  = 1;
+    traffic(400, 10);
+    ratio_poke = 0;
+    write_register(WORD_SNR_MIN, 1024);
+
     // reset in the middle of a window, and a window length above the range
     write_register(WORD_CTRL, LOG2_SYMS + 4);
     traffic(9, 0);
@@ -679,6 +706,7 @@ module tb_pmon;
     check(after_update_reads > 0, "no read in the first clock of new sums");
     check(flag_rises > 0 && flag_falls > 0, "the flag did not change both ways");
     check(gap_windows > 0, "no window spanning a gap");
+    check(ratio_writes_at_load > 0 && ratio_writes_after_load > 0, "no RATIO write next to a load");
     check(resets_in_traffic > 0, "no reset under traffic");
     check(formats_seen[0] > 0 && formats_seen[1] > 0 && formats_seen[2] > 0,
           "a format was not used");
