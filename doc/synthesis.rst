@@ -477,6 +477,27 @@ because synthesis trades every picosecond to spare for area.
      - ``cfg_seq_slip_max[1]``
      - ``state_words[11]``
      - ``make synth UNIT=ldb_seq LANES=16``
+   * - ``ldb_pmon``
+     - 16
+     - 14,277
+     - 11
+     - ``ratio_held[2]``
+     - ``error_x_low[31]``
+     - ``make synth UNIT=ldb_pmon LANES=16``
+   * - ``ldb_pmon``
+     - 64
+     - 44,009
+     - 34
+     - ``ratio_held[2]``
+     - ``error_x_low[31]``
+     - ``make synth UNIT=ldb_pmon LANES=64``
+   * - ``ldb_pmon``
+     - 256
+     - 164,910
+     - 35
+     - ``ratio_held[2]``
+     - ``error_y_low[31]``
+     - ``make synth UNIT=ldb_pmon LANES=256``
    * - ``ldb_timing``
      - 256
      - 259,333
@@ -554,6 +575,11 @@ with 67,840 and 274,684 registers (``make synth UNIT=ldb_cpr LANES=16`` and
 and 4.4 GB. Its last miss, the fine-table products of the error return,
 was closed by splitting those products at bit 6 of the table value. It was
 not run at 256 lanes, where about four times the memory would be needed.
+
+The worst path of the performance monitor is the product of an error sum
+with PMON_SNR_MIN (a 16x16 multiplier), which does not depend on LANES. At
+256 lanes the next path, from the commit token through the format select to
+the slicers, has 182 ps to spare.
 
 ``make synth-units`` took four and a half minutes and at most 4 GB of
 memory. The largest single runs above (two million cells) took under two and
