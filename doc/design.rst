@@ -91,8 +91,8 @@ Units
      - none
      - ``units/common.rst``
 
-The capture buffer (``ldb_capture``) has its registers reserved in the
-interface specification and is not built yet.
+The capture buffer (``ldb_capture``, prefix ``cap``) is specified on its
+own page (``units/capture.rst``).
 
 Words
 -----
