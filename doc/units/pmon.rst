@@ -162,13 +162,13 @@ At every window end the monitor evaluates
    snr_low = (PMON_SIG_X*256 < PMON_ERR_X*RATIO) or (PMON_SIG_Y*256 < PMON_ERR_Y*RATIO)
 
 on the new register values, exactly (40 and 48 bits), with RATIO the value
-that PMON_SNR_MIN holds in the clock at whose end the sums load (clock
-5 + log2(LANES/2) above). A write of PMON_SNR_MIN in that clock takes effect
-at the next window end. RATIO is the SNR threshold with 8 fraction bits, so the reset value
-1024 is an SNR of 4 (6.0 dB). The flag ``pmon_snr_low`` changes three clocks
-after the sums load, at the end of clock 8 + log2(LANES/2), and holds until
-the next window end. It is low after reset until the first window ends. A
-restart of the window does not change it.
+that PMON_SNR_MIN holds in the clock at whose end the sums load (clock 5 +
+log2(LANES/2) above). A write of PMON_SNR_MIN in that clock takes effect at
+the next window end. RATIO is the SNR threshold with 8 fraction bits, so the
+reset value 1024 is an SNR of 4 (6.0 dB). The flag ``pmon_snr_low`` changes
+three clocks after the sums load, at the end of clock 8 + log2(LANES/2), and
+holds until the next window end. It is low after reset until the first
+window ends. A restart of the window does not change it.
 
 The sequencer takes the flag as the low-SNR cause of lock loss and as a
 restart of its DD dwell (sequencer page). A window that ends during CMA or
