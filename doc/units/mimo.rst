@@ -547,6 +547,11 @@ after reset.
 After reset the accumulators hold the centre spike, and no update is applied
 before the one from output word 0.
 
+Note that from the centre spike the taps converge slowly near the band edge
+of the RRC signal, where the input carries little power. For 64QAM the host
+should load the RRC matched filter into XX and YY (sum 8,192) and serve INIT
+with INIT_SPIKE clear, as the 64QAM top-level tests do.
+
 ``st_mimo_tap`` is registered. It carries ``a >>> 8`` of the selected tap
 (RE in bits 15:0, IM in bits 31:16) one clock after MIMO_TAP_SEL selects it,
 and zero for a tap index above 14. It is the stored tap, also when the tap
