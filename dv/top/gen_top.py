@@ -12,6 +12,7 @@ ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv", "py"))
 import channel  # noqa: E402
 import coefs  # noqa: E402
+import float_chain as fc  # noqa: E402
 import waveform as wf  # noqa: E402
 
 OUT = os.path.join(ROOT, "build", "cases", "top")
@@ -151,10 +152,16 @@ def phase_profile(case):
 
 
 def mimo_start_writes(start):
-    """Host taps of a singular start: both outputs on X, Y at zero lag or one symbol late."""
-    late = {"sing0": 7, "sing1": 9}[start]
+    """Host taps of a start: the RRC matched filter on XX and YY, or a singular start with both outputs on X,
+    Y at zero lag or one symbol late."""
+    if start == "matched":
+        taps = [int(coefs.round_half_up(8192 * value)) & 0xFFFF for value in fc.matched_taps(15)]
+        entries = [(filter_index, tap, value) for filter_index in (0, 3) for tap, value in enumerate(taps)]
+    else:
+        late = {"sing0": 7, "sing1": 9}[start]
+        entries = [(0, 7, 8192), (2, late, 8192)]
     writes = []
-    for filter_index, tap, value in ((0, 7, 8192), (2, late, 8192)):
+    for filter_index, tap, value in entries:
         writes += [(MIMO_TAP_SEL, filter_index | (tap << 8)), (MIMO_TAP_DATA, value)]
     return writes
 
