@@ -22,7 +22,7 @@ lint: $(addprefix lint-,$(LINT_LANES))
 # is linted with port-only copies of the parts below it, which keeps every connection check
 # between them, and every part is linted whole on its own.
 LINT_BOXES_ldb_top := ldb_regs ldb_ingress ldb_cd_bulk ldb_timing ldb_dbp_chain ldb_mimo_eq ldb_foe \
-                      ldb_cpr ldb_demap ldb_llr_pack
+                      ldb_cpr ldb_demap ldb_llr_pack ldb_capture
 LINT_BOXES_ldb_cd_bulk := ldb_fft ldb_ifft
 LINT_BOXES_ldb_dbp_chain := ldb_dbp_nl ldb_dbp_fir
 LINT_BOXES_ldb_cpr := ldb_cpr_est

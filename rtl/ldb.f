@@ -69,4 +69,8 @@ rtl/ldb_dmp_axis.v
 rtl/ldb_demap.v
 rtl/ldb_llr_pack.v
 rtl/ldb_seq.v
+rtl/ldb_capture_group.v
+rtl/ldb_capture_llr.v
+rtl/ldb_capture_read.v
+rtl/ldb_capture.v
 rtl/ldb_top.v

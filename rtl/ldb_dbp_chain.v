@@ -18,7 +18,10 @@ module ldb_dbp_chain (
     dbp_x_out,
     dbp_y_out,
     dbp_valid_out,
-    dbp_token_out
+    dbp_token_out,
+    dbp_sec_x_out,
+    dbp_sec_y_out,
+    dbp_sec_valid_out
 );
 
   parameter integer LANES = 256;
@@ -48,6 +51,9 @@ module ldb_dbp_chain (
   output wire [SMP_BUS_W-1:0] dbp_y_out;
   output wire dbp_valid_out;
   output wire dbp_token_out;
+  output wire [SECTIONS*SMP_BUS_W-1:0] dbp_sec_x_out;
+  output wire [SECTIONS*SMP_BUS_W-1:0] dbp_sec_y_out;
+  output wire [SECTIONS-1:0] dbp_sec_valid_out;
 
   // section boundaries, index s is the input of section s
   wire [SMP_BUS_W-1:0] dbp_x_link[0:SECTIONS];
@@ -85,6 +91,10 @@ module ldb_dbp_chain (
           .sec_valid_out(dbp_valid_link[section+1]),
           .sec_token_out(dbp_token_link[section+1])
       );
+
+      assign dbp_sec_x_out[SMP_BUS_W*section+:SMP_BUS_W] = dbp_x_link[section+1];
+      assign dbp_sec_y_out[SMP_BUS_W*section+:SMP_BUS_W] = dbp_y_link[section+1];
+      assign dbp_sec_valid_out[section] = dbp_valid_link[section+1];
     end
   endgenerate
 

@@ -113,7 +113,7 @@ module ldb_regs #(
     output wire [           15:0] cfg_seq_tr_err_max,
     output wire [            3:0] cfg_cap_ctrl_tap,
     output wire                   cfg_cap_ctrl_pol,
-    output wire [            2:0] cfg_cap_ctrl_trig,
+    output wire [            3:0] cfg_cap_ctrl_trig,
     output wire                   cap_start,
     output wire [            5:0] cfg_cap_addr_word,
     output wire [           15:0] cfg_cap_addr_lane,
@@ -130,6 +130,7 @@ module ldb_regs #(
     input  wire                   st_cap_busy,
     input  wire                   st_cap_done,
     input  wire [           23:0] st_cap_data,
+    input  wire                   st_cap_ready,
     // bits 15:12 of the ingress status are outside the register fields
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [           27:0] st_ing_iq_x,
@@ -505,9 +506,12 @@ module ldb_regs #(
       (pwrite && commit_request && commit_refused) || (pwrite && format_three) ||
       (!pwrite && hit_cap_data && st_cap_busy);
 
-  assign pready = rst_n;
+  // a capture read waits for its read-out pipeline
+  wire cap_wait = access && !pwrite && hit_cap_data && st_cap_done && !st_cap_busy && !st_cap_ready;
+
+  assign pready  = rst_n && !cap_wait;
   assign pslverr = access && error;
-  assign prdata = read_ok ? read_value : 32'd0;
+  assign prdata  = (read_ok && !cap_wait) ? read_value : 32'd0;
 
   // counters and interrupt
   wire counter_write = write_ok && any_strobe && counter_hit;

@@ -26,7 +26,7 @@ module ldb_regs_monitor (
     output reg  [15:0] seq_tr_err_max,
     output reg  [ 3:0] cap_tap,
     output reg         cap_pol,
-    output reg  [ 2:0] cap_trig,
+    output reg  [ 3:0] cap_trig,
     output reg  [ 5:0] cap_word,
     output reg  [15:0] cap_lane,
     output reg         read_hit,
@@ -40,7 +40,7 @@ module ldb_regs_monitor (
   /* verilator lint_on UNUSEDPARAM */
 
   // register images
-  wire [31:0] image_cap_ctrl = {21'd0, cap_trig, 2'd0, cap_pol, cap_tap, 1'b0};
+  wire [31:0] image_cap_ctrl = {20'd0, cap_trig, 2'd0, cap_pol, cap_tap, 1'b0};
   wire [31:0] image_cap_addr = {8'd0, cap_lane, 2'd0, cap_word};
 
   // readback
@@ -109,7 +109,7 @@ module ldb_regs_monitor (
       seq_tr_err_max    <= RST_SEQ_TR_ERR_MAX;
       cap_tap           <= 4'd0;
       cap_pol           <= 1'b0;
-      cap_trig          <= 3'd0;
+      cap_trig          <= 4'd0;
       cap_word          <= 6'd0;
       cap_lane          <= 16'd0;
     end else if (write) begin
@@ -129,7 +129,7 @@ module ldb_regs_monitor (
         ADDR_CAP_CTRL[15:2]: begin
           cap_tap  <= merged[CAP_CTRL_TAP_LSB+:4];
           cap_pol  <= merged[CAP_CTRL_POL_BIT];
-          cap_trig <= merged[CAP_CTRL_TRIG_LSB+:3];
+          cap_trig <= merged[CAP_CTRL_TRIG_LSB+:4];
         end
         ADDR_CAP_ADDR[15:2]: begin
           cap_word <= merged[5:0];

@@ -135,7 +135,7 @@ module ldb_top #(
   wire [15:0] cfg_seq_tr_err_max;
   wire [3:0] cfg_cap_ctrl_tap;
   wire cfg_cap_ctrl_pol;
-  wire [2:0] cfg_cap_ctrl_trig;
+  wire [3:0] cfg_cap_ctrl_trig;
   wire cap_start;
   wire [5:0] cfg_cap_addr_word;
   wire [15:0] cfg_cap_addr_lane;
@@ -194,11 +194,12 @@ module ldb_top #(
   wire [31:0] st_pmon_sig_y = 32'd0;
   wire [31:0] st_pmon_err_y = 32'd0;
 
-  // capture buffer not built yet
-  wire st_cap_busy = 1'b0;
-  wire st_cap_done = 1'b0;
-  wire [23:0] st_cap_data = 24'd0;
-  wire ev_cap_done = 1'b0;
+  // capture buffer
+  wire st_cap_busy;
+  wire st_cap_done;
+  wire [23:0] st_cap_data;
+  wire st_cap_ready;
+  wire ev_cap_done;
 
   // mimo restarts and centering shifts
   wire inc_cma_restart;
@@ -340,6 +341,7 @@ module ldb_top #(
       .st_cap_busy               (st_cap_busy),
       .st_cap_done               (st_cap_done),
       .st_cap_data               (st_cap_data),
+      .st_cap_ready              (st_cap_ready),
       .st_ing_iq_x               (st_ing_iq_x),
       .st_ing_iq_y               (st_ing_iq_y),
       .st_ing_power              (st_ing_power),
@@ -566,6 +568,9 @@ module ldb_top #(
   wire [SMP_BUS_W-1:0] dbp_y_out;
   wire dbp_valid_out;
   wire dbp_token_out;
+  wire [SECTIONS*SMP_BUS_W-1:0] dbp_sec_x_out;
+  wire [SECTIONS*SMP_BUS_W-1:0] dbp_sec_y_out;
+  wire [SECTIONS-1:0] dbp_sec_valid_out;
 
   ldb_dbp_chain #(
       .LANES(LANES)
@@ -587,7 +592,10 @@ module ldb_top #(
       .dbp_x_out            (dbp_x_out),
       .dbp_y_out            (dbp_y_out),
       .dbp_valid_out        (dbp_valid_out),
-      .dbp_token_out        (dbp_token_out)
+      .dbp_token_out        (dbp_token_out),
+      .dbp_sec_x_out        (dbp_sec_x_out),
+      .dbp_sec_y_out        (dbp_sec_y_out),
+      .dbp_sec_valid_out    (dbp_sec_valid_out)
   );
 
   // mimo equalizer
@@ -748,6 +756,56 @@ module ldb_top #(
       .pk_token_out  (pk_token_out),
       .inc_partial   (inc_partial),
       .inc_overflow  (inc_overflow)
+  );
+
+  // capture buffer
+  ldb_capture #(
+      .LANES(LANES)
+  ) u_capture (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .cap_start        (cap_start),
+      .cfg_cap_ctrl_tap (cfg_cap_ctrl_tap),
+      .cfg_cap_ctrl_pol (cfg_cap_ctrl_pol),
+      .cfg_cap_ctrl_trig(cfg_cap_ctrl_trig),
+      .cfg_cap_addr_word(cfg_cap_addr_word),
+      .cfg_cap_addr_lane(cfg_cap_addr_lane),
+      .st_los           (st_los),
+      .ev_lock_lost     (ev_lock_lost),
+      .inc_cma_restart  (inc_cma_restart),
+      .inc_slip_x       (inc_slip_x),
+      .inc_slip_y       (inc_slip_y),
+      .cap_adc_xi       (adc_xi),
+      .cap_adc_xq       (adc_xq),
+      .cap_adc_yi       (adc_yi),
+      .cap_adc_yq       (adc_yq),
+      .cap_adc_valid    (adc_valid),
+      .cap_ing_x        (ing_x_out),
+      .cap_ing_y        (ing_y_out),
+      .cap_ing_valid    (ing_valid_out),
+      .cap_cdb_x        (cdb_x_out),
+      .cap_cdb_y        (cdb_y_out),
+      .cap_cdb_valid    (cdb_valid_out),
+      .cap_sec_x        (dbp_sec_x_out),
+      .cap_sec_y        (dbp_sec_y_out),
+      .cap_sec_valid    (dbp_sec_valid_out),
+      .cap_mimo_x       (mimo_x_out),
+      .cap_mimo_y       (mimo_y_out),
+      .cap_mimo_valid   (mimo_valid_out),
+      .cap_foe_x        (foe_x_out),
+      .cap_foe_y        (foe_y_out),
+      .cap_foe_valid    (foe_valid_out),
+      .cap_cpr_x        (cpr_x_out),
+      .cap_cpr_y        (cpr_y_out),
+      .cap_cpr_valid    (cpr_valid_out),
+      .cap_llr          (dmp_llr_out),
+      .cap_llr_format   (dmp_format_out),
+      .cap_llr_valid    (dmp_valid_out),
+      .st_cap_busy      (st_cap_busy),
+      .st_cap_done      (st_cap_done),
+      .st_cap_data      (st_cap_data),
+      .st_cap_ready     (st_cap_ready),
+      .ev_cap_done      (ev_cap_done)
   );
 
 endmodule

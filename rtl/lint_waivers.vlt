@@ -3,10 +3,8 @@
 // every unit includes the shared localparam files and uses only part of them
 lint_off -rule UNUSEDPARAM -file "*rtl/include/*.vh" -match "*"
 
-// fields for the performance monitor and capture buffer, which are not built yet
+// fields for the performance monitor, which is not built yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ldb_top.v" -match "*'cfg_pmon_*'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ldb_top.v" -match "*'cfg_cap_*'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ldb_top.v" -match "*'cap_start'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ldb_top.v" -match "*'cfg_eff_scan_est'"
 
 // register block status kept as nets for testbench monitors; the register block reads them back itself

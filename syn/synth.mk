@@ -6,17 +6,17 @@ SYN_MACROS := $(basename $(notdir $(wildcard rtl/macros/*.v)))
 # units of synth-units as module:lanes
 SYN_UNITS := ldb_regs:256 ldb_ingress:16 ldb_fft:16 ldb_ifft:16 ldb_cd_bulk:16 ldb_timing:16 \
              ldb_dbp_section:16 ldb_mimo_eq:16 ldb_foe:16 ldb_foe:64 ldb_cpr:16 ldb_demap:16 \
-             ldb_llr_pack:16 ldb_cd_scan:16 ldb_seq:16
+             ldb_llr_pack:16 ldb_cd_scan:16 ldb_seq:16 ldb_capture:16 ldb_capture:64
 
 # The top is built from blocks, children first. A block named with children keeps them
 # as instances timed from their models, so each repeated part is synthesized once.
 SYN_TREE := ldb_mimo_sym ldb_mimo_grad ldb_mimo_eq:ldb_mimo_sym,ldb_mimo_grad \
             ldb_cpr_est ldb_cpr:ldb_cpr_est \
-            ldb_regs ldb_foe ldb_demap ldb_llr_pack ldb_timing \
+            ldb_regs ldb_foe ldb_demap ldb_llr_pack ldb_timing ldb_capture \
             ldb_ing_stats ldb_ing_skew ldb_ing_iq ldb_ingress:ldb_ing_stats,ldb_ing_skew,ldb_ing_iq \
             ldb_fft ldb_ifft ldb_cd_bulk:ldb_fft,ldb_ifft \
             ldb_dbp_nl ldb_dbp_fir ldb_dbp_chain:ldb_dbp_nl,ldb_dbp_fir \
-            ldb_top:ldb_regs,ldb_ingress,ldb_cd_bulk,ldb_timing,ldb_dbp_chain,ldb_mimo_eq,ldb_foe,ldb_cpr,ldb_demap,ldb_llr_pack
+            ldb_top:ldb_regs,ldb_ingress,ldb_cd_bulk,ldb_timing,ldb_dbp_chain,ldb_mimo_eq,ldb_foe,ldb_cpr,ldb_demap,ldb_llr_pack,ldb_capture
 
 # inter-unit paths reported on their own: the decision-directed error from the CPR to the MIMO
 export SYN_TOP_THROUGH := u_cpr/cpr_err_*

@@ -46,7 +46,7 @@ module tb_regs #(
   logic [ 1:0] seq_mimo_mode;
   logic [15:0] seq_scan_est;
   logic [ 3:0] st_seq_state;
-  logic st_locked, st_los, st_cd_bank_sel, st_cap_busy, st_cap_done;
+  logic st_locked, st_los, st_cd_bank_sel, st_cap_busy, st_cap_done, st_cap_ready;
   logic [23:0] st_cap_data, st_foe_est, st_foe_freq;
   logic [27:0] st_ing_iq_x, st_ing_iq_y;
   logic [79:0] st_ing_power;
@@ -112,7 +112,7 @@ module tb_regs #(
   wire [15:0] cfg_seq_tr_err_max;
   wire [3:0] cfg_cap_ctrl_tap;
   wire cfg_cap_ctrl_pol;
-  wire [2:0] cfg_cap_ctrl_trig;
+  wire [3:0] cfg_cap_ctrl_trig;
   wire cap_start;
   wire [5:0] cfg_cap_addr_word;
   wire [15:0] cfg_cap_addr_lane;
@@ -250,6 +250,7 @@ module tb_regs #(
       .st_cap_busy               (st_cap_busy),
       .st_cap_done               (st_cap_done),
       .st_cap_data               (st_cap_data),
+      .st_cap_ready              (st_cap_ready),
       .st_ing_iq_x               (st_ing_iq_x),
       .st_ing_iq_y               (st_ing_iq_y),
       .st_ing_power              (st_ing_power),
@@ -707,7 +708,7 @@ module tb_regs #(
     add(16'h0D18, 32'd5000, 32'hFFFF, K_RW);
     add(16'h0D1C, 32'd16, 32'hFFFF, K_RW);
     add(16'h0D20, 32'h2000, 32'hFFFF, K_RW);
-    add(16'h0E00, 32'h0, 32'h073E, K_RW);
+    add(16'h0E00, 32'h0, 32'h0F3E, K_RW);
     add(16'h0E04, 32'h0, 32'h0, K_RO);
     add(16'h0E08, 32'h0, 32'h00FF_FF3F, K_RW);
     add(16'h0E0C, 32'h0, 32'h0, K_RO);
@@ -911,6 +912,28 @@ module tb_regs #(
     rd(16'h0010, 32'h0000_2000);
     st_cap_done = 1'b0;
     rd(16'h0E0C, 32'h00AB_C123);
+
+    // a capture read with DONE waits for the read-out, other reads do not
+    st_cap_done = 1'b1;
+    st_cap_ready = 1'b0;
+    begin
+      int held_from;
+      held_from = cycle;
+      rd(16'h0E04, 32'h2);
+      check(last_edge - held_from <= 3, "CAP_STATUS read held");
+      held_from = cycle;
+      fork
+        begin
+          clocks(5);
+          st_cap_ready = 1'b1;
+        end
+        rd(16'h0E0C, 32'h00AB_C123);
+      join
+      check(last_edge - held_from >= 5, $sformatf(
+            "CAP_DATA read completed %0d clocks after its start, before the read-out was ready",
+            last_edge - held_from));
+    end
+    st_cap_done = 1'b0;
     st_cap_data = 24'h0;
 
     // status and read-only inputs
@@ -1418,6 +1441,7 @@ module tb_regs #(
     st_cd_bank_sel = 1'b0;
     st_cap_busy = 1'b0;
     st_cap_done = 1'b0;
+    st_cap_ready = 1'b1;
     st_cap_data = 24'h0;
     st_ing_iq_x = 28'd2048;
     st_ing_iq_y = 28'd2048;
