@@ -1,0 +1,9 @@
++incdir+rtl/include
+rtl/macros/fakeram7_64x256.v
+rtl/ldb_ram_sp.v
+rtl/ldb_capture_group.v
+rtl/ldb_capture_llr.v
+rtl/ldb_capture_read.v
+rtl/ldb_capture.v
+dv/checkers/ldb_capture_chk.sv
+dv/capture/tb_capture.sv

@@ -1,0 +1,626 @@
+module tb_capture #(
+    parameter int LANES = 16
+);
+
+  localparam int WORDS = 64;
+  localparam int LEVELS = ($clog2(LANES) + 1) / 2;
+  localparam int SMP_BUS = 20 * LANES;
+  localparam int SYM_BUS = 12 * LANES;
+  localparam int LLR_BUS = 30 * LANES;
+  localparam int ADC_BUS = 8 * LANES;
+  localparam int WATCHDOG_CLOCKS = 2000000;
+
+  localparam int TAP_LLR = 11;
+  localparam int TAP_ADC = 12;
+
+  localparam int TRIG_LOS = 1;
+  localparam int TRIG_LOCK = 2;
+  localparam int TRIG_CMA = 4;
+  localparam int TRIG_SLIP = 8;
+
+  // clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #1.0416 clk = ~clk;
+
+  // host side
+  logic cap_start = 1'b0;
+  logic [3:0] cfg_tap = '0;
+  logic cfg_pol = 1'b0;
+  logic [3:0] cfg_trig = '0;
+  logic [5:0] cfg_word = '0;
+  logic [15:0] cfg_lane = '0;
+
+  // events
+  logic st_los = 1'b0;
+  logic ev_lock_lost = 1'b0;
+  logic inc_cma_restart = 1'b0;
+  logic [8:0] inc_slip_x = '0;
+  logic [8:0] inc_slip_y = '0;
+
+  // boundaries
+  logic [ADC_BUS-1:0] adc_xi, adc_xq, adc_yi, adc_yq;
+  logic adc_valid = 1'b0;
+  logic [SMP_BUS-1:0] ing_x, ing_y, cdb_x, cdb_y;
+  logic ing_valid = 1'b0;
+  logic cdb_valid = 1'b0;
+  logic [6*SMP_BUS-1:0] sec_x, sec_y;
+  logic [5:0] sec_valid = '0;
+  logic [SYM_BUS-1:0] mimo_x, mimo_y, foe_x, foe_y, cpr_x, cpr_y;
+  logic mimo_valid = 1'b0;
+  logic foe_valid = 1'b0;
+  logic cpr_valid = 1'b0;
+  logic [LLR_BUS-1:0] llr;
+  logic [1:0] llr_format = '0;
+  logic llr_valid = 1'b0;
+
+  wire st_cap_busy;
+  wire st_cap_done;
+  wire [23:0] st_cap_data;
+  wire st_cap_ready;
+  wire ev_cap_done;
+
+  ldb_capture #(
+      .LANES(LANES)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cap_start        (cap_start),
+      .cfg_cap_ctrl_tap (cfg_tap),
+      .cfg_cap_ctrl_pol (cfg_pol),
+      .cfg_cap_ctrl_trig(cfg_trig),
+      .cfg_cap_addr_word(cfg_word),
+      .cfg_cap_addr_lane(cfg_lane),
+      .st_los           (st_los),
+      .ev_lock_lost     (ev_lock_lost),
+      .inc_cma_restart  (inc_cma_restart),
+      .inc_slip_x       (inc_slip_x),
+      .inc_slip_y       (inc_slip_y),
+      .cap_adc_xi       (adc_xi),
+      .cap_adc_xq       (adc_xq),
+      .cap_adc_yi       (adc_yi),
+      .cap_adc_yq       (adc_yq),
+      .cap_adc_valid    (adc_valid),
+      .cap_ing_x        (ing_x),
+      .cap_ing_y        (ing_y),
+      .cap_ing_valid    (ing_valid),
+      .cap_cdb_x        (cdb_x),
+      .cap_cdb_y        (cdb_y),
+      .cap_cdb_valid    (cdb_valid),
+      .cap_sec_x        (sec_x),
+      .cap_sec_y        (sec_y),
+      .cap_sec_valid    (sec_valid),
+      .cap_mimo_x       (mimo_x),
+      .cap_mimo_y       (mimo_y),
+      .cap_mimo_valid   (mimo_valid),
+      .cap_foe_x        (foe_x),
+      .cap_foe_y        (foe_y),
+      .cap_foe_valid    (foe_valid),
+      .cap_cpr_x        (cpr_x),
+      .cap_cpr_y        (cpr_y),
+      .cap_cpr_valid    (cpr_valid),
+      .cap_llr          (llr),
+      .cap_llr_format   (llr_format),
+      .cap_llr_valid    (llr_valid),
+      .st_cap_busy      (st_cap_busy),
+      .st_cap_done      (st_cap_done),
+      .st_cap_data      (st_cap_data),
+      .st_cap_ready     (st_cap_ready),
+      .ev_cap_done      (ev_cap_done)
+  );
+
+  bind ldb_capture ldb_capture_chk #(
+      .WORDS(64)
+  ) u_capture_chk (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cap_start   (cap_start),
+      .st_cap_busy (st_cap_busy),
+      .st_cap_done (st_cap_done),
+      .st_cap_ready(st_cap_ready),
+      .st_cap_data (st_cap_data),
+      .ev_cap_done (ev_cap_done),
+      .ram_write   (write_q[2]),
+      .ram_row     (row_addr_q[2])
+  );
+
+  // bookkeeping
+  string test_name;
+  longint checks = 0;
+  int errors = 0;
+  longint cycle = 0;
+
+  function automatic void check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("tb_capture: %s (clock %0d)", what, cycle);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CLOCKS) $fatal(1, "tb_capture: watchdog");
+  end
+
+  // stimulus, driven at the falling edge so every clock has one value
+  int valid_percent = 60;
+  int event_permille = 4;
+  bit events_on = 1'b1;
+  bit force_lock = 1'b0;
+
+  function automatic bit chance(input int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  function automatic bit rare(input int permille);
+    return $urandom_range(999) < permille;
+  endfunction
+
+  task automatic fill(output logic [6*SMP_BUS-1:0] bus, input int bits);
+    bus = '0;
+    for (int bit_index = 0; bit_index < bits; bit_index += 32) bus[bit_index+:32] = $urandom;
+  endtask
+
+  always @(negedge clk) begin
+    logic [6*SMP_BUS-1:0] value;
+
+    fill(value, ADC_BUS);
+    adc_xi <= value[ADC_BUS-1:0];
+    fill(value, ADC_BUS);
+    adc_xq <= value[ADC_BUS-1:0];
+    fill(value, ADC_BUS);
+    adc_yi <= value[ADC_BUS-1:0];
+    fill(value, ADC_BUS);
+    adc_yq <= value[ADC_BUS-1:0];
+    fill(value, SMP_BUS);
+    ing_x <= value[SMP_BUS-1:0];
+    fill(value, SMP_BUS);
+    ing_y <= value[SMP_BUS-1:0];
+    fill(value, SMP_BUS);
+    cdb_x <= value[SMP_BUS-1:0];
+    fill(value, SMP_BUS);
+    cdb_y <= value[SMP_BUS-1:0];
+    fill(value, 6 * SMP_BUS);
+    sec_x <= value;
+    fill(value, 6 * SMP_BUS);
+    sec_y <= value;
+    fill(value, SYM_BUS);
+    mimo_x <= value[SYM_BUS-1:0];
+    fill(value, SYM_BUS);
+    mimo_y <= value[SYM_BUS-1:0];
+    fill(value, SYM_BUS);
+    foe_x <= value[SYM_BUS-1:0];
+    fill(value, SYM_BUS);
+    foe_y <= value[SYM_BUS-1:0];
+    fill(value, SYM_BUS);
+    cpr_x <= value[SYM_BUS-1:0];
+    fill(value, SYM_BUS);
+    cpr_y <= value[SYM_BUS-1:0];
+    fill(value, LLR_BUS);
+    llr <= value[LLR_BUS-1:0];
+    llr_format <= 2'($urandom_range(2));
+
+    adc_valid <= chance(valid_percent);
+    ing_valid <= chance(valid_percent);
+    cdb_valid <= chance(valid_percent);
+    for (int section = 0; section < 6; section++) sec_valid[section] <= chance(valid_percent);
+    mimo_valid <= chance(valid_percent);
+    foe_valid  <= chance(valid_percent);
+    cpr_valid  <= chance(valid_percent);
+    llr_valid  <= chance(valid_percent);
+
+    // loss of signal is a level, so it toggles rarely; the other events are pulses
+    if (events_on && rare(event_permille)) st_los <= !st_los;
+    ev_lock_lost <= (events_on && rare(event_permille)) || force_lock;
+    inc_cma_restart <= events_on && rare(event_permille);
+    inc_slip_x <= (events_on && rare(event_permille)) ? 9'($urandom_range(1, 3)) : 9'd0;
+    inc_slip_y <= (events_on && rare(event_permille)) ? 9'($urandom_range(1, 3)) : 9'd0;
+  end
+
+  // golden model of the capture page, in clocks at the boundary
+  typedef enum int {
+    M_IDLE,
+    M_PENDING,
+    M_ARMED,
+    M_RUN
+  } model_state_t;
+
+  model_state_t m_state = M_IDLE;
+  int m_tap;
+  bit m_pol;
+  int m_trig;
+  longint m_from;
+  int m_count;
+  longint m_start_clock = -1;
+  longint m_fire_clock = -1;
+  longint m_event_at = -1;
+  longint m_done_at = -1;
+  bit m_busy = 1'b0;
+  bit m_done = 1'b0;
+  bit m_los_prev = 1'b0;
+  bit m_held = 1'b0;
+  int completions = 0;
+  int abandoned = 0;
+  logic [23:0] m_rows[WORDS][LANES];
+  logic [23:0] m_kept[WORDS][LANES];
+
+  function automatic logic [11:0] extend8(input logic [7:0] value);
+    return {{4{value[7]}}, value};
+  endfunction
+
+  function automatic logic [11:0] extend10(input logic [9:0] value);
+    return {{2{value[9]}}, value};
+  endfunction
+
+  function automatic logic [SMP_BUS-1:0] sample_bus(input int tap, input bit pol);
+    case (tap)
+      0: return pol ? ing_y : ing_x;
+      1: return pol ? cdb_y : cdb_x;
+      default: return pol ? sec_y[SMP_BUS*(tap-2)+:SMP_BUS] : sec_x[SMP_BUS*(tap-2)+:SMP_BUS];
+    endcase
+  endfunction
+
+  function automatic logic [SYM_BUS-1:0] symbol_bus(input int tap, input bit pol);
+    case (tap)
+      8: return pol ? mimo_y : mimo_x;
+      9: return pol ? foe_y : foe_x;
+      default: return pol ? cpr_y : cpr_x;
+    endcase
+  endfunction
+
+  function automatic logic [23:0] expected_entry(input int tap, input bit pol, input int lane);
+    logic [SMP_BUS-1:0] samples;
+    logic [SYM_BUS-1:0] symbols;
+    logic [19:0] four;
+    int per_symbol, llrs, first, index;
+
+    if (tap == TAP_ADC) begin
+      return pol ? {extend8(adc_yq[8*lane+:8]), extend8(adc_yi[8*lane+:8])} :
+          {extend8(adc_xq[8*lane+:8]), extend8(adc_xi[8*lane+:8])};
+    end else if (tap <= 7) begin
+      samples = sample_bus(tap, pol);
+      return {extend10(samples[20*lane+10+:10]), extend10(samples[20*lane+:10])};
+    end else if (tap <= 10) begin
+      symbols = symbol_bus(tap, pol);
+      return (lane < LANES / 2) ? symbols[24*lane+:24] : 24'd0;
+    end else if (tap == TAP_LLR) begin
+      per_symbol = (llr_format == 2'd0) ? 2 : (llr_format == 2'd1) ? 4 : 6;
+      llrs = per_symbol * LANES / 2;
+      first = pol ? llrs : 0;
+      four = '0;
+      for (int slot = 0; slot < 4; slot++) begin
+        index = 4 * lane + slot;
+        if (index < llrs) four[5*slot+:5] = llr[5*(first+index)+:5];
+      end
+      return {4'd0, four};
+    end
+    return 24'd0;
+  endfunction
+
+  function automatic bit boundary_valid(input int tap);
+    case (tap)
+      0: return ing_valid;
+      1: return cdb_valid;
+      2, 3, 4, 5, 6, 7: return sec_valid[tap-2];
+      8: return mimo_valid;
+      9: return foe_valid;
+      10: return cpr_valid;
+      11: return llr_valid;
+      default: return adc_valid;
+    endcase
+  endfunction
+
+  function automatic bit event_hit(input int trig);
+    bit [3:0] events;
+    events[0] = st_los && !m_los_prev;
+    events[1] = ev_lock_lost;
+    events[2] = inc_cma_restart;
+    events[3] = (inc_slip_x != 0) || (inc_slip_y != 0);
+    return (events & 4'(trig)) != 0;
+  endfunction
+
+  always @(posedge clk) begin
+    longint k;
+    k = cycle;
+
+    if (!rst_n) begin
+      check(!st_cap_busy && !st_cap_done && !ev_cap_done, "status not clear in reset");
+      if (m_busy) abandoned++;
+      m_state = M_IDLE;
+      m_busy = 1'b0;
+      m_done = 1'b0;
+      m_held = 1'b0;
+      m_event_at = -1;
+      m_done_at = -1;
+      m_los_prev = 1'b0;
+    end else begin
+      // outputs of this clock
+      check(st_cap_busy === m_busy, $sformatf("BUSY %b, expected %b", st_cap_busy, m_busy));
+      check(st_cap_done === m_done, $sformatf("DONE %b, expected %b", st_cap_done, m_done));
+      check(ev_cap_done === (k == m_event_at && !cap_start), $sformatf(
+            "ev_cap_done %b, expected at clock %0d", ev_cap_done, m_event_at));
+      if (!m_held) check(st_cap_data === 24'd0, "CAP_DATA not zero without a capture");
+
+      // state for the next clock
+      if (cap_start) begin
+        if (m_busy) abandoned++;
+        m_state = M_PENDING;
+        m_start_clock = k;
+        m_fire_clock = -1;
+        m_count = 0;
+        m_event_at = -1;
+        m_done_at = -1;
+        m_busy = 1'b1;
+        m_done = 1'b0;
+      end else begin
+        case (m_state)
+          M_PENDING: begin
+            m_tap  = int'(cfg_tap);
+            m_pol  = cfg_pol;
+            m_trig = int'(cfg_trig);
+            if (m_trig == 0) begin
+              m_state = M_RUN;
+              m_from  = k + 1;
+            end else if (event_hit(m_trig)) begin
+              m_state = M_RUN;
+              m_fire_clock = k;
+              m_from = k + 2;
+            end else begin
+              m_state = M_ARMED;
+            end
+          end
+          M_ARMED:
+          if (event_hit(m_trig)) begin
+            m_state = M_RUN;
+            m_fire_clock = k;
+            m_from = k + 2;
+          end
+          M_RUN:
+          if (k >= m_from && boundary_valid(m_tap)) begin
+            for (int lane = 0; lane < LANES; lane++)
+            m_rows[m_count][lane] = expected_entry(m_tap, m_pol, lane);
+            m_count++;
+            if (m_count == WORDS) begin
+              m_state = M_IDLE;
+              m_event_at = k + 3;
+              m_done_at = k + 4;
+            end
+          end
+          default: ;
+        endcase
+
+        if (k + 1 == m_done_at) begin
+          m_busy = 1'b0;
+          m_done = 1'b1;
+          m_held = 1'b1;
+          m_kept = m_rows;
+          completions++;
+        end
+      end
+      m_los_prev = st_los;
+    end
+  end
+
+  // host actions
+  task automatic start(input int tap, input bit pol, input int trig);
+    @(negedge clk);
+    cap_start <= 1'b1;
+    @(negedge clk);
+    cap_start <= 1'b0;
+    cfg_tap   <= 4'(tap);
+    cfg_pol   <= pol;
+    cfg_trig  <= 4'(trig);
+  endtask
+
+  task automatic wait_done(input int limit = 200000);
+    int waited = 0;
+    while (!(m_done && st_cap_done) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(m_done && st_cap_done, "capture did not complete");
+  endtask
+
+  // one entry: ready low for L clocks after the address is seen, then the entry
+  task automatic read_entry(input int word, input int lane);
+    logic [23:0] expected;
+    bit same;
+    expected = (lane < LANES) ? m_kept[word][lane] : 24'd0;
+    same = (6'(word) == cfg_word) && (16'(lane) == cfg_lane);
+    @(negedge clk);
+    cfg_word <= 6'(word);
+    cfg_lane <= 16'(lane);
+    @(posedge clk);
+    for (int level = 0; level < LEVELS; level++) begin
+      @(posedge clk);
+      check(st_cap_ready == same, $sformatf(
+            "ready %b %0d clocks after the address", st_cap_ready, level + 1));
+    end
+    @(posedge clk);
+    check(st_cap_ready, "read-out not ready");
+    check(st_cap_data === expected, $sformatf(
+          "word %0d lane %0d read %h, expected %h", word, lane, st_cap_data, expected));
+  endtask
+
+  // ready low from the clock DONE is seen to L clocks after it
+  task automatic check_done_latency();
+    logic [23:0] expected;
+    @(posedge clk);
+    while (!st_cap_done) @(posedge clk);
+    expected = (cfg_lane < LANES) ? m_kept[cfg_word][cfg_lane] : 24'd0;
+    check(!st_cap_ready, "ready in the clock DONE rises");
+    for (int level = 0; level < LEVELS; level++) begin
+      @(posedge clk);
+      check(!st_cap_ready, "ready too early after DONE");
+    end
+    @(posedge clk);
+    check(st_cap_ready && st_cap_data === expected, $sformatf(
+          "entry %h ready %b at DONE + L + 1, expected %h", st_cap_data, st_cap_ready, expected));
+  endtask
+
+  task automatic read_all(input bit every_lane);
+    int lanes_read;
+    lanes_read = every_lane ? LANES : 4;
+    for (int word = 0; word < WORDS; word++) begin
+      for (int lane = 0; lane < lanes_read; lane++) begin
+        read_entry(word, every_lane ? lane : $urandom_range(LANES - 1));
+      end
+    end
+    read_entry(5, LANES);
+    read_entry(63, 16'hFFFF);
+    read_entry(0, LANES - 1);
+  endtask
+
+  task automatic capture(input int tap, input bit pol, input int trig, input bit every_lane);
+    start(tap, pol, trig);
+    check_done_latency();
+    check(m_tap == tap && m_pol == pol, "model did not take the tap");
+    if (trig != 0) check(m_fire_clock > m_start_clock, "trigger fired before the start");
+    read_all(every_lane);
+  endtask
+
+  task automatic pulse_reset(input int clocks);
+    @(negedge clk);
+    rst_n <= 1'b0;
+    repeat (clocks) @(negedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic wait_words(input int words);
+    while (m_count < words && m_state != M_IDLE) @(posedge clk);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("NAME=%s", test_name)) test_name = "capture";
+
+    // a falling edge, so the asynchronous resets act before the first clock
+    #0.1 rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n <= 1'b1;
+    repeat (8) @(posedge clk);
+
+    // every tap and both polarizations at once, with gaps
+    events_on = 1'b0;
+    for (int tap = 0; tap < 16; tap++) begin
+      for (int pol = 0; pol < 2; pol++) begin
+        valid_percent = $urandom_range(30, 100);
+        capture(tap, pol[0], 0, pol == 0 || LANES <= 16);
+      end
+    end
+
+    $display("tb_capture: triggers at clock %0d", cycle);
+    // triggers, one at a time and all together, with every kind of event around
+    events_on = 1'b1;
+    valid_percent = 70;
+    capture(TAP_ADC, 1'b0, TRIG_LOS, 1'b0);
+    capture(8, 1'b1, TRIG_LOCK, 1'b0);
+    capture(TAP_LLR, 1'b1, TRIG_CMA, 1'b0);
+    capture(4, 1'b0, TRIG_SLIP, 1'b0);
+    capture(10, 1'b1, TRIG_LOCK | TRIG_SLIP, 1'b0);
+    capture(1, 1'b1, 15, 1'b0);
+
+    $display("tb_capture: event in the START clock at clock %0d", cycle);
+    // an event in the clock of the START does not fire, one in the next clock does
+    events_on = 1'b0;
+    @(posedge clk);
+    force_lock = 1'b1;
+    @(negedge clk);
+    cap_start <= 1'b1;
+    @(posedge clk);
+    force_lock = 1'b0;
+    @(negedge clk);
+    cap_start <= 1'b0;
+    cfg_tap   <= 4'd9;
+    cfg_pol   <= 1'b0;
+    cfg_trig  <= 4'(TRIG_LOCK);
+    repeat (40) @(posedge clk);
+    check(m_state == M_ARMED && st_cap_busy, "capture fired on an event in the START clock");
+    @(negedge clk);
+    cap_start <= 1'b1;
+    @(posedge clk);
+    force_lock = 1'b1;
+    @(negedge clk);
+    cap_start <= 1'b0;
+    @(posedge clk);
+    force_lock = 1'b0;
+    check_done_latency();
+    check(m_fire_clock == m_start_clock + 1, "event in the clock after START did not fire");
+    read_all(1'b0);
+
+    $display("tb_capture: restarts at clock %0d", cycle);
+    // a new START while running and while armed restarts with the new settings
+    valid_percent = 80;
+    start(0, 1'b0, 0);
+    wait_words(20);
+    start(11, 1'b0, 0);
+    wait_words(33);
+    start(TAP_ADC, 1'b1, 0);
+    check_done_latency();
+    check(m_tap == TAP_ADC && m_pol, "restart did not take the new tap");
+    read_all(1'b1);
+    start(3, 1'b0, TRIG_CMA);
+    repeat (30) @(posedge clk);
+    start(5, 1'b1, 0);
+    check_done_latency();
+    read_all(1'b0);
+
+    $display("tb_capture: write without START at clock %0d", cycle);
+    // CAP_CTRL written without START during a capture changes nothing until the next START
+    start(2, 1'b0, 0);
+    wait_words(10);
+    @(negedge clk);
+    cfg_tap  <= 4'd9;
+    cfg_pol  <= 1'b1;
+    cfg_trig <= 4'(TRIG_LOS);
+    check_done_latency();
+    check(m_tap == 2 && !m_pol, "a write without START changed the capture");
+    read_all(1'b0);
+
+    $display("tb_capture: START at completion at clock %0d", cycle);
+    // a START in the clock of the completion wins
+    start(7, 1'b1, 0);
+    while (!(m_event_at >= 0 && cycle == m_event_at)) @(negedge clk);
+    cap_start <= 1'b1;
+    @(negedge clk);
+    cap_start <= 1'b0;
+    cfg_tap   <= 4'd6;
+    cfg_pol   <= 1'b0;
+    cfg_trig  <= 4'd0;
+    check_done_latency();
+    check(m_tap == 6, "START at the completion did not restart");
+    read_all(1'b0);
+
+    $display("tb_capture: reset at clock %0d", cycle);
+    // reset in mid-capture, then a capture from reset
+    start(8, 1'b0, 0);
+    wait_words(30);
+    pulse_reset(3);
+    repeat (20) @(posedge clk);
+    check(!st_cap_busy && !st_cap_done && st_cap_data === 24'd0, "state left after reset");
+    start(TAP_LLR, 1'b0, 0);
+    check_done_latency();
+    read_all(1'b1);
+
+    $display("tb_capture: reset while armed at clock %0d", cycle);
+    // reset while armed
+    events_on = 1'b0;
+    start(0, 1'b1, TRIG_SLIP);
+    repeat (30) @(posedge clk);
+    pulse_reset(2);
+    repeat (10) @(posedge clk);
+    check(!st_cap_busy, "armed capture survived reset");
+    start(0, 1'b1, 0);
+    check_done_latency();
+    read_all(1'b0);
+
+    repeat (10) @(posedge clk);
+    check(completions == 45, $sformatf("%0d captures completed, 45 expected", completions));
+    check(abandoned == 7, $sformatf("%0d captures abandoned, 7 expected", abandoned));
+    if (errors == 0 && checks > 0) $display("PASS %s checks=%0d", test_name, checks);
+    else $display("FAIL %s errors=%0d checks=%0d", test_name, errors, checks);
+    $finish;
+  end
+
+endmodule
