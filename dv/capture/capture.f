@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/capture
 rtl/macros/fakeram7_64x256.v
 rtl/ldb_ram_sp.v
 rtl/ldb_capture_group.v

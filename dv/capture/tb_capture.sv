@@ -219,33 +219,23 @@ module tb_capture #(
     inc_slip_y <= (events_on && rare(event_permille)) ? 9'($urandom_range(1, 3)) : 9'd0;
   end
 
-  // golden model of the capture page, in clocks at the boundary
-  typedef enum int {
-    M_IDLE,
-    M_PENDING,
-    M_ARMED,
-    M_RUN
-  } model_state_t;
+  // model hooks
+  wire model_clk = clk;
+  wire model_rst_n = rst_n;
+  wire model_start = cap_start;
+  wire [3:0] model_tap = cfg_tap;
+  wire model_pol = cfg_pol;
+  wire [3:0] model_trig = cfg_trig;
+  wire model_los = st_los;
+  wire model_lock = ev_lock_lost;
+  wire model_cma = inc_cma_restart;
+  wire model_slip = (inc_slip_x != 0) || (inc_slip_y != 0);
+  wire model_busy = st_cap_busy;
+  wire model_done = st_cap_done;
+  wire model_event = ev_cap_done;
+  wire [23:0] model_data = st_cap_data;
 
-  model_state_t m_state = M_IDLE;
-  int m_tap;
-  bit m_pol;
-  int m_trig;
-  longint m_from;
-  int m_count;
-  longint m_start_clock = -1;
-  longint m_fire_clock = -1;
-  longint m_event_at = -1;
-  longint m_done_at = -1;
-  bit m_busy = 1'b0;
-  bit m_done = 1'b0;
-  bit m_los_prev = 1'b0;
-  bit m_held = 1'b0;
-  int completions = 0;
-  int abandoned = 0;
-  logic [23:0] m_rows[WORDS][LANES];
-  logic [23:0] m_kept[WORDS][LANES];
-
+  // expected entries of the boundaries, from their signals in this clock
   function automatic logic [11:0] extend8(input logic [7:0] value);
     return {{4{value[7]}}, value};
   endfunction
@@ -312,96 +302,7 @@ module tb_capture #(
     endcase
   endfunction
 
-  function automatic bit event_hit(input int trig);
-    bit [3:0] events;
-    events[0] = st_los && !m_los_prev;
-    events[1] = ev_lock_lost;
-    events[2] = inc_cma_restart;
-    events[3] = (inc_slip_x != 0) || (inc_slip_y != 0);
-    return (events & 4'(trig)) != 0;
-  endfunction
-
-  always @(posedge clk) begin
-    longint k;
-    k = cycle;
-
-    if (!rst_n) begin
-      check(!st_cap_busy && !st_cap_done && !ev_cap_done, "status not clear in reset");
-      if (m_busy) abandoned++;
-      m_state = M_IDLE;
-      m_busy = 1'b0;
-      m_done = 1'b0;
-      m_held = 1'b0;
-      m_event_at = -1;
-      m_done_at = -1;
-      m_los_prev = 1'b0;
-    end else begin
-      // outputs of this clock
-      check(st_cap_busy === m_busy, $sformatf("BUSY %b, expected %b", st_cap_busy, m_busy));
-      check(st_cap_done === m_done, $sformatf("DONE %b, expected %b", st_cap_done, m_done));
-      check(ev_cap_done === (k == m_event_at && !cap_start), $sformatf(
-            "ev_cap_done %b, expected at clock %0d", ev_cap_done, m_event_at));
-      if (!m_held) check(st_cap_data === 24'd0, "CAP_DATA not zero without a capture");
-
-      // state for the next clock
-      if (cap_start) begin
-        if (m_busy) abandoned++;
-        m_state = M_PENDING;
-        m_start_clock = k;
-        m_fire_clock = -1;
-        m_count = 0;
-        m_event_at = -1;
-        m_done_at = -1;
-        m_busy = 1'b1;
-        m_done = 1'b0;
-      end else begin
-        case (m_state)
-          M_PENDING: begin
-            m_tap  = int'(cfg_tap);
-            m_pol  = cfg_pol;
-            m_trig = int'(cfg_trig);
-            if (m_trig == 0) begin
-              m_state = M_RUN;
-              m_from  = k + 1;
-            end else if (event_hit(m_trig)) begin
-              m_state = M_RUN;
-              m_fire_clock = k;
-              m_from = k + 2;
-            end else begin
-              m_state = M_ARMED;
-            end
-          end
-          M_ARMED:
-          if (event_hit(m_trig)) begin
-            m_state = M_RUN;
-            m_fire_clock = k;
-            m_from = k + 2;
-          end
-          M_RUN:
-          if (k >= m_from && boundary_valid(m_tap)) begin
-            for (int lane = 0; lane < LANES; lane++)
-            m_rows[m_count][lane] = expected_entry(m_tap, m_pol, lane);
-            m_count++;
-            if (m_count == WORDS) begin
-              m_state = M_IDLE;
-              m_event_at = k + 3;
-              m_done_at = k + 4;
-            end
-          end
-          default: ;
-        endcase
-
-        if (k + 1 == m_done_at) begin
-          m_busy = 1'b0;
-          m_done = 1'b1;
-          m_held = 1'b1;
-          m_kept = m_rows;
-          completions++;
-        end
-      end
-      m_los_prev = st_los;
-    end
-  end
+  `include "capture_model.svh"
 
   // host actions
   task automatic start(input int tap, input bit pol, input int trig);

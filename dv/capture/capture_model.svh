@@ -1,0 +1,119 @@
+// golden model of the capture page; the including module provides the model_ signals,
+// boundary_valid, expected_entry, check and cycle
+
+typedef enum int {
+  M_IDLE,
+  M_PENDING,
+  M_ARMED,
+  M_RUN
+} model_state_t;
+
+model_state_t m_state = M_IDLE;
+int m_tap;
+bit m_pol;
+int m_trig;
+longint m_from;
+int m_count;
+longint m_start_clock = -1;
+longint m_fire_clock = -1;
+longint m_event_at = -1;
+longint m_done_at = -1;
+bit m_busy = 1'b0;
+bit m_done = 1'b0;
+bit m_los_prev = 1'b0;
+bit m_held = 1'b0;
+int completions = 0;
+int abandoned = 0;
+logic [23:0] m_rows[WORDS][LANES];
+logic [23:0] m_kept[WORDS][LANES];
+
+function automatic bit event_hit(input int trig);
+  bit [3:0] events;
+  events[0] = model_los && !m_los_prev;
+  events[1] = model_lock;
+  events[2] = model_cma;
+  events[3] = model_slip;
+  return (events & 4'(trig)) != 0;
+endfunction
+
+always @(posedge model_clk) begin
+  longint k;
+  k = cycle;
+
+  if (!model_rst_n) begin
+    check(!model_busy && !model_done && !model_event, "status not clear in reset");
+    if (m_busy) abandoned++;
+    m_state = M_IDLE;
+    m_busy = 1'b0;
+    m_done = 1'b0;
+    m_held = 1'b0;
+    m_event_at = -1;
+    m_done_at = -1;
+    m_los_prev = 1'b0;
+  end else begin
+    // outputs of this clock
+    check(model_busy === m_busy, $sformatf("BUSY %b, expected %b", model_busy, m_busy));
+    check(model_done === m_done, $sformatf("DONE %b, expected %b", model_done, m_done));
+    check(model_event === (k == m_event_at && !model_start), $sformatf(
+          "ev_cap_done %b, expected at clock %0d", model_event, m_event_at));
+    if (!m_held) check(model_data === 24'd0, "CAP_DATA not zero without a capture");
+
+    // state for the next clock
+    if (model_start) begin
+      if (m_busy) abandoned++;
+      m_state = M_PENDING;
+      m_start_clock = k;
+      m_fire_clock = -1;
+      m_count = 0;
+      m_event_at = -1;
+      m_done_at = -1;
+      m_busy = 1'b1;
+      m_done = 1'b0;
+    end else begin
+      case (m_state)
+        M_PENDING: begin
+          m_tap  = int'(model_tap);
+          m_pol  = model_pol;
+          m_trig = int'(model_trig);
+          if (m_trig == 0) begin
+            m_state = M_RUN;
+            m_from  = k + 1;
+          end else if (event_hit(m_trig)) begin
+            m_state = M_RUN;
+            m_fire_clock = k;
+            m_from = k + 2;
+          end else begin
+            m_state = M_ARMED;
+          end
+        end
+        M_ARMED:
+        if (event_hit(m_trig)) begin
+          m_state = M_RUN;
+          m_fire_clock = k;
+          m_from = k + 2;
+        end
+        M_RUN:
+        if (k >= m_from && boundary_valid(m_tap)) begin
+          for (int lane = 0; lane < LANES; lane++)
+          m_rows[m_count][lane] = expected_entry(m_tap, m_pol, lane);
+          m_count++;
+          if (m_count == WORDS) begin
+            m_state = M_IDLE;
+            m_event_at = k + 3;
+            m_done_at = k + 4;
+          end
+        end
+        default: ;
+      endcase
+
+      if (k + 1 == m_done_at) begin
+        m_busy = 1'b0;
+        m_done = 1'b1;
+        m_held = 1'b1;
+        m_kept = m_rows;
+        completions++;
+      end
+    end
+    m_los_prev = model_los;
+  end
+end
