@@ -75,10 +75,10 @@ listed in ``SYN_TREE`` in ``syn/synth.mk``.
      - ``ldb_dbp_nl``, ``ldb_dbp_fir``
      - six each
    * - ``ldb_top``
-     - the ten units of the chain
+     - the ten units of the chain and ``ldb_capture``
      - one
    * - ``ldb_regs``, ``ldb_timing``, ``ldb_foe``, ``ldb_demap``,
-       ``ldb_llr_pack``
+       ``ldb_llr_pack``, ``ldb_capture``
      - none
      - one each
 
@@ -540,6 +540,27 @@ because synthesis trades every picosecond to spare for area.
      - ``cfg_eff_llr_en``
      - ``held[0][834]``
      - ``make synth UNIT=ldb_llr_pack LANES=256``
+   * - ``ldb_capture``
+     - 16
+     - 9,503
+     - 1,032
+     - ``cap_llr_format[1]``
+     - ``u_llr.cap_row_out[88]``
+     - ``make synth UNIT=ldb_capture LANES=16``
+   * - ``ldb_capture``
+     - 64
+     - 37,639
+     - 457
+     - ``cap_llr_format[1]``
+     - ``u_llr.cap_row_out[776]``
+     - ``make synth UNIT=ldb_capture LANES=64``
+   * - ``ldb_capture``
+     - 256
+     - 149,347
+     - 361
+     - ``cap_llr_format[1]``
+     - ``u_llr.cap_row_out[1765]``
+     - ``make synth UNIT=ldb_capture LANES=256``
 
 The dispersion FIR of a section adds its 13 tap products as two partial
 sums (taps 0 to 6 and 7 to 12) and joins them in the stage that forms the
@@ -554,6 +575,17 @@ with 67,840 and 274,684 registers (``make synth UNIT=ldb_cpr LANES=16`` and
 and 4.4 GB. Its last miss, the fine-table products of the error return,
 was closed by splitting those products at bit 6 of the table value. It was
 not run at 256 lanes, where about four times the memory would be needed.
+
+The capture buffer keeps its 64 rows of ``24*LANES`` bits in columns of
+fakeram7_64x256 macros with one shared address and enable: 2 macros at 16
+lanes (128 bits of each row unused), 6 at 64 and 24 at 256, where the
+buffer is 64 × 6,144 bits. The cell areas are 4,695, 15,605 and
+62,478 µm², of which the macros take 3,035, 9,104 and 36,418 µm², with
+3,337, 13,038 and 51,830 registers. Most registers are the seven group
+rows, the two OR-tree rows and the write row of the tap select. The run at
+256 lanes took 24 s of CPU and 1.4 GB. The worst path at every width is the
+LLR format of the demapper output to the LLR group register, through the
+format decode that fans out to every LLR bit of the row.
 
 ``make synth-units`` took four and a half minutes and at most 4 GB of
 memory. The largest single runs above (two million cells) took under two and

@@ -139,7 +139,8 @@ stays armed until its event or a new START.
        polarization (IRQ_STATUS.SLIP)
 
 Loss of signal is an edge. If it is already asserted when the capture is
-armed, the capture fires only at the next rise.
+armed, the capture fires only at the next rise. In the first clock after
+reset the value before counts as low, as for IRQ_STATUS.LOS.
 
 The capture takes 64 valid words of the boundary. Clocks without a valid
 word are skipped, so the rows hold consecutive words of the stream whatever
@@ -330,3 +331,78 @@ Ports
 
 ``ldb_dbp_chain`` brings its section outputs out as ``dbp_sec_x_out``,
 ``dbp_sec_y_out`` and ``dbp_sec_valid_out`` in the same layout.
+
+Synthesis
+---------
+
+Synthesis at the slow corner with the constraints of the other units gives
+the figures below. The worst path at every width runs from
+``cap_llr_format`` through the format decode to the LLR group register,
+because the decode fans out to every LLR bit of the row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - LANES
+     - Cells
+     - Registers
+     - Area (µm², macros included)
+     - Worst slack (ps)
+     - Measured by
+   * - 16
+     - 9,503
+     - 3,337
+     - 4,695
+     - +1,032
+     - ``make synth UNIT=ldb_capture LANES=16``
+   * - 64
+     - 37,639
+     - 13,038
+     - 15,605
+     - +457
+     - ``make synth UNIT=ldb_capture LANES=64``
+   * - 256
+     - 149,347
+     - 51,830
+     - 62,478
+     - +361
+     - ``make synth UNIT=ldb_capture LANES=256``
+
+Tests
+-----
+
+``capture`` (LANES = 16) and ``capture_l64`` drive ``ldb_capture`` alone
+with random words and independent random valids on every boundary, random
+LLR formats and random events, and compare it in every clock with a golden
+model of this page written in the testbench (``dv/capture/capture_model.svh``).
+The model checks BUSY, DONE and ``ev_cap_done`` in every clock and CAP_DATA
+while no capture is held. After each capture every entry is read back (or four
+lanes of every word, for the second polarization at 64 lanes), and each
+read checks that the read-out is not ready for L clocks and then returns the
+model's entry. ``capture_top`` runs the same model inside ``ldb_top`` at
+LANES = 16, on the boundary nets of the top and the section instances, with
+every access over APB. The checker ``ldb_capture_chk`` is bound in both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Checked in
+   * - Every TAP code and both polarizations, 30 % to 100 % valid words
+     - ``capture``, ``capture_l64``, ``capture_top`` (codes 0 to 12)
+   * - Each TRIG bit alone and together, with other events around
+     - ``capture``, ``capture_l64``, ``capture_top`` (forced on the event
+       nets, with IRQ_STATUS)
+   * - An event in the START clock ignored, one in the next clock taken
+     - ``capture``, ``capture_l64``
+   * - START while running, while armed and in the clock of completion
+     - ``capture``, ``capture_l64``, ``capture_top`` (while running)
+   * - CAP_CTRL written without START during a capture
+     - ``capture``, ``capture_l64``
+   * - Reset while running and while armed
+     - ``capture``, ``capture_l64``, ``capture_top`` (while running)
+   * - CAP_DATA read during a capture (PSLVERR, zero), wait states after a
+       CAP_ADDR write, CAP_DONE interrupt and its clear
+     - ``capture_top``
+   * - Read-out latency after DONE and after CAP_ADDR, lanes out of range
+     - ``capture``, ``capture_l64``, ``capture_top``

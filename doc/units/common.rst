@@ -840,6 +840,12 @@ testbench and stop the simulation on a failure.
        ``pk_token_out`` only with a token in flight, COMMIT_BUSY falls only
        after ``pk_token_out`` or ``commit_now``, ``cdc_start`` only in a
        commit.
+   * - ``ldb_capture_chk``
+     - ``ldb_capture``
+     - BUSY and DONE never together, START sets BUSY and clears DONE,
+       DONE rises and BUSY falls only after ``ev_cap_done``, the RAM written
+       only while BUSY, rows written in order from 0 and the completion on
+       row 63, read-out ready only with DONE, no unknown output after reset.
    * - ``ldb_axis_chk``
      - AXI4-Stream master
      - TVALID low in reset and never X after it, TVALID held until TREADY,
