@@ -389,7 +389,8 @@ every access over APB. The checker ``ldb_capture_chk`` is bound in both.
    * - Part
      - Checked in
    * - Every TAP code and both polarizations, 30 % to 100 % valid words
-     - ``capture``, ``capture_l64``, ``capture_top`` (codes 0 to 12)
+     - ``capture``, ``capture_l64``, ``capture_top`` (codes 0 to 12, one
+       polarization each)
    * - Each TRIG bit alone and together, with other events around
      - ``capture``, ``capture_l64``, ``capture_top`` (forced on the event
        nets, with IRQ_STATUS)
