@@ -289,13 +289,14 @@ module ldb_capture #(
 
   // buffer
   wire [CAP_ROW_W-1:0] read_row;
+  wire read_fetch;
 
   ldb_ram_sp #(
       .DEPTH(CAP_WORDS),
       .WIDTH(CAP_ROW_W)
   ) u_ram (
       .clk  (clk),
-      .en   (write_q[2] || st_cap_done),
+      .en   (write_q[2] || read_fetch),
       .we   (write_q[2]),
       .addr (write_q[2] ? row_addr_q[2] : cfg_cap_addr_word),
       .wdata(write_row),
@@ -313,7 +314,8 @@ module ldb_capture #(
       .cap_lane (cfg_cap_addr_lane),
       .cap_rdata(read_row),
       .cap_entry(st_cap_data),
-      .cap_ready(st_cap_ready)
+      .cap_ready(st_cap_ready),
+      .cap_fetch(read_fetch)
   );
 
 endmodule

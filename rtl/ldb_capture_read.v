@@ -10,7 +10,8 @@ module ldb_capture_read #(
     input  wire [        15:0] cap_lane,
     input  wire [24*LANES-1:0] cap_rdata,
     output wire [        23:0] cap_entry,
-    output wire                cap_ready
+    output wire                cap_ready,
+    output wire                cap_fetch
 );
 
   localparam integer ENTRY_W = 24;
@@ -105,6 +106,9 @@ module ldb_capture_read #(
   end
 
   assign cap_ready = (settle == SETTLED);
+
+  // the ram holds its last read, so a settled address needs no further reads
+  assign cap_fetch = cap_read && !(steady && cap_ready);
 
   // the last level is not reset, so the entry is masked by the reset keep bit
   assign cap_entry = stage_bus[LEVELS][ENTRY_W-1:0] & {ENTRY_W{keep_q[LEVELS]}};
