@@ -542,24 +542,24 @@ because synthesis trades every picosecond to spare for area.
      - ``make synth UNIT=ldb_llr_pack LANES=256``
    * - ``ldb_capture``
      - 16
-     - 9,503
-     - 1,032
-     - ``cap_llr_format[1]``
-     - ``u_llr.cap_row_out[88]``
+     - 10,930
+     - 1,054
+     - ``u_read.keep_q[2]``
+     - ``st_cap_data[0]``
      - ``make synth UNIT=ldb_capture LANES=16``
    * - ``ldb_capture``
      - 64
-     - 37,639
-     - 457
-     - ``cap_llr_format[1]``
-     - ``u_llr.cap_row_out[776]``
+     - 42,681
+     - 777
+     - ``u_llr.take_y_64qam_s1``
+     - ``u_llr.cap_row_out[1099]``
      - ``make synth UNIT=ldb_capture LANES=64``
    * - ``ldb_capture``
      - 256
-     - 149,347
-     - 361
-     - ``cap_llr_format[1]``
-     - ``u_llr.cap_row_out[1765]``
+     - 169,481
+     - 611
+     - ``u_llr.take_y_16qam_s1``
+     - ``u_llr.cap_row_out[3088]``
      - ``make synth UNIT=ldb_capture LANES=256``
 
 The dispersion FIR of a section adds its 13 tap products as two partial
@@ -579,13 +579,15 @@ not run at 256 lanes, where about four times the memory would be needed.
 The capture buffer keeps its 64 rows of ``24*LANES`` bits in columns of
 fakeram7_64x256 macros with one shared address and enable: 2 macros at 16
 lanes (128 bits of each row unused), 6 at 64 and 24 at 256, where the
-buffer is 64 × 6,144 bits. The cell areas are 4,695, 15,605 and
-62,478 µm², of which the macros take 3,035, 9,104 and 36,418 µm², with
-3,337, 13,038 and 51,830 registers. Most registers are the seven group
-rows, the two OR-tree rows and the write row of the tap select. The run at
-256 lanes took 24 s of CPU and 1.4 GB. The worst path at every width is the
-LLR format of the demapper output to the LLR group register, through the
-format decode that fans out to every LLR bit of the row.
+buffer is 64 × 6,144 bits. The cell areas are 4,915, 16,435 and
+65,660 µm², of which the macros take 3,035, 9,104 and 36,418 µm², with
+3,815, 14,932 and 59,388 registers. Most registers are the group rows, the
+OR-tree rows and the write row of the tap select. The run at 256 lanes took
+23 s of CPU and 1.5 GB. With the demapper word and its format taken straight
+from the port into the LLR select, the worst path was the format decode,
+which fans out to every LLR bit of the row, and its slack at 64 lanes moved
+from +457 to +25 ps between two runs of the same logic. The LLR group now
+registers the word and the decoded format first.
 
 ``make synth-units`` took four and a half minutes and at most 4 GB of
 memory. The largest single runs above (two million cells) took under two and

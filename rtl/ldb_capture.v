@@ -247,7 +247,7 @@ module ldb_capture #(
 
   assign ev_cap_done = complete;
 
-  // tap select: seven groups of four sources, then two or-trees
+  // tap select: six groups of four sources and the llr group, then two or-trees
   wire [CAP_ROW_W-1:0] group_row[0:GROUPS];
 
   genvar group;
@@ -283,8 +283,8 @@ module ldb_capture #(
 
   always @(posedge clk) begin
     tree_low  <= group_row[0] | group_row[1] | group_row[2] | group_row[3];
-    tree_high <= group_row[4] | group_row[5] | group_row[6];
-    write_row <= tree_low | tree_high;
+    tree_high <= group_row[4] | group_row[5];
+    write_row <= tree_low | tree_high | group_row[GROUPS];
   end
 
   // buffer

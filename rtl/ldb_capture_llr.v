@@ -16,28 +16,43 @@ module ldb_capture_llr #(
   localparam integer GROUP_W = 20;
   localparam integer ENTRIES = POL_W / GROUP_W;
 
-  wire select_x = cap_sel[0];
-  wire select_y = cap_sel[1];
+  // the word and its format are registered at the source, so the format decode fans out from flops
   wire format_qpsk = (cap_llr_format == FMT_QPSK);
   wire format_16qam = (cap_llr_format == FMT_16QAM);
   wire format_64qam = !format_qpsk && !format_16qam;
 
-  // the y llrs start after the b*lanes/2 llrs of x
-  wire take_x = select_x;
-  wire take_y_qpsk = select_y && format_qpsk;
-  wire take_y_16qam = select_y && format_16qam;
-  wire take_y_64qam = select_y && format_64qam;
+  reg [30*LANES-1:0] llr_s1;
+  reg take_x_s1;
+  reg take_y_qpsk_s1;
+  reg take_y_16qam_s1;
+  reg take_y_64qam_s1;
+  reg keep_second_s1;
+  reg keep_third_s1;
 
-  wire [POL_W-1:0] slice_x = cap_llr[0+:POL_W];
-  wire [POL_W-1:0] slice_y_qpsk = cap_llr[5*LANES+:POL_W];
-  wire [POL_W-1:0] slice_y_16qam = cap_llr[10*LANES+:POL_W];
-  wire [POL_W-1:0] slice_y_64qam = cap_llr[15*LANES+:POL_W];
+  always @(posedge clk) begin
+    llr_s1          <= cap_llr & {30 * LANES{cap_sel[0] || cap_sel[1]}};
+    take_x_s1       <= cap_sel[0];
+    take_y_qpsk_s1  <= cap_sel[1] && format_qpsk;
+    take_y_16qam_s1 <= cap_sel[1] && format_16qam;
+    take_y_64qam_s1 <= cap_sel[1] && format_64qam;
+    keep_second_s1  <= !format_qpsk;
+    keep_third_s1   <= format_64qam;
+  end
+
+  // the y llrs start after the b*lanes/2 llrs of x
+  wire [POL_W-1:0] slice_x = llr_s1[0+:POL_W];
+  wire [POL_W-1:0] slice_y_qpsk = llr_s1[5*LANES+:POL_W];
+  wire [POL_W-1:0] slice_y_16qam = llr_s1[10*LANES+:POL_W];
+  wire [POL_W-1:0] slice_y_64qam = llr_s1[15*LANES+:POL_W];
 
   // llrs past b*lanes/2 belong to the other polarization or are empty
-  wire [POL_W-1:0] keep = {{5 * LANES{format_64qam}}, {5 * LANES{!format_qpsk}}, {5 * LANES{1'b1}}};
+  wire [POL_W-1:0] keep = {
+    {5 * LANES{keep_third_s1}}, {5 * LANES{keep_second_s1}}, {5 * LANES{1'b1}}
+  };
 
-  wire [POL_W-1:0] slice = ((slice_x & {POL_W{take_x}}) | (slice_y_qpsk & {POL_W{take_y_qpsk}}) |
-      (slice_y_16qam & {POL_W{take_y_16qam}}) | (slice_y_64qam & {POL_W{take_y_64qam}})) & keep;
+  wire [POL_W-1:0] slice = ((slice_x & {POL_W{take_x_s1}}) |
+      (slice_y_qpsk & {POL_W{take_y_qpsk_s1}}) | (slice_y_16qam & {POL_W{take_y_16qam_s1}}) |
+      (slice_y_64qam & {POL_W{take_y_64qam_s1}})) & keep;
 
   // four llrs per entry
   wire [24*LANES-1:0] row;

@@ -211,13 +211,15 @@ Structure
 ---------
 
 The tap select runs in three stages, so that every stage is one level of
-AND-OR or OR over a row of ``24*LANES`` bits. The 26 word buses (13
-boundaries, two polarizations) are widened to rows next to their sources
-and taken in seven group registers of four buses, each a one-hot AND-OR.
-The demapper group picks the polarization and, for Y, the offset B·LANES/2
-of its LLRs in the dense word. Every select of an unused group is zero, so
-its row is zero and the next two stages are OR trees of four and two rows
-with no select. The selects are loaded in the clock after START and held
+AND-OR or OR over a row of ``24*LANES`` bits. The 24 word buses of the 12
+sample and symbol boundaries (two polarizations each) are widened to rows
+next to their sources and taken in six group registers of four buses, each
+a one-hot AND-OR. Every select of an unused group is zero, so its row is
+zero and the next two stages are OR trees of four and two rows with no
+select. The demapper group first registers the dense word and the decoded
+polarization and format at its source, then picks the polarization and, for
+Y, the offset B·LANES/2 of its LLRs in a second register, and joins the last
+OR. The selects are loaded in the clock after START and held
 until the 64th word, and are zero while no capture runs, so the tap
 registers do not toggle then.
 
@@ -337,9 +339,9 @@ Synthesis
 ---------
 
 Synthesis at the slow corner with the constraints of the other units gives
-the figures below. The worst path at every width runs from
-``cap_llr_format`` through the format decode to the LLR group register,
-because the decode fans out to every LLR bit of the row.
+the figures below. The worst paths run from the decoded format of the
+demapper group to its row (64 and 256 lanes) and from the read-out to
+``st_cap_data`` (16 lanes).
 
 .. list-table::
    :header-rows: 1
@@ -351,22 +353,22 @@ because the decode fans out to every LLR bit of the row.
      - Worst slack (ps)
      - Measured by
    * - 16
-     - 9,503
-     - 3,337
-     - 4,695
-     - +1,032
+     - 10,930
+     - 3,815
+     - 4,915
+     - +1,054
      - ``make synth UNIT=ldb_capture LANES=16``
    * - 64
-     - 37,639
-     - 13,038
-     - 15,605
-     - +457
+     - 42,681
+     - 14,932
+     - 16,435
+     - +777
      - ``make synth UNIT=ldb_capture LANES=64``
    * - 256
-     - 149,347
-     - 51,830
-     - 62,478
-     - +361
+     - 169,481
+     - 59,388
+     - 65,660
+     - +611
      - ``make synth UNIT=ldb_capture LANES=256``
 
 Tests
