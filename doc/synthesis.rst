@@ -586,7 +586,8 @@ OR-tree rows and the write row of the tap select. The run at 256 lanes took
 23 s of CPU and 1.5 GB. With the demapper word and its format taken straight
 from the port into the LLR select, the worst path was the format decode,
 which fans out to every LLR bit of the row, and its slack at 64 lanes moved
-from +457 to +25 ps between two runs of the same logic. The LLR group now
+from +457 to +25 ps between two runs that differed only in the RAM read
+enable. The LLR group now
 registers the word and the decoded format first.
 
 ``make synth-units`` took four and a half minutes and at most 4 GB of
