@@ -79,7 +79,9 @@ foreach dir $include_dirs { lappend read_args -include $dir }
 read_rtl {*}$read_args $sources
 read_sdc $sdc
 
-synthesize
+# SYN_STAGES, where given, keeps the inner stages and hints for an equivalence check
+set stages [string trim $::env(SYN_STAGES)]
+if {$stages eq ""} { synthesize } else { synthesize -stages $stages }
 
 write_netlist $out/netlist.v
 report_cell_usage > $out/cells.txt
@@ -90,6 +92,7 @@ EOF
 
 set +e
 SYN_LIBS="$libs" SYN_DONT_USE="$dont_use" SYN_BOXES="$boxes" SYN_PARAMETERS="${SYN_PARAMETERS:-}" \
+  SYN_STAGES="${SYN_STAGES:-}" \
   gatesyn --run-record "$out/run.json" "$out/synth.tcl" "$top" "$lanes" "$flist" "$sdc" "$out" "$threads" \
   > "$out/synth.log" 2>&1
 status=$?
