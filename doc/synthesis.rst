@@ -136,6 +136,11 @@ A run is started from the repository root.
      - The list ``SYN_UNITS`` in ``syn/synth.mk``, one unit after the other.
        Every unit is run, and the target fails at the end if any unit
        failed.
+   * - ``make equiv UNIT=<module> LANES=<n>``
+     - One module synthesized flat with the inner stages of synthesis kept,
+       then its netlist proved equivalent to the RTL, with the RAM macros
+       compared at their pins. Results go into
+       ``build/syn/<module>_l<LANES>_eq/``.
 
 The design is read from ``syn/synth.f``, which includes ``rtl/ldb.f``. One
 back-propagation section is the module ``ldb_dbp_section`` (``ldb_dbp_nl``
@@ -183,6 +188,40 @@ of the netlist as written (ideal clocks, no buffers) is far more negative on
 those nets. That figure is kept in ``timing.txt`` for reference and does not
 decide a run. Hold is not timed in synthesis. The minimum delays of the SDC
 take effect in layout.
+
+Equivalence
+-----------
+
+``make equiv`` proves the netlist of one unit equal to its RTL. The RTL is
+written as a reference in which the RAM macros are black boxes, and the
+proof lets the registers of the netlist differ from those of the RTL
+(merged, copied or moved), as long as every power-up state of the netlist
+acts as one of the RTL. An unknown value of the RTL must be matched for
+either value. The run fails unless the proof is complete.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - LANES
+     - Result
+     - Time
+     - Measured by
+   * - ``ldb_capture``
+     - 16
+     - equivalent
+     - 14 s with synthesis
+     - ``make equiv UNIT=ldb_capture LANES=16``
+   * - ``ldb_capture``
+     - 64
+     - equivalent
+     - 46 s with synthesis
+     - ``make equiv UNIT=ldb_capture LANES=64``
+
+A netlist with one output inverter of ``ldb_capture`` replaced by a buffer
+was reported as not equivalent, so the check can fail. At 256 lanes the
+synthesis with its stages kept ran out of memory under a limit of 3 GB, so
+the full-width netlist has not been checked.
 
 Results of the assembled top
 ----------------------------
@@ -664,4 +703,5 @@ The following has not been run, and these gaps stand as known issues.
   unit. Its tap copy is split per group of 16 output symbols for the full
   width, and the full-width blocks above time it.
 * Hold is not timed in synthesis, and the netlists have been neither
-  simulated nor checked for equivalence against the RTL.
+  simulated nor checked for equivalence against the RTL, except those of
+  ``ldb_capture`` in the table under Equivalence.

@@ -21,7 +21,7 @@ SYN_TREE := ldb_mimo_sym ldb_mimo_grad ldb_mimo_eq:ldb_mimo_sym,ldb_mimo_grad \
 # inter-unit paths reported on their own: the decision-directed error from the CPR to the MIMO
 export SYN_TOP_THROUGH := u_cpr/cpr_err_*
 
-.PHONY: synth synth-units
+.PHONY: synth synth-units equiv
 
 ifeq ($(UNIT),ldb_top)
 synth:
@@ -40,3 +40,11 @@ synth-units:
 	    || failed="$$failed $$unit:$$lanes"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "synth-units failed:$$failed"; exit 1; fi
+
+# one unit synthesized with its stages kept, then proved equal to its RTL
+EQ_DIR := $(SYN_DIR)/$(UNIT)_l$(LANES)_eq
+
+equiv:
+	@rm -rf $(EQ_DIR)
+	@SYN_STAGES=$(EQ_DIR)/syn/st syn/run_unit.sh $(SYN_HOOK) $(UNIT) $(LANES) $(EQ_DIR)/syn $(SYN_MACROS)
+	@$(EQ_HOOK) $(UNIT) $(LANES) syn/synth.f $(EQ_DIR)/syn $(EQ_DIR)/proof $(SYN_MACROS)
