@@ -66,16 +66,22 @@ module ldb_capture #(
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire [7:0] adc_xi = cap_adc_xi[8*lane+:8];
-      wire [7:0] adc_xq = cap_adc_xq[8*lane+:8];
-      wire [7:0] adc_yi = cap_adc_yi[8*lane+:8];
-      wire [7:0] adc_yq = cap_adc_yq[8*lane+:8];
+      wire [ADC_W-1:0] adc_xi = cap_adc_xi[ADC_W*lane+:ADC_W];
+      wire [ADC_W-1:0] adc_xq = cap_adc_xq[ADC_W*lane+:ADC_W];
+      wire [ADC_W-1:0] adc_yi = cap_adc_yi[ADC_W*lane+:ADC_W];
+      wire [ADC_W-1:0] adc_yq = cap_adc_yq[ADC_W*lane+:ADC_W];
 
       assign adc_row_x[CAP_ENTRY_W*lane+:CAP_ENTRY_W] = {
-        {4{adc_xq[7]}}, adc_xq, {4{adc_xi[7]}}, adc_xi
+        {(CAP_HALF_W - ADC_W) {adc_xq[ADC_W-1]}},
+        adc_xq,
+        {(CAP_HALF_W - ADC_W) {adc_xi[ADC_W-1]}},
+        adc_xi
       };
       assign adc_row_y[CAP_ENTRY_W*lane+:CAP_ENTRY_W] = {
-        {4{adc_yq[7]}}, adc_yq, {4{adc_yi[7]}}, adc_yi
+        {(CAP_HALF_W - ADC_W) {adc_yq[ADC_W-1]}},
+        adc_yq,
+        {(CAP_HALF_W - ADC_W) {adc_yi[ADC_W-1]}},
+        adc_yi
       };
     end
   endgenerate
@@ -156,9 +162,9 @@ module ldb_capture #(
   reg [CAP_TRIG_W-1:0] event_q;
   reg los_prev;
   reg [CAP_ROW_ADDR_W-1:0] count;
-  reg [2:0] write_q;
-  reg [2:0] last_q;
-  reg [CAP_ROW_ADDR_W-1:0] row_addr_q[0:2];
+  reg [CAP_TAP_STAGES-1:0] write_q;
+  reg [CAP_TAP_STAGES-1:0] last_q;
+  reg [CAP_ROW_ADDR_W-1:0] row_addr_q[0:CAP_LAST_STAGE];
 
   wire [CAP_BOUNDARIES-1:0] boundary_valid = {
     cap_llr_valid,
@@ -173,7 +179,7 @@ module ldb_capture #(
   wire take = (state == CAP_RUN) && |(boundary_valid & boundary_sel);
   wire take_last = take && (count == LAST_ROW);
   wire fire = (state == CAP_ARMED) && |(event_q & trig);
-  wire complete = write_q[2] && last_q[2] && !cap_start;
+  wire complete = write_q[CAP_LAST_STAGE] && last_q[CAP_LAST_STAGE] && !cap_start;
 
   wire [CAP_TRIG_W-1:0] events;
   assign events[CAP_TRIG_LOS]  = st_los && !los_prev;
@@ -192,9 +198,9 @@ module ldb_capture #(
       event_q      <= {CAP_TRIG_W{1'b0}};
       los_prev     <= 1'b0;
       count        <= {CAP_ROW_ADDR_W{1'b0}};
-      write_q      <= 3'd0;
-      last_q       <= 3'd0;
-      for (stage = 0; stage < 3; stage = stage + 1) begin
+      write_q      <= {CAP_TAP_STAGES{1'b0}};
+      last_q       <= {CAP_TAP_STAGES{1'b0}};
+      for (stage = 0; stage < CAP_TAP_STAGES; stage = stage + 1) begin
         row_addr_q[stage] <= {CAP_ROW_ADDR_W{1'b0}};
       end
       st_cap_busy <= 1'b0;
@@ -204,11 +210,12 @@ module ldb_capture #(
       event_q <= events;
 
       // words in flight
-      write_q <= cap_start ? 3'd0 : {write_q[1:0], take};
-      last_q <= cap_start ? 3'd0 : {last_q[1:0], take_last};
+      write_q <= cap_start ? {CAP_TAP_STAGES{1'b0}} : {write_q[CAP_LAST_STAGE-1:0], take};
+      last_q <= cap_start ? {CAP_TAP_STAGES{1'b0}} : {last_q[CAP_LAST_STAGE-1:0], take_last};
       row_addr_q[0] <= count;
-      row_addr_q[1] <= row_addr_q[0];
-      row_addr_q[2] <= row_addr_q[1];
+      for (stage = 1; stage < CAP_TAP_STAGES; stage = stage + 1) begin
+        row_addr_q[stage] <= row_addr_q[stage-1];
+      end
 
       if (cap_start) begin
         state <= CAP_PENDING;
@@ -296,9 +303,9 @@ module ldb_capture #(
       .WIDTH(CAP_ROW_W)
   ) u_ram (
       .clk  (clk),
-      .en   (write_q[2] || read_fetch),
-      .we   (write_q[2]),
-      .addr (write_q[2] ? row_addr_q[2] : cfg_cap_addr_word),
+      .en   (write_q[CAP_LAST_STAGE] || read_fetch),
+      .we   (write_q[CAP_LAST_STAGE]),
+      .addr (write_q[CAP_LAST_STAGE] ? row_addr_q[CAP_LAST_STAGE] : cfg_cap_addr_word),
       .wdata(write_row),
       .rdata(read_row)
   );

@@ -121,8 +121,8 @@ module tb_capture #(
       .st_cap_ready(st_cap_ready),
       .st_cap_data (st_cap_data),
       .ev_cap_done (ev_cap_done),
-      .ram_write   (write_q[2]),
-      .ram_row     (row_addr_q[2])
+      .ram_write   (write_q[CAP_LAST_STAGE]),
+      .ram_row     (row_addr_q[CAP_LAST_STAGE])
   );
 
   // bookkeeping

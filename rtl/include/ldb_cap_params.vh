@@ -9,6 +9,10 @@ localparam integer CAP_LANE_W = 16;
 localparam integer CAP_TAP_W = 4;
 localparam integer CAP_TRIG_W = 4;
 
+// registers from a boundary to the ram write
+localparam integer CAP_TAP_STAGES = 3;
+localparam integer CAP_LAST_STAGE = CAP_TAP_STAGES - 1;
+
 // boundaries in chain order, source 2*b + pol of the tap select
 localparam integer CAP_BOUNDARIES = 13;
 localparam integer CAP_SOURCES = 2 * CAP_BOUNDARIES;
