@@ -382,9 +382,9 @@ The model checks BUSY, DONE and ``ev_cap_done`` in every clock and CAP_DATA
 while no capture is held. After each capture every entry is read back (or four
 lanes of every word, for the second polarization at 64 lanes), and each
 read checks that the read-out is not ready for L clocks and then returns the
-model's entry. ``capture_top`` runs the same model inside ``ldb_top`` at
-LANES = 16, on the boundary nets of the top and the section instances, with
-every access over APB. The checker ``ldb_capture_chk`` is bound in both.
+model's entry. ``capture_top`` and ``capture_top_l64`` run the same model
+inside ``ldb_top`` at LANES = 16 and 64, on the boundary nets of the top and
+the section instances, with every access over APB. The checker ``ldb_capture_chk`` is bound in both.
 
 .. list-table::
    :header-rows: 1
@@ -392,8 +392,8 @@ every access over APB. The checker ``ldb_capture_chk`` is bound in both.
    * - Part
      - Checked in
    * - Every TAP code and both polarizations, 30 % to 100 % valid words
-     - ``capture``, ``capture_l64``, ``capture_top`` (codes 0 to 12, one
-       polarization each)
+     - ``capture``, ``capture_l64``, ``capture_top`` and ``capture_top_l64``
+       (codes 0 to 12, one polarization each)
    * - Each TRIG bit alone and together, with other events around
      - ``capture``, ``capture_l64``, ``capture_top`` (forced on the event
        nets, with IRQ_STATUS)
