@@ -516,6 +516,27 @@ because synthesis trades every picosecond to spare for area.
      - ``cfg_seq_slip_max[1]``
      - ``state_words[11]``
      - ``make synth UNIT=ldb_seq LANES=16``
+   * - ``ldb_pmon``
+     - 16
+     - 14,277
+     - 11
+     - ``ratio_held[2]``
+     - ``error_x_low[31]``
+     - ``make synth UNIT=ldb_pmon LANES=16``
+   * - ``ldb_pmon``
+     - 64
+     - 44,009
+     - 34
+     - ``ratio_held[2]``
+     - ``error_x_low[31]``
+     - ``make synth UNIT=ldb_pmon LANES=64``
+   * - ``ldb_pmon``
+     - 256
+     - 164,910
+     - 35
+     - ``ratio_held[2]``
+     - ``error_y_low[31]``
+     - ``make synth UNIT=ldb_pmon LANES=256``
    * - ``ldb_timing``
      - 256
      - 259,333
@@ -626,8 +647,12 @@ OR-tree rows and the write row of the tap select. The run at 256 lanes took
 from the port into the LLR select, the worst path was the format decode,
 which fans out to every LLR bit of the row, and its slack at 64 lanes moved
 from +457 to +25 ps between two runs that differed only in the RAM read
-enable. The LLR group now
-registers the word and the decoded format first.
+enable. The LLR group now registers the word and the decoded format first.
+
+The worst path of the performance monitor is the product of an error sum
+with PMON_SNR_MIN (a 16x16 multiplier), which does not depend on LANES. At
+256 lanes the next path, from the commit token through the format select to
+the slicers, has 182 ps to spare.
 
 ``make synth-units`` took four and a half minutes and at most 4 GB of
 memory. The largest single runs above (two million cells) took under two and
