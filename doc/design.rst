@@ -81,6 +81,10 @@ Units
      - ``ldb_pmon``
      - ``pmon``
      - ``units/pmon.rst``
+   * - Capture buffer
+     - ``ldb_capture``
+     - ``cap``
+     - ``units/capture.rst``
    * - Registers and control
      - ``ldb_regs``
      - ``regs``
@@ -90,9 +94,6 @@ Units
        ``ldb_round_sat``, ``ldb_fifo``
      - none
      - ``units/common.rst``
-
-The capture buffer (``ldb_capture``, prefix ``cap``) is specified on its
-own page (``units/capture.rst``).
 
 Words
 -----
