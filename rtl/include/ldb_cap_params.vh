@@ -5,8 +5,6 @@ localparam integer CAP_ROW_ADDR_W = 6;
 localparam integer CAP_ENTRY_W = 24;
 localparam integer CAP_HALF_W = 12;
 localparam integer CAP_ROW_W = CAP_ENTRY_W * LANES;
-localparam integer CAP_LANE_W = 16;
-localparam integer CAP_TAP_W = 4;
 localparam integer CAP_TRIG_W = 4;
 
 // registers from a boundary to the ram write
@@ -26,7 +24,6 @@ localparam integer CAP_B_CPR = 11;
 localparam integer CAP_B_LLR = 12;
 
 // tap codes of CAP_CTRL.TAP
-localparam [3:0] CAP_TAP_ING_OUT = 4'd0;
 localparam [3:0] CAP_TAP_LLR = 4'd11;
 localparam [3:0] CAP_TAP_ADC = 4'd12;
 
