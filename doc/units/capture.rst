@@ -139,7 +139,8 @@ stays armed until its event or a new START.
        polarization (IRQ_STATUS.SLIP)
 
 Loss of signal is an edge. If it is already asserted when the capture is
-armed, the capture fires only at the next rise.
+armed, the capture fires only at the next rise. In the first clock after
+reset the value before counts as low, as for IRQ_STATUS.LOS.
 
 The capture takes 64 valid words of the boundary. Clocks without a valid
 word are skipped, so the rows hold consecutive words of the stream whatever
@@ -210,13 +211,15 @@ Structure
 ---------
 
 The tap select runs in three stages, so that every stage is one level of
-AND-OR or OR over a row of ``24*LANES`` bits. The 26 word buses (13
-boundaries, two polarizations) are widened to rows next to their sources
-and taken in seven group registers of four buses, each a one-hot AND-OR.
-The demapper group picks the polarization and, for Y, the offset B·LANES/2
-of its LLRs in the dense word. Every select of an unused group is zero, so
-its row is zero and the next two stages are OR trees of four and two rows
-with no select. The selects are loaded in the clock after START and held
+AND-OR or OR over a row of ``24*LANES`` bits. The 24 word buses of the 12
+sample and symbol boundaries (two polarizations each) are widened to rows
+next to their sources and taken in six group registers of four buses, each
+a one-hot AND-OR. Every select of an unused group is zero, so its row is
+zero and the next two stages are OR trees of four and two rows with no
+select. The demapper group first registers the dense word and the decoded
+polarization and format at its source, then picks the polarization and, for
+Y, the offset B·LANES/2 of its LLRs in a second register, and joins the last
+OR. The selects are loaded in the clock after START and held
 until the 64th word, and are zero while no capture runs, so the tap
 registers do not toggle then.
 
@@ -228,8 +231,9 @@ the boundary in clock c. The events are registered once before they arm
 the capture.
 
 The RAM is one ``ldb_ram_sp`` of 64 words of ``24*LANES`` bits. It is
-written during a capture and read at CAP_ADDR.WORD in every clock with DONE
-set. The lane select is L registered levels of 4:1 over the entries, padded
+written during a capture. With DONE set it is read at CAP_ADDR.WORD until the
+read-out is ready and the address has not changed, and then left idle, since
+the wrapper holds its last read word. The lane select is L registered levels of 4:1 over the entries, padded
 with zeros to a power of four, and the last level zeroes the entry when the
 lane is out of range or no capture is held.
 
@@ -330,3 +334,79 @@ Ports
 
 ``ldb_dbp_chain`` brings its section outputs out as ``dbp_sec_x_out``,
 ``dbp_sec_y_out`` and ``dbp_sec_valid_out`` in the same layout.
+
+Synthesis
+---------
+
+Synthesis at the slow corner with the constraints of the other units gives
+the figures below. The worst paths run from the decoded format of the
+demapper group to its row (64 and 256 lanes) and from the read-out to
+``st_cap_data`` (16 lanes).
+
+.. list-table::
+   :header-rows: 1
+
+   * - LANES
+     - Cells
+     - Registers
+     - Area (µm², macros included)
+     - Worst slack (ps)
+     - Measured by
+   * - 16
+     - 10,930
+     - 3,815
+     - 4,915
+     - +1,054
+     - ``make synth UNIT=ldb_capture LANES=16``
+   * - 64
+     - 42,681
+     - 14,932
+     - 16,435
+     - +777
+     - ``make synth UNIT=ldb_capture LANES=64``
+   * - 256
+     - 169,481
+     - 59,388
+     - 65,660
+     - +611
+     - ``make synth UNIT=ldb_capture LANES=256``
+
+Tests
+-----
+
+``capture`` (LANES = 16) and ``capture_l64`` drive ``ldb_capture`` alone
+with random words and independent random valids on every boundary, random
+LLR formats and random events, and compare it in every clock with a golden
+model of this page written in the testbench (``dv/capture/capture_model.svh``).
+The model checks BUSY, DONE and ``ev_cap_done`` in every clock and CAP_DATA
+while no capture is held. After each capture every entry is read back (or four
+lanes of every word, for the second polarization at 64 lanes), and each
+read checks that the read-out is not ready for L clocks and then returns the
+model's entry. ``capture_top`` and ``capture_top_l64`` run the same model
+inside ``ldb_top`` at LANES = 16 and 64, on the boundary nets of the top and
+the section instances, with every access over APB. The checker ``ldb_capture_chk`` is bound in both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Checked in
+   * - Every TAP code and both polarizations, 30 % to 100 % valid words
+     - ``capture``, ``capture_l64``, ``capture_top`` and ``capture_top_l64``
+       (codes 0 to 12, one polarization each)
+   * - Each TRIG bit alone and together, with other events around
+     - ``capture``, ``capture_l64``, ``capture_top`` (forced on the event
+       nets, with IRQ_STATUS)
+   * - An event in the START clock ignored, one in the next clock taken
+     - ``capture``, ``capture_l64``
+   * - START while running, while armed and in the clock of completion
+     - ``capture``, ``capture_l64``, ``capture_top`` (while running)
+   * - CAP_CTRL written without START during a capture
+     - ``capture``, ``capture_l64``
+   * - Reset while running and while armed
+     - ``capture``, ``capture_l64``, ``capture_top`` (while running)
+   * - CAP_DATA read during a capture (PSLVERR, zero), wait states after a
+       CAP_ADDR write, CAP_DONE interrupt and its clear
+     - ``capture_top``
+   * - Read-out latency after DONE and after CAP_ADDR, lanes out of range
+     - ``capture``, ``capture_l64``, ``capture_top``
