@@ -69,10 +69,12 @@ set_dont_use $dont_use
 set_thread_count $threads
 set_design_rules -same_polarity
 
-# SYN_PARAMETERS, where given, takes the place of LANES, for a module that has no LANES
+# SYN_PARAMETERS, where given, takes the place of LANES, for a module that has no LANES;
+# none sets no parameter at all
 set read_args [list -top $top]
 set parameters [string trim $::env(SYN_PARAMETERS)]
 if {$parameters eq ""} { set parameters [list LANES=$lanes] }
+if {$parameters eq "none"} { set parameters {} }
 foreach parameter $parameters { lappend read_args -parameter $parameter }
 foreach box [string trim $::env(SYN_BOXES)] { lappend read_args -blackbox $box }
 foreach dir $include_dirs { lappend read_args -include $dir }
