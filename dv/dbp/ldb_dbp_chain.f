@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/ldb_dbp_nl.v
+rtl/ldb_dbp_fir_lane.v
 rtl/ldb_dbp_fir.v
 rtl/ldb_dbp_section.v
 rtl/ldb_dbp_chain.v

@@ -3,6 +3,7 @@
 +libext+.v
 rtl/ldb_dbp_chain.v
 rtl/ldb_dbp_nl.v
+rtl/ldb_dbp_fir_lane.v
 rtl/ldb_dbp_fir.v
 rtl/ldb_dbp_section.v
 dv/model/ldbm_common.c
