@@ -18,6 +18,7 @@ rtl/ldb_regs_read.v
 rtl/ldb_regs.v
 rtl/ldb_ing_tree.v
 rtl/ldb_ing_queue.v
+rtl/ldb_ing_skew_sample.v
 rtl/ldb_ing_skew.v
 rtl/ldb_ing_iq.v
 rtl/ldb_ing_stats.v

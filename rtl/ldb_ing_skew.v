@@ -11,7 +11,7 @@ module ldb_ing_skew #(
     input  wire [4*LANES*11-1:0] skew_din,
     input  wire                  skew_valid_in,
     input  wire                  skew_token_in,
-    output reg  [4*LANES*13-1:0] skew_dout,
+    output wire [4*LANES*13-1:0] skew_dout,
     output reg                   skew_valid_out,
     output reg                   skew_token_out
 );
@@ -20,13 +20,10 @@ module ldb_ing_skew #(
   localparam integer FIR_W = 13;
   localparam integer COEF_W = 12;
   localparam integer TAPS = 8;
-  localparam integer PAIRS = TAPS / 2;
   localparam integer TAIL = 11;
   localparam integer HEAD = 3;
   localparam integer WIN = LANES + 7;
   localparam integer CAT = TAIL + LANES + HEAD;
-  localparam integer PAIR_W = 24;
-  localparam integer ACC_W = 26;
   localparam integer LANE_COEF_W = TAPS * COEF_W;
   localparam [LANE_COEF_W-1:0] LANE_COEF_RESET = {
     {(4 * COEF_W) {1'b0}}, 12'd1024, {(3 * COEF_W) {1'b0}}
@@ -45,11 +42,10 @@ module ldb_ing_skew #(
   reg [4*LANES*DIN_W-1:0] look_word;
   reg [4*TAIL*DIN_W-1:0] tail;
 
-  // window, pair sums
+  // window and pipeline control
   reg [4*WIN*DIN_W-1:0] window;
   reg window_valid;
   reg window_token;
-  reg [4*LANES*PAIRS*PAIR_W-1:0] pair;
   reg pair_valid;
   reg pair_token;
 
@@ -102,7 +98,7 @@ module ldb_ing_skew #(
     if (skew_valid_in) look_word <= skew_din;
   end
 
-  genvar k, l, p;
+  genvar k, l;
   generate
     for (k = 0; k < 4; k = k + 1) begin : g_lane
       wire [CAT*DIN_W-1:0] cat = {
@@ -120,42 +116,14 @@ module ldb_ing_skew #(
         end
       end
 
-      // tap products in pairs, then the sum
+      // one slice per output sample, on window samples l to l + 7
       for (l = 0; l < LANES; l = l + 1) begin : g_sample
-        wire signed [ACC_W-1:0] acc;
-        wire signed [FIR_W-1:0] rounded;
-
-        for (p = 0; p < PAIRS; p = p + 1) begin : g_pair
-          wire signed [COEF_W-1:0] coef_even = coef[(2*p)*COEF_W+:COEF_W];
-          wire signed [COEF_W-1:0] coef_odd = coef[(2*p+1)*COEF_W+:COEF_W];
-          wire signed [ DIN_W-1:0] tap_even = window[(k*WIN+l+7-2*p)*DIN_W+:DIN_W];
-          wire signed [ DIN_W-1:0] tap_odd = window[(k*WIN+l+6-2*p)*DIN_W+:DIN_W];
-          wire signed [PAIR_W-1:0] pair_sum = coef_even * tap_even + coef_odd * tap_odd;
-
-          always @(posedge clk) begin
-            pair[((k*LANES+l)*PAIRS+p)*PAIR_W+:PAIR_W] <= pair_sum;
-          end
-        end
-
-        wire [PAIRS*PAIR_W-1:0] sample_pairs = pair[(k*LANES+l)*PAIRS*PAIR_W+:PAIRS*PAIR_W];
-
-        assign acc = {{2{sample_pairs[1*PAIR_W-1]}}, sample_pairs[0*PAIR_W+:PAIR_W]}
-            + {{2{sample_pairs[2*PAIR_W-1]}}, sample_pairs[1*PAIR_W+:PAIR_W]}
-            + {{2{sample_pairs[3*PAIR_W-1]}}, sample_pairs[2*PAIR_W+:PAIR_W]}
-            + {{2{sample_pairs[4*PAIR_W-1]}}, sample_pairs[3*PAIR_W+:PAIR_W]};
-
-        ldb_round_sat #(
-            .IN_W (ACC_W),
-            .SHIFT(8),
-            .OUT_W(FIR_W)
-        ) u_round (
-            .din (acc),
-            .dout(rounded)
+        ldb_ing_skew_sample u_sample (
+            .clk        (clk),
+            .skew_coef  (coef),
+            .skew_taps  (window[(k*WIN+l)*DIN_W+:TAPS*DIN_W]),
+            .skew_sample(skew_dout[(k*LANES+l)*FIR_W+:FIR_W])
         );
-
-        always @(posedge clk) begin
-          skew_dout[(k*LANES+l)*FIR_W+:FIR_W] <= rounded;
-        end
       end
     end
   endgenerate

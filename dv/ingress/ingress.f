@@ -3,6 +3,7 @@ rtl/ldb_round_sat.v
 rtl/ldb_ing_tree.v
 rtl/ldb_ing_queue.v
 rtl/ldb_ing_stats.v
+rtl/ldb_ing_skew_sample.v
 rtl/ldb_ing_skew.v
 rtl/ldb_ing_iq.v
 rtl/ldb_ingress.v
