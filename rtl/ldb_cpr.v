@@ -226,7 +226,7 @@ module ldb_cpr #(
   ) u_est_x (
       .clk           (clk),
       .rst_n         (rst_n),
-      .sym_in        (x_s0),
+      .sym_in        (cpr_x_in),
       .format_s1     (in_format[1]),
       .valid_s6      (group_valid),
       .term_en_s6    (term_en),
@@ -245,7 +245,7 @@ module ldb_cpr #(
   ) u_est_y (
       .clk           (clk),
       .rst_n         (rst_n),
-      .sym_in        (y_s0),
+      .sym_in        (cpr_y_in),
       .format_s1     (in_format[1]),
       .valid_s6      (group_valid),
       .term_en_s6    (term_en),

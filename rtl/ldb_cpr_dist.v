@@ -26,6 +26,15 @@ module ldb_cpr_dist (
   wire [STEPS*PROD_W-1:0] sin_i_s1;
   wire [STEPS*PROD_W-1:0] sin_q_s1;
 
+  // stage 0 copy of the symbol
+  reg signed [11:0] z_i_s0;
+  reg signed [11:0] z_q_s0;
+
+  always @(posedge clk) begin
+    z_i_s0 <= z_i;
+    z_q_s0 <= z_q;
+  end
+
   genvar k, b;
   generate
     for (k = 0; k < STEPS; k = k + 1) begin : g_step
@@ -39,10 +48,10 @@ module ldb_cpr_dist (
 
       // the rounding half rides on the cosine products
       always @(posedge clk) begin
-        cos_i <= z_i * STEP_COS + 20'sd64;
-        cos_q <= z_q * STEP_COS + 20'sd64;
-        sin_i <= z_i * STEP_SIN;
-        sin_q <= z_q * STEP_SIN;
+        cos_i <= z_i_s0 * STEP_COS + 20'sd64;
+        cos_q <= z_q_s0 * STEP_COS + 20'sd64;
+        sin_i <= z_i_s0 * STEP_SIN;
+        sin_q <= z_q_s0 * STEP_SIN;
       end
 
       assign cos_i_s1[PROD_W*k+:PROD_W] = cos_i;

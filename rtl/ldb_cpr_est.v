@@ -42,6 +42,9 @@ module ldb_cpr_est #(
   end
 
   // distances, stage 4
+  // The symbols enter one clock ahead of stage 0, and every slice holds its own copy of the
+  // stage 0 register. Taken from a shared register with the port budget, the stage 1 products
+  // missed the clock at 256 lanes.
   wire [PHASES*DIST_W-1:0] dist_s4[0:SYMS-1];
 
   genvar s, k, b, t, l;
