@@ -197,14 +197,25 @@ module ldb_cd_mult #(
             .dout(be_im)
         );
 
-        reg signed [COEF_W-1:0] coef_re_b;
-        reg signed [COEF_W-1:0] coef_im_b;
+        reg signed [COEF_W-1:0] coef_re_x_b;
+        reg signed [COEF_W-1:0] coef_im_x_b;
+        reg signed [COEF_W-1:0] coef_re_y_b;
+        reg signed [COEF_W-1:0] coef_im_y_b;
         reg [2*BIN_W-1:0] x_b;
         reg [2*BIN_W-1:0] y_b;
 
+        // One coefficient register per polarization halves the load on it. With one register
+        // for both products, this stage missed the clock by 1 ps in the assembled top at 16
+        // lanes. The keep stops synthesis from joining the copies again.
+        (* keep *)
         always @(posedge clk) begin
-          coef_re_b <= zero_a ? {COEF_W{1'b0}} : be_re;
-          coef_im_b <= zero_a ? {COEF_W{1'b0}} : be_im;
+          coef_re_x_b <= zero_a ? {COEF_W{1'b0}} : be_re;
+          coef_im_x_b <= zero_a ? {COEF_W{1'b0}} : be_im;
+          coef_re_y_b <= zero_a ? {COEF_W{1'b0}} : be_re;
+          coef_im_y_b <= zero_a ? {COEF_W{1'b0}} : be_im;
+        end
+
+        always @(posedge clk) begin
           x_b <= x_a;
           y_b <= y_a;
         end
@@ -220,8 +231,8 @@ module ldb_cd_mult #(
         ) u_mul_x (
             .clk (clk),
             .a   (x_b),
-            .b_re(coef_re_b),
-            .b_im(coef_im_b),
+            .b_re(coef_re_x_b),
+            .b_im(coef_im_x_b),
             .p   (x_out)
         );
 
@@ -232,8 +243,8 @@ module ldb_cd_mult #(
         ) u_mul_y (
             .clk (clk),
             .a   (y_b),
-            .b_re(coef_re_b),
-            .b_im(coef_im_b),
+            .b_re(coef_re_y_b),
+            .b_im(coef_im_y_b),
             .p   (y_out)
         );
 
