@@ -6,7 +6,7 @@ syn_hook=$1 sta_hook=$2 lanes=$3 out=$4 tree=$5
 shift 5
 [[ ${1:-} == -- ]] && shift
 macros=("$@")
-limit=${SYN_MEMORY_LIMIT:-12884901888}
+limit=${SYN_MEMORY_LIMIT:-7000000000}
 upd=$((lanes / 4 < 16 ? lanes / 4 : 16))
 period=$(sed -n 's/^set clock_period *//p' syn/ldb.sdc)
 
@@ -60,6 +60,7 @@ for entry in $tree; do
     rm -f "$dir/done"
     parameters=""
     [[ $module == ldb_mimo_grad ]] && parameters="UPD=$upd"
+    [[ " ${SYN_NO_LANES:-} " == *" $module "* ]] && parameters=none
     start=$(date +%s)
     if ! SYN_BOXES="${children[*]}" SYN_BOX_LIBS="${box_libs[*]}" SYN_PARAMETERS="$parameters" \
       prlimit --as="$limit" "$syn_hook" "$module" "$lanes" syn/synth.f syn/ldb.sdc "$dir" "${macros[@]}"; then

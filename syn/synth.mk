@@ -10,13 +10,20 @@ SYN_UNITS := ldb_regs:256 ldb_ingress:16 ldb_fft:16 ldb_ifft:16 ldb_cd_bulk:16 l
 
 # The top is built from blocks, children first. A block named with children keeps them
 # as instances timed from their models, so each repeated part is synthesized once.
-SYN_TREE := ldb_mimo_sym ldb_mimo_grad ldb_mimo_eq:ldb_mimo_sym,ldb_mimo_grad \
-            ldb_cpr_est ldb_cpr:ldb_cpr_est \
-            ldb_regs ldb_foe ldb_demap ldb_llr_pack ldb_timing \
-            ldb_ing_stats ldb_ing_skew ldb_ing_iq ldb_ingress:ldb_ing_stats,ldb_ing_skew,ldb_ing_iq \
+SYN_TREE := ldb_dbp_fir_lane ldb_dbp_fir:ldb_dbp_fir_lane ldb_dbp_nl ldb_dbp_chain:ldb_dbp_nl,ldb_dbp_fir \
+            ldb_cpr_dist ldb_cpr_est:ldb_cpr_dist ldb_cpr:ldb_cpr_est \
+            ldb_ing_skew_sample ldb_ing_skew:ldb_ing_skew_sample ldb_ing_stats ldb_ing_iq \
+            ldb_ingress:ldb_ing_stats,ldb_ing_skew,ldb_ing_iq \
             ldb_fft ldb_ifft ldb_cd_bulk:ldb_fft,ldb_ifft \
-            ldb_dbp_nl ldb_dbp_fir ldb_dbp_chain:ldb_dbp_nl,ldb_dbp_fir \
+            ldb_mimo_sym ldb_mimo_grad ldb_mimo_eq:ldb_mimo_sym,ldb_mimo_grad \
+            ldb_regs ldb_foe ldb_demap ldb_llr_pack ldb_timing \
             ldb_top:ldb_regs,ldb_ingress,ldb_cd_bulk,ldb_timing,ldb_dbp_chain,ldb_mimo_eq,ldb_foe,ldb_cpr,ldb_demap,ldb_llr_pack
+
+# slices without a LANES parameter
+export SYN_NO_LANES := ldb_cpr_dist ldb_ing_skew_sample
+
+# one block at a time, each under this limit of address space in bytes
+export SYN_MEMORY_LIMIT ?= 7000000000
 
 # inter-unit paths reported on their own: the decision-directed error from the CPR to the MIMO
 export SYN_TOP_THROUGH := u_cpr/cpr_err_*
