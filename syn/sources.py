@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Print the RTL files that a module reads, itself and every module below it.
+"""Print the RTL files that a module reads, itself, every module below it and their includes.
 
 usage: syn/sources.py MODULE [BOX...]
 Boxes are not followed. One module per file is the house rule, so a module is found
@@ -11,6 +11,7 @@ import re
 import sys
 
 INSTANCE = re.compile(r"^\s*([a-z][a-z0-9_]*)\s*(?:#\s*\(|\s[a-z_][a-z0-9_]*\s*\()", re.M)
+INCLUDE = re.compile(r'^\s*`include\s+"([^"]+)"', re.M)
 
 
 def path_of(module):
@@ -22,7 +23,7 @@ def path_of(module):
 
 def main():
     top, boxes = sys.argv[1], set(sys.argv[2:])
-    seen, pending = set(), [top]
+    seen, pending, includes = set(), [top], set()
     while pending:
         module = pending.pop()
         path = path_of(module)
@@ -30,13 +31,29 @@ def main():
             continue
         seen.add(module)
         print(path)
+        text = open(path).read()
+        includes.update(INCLUDE.findall(text))
         if module in boxes and module != top:
             continue
-        for kind in INSTANCE.findall(open(path).read()):
+        for kind in INSTANCE.findall(text):
             if kind not in seen and kind not in boxes and path_of(kind):
                 pending.append(kind)
-    for name in sorted(os.listdir("rtl/include")):
-        print(os.path.join("rtl/include", name))
+
+    # an include may include another
+    pending = sorted(includes)
+    while pending:
+        name = pending.pop()
+        path = os.path.join("rtl/include", name)
+        if not os.path.exists(path):
+            continue
+        for inner in INCLUDE.findall(open(path).read()):
+            if inner not in includes:
+                includes.add(inner)
+                pending.append(inner)
+    for name in sorted(includes):
+        path = os.path.join("rtl/include", name)
+        if os.path.exists(path):
+            print(path)
 
 
 if __name__ == "__main__":
