@@ -25,7 +25,7 @@ def mean_power():
     return 2.0 * np.mean(levels.astype(float) ** 2)
 
 
-def build(name, seed, segments, phase, snr_db, gap_rate=0.25):
+def build(name, seed, segments, phase, snr_db, gap_rate=0.25, gain=1.0):
     """Stimulus and model outputs of one case.
 
     segments is a list of (M1, words), each opened by a commit token, and phase[pol] holds the
@@ -46,7 +46,7 @@ def build(name, seed, segments, phase, snr_db, gap_rate=0.25):
     for pol in range(2):
         carrier = np.exp(1j * phase[pol][:total * SYMS]).reshape(total, SYMS)
         noise = sigma * (rng.normal(size=(total, SYMS)) + 1j * rng.normal(size=(total, SYMS)))
-        field_c = (sent[:, pol, :, 0] + 1j * sent[:, pol, :, 1]) * GRID * carrier + noise
+        field_c = (sent[:, pol, :, 0] + 1j * sent[:, pol, :, 1]) * GRID * gain * carrier + noise
         words[:, pol, :, 0] = np.clip(np.round(field_c.real), -2047, 2047)
         words[:, pol, :, 1] = np.clip(np.round(field_c.imag), -2047, 2047)
     angles = rng.uniform(0, 2 * math.pi, size=(total, UPD))
@@ -274,8 +274,28 @@ def windows():
             assert seen <= known + (0.03 if m1 == 0 else 0.01), ("cpr_windows", pol, m1, seen, known)
 
 
+def loud():
+    """The outer points of a word 1.6 times too large saturate the slicer error, so the sum of
+    two group sums in the window passes 2^16 at some test phases and not at others. The case
+    is compared with the model only, because no decision is right at this gain."""
+    words = 60
+    phase = [np.full(words * SYMS, 20 * DEGREE), np.full(words * SYMS, -33 * DEGREE)]
+    _, _, data, _ = build("cpr_loud", 38, [(7, words)], phase, 22.0, gain=1.6)
+    crossing = 0
+    pairs = 0
+    for pol in range(2):
+        sums = [cpr_model.distances(data[n, pol, :, 0], data[n, pol, :, 1], FORMAT).reshape(-1, 8, 32).sum(axis=1)
+                for n in range(words)]
+        flat = np.concatenate(sums)
+        for first in range(len(flat) - 1):
+            over = flat[first] + flat[first + 1] >= 1 << 16
+            pairs += 1
+            crossing += int(over.any() and not over.all())
+    assert crossing >= pairs // 10, ("cpr_loud", crossing, pairs)
+
+
 def main():
-    for case in (drift45, boundary, walk, jumps, clean, windows):
+    for case in (drift45, boundary, walk, jumps, clean, windows, loud):
         case()
         print(f"{case.__name__} written")
 
