@@ -40,6 +40,7 @@ rtl/ldb_timing.v
 rtl/ldb_cd_scan_ramp.v
 rtl/ldb_cd_scan_corr.v
 rtl/ldb_cd_scan.v
+rtl/ldb_dbp_nl_lane.v
 rtl/ldb_dbp_nl.v
 rtl/ldb_dbp_fir_lane.v
 rtl/ldb_dbp_fir.v

@@ -23,38 +23,15 @@ module ldb_dbp_nl (
 
   `include "ldb_params.vh"
 
-  localparam integer SQUARE_W = 2 * SMP_W;
-  localparam integer POWER_SUM_W = SQUARE_W + 2;
   localparam integer POWER_W = 16;
-  localparam integer POWER_SHIFT = 4;
   localparam integer SMOOTH_COEF_W = 10;
-  localparam integer SMOOTH_SUM_W = POWER_W + 1 + SMOOTH_COEF_W + 2;
-  localparam integer SMOOTH_SHIFT = 9;
   localparam integer SMOOTH_ONE = 512;
   localparam integer GAMMA_W = 16;
-  localparam integer GAMMA_PRODUCT_W = GAMMA_W + POWER_W;
-  localparam integer PHASE_W = 12;
-  localparam integer PHASE_SHIFT = 18;
-  localparam integer PHASE_SQUARE_W = 2 * PHASE_W;
-  localparam integer HALF_SQUARE_SHIFT = 12;
-  localparam integer ROTATE_SHIFT = 11;
-  localparam integer HALF_SQUARE_W = PHASE_SQUARE_W + 1 - HALF_SQUARE_SHIFT;
-  localparam integer ROTATE_PRODUCT_W = SMP_W + HALF_SQUARE_W + 1;
-  localparam integer ROTATE_SUM_W = ROTATE_PRODUCT_W + 2;
   localparam integer SMOOTH_REACH = 2;
   localparam integer POWER_BUS_W = POWER_W * LANES;
   localparam integer POWER_EXT_W = POWER_W * (LANES + 2 * SMOOTH_REACH);
+  localparam integer LANE_WINDOW_W = POWER_W * (2 * SMOOTH_REACH + 1);
   localparam integer PIPE_DEPTH = 13;
-
-  localparam [POWER_SUM_W-1:0] POWER_HALF = 1 << (POWER_SHIFT - 1);
-  localparam [SMOOTH_SUM_W-1:0] SMOOTH_HALF = 1 << (SMOOTH_SHIFT - 1);
-  localparam [GAMMA_PRODUCT_W:0] PHASE_HALF = 1 << (PHASE_SHIFT - 1);
-  localparam [PHASE_SQUARE_W:0] HALF_SQUARE_HALF = 1 << (HALF_SQUARE_SHIFT - 1);
-  localparam signed [ROTATE_SUM_W-1:0] ROTATE_HALF = 1 << (ROTATE_SHIFT - 1);
-  localparam [POWER_W-1:0] POWER_MAX = {POWER_W{1'b1}};
-  localparam [PHASE_W-1:0] PHASE_MAX = {PHASE_W{1'b1}};
-  localparam signed [ROTATE_SUM_W-1:0] SAMPLE_MAX = (1 << (SMP_W - 1)) - 1;
-  localparam signed [ROTATE_SUM_W-1:0] SAMPLE_MIN = -SAMPLE_MAX;
 
   input wire clk;
   input wire rst_n;
@@ -155,9 +132,6 @@ module ldb_dbp_nl (
   reg [SMP_BUS_W-1:0] nl_x_s2, nl_y_s2;
   reg [SMP_BUS_W-1:0] nl_x_store, nl_y_store;
   reg [SMP_BUS_W-1:0] nl_x_center, nl_y_center;
-  reg [SMP_BUS_W-1:0] nl_x_stage[4:11];
-  reg [SMP_BUS_W-1:0] nl_y_stage[4:11];
-  integer stage;
 
   always @(posedge clk) begin
     nl_x_s1 <= nl_x_in;
@@ -170,16 +144,10 @@ module ldb_dbp_nl (
       nl_x_center <= nl_x_store;
       nl_y_center <= nl_y_store;
     end
-    nl_x_stage[4] <= nl_x_center;
-    nl_y_stage[4] <= nl_y_center;
-    for (stage = 5; stage <= 11; stage = stage + 1) begin
-      nl_x_stage[stage] <= nl_x_stage[stage-1];
-      nl_y_stage[stage] <= nl_y_stage[stage-1];
-    end
   end
 
   // power history
-  reg [POWER_BUS_W-1:0] nl_power_s2;
+  wire [POWER_BUS_W-1:0] nl_power_s2;
   reg [POWER_BUS_W-1:0] nl_power_store;
   reg [POWER_BUS_W-1:0] nl_power_center;
   reg [SMOOTH_REACH*POWER_W-1:0] nl_power_tail;
@@ -199,198 +167,30 @@ module ldb_dbp_nl (
     nl_power_store[0+:SMOOTH_REACH*POWER_W], nl_power_center, nl_power_tail
   };
 
+  // one slice per lane, each reading the five powers around its own
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire signed [SMP_W-1:0] xi_in = nl_x_in[2*SMP_W*lane+:SMP_W];
-      wire signed [SMP_W-1:0] xq_in = nl_x_in[2*SMP_W*lane+SMP_W+:SMP_W];
-      wire signed [SMP_W-1:0] yi_in = nl_y_in[2*SMP_W*lane+:SMP_W];
-      wire signed [SMP_W-1:0] yq_in = nl_y_in[2*SMP_W*lane+SMP_W+:SMP_W];
-
-      // squares
-      reg [SQUARE_W-1:0] square_xi_s1, square_xq_s1, square_yi_s1, square_yq_s1;
-
-      always @(posedge clk) begin
-        square_xi_s1 <= xi_in * xi_in;
-        square_xq_s1 <= xq_in * xq_in;
-        square_yi_s1 <= yi_in * yi_in;
-        square_yq_s1 <= yq_in * yq_in;
-      end
-
-      // power word
-      wire [POWER_SUM_W-1:0] power_sum = {2'b00, square_xi_s1} + {2'b00, square_xq_s1}
-          + {2'b00, square_yi_s1} + {2'b00, square_yq_s1} + POWER_HALF;
-      wire [POWER_SUM_W-1:0] power_shifted = power_sum >> POWER_SHIFT;
-
-      always @(posedge clk) begin
-        nl_power_s2[POWER_W*lane+:POWER_W] <= (|power_shifted[POWER_SUM_W-1:POWER_W]) ?
-            POWER_MAX : power_shifted[POWER_W-1:0];
-      end
-
-      // smoothing pre-add
-      localparam integer CENTER = lane + SMOOTH_REACH;
-      reg [POWER_W-1:0] center_s4;
-      reg [POWER_W:0] pair1_s4, pair2_s4;
-
-      always @(posedge clk) begin
-        center_s4 <= nl_power_window[POWER_W*CENTER+:POWER_W];
-        pair1_s4 <= nl_power_window[POWER_W*(CENTER-1)+:POWER_W]
-            + nl_power_window[POWER_W*(CENTER+1)+:POWER_W];
-        pair2_s4 <= nl_power_window[POWER_W*(CENTER-2)+:POWER_W]
-            + nl_power_window[POWER_W*(CENTER+2)+:POWER_W];
-      end
-
-      // smoothing products
-      reg [POWER_W+SMOOTH_COEF_W-1:0] product0_s5;
-      reg [POWER_W+SMOOTH_COEF_W:0] product1_s5, product2_s5;
-
-      always @(posedge clk) begin
-        product0_s5 <= center_s4 * nl_c0_active;
-        product1_s5 <= pair1_s4 * nl_c1_active;
-        product2_s5 <= pair2_s4 * nl_c2_active;
-      end
-
-      // smoothed power
-      wire [SMOOTH_SUM_W-1:0] smooth_sum = {3'b000, product0_s5} + {2'b00, product1_s5}
-          + {2'b00, product2_s5} + SMOOTH_HALF;
-      wire [SMOOTH_SUM_W-1:0] smooth_shifted = smooth_sum >> SMOOTH_SHIFT;
-      reg [POWER_W-1:0] smooth_s6;
-
-      always @(posedge clk) begin
-        smooth_s6 <= (|smooth_shifted[SMOOTH_SUM_W-1:POWER_W]) ?
-            POWER_MAX : smooth_shifted[POWER_W-1:0];
-      end
-
-      // phase product and phase
-      reg  [GAMMA_PRODUCT_W-1:0] gamma_product_s7;
-      wire [  GAMMA_PRODUCT_W:0] phase_sum = {1'b0, gamma_product_s7} + PHASE_HALF;
-      wire [  GAMMA_PRODUCT_W:0] phase_shifted = phase_sum >> PHASE_SHIFT;
-      reg [PHASE_W-1:0] phase_s8, phase_s9, phase_s10;
-
-      always @(posedge clk) begin
-        gamma_product_s7 <= smooth_s6 * nl_gamma_active;
-        phase_s8 <= (|phase_shifted[GAMMA_PRODUCT_W:PHASE_W]) ?
-            PHASE_MAX : phase_shifted[PHASE_W-1:0];
-        phase_s9 <= phase_s8;
-        phase_s10 <= phase_s9;
-      end
-
-      // second-order term
-      reg  [PHASE_SQUARE_W-1:0] phase_square_s9;
-      // the bits below the rounding point are dropped
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [  PHASE_SQUARE_W:0] half_square_sum = {1'b0, phase_square_s9} + HALF_SQUARE_HALF;
-      /* verilator lint_on UNUSEDSIGNAL */
-      reg  [ HALF_SQUARE_W-1:0] half_square_s10;
-
-      always @(posedge clk) begin
-        phase_square_s9 <= phase_s8 * phase_s8;
-        half_square_s10 <= nl_taylor2_active ?
-            half_square_sum[PHASE_SQUARE_W:HALF_SQUARE_SHIFT] : {HALF_SQUARE_W{1'b0}};
-      end
-
-      // rotation, the same phase on both polarizations
-      wire signed [SMP_W-1:0] xi_s10 = nl_x_stage[10][2*SMP_W*lane+:SMP_W];
-      wire signed [SMP_W-1:0] xq_s10 = nl_x_stage[10][2*SMP_W*lane+SMP_W+:SMP_W];
-      wire signed [SMP_W-1:0] yi_s10 = nl_y_stage[10][2*SMP_W*lane+:SMP_W];
-      wire signed [SMP_W-1:0] yq_s10 = nl_y_stage[10][2*SMP_W*lane+SMP_W+:SMP_W];
-      wire signed [SMP_W-1:0] xi_s11 = nl_x_stage[11][2*SMP_W*lane+:SMP_W];
-      wire signed [SMP_W-1:0] xq_s11 = nl_x_stage[11][2*SMP_W*lane+SMP_W+:SMP_W];
-      wire signed [SMP_W-1:0] yi_s11 = nl_y_stage[11][2*SMP_W*lane+:SMP_W];
-      wire signed [SMP_W-1:0] yq_s11 = nl_y_stage[11][2*SMP_W*lane+SMP_W+:SMP_W];
-      wire signed [HALF_SQUARE_W:0] phase_signed = {
-        {(HALF_SQUARE_W - PHASE_W + 1) {1'b0}}, phase_s10
-      };
-      wire signed [HALF_SQUARE_W:0] half_square_signed = {1'b0, half_square_s10};
-
-      reg signed [ROTATE_PRODUCT_W-1:0] xi_phase_s11, xq_phase_s11, yi_phase_s11, yq_phase_s11;
-      reg signed [ROTATE_PRODUCT_W-1:0] xi_half_s11, xq_half_s11, yi_half_s11, yq_half_s11;
-
-      always @(posedge clk) begin
-        xi_phase_s11 <= xi_s10 * phase_signed;
-        xq_phase_s11 <= xq_s10 * phase_signed;
-        yi_phase_s11 <= yi_s10 * phase_signed;
-        yq_phase_s11 <= yq_s10 * phase_signed;
-        xi_half_s11  <= xi_s10 * half_square_signed;
-        xq_half_s11  <= xq_s10 * half_square_signed;
-        yi_half_s11  <= yi_s10 * half_square_signed;
-        yq_half_s11  <= yq_s10 * half_square_signed;
-      end
-
-      reg signed [ROTATE_SUM_W-1:0] xi_sum_s12, xq_sum_s12, yi_sum_s12, yq_sum_s12;
-
-      always @(posedge clk) begin
-        xi_sum_s12 <= widen_sample(
-            xi_s11
-        ) - widen_product(
-            xi_half_s11
-        ) + widen_product(
-            xq_phase_s11
-        ) + ROTATE_HALF;
-        xq_sum_s12 <= widen_sample(
-            xq_s11
-        ) - widen_product(
-            xq_half_s11
-        ) - widen_product(
-            xi_phase_s11
-        ) + ROTATE_HALF;
-        yi_sum_s12 <= widen_sample(
-            yi_s11
-        ) - widen_product(
-            yi_half_s11
-        ) + widen_product(
-            yq_phase_s11
-        ) + ROTATE_HALF;
-        yq_sum_s12 <= widen_sample(
-            yq_s11
-        ) - widen_product(
-            yq_half_s11
-        ) - widen_product(
-            yi_phase_s11
-        ) + ROTATE_HALF;
-      end
-
-      // output saturation
-      reg [SMP_W-1:0] xi_s13, xq_s13, yi_s13, yq_s13;
-
-      always @(posedge clk) begin
-        xi_s13 <= saturate(xi_sum_s12);
-        xq_s13 <= saturate(xq_sum_s12);
-        yi_s13 <= saturate(yi_sum_s12);
-        yq_s13 <= saturate(yq_sum_s12);
-      end
-
-      assign nl_x_out[2*SMP_W*lane+:2*SMP_W] = {xq_s13, xi_s13};
-      assign nl_y_out[2*SMP_W*lane+:2*SMP_W] = {yq_s13, yi_s13};
+      ldb_dbp_nl_lane #(
+          .LANES(LANES)
+      ) u_lane (
+          .clk            (clk),
+          .nl_c0          (nl_c0_active),
+          .nl_c1          (nl_c1_active),
+          .nl_c2          (nl_c2_active),
+          .nl_gamma       (nl_gamma_active),
+          .nl_taylor2     (nl_taylor2_active),
+          .nl_x_lane      (nl_x_in[2*SMP_W*lane+:2*SMP_W]),
+          .nl_y_lane      (nl_y_in[2*SMP_W*lane+:2*SMP_W]),
+          .nl_power_lane  (nl_power_s2[POWER_W*lane+:POWER_W]),
+          .nl_power_window(nl_power_window[POWER_W*lane+:LANE_WINDOW_W]),
+          .nl_x_center    (nl_x_center[2*SMP_W*lane+:2*SMP_W]),
+          .nl_y_center    (nl_y_center[2*SMP_W*lane+:2*SMP_W]),
+          .nl_x_lane_out  (nl_x_out[2*SMP_W*lane+:2*SMP_W]),
+          .nl_y_lane_out  (nl_y_out[2*SMP_W*lane+:2*SMP_W])
+      );
     end
   endgenerate
-
-  function signed [ROTATE_SUM_W-1:0] widen_sample;
-    input signed [SMP_W-1:0] value;
-    begin
-      widen_sample = {
-        {(ROTATE_SUM_W - SMP_W - ROTATE_SHIFT) {value[SMP_W-1]}}, value, {ROTATE_SHIFT{1'b0}}
-      };
-    end
-  endfunction
-
-  function signed [ROTATE_SUM_W-1:0] widen_product;
-    input signed [ROTATE_PRODUCT_W-1:0] value;
-    begin
-      widen_product = {{(ROTATE_SUM_W - ROTATE_PRODUCT_W) {value[ROTATE_PRODUCT_W-1]}}, value};
-    end
-  endfunction
-
-  function [SMP_W-1:0] saturate;
-    input signed [ROTATE_SUM_W-1:0] value;
-    reg signed [ROTATE_SUM_W-1:0] shifted;
-    begin
-      shifted = value >>> ROTATE_SHIFT;
-      if (shifted > SAMPLE_MAX) saturate = SAMPLE_MAX[SMP_W-1:0];
-      else if (shifted < SAMPLE_MIN) saturate = SAMPLE_MIN[SMP_W-1:0];
-      else saturate = shifted[SMP_W-1:0];
-    end
-  endfunction
 
 endmodule
 

@@ -2,6 +2,7 @@
 -y rtl
 +libext+.v
 rtl/ldb_dbp_chain.v
+rtl/ldb_dbp_nl_lane.v
 rtl/ldb_dbp_nl.v
 rtl/ldb_dbp_fir_lane.v
 rtl/ldb_dbp_fir.v
