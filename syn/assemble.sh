@@ -64,7 +64,7 @@ for entry in $tree; do
     start=$(date +%s)
     if ! SYN_BOXES="${children[*]}" SYN_BOX_LIBS="${box_libs[*]}" SYN_PARAMETERS="$parameters" \
       prlimit --as="$limit" "$syn_hook" "$module" "$lanes" syn/synth.f syn/ldb.sdc "$dir" "${macros[@]}"; then
-      echo "synth $module LANES=$lanes failed under a memory limit of $((limit >> 30)) GB; see $dir/synth.log"
+      echo "synth $module LANES=$lanes failed under a memory limit of $((limit / 1000000000)) GB; see $dir/synth.log"
       failed+=("$module")
       continue
     fi

@@ -10,7 +10,8 @@ SYN_UNITS := ldb_regs:256 ldb_ingress:16 ldb_fft:16 ldb_ifft:16 ldb_cd_bulk:16 l
 
 # The top is built from blocks, children first. A block named with children keeps them
 # as instances timed from their models, so each repeated part is synthesized once.
-SYN_TREE := ldb_dbp_fir_lane ldb_dbp_fir:ldb_dbp_fir_lane ldb_dbp_nl ldb_dbp_chain:ldb_dbp_nl,ldb_dbp_fir \
+SYN_TREE := ldb_dbp_fir_lane ldb_dbp_fir:ldb_dbp_fir_lane ldb_dbp_nl_lane ldb_dbp_nl:ldb_dbp_nl_lane \
+            ldb_dbp_chain:ldb_dbp_nl,ldb_dbp_fir \
             ldb_cpr_dist ldb_cpr_est:ldb_cpr_dist ldb_cpr:ldb_cpr_est \
             ldb_ing_skew_sample ldb_ing_skew:ldb_ing_skew_sample ldb_ing_stats ldb_ing_iq \
             ldb_ingress:ldb_ing_stats,ldb_ing_skew,ldb_ing_iq \
