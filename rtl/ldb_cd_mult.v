@@ -35,10 +35,6 @@ module ldb_cd_mult #(
 
   localparam integer BIN_W = 16;
   localparam integer ENTRY_W = 2 * COEF_W;
-  localparam integer BE_W = 2 * COEF_W;
-  localparam integer BE_SUM_W = BE_W + 1;
-  localparam integer TRIM_SHIFT = 8 - LOG2_L;
-  localparam [COEF_W-1:0] ONE = COEF_ONE[COEF_W-1:0];
 
   // active copy
   reg  [ 4:0] trim_active;
@@ -85,6 +81,7 @@ module ldb_cd_mult #(
     end
   end
 
+  // one slice per lane and word; the bin numbers enter as constants
   genvar word, lane;
   generate
     for (word = 0; word < 2; word = word + 1) begin : gen_word
@@ -97,155 +94,37 @@ module ldb_cd_mult #(
         localparam [9:0] BIN1_CODE = BIN1[9:0];
         localparam [10:0] MAG0_CODE = MAG0[10:0];
         localparam [10:0] MAG1_CODE = MAG1[10:0];
+        localparam [0:0] WORD_CODE = word[0];
 
-        wire [BIN_W-1:0] x0_re = (word == 0) ? mul_x0_in[2*BIN_W*lane+:BIN_W] : mul_x1_in[2*BIN_W*lane+:BIN_W];
-        wire [BIN_W-1:0] x0_im = (word == 0) ? mul_x0_in[2*BIN_W*lane+BIN_W+:BIN_W] : mul_x1_in[2*BIN_W*lane+BIN_W+:BIN_W];
-        wire [BIN_W-1:0] y0_re = (word == 0) ? mul_y0_in[2*BIN_W*lane+:BIN_W] : mul_y1_in[2*BIN_W*lane+:BIN_W];
-        wire [BIN_W-1:0] y0_im = (word == 0) ? mul_y0_in[2*BIN_W*lane+BIN_W+:BIN_W] : mul_y1_in[2*BIN_W*lane+BIN_W+:BIN_W];
-
-        // bank value and trim factor
-        wire [ENTRY_W-1:0] entry_bank0 = mul_half_in ? bank0_values[ENTRY_W*MAG1+:ENTRY_W] : bank0_values[ENTRY_W*MAG0+:ENTRY_W];
-        wire [ENTRY_W-1:0] entry_bank1 = mul_half_in ? bank1_values[ENTRY_W*MAG1+:ENTRY_W] : bank1_values[ENTRY_W*MAG0+:ENTRY_W];
-        wire [ENTRY_W-1:0] entry = sel_eff ? entry_bank1 : entry_bank0;
-
-        wire [9:0] bin_code = mul_half_in ? BIN1_CODE : BIN0_CODE;
-        wire [10:0] mag_code = mul_half_in ? MAG1_CODE : MAG0_CODE;
-        wire signed [9:0] trim_product = $signed(trim_eff) * $signed(bin_code);
-        wire [9:0] trim_scaled = (-trim_product) <<< TRIM_SHIFT;
-        wire signed [COEF_W-1:0] trim_re;
-        wire signed [COEF_W-1:0] trim_im;
-
-        ldb_cd_sincos u_trim (
-            .phase  (trim_scaled),
-            .cos_out(trim_re),
-            .sin_out(trim_im)
-        );
-
-        // quarter turn of the n/4 delay on the bins, k mod 4 = 2*word + half; the bins are
-        // symmetric, so a negation never overflows
-        wire [1:0] quarter = {word[0], mul_half_in};
-
-        function automatic [2*BIN_W-1:0] turn(input [1:0] q, input [BIN_W-1:0] re,
-                                              input [BIN_W-1:0] im);
-          case (q)
-            2'd0: turn = {im, re};
-            2'd1: turn = {-re, im};
-            2'd2: turn = {-im, -re};
-            default: turn = {re, -im};
-          endcase
-        endfunction
-
-        // stage 0: operands
-        reg signed [COEF_W-1:0] bank_re;
-        reg signed [COEF_W-1:0] bank_im;
-        reg signed [COEF_W-1:0] trim_re_q;
-        reg signed [COEF_W-1:0] trim_im_q;
-        reg zero_q;
-        reg [2*BIN_W-1:0] x_q;
-        reg [2*BIN_W-1:0] y_q;
-
-        always @(posedge clk) begin
-          bank_re <= all_pass_eff ? ONE : entry[COEF_W-1:0];
-          bank_im <= all_pass_eff ? {COEF_W{1'b0}} : entry[ENTRY_W-1:COEF_W];
-          trim_re_q <= trim_re;
-          trim_im_q <= trim_im;
-          zero_q <= !all_pass_eff && (mag_code > edge_eff);
-          x_q <= turn(quarter, x0_re, x0_im);
-          y_q <= turn(quarter, y0_re, y0_im);
-        end
-
-        // stage a: coefficient products
-        reg signed [   BE_W-1:0] prod_rr;
-        reg signed [   BE_W-1:0] prod_ii;
-        reg signed [   BE_W-1:0] prod_ri;
-        reg signed [   BE_W-1:0] prod_ir;
-        reg                      zero_a;
-        reg        [2*BIN_W-1:0] x_a;
-        reg        [2*BIN_W-1:0] y_a;
-
-        always @(posedge clk) begin
-          prod_rr <= bank_re * trim_re_q;
-          prod_ii <= bank_im * trim_im_q;
-          prod_ri <= bank_re * trim_im_q;
-          prod_ir <= bank_im * trim_re_q;
-          zero_a <= zero_q;
-          x_a <= x_q;
-          y_a <= y_q;
-        end
-
-        // stage b: coefficient
-        wire signed [BE_SUM_W-1:0] sum_re = prod_rr - prod_ii;
-        wire signed [BE_SUM_W-1:0] sum_im = prod_ri + prod_ir;
-        wire signed [  COEF_W-1:0] be_re;
-        wire signed [  COEF_W-1:0] be_im;
-
-        ldb_round_sat #(
-            .IN_W (BE_SUM_W),
-            .SHIFT(10),
-            .OUT_W(COEF_W)
-        ) u_round_be_re (
-            .din (sum_re),
-            .dout(be_re)
-        );
-
-        ldb_round_sat #(
-            .IN_W (BE_SUM_W),
-            .SHIFT(10),
-            .OUT_W(COEF_W)
-        ) u_round_be_im (
-            .din (sum_im),
-            .dout(be_im)
-        );
-
-        reg signed [COEF_W-1:0] coef_re_x_b;
-        reg signed [COEF_W-1:0] coef_im_x_b;
-        reg signed [COEF_W-1:0] coef_re_y_b;
-        reg signed [COEF_W-1:0] coef_im_y_b;
-        reg [2*BIN_W-1:0] x_b;
-        reg [2*BIN_W-1:0] y_b;
-
-        // One coefficient register per polarization halves the load on it. With one register
-        // for both products, this stage missed the clock by 1 ps in the assembled top at 16
-        // lanes. The keep stops synthesis from joining the copies again.
-        (* keep *)
-        always @(posedge clk) begin
-          coef_re_x_b <= zero_a ? {COEF_W{1'b0}} : be_re;
-          coef_im_x_b <= zero_a ? {COEF_W{1'b0}} : be_im;
-          coef_re_y_b <= zero_a ? {COEF_W{1'b0}} : be_re;
-          coef_im_y_b <= zero_a ? {COEF_W{1'b0}} : be_im;
-        end
-
-        always @(posedge clk) begin
-          x_b <= x_a;
-          y_b <= y_a;
-        end
-
-        // stage c and d: bin products and rounding
+        wire [2*BIN_W-1:0] x_in = (word == 0) ? mul_x0_in[2*BIN_W*lane+:2*BIN_W] :
+            mul_x1_in[2*BIN_W*lane+:2*BIN_W];
+        wire [2*BIN_W-1:0] y_in = (word == 0) ? mul_y0_in[2*BIN_W*lane+:2*BIN_W] :
+            mul_y1_in[2*BIN_W*lane+:2*BIN_W];
         wire [2*BIN_W-1:0] x_out;
         wire [2*BIN_W-1:0] y_out;
 
-        ldb_cd_cmul #(
-            .A_W  (BIN_W),
-            .B_W  (COEF_W),
-            .SHIFT(10)
-        ) u_mul_x (
-            .clk (clk),
-            .a   (x_b),
-            .b_re(coef_re_x_b),
-            .b_im(coef_im_x_b),
-            .p   (x_out)
-        );
-
-        ldb_cd_cmul #(
-            .A_W  (BIN_W),
-            .B_W  (COEF_W),
-            .SHIFT(10)
-        ) u_mul_y (
-            .clk (clk),
-            .a   (y_b),
-            .b_re(coef_re_y_b),
-            .b_im(coef_im_y_b),
-            .p   (y_out)
+        ldb_cd_mult_lane #(
+            .LANES(LANES)
+        ) u_lane (
+            .clk           (clk),
+            .mul_word      (WORD_CODE),
+            .mul_half_in   (mul_half_in),
+            .mul_bin0      (BIN0_CODE),
+            .mul_bin1      (BIN1_CODE),
+            .mul_mag0      (MAG0_CODE),
+            .mul_mag1      (MAG1_CODE),
+            .mul_sel       (sel_eff),
+            .mul_all_pass  (all_pass_eff),
+            .mul_trim      (trim_eff),
+            .mul_edge      (edge_eff),
+            .mul_bank0_mag0(bank0_values[ENTRY_W*MAG0+:ENTRY_W]),
+            .mul_bank0_mag1(bank0_values[ENTRY_W*MAG1+:ENTRY_W]),
+            .mul_bank1_mag0(bank1_values[ENTRY_W*MAG0+:ENTRY_W]),
+            .mul_bank1_mag1(bank1_values[ENTRY_W*MAG1+:ENTRY_W]),
+            .mul_x_in      (x_in),
+            .mul_y_in      (y_in),
+            .mul_x_out     (x_out),
+            .mul_y_out     (y_out)
         );
 
         if (word == 0) begin : gen_out0

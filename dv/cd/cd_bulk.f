@@ -9,6 +9,7 @@ rtl/ldb_cd_sincos.v
 rtl/ldb_cd_coef.v
 rtl/ldb_cd_bank.v
 rtl/ldb_cd_cmul.v
+rtl/ldb_cd_mult_lane.v
 rtl/ldb_cd_mult.v
 rtl/ldb_cd_bulk.v
 dv/cd/ldb_cd_chk.sv

@@ -13,6 +13,7 @@ rtl/ldb_ifft.v
 rtl/ldb_cd_coef.v
 rtl/ldb_cd_bank.v
 rtl/ldb_cd_cmul.v
+rtl/ldb_cd_mult_lane.v
 rtl/ldb_cd_mult.v
 rtl/ldb_cd_bulk.v
 dv/scan/tb_cd_scan.sv
