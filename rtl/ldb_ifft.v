@@ -111,18 +111,16 @@ module ldb_ifft (
   wire [BIN_BUS_W-1:0] engine0_out;
   wire [BIN_BUS_W-1:0] engine1_out;
 
-  ldb_fft_engine #(
-      .LANES  (LANES),
-      .INVERSE(1)
+  ldb_ifft_engine #(
+      .LANES(LANES)
   ) u_engine0 (
       .clk (clk),
       .din (bins0_q),
       .dout(engine0_out)
   );
 
-  ldb_fft_engine #(
-      .LANES  (LANES),
-      .INVERSE(1)
+  ldb_ifft_engine #(
+      .LANES(LANES)
   ) u_engine1 (
       .clk (clk),
       .din (bins1_q),

@@ -4,6 +4,7 @@ rtl/ldb_fft_bfly.v
 rtl/ldb_fft_twiddle.v
 rtl/ldb_fft_engine.v
 rtl/ldb_fft.v
+rtl/ldb_ifft_engine.v
 rtl/ldb_ifft.v
 rtl/ldb_cd_sincos.v
 rtl/ldb_cd_coef.v

@@ -4,6 +4,7 @@ rtl/ldb_fft_bfly.v
 rtl/ldb_fft_twiddle.v
 rtl/ldb_fft_engine.v
 rtl/ldb_fft.v
+rtl/ldb_ifft_engine.v
 rtl/ldb_ifft.v
 dv/model/ldbm_common.c
 dv/model/ldbm_fft.c
