@@ -533,7 +533,9 @@ valid words.
    * - Stage
      - Work
    * - 0
-     - Input register, delay-line writes.
+     - Input register, delay-line writes. Each symbol of the estimator
+       (``ldb_cpr_dist``) holds its own copy of the input register, so the
+       products of stage 1 start next to it.
    * - 1
      - Products of each component with the cosine and sine of the 17 steps
        k = |b−16| (the rounding half is added to the cosine products).
