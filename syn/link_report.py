@@ -33,9 +33,12 @@ def read_netlist(path):
 def read_blocks(path):
     blocks = {}
     for line in Path(path).read_text().splitlines():
-        module, lanes, cells, area, wns, sta_wns, start, end = line.split(" ", 7)
-        blocks[module] = {"lanes": int(lanes), "cells": int(cells), "area": float(area),
-                          "wns": int(wns), "sta_wns": sta_wns, "start": start, "end": end}
+        try:
+            module, lanes, cells, area, wns, sta_wns, start, end = line.split(" ", 7)
+            blocks[module] = {"lanes": int(lanes), "cells": int(cells), "area": float(area),
+                              "wns": int(wns), "sta_wns": sta_wns, "start": start, "end": end}
+        except ValueError:
+            sys.exit(f"link: cannot parse the line '{line}' of {path}")
     return blocks
 
 
@@ -98,8 +101,10 @@ def main():
 
     count_uses("ldb_top", 1)
 
-    timing = Path(args.top_timing)
-    top_wns = re.search(r"wns_ps=(-?\d+)", (timing / "result.txt").read_text())
+    timing = Path(args.top_timing) / "result.txt"
+    if not timing.is_file():
+        sys.exit(f"link: no timing of the linked top in {timing}")
+    top_wns = re.search(r"wns_ps=(-?\d+)", timing.read_text())
     if not top_wns:
         sys.exit("link: no slack in the timing of the linked top")
     top_wns = int(top_wns.group(1))
