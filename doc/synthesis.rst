@@ -51,7 +51,9 @@ The full-width top is too large to synthesize flat on one machine (about 5.6
 million cells at LANES = 16, and it grows about linearly with LANES). ``make synth``
 therefore builds it from blocks, each synthesized once at the LANES of the
 top with its own units kept as black boxes. The blocks and their order are
-listed in ``SYN_TREE`` in ``syn/synth.mk``.
+listed in ``SYN_TREE`` in ``syn/synth.mk``. A wide unit is built from a
+slice module that holds one lane, one output sample or one symbol, so that
+the slice is synthesized once and instanced across the word.
 
 .. list-table::
    :header-rows: 1
@@ -62,25 +64,47 @@ listed in ``SYN_TREE`` in ``syn/synth.mk``.
    * - ``ldb_ingress``
      - ``ldb_ing_stats``, ``ldb_ing_skew``, ``ldb_ing_iq``
      - one each
+   * - ``ldb_ing_skew``
+     - ``ldb_ing_skew_sample`` (one output sample)
+     - 4·LANES samples
+   * - ``ldb_cd_bulk``
+     - ``ldb_fft``, ``ldb_ifft``, ``ldb_cd_mult_lane`` (one lane of one
+       word)
+     - two FFTs, two IFFTs, 2·LANES multiplier slices
+   * - ``ldb_fft``
+     - ``ldb_fft_engine`` (forward)
+     - two engines in each FFT
+   * - ``ldb_ifft``
+     - ``ldb_ifft_engine`` (inverse)
+     - two engines in each IFFT
+   * - ``ldb_dbp_chain``
+     - ``ldb_dbp_nl``, ``ldb_dbp_fir``
+     - six each
+   * - ``ldb_dbp_nl``, ``ldb_dbp_fir``
+     - ``ldb_dbp_nl_lane``, ``ldb_dbp_fir_lane`` (one lane)
+     - LANES lanes in each
    * - ``ldb_mimo_eq``
      - ``ldb_mimo_sym`` (one symbol), ``ldb_mimo_grad`` (one tap)
      - LANES/2 symbols, 60 taps
    * - ``ldb_cpr``
-     - ``ldb_cpr_est``
-     - two
-   * - ``ldb_cd_bulk``
-     - ``ldb_fft``, ``ldb_ifft``
+     - ``ldb_cpr_est``, ``ldb_cpr_refine``
      - two each
-   * - ``ldb_dbp_chain``
-     - ``ldb_dbp_nl``, ``ldb_dbp_fir``
-     - six each
+   * - ``ldb_cpr_est``
+     - ``ldb_cpr_dist`` (one symbol)
+     - LANES/2 symbols
    * - ``ldb_top``
-     - the ten units of the chain
+     - the ten units of the chain (``ldb_cd_scan``, ``ldb_seq`` and the
+       reset synchronizer are synthesized with the top)
      - one
    * - ``ldb_regs``, ``ldb_timing``, ``ldb_foe``, ``ldb_demap``,
        ``ldb_llr_pack``
      - none
      - one each
+
+``ldb_cpr_dist`` and ``ldb_ing_skew_sample`` have no LANES parameter and are
+read without one (``SYN_NO_LANES``). The multiplier slice takes its bin
+numbers as ports, which the parent ties to constants, so one netlist serves
+every lane.
 
 After a block is synthesized, the worst setup slack of every port bit is
 taken from its netlist (ideal clock, no wire load) under ``syn/ldb.sdc``, and
@@ -103,9 +127,11 @@ exceeds the memory limit, when a unit of a parent has no model, when a
 block was built at another LANES than the top, when the linked netlist
 instantiates a module that is neither a library cell, a macro nor a block,
 when a slack cannot be parsed, and when the worst slack of any block or of
-the top is negative. Each block runs under a memory limit of 12 GB
-(``SYN_MEMORY_LIMIT``, in bytes), one block at a time. A block is
-synthesized again only when a file that it reads has changed.
+the top is negative. Each block runs under a limit of 7 GB of address space
+(``SYN_MEMORY_LIMIT``, in bytes, 7,000,000,000 by default), one block at a
+time. A block is synthesized again only when a file that it reads has
+changed, its own RTL, the RTL below it down to its black boxes and the
+include files that these read, or when one of its units was built again.
 
 The decision-directed error from the CPR to the MIMO (``cpr_err_x``,
 ``cpr_err_y``, ``cpr_err_valid``) is reported on its own in
@@ -187,6 +213,210 @@ take effect in layout.
 Results of the assembled top
 ----------------------------
 
+At LANES = 256 every block was synthesized at full width within the 7 GB
+limit, and the linked top was timed (``make synth``). The blocks took 34
+minutes in all with four threads (``SYN_THREADS=4``), and the largest peak
+of one block was 3.4 GB resident (``ldb_foe`` and ``ldb_top``). The design
+holds 93,262,389 cells in an area of 13,652,230 µm². Every block meets the
+clock by the synthesis estimate, with 0 ps to spare in the worst case
+(``ldb_ing_skew_sample``). The run still fails, because the linked top,
+timed from the models of its units with ideal clocks and no buffering,
+misses the clock by 6,312 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block at LANES = 256
+     - Instances
+     - Cells
+     - Slack (ps)
+     - Slack with its units (ps)
+     - Worst path in synthesis
+   * - ``ldb_dbp_fir_lane``
+     - 1,536
+     - 29,206
+     - 5
+     -
+     - ``g_tap[2].xq_s2[1]`` to ``g_tap[2].x_ri_s3[19]``
+   * - ``ldb_dbp_fir``
+     - 6
+     - 64,142
+     - 356
+     - -893
+     - ``fir_coef_active`` to the lane slices
+   * - ``ldb_dbp_nl_lane``
+     - 1,536
+     - 5,713
+     - 2
+     -
+     - ``nl_c1[2]`` to ``product1_s5[25]``
+   * - ``ldb_dbp_nl``
+     - 6
+     - 127,858
+     - 238
+     - -1,250
+     - the active settings to the lane slices
+   * - ``ldb_dbp_chain``
+     - 1
+     - 12
+     - 626 (wires only)
+     - 626
+     -
+   * - ``ldb_cpr_dist``
+     - 256
+     - 15,071
+     - 9
+     -
+     - ``format_s2[0]`` to ``g_phase[30].err_q_s3[3]``
+   * - ``ldb_cpr_est``
+     - 2
+     - 441,043
+     - 2
+     - 269
+     -
+   * - ``ldb_cpr_refine``
+     - 2
+     - 167,924
+     - 22
+     -
+     - ``term_en_s28[1]`` to ``g_window[0].pair_q_s29[0][18]``
+   * - ``ldb_cpr``
+     - 1
+     - 934,061
+     - 54
+     - -8,059
+     - ``u_first_line.g_macros.rrow_sel_q`` to ``u_first_y.g_sym[83].qc_s2[23]``
+   * - ``ldb_ing_skew_sample``
+     - 1,024
+     - 2,382
+     - 0
+     -
+     - ``skew_taps[23]`` to ``pair[70]``
+   * - ``ldb_ing_skew``
+     - 1
+     - 107,484
+     - 110
+     - -1,035
+     - ``delay_act[6]`` to ``window[3858]``
+   * - ``ldb_ing_stats``, ``ldb_ing_iq``
+     - one each
+     - 175,915, 752,393
+     - 14, 45
+     -
+     - ``g_pol[0].phase_acc[17]`` to ``g_pol[0].g_sample[223].phase_prod_r6[23]``
+       (``ldb_ing_iq``)
+   * - ``ldb_ingress``
+     - 1
+     - 53,254
+     - 8
+     - 47
+     - ``cfg_ing_ctrl_dc_shift[0]`` to ``g_dc[3].dc_state[31]``
+   * - ``ldb_fft_engine``
+     - 4
+     - 694,097
+     - 67
+     -
+     - a butterfly of stage 1 to a twiddle product
+   * - ``ldb_fft``
+     - 2
+     - 624,093
+     - 5
+     - 39
+     - ``g_stage1[113].u_bfly.bot[3]`` to ``g_stage1[113].u_twiddle_bot.g_multiply.re_im_q[28]``
+   * - ``ldb_ifft_engine``
+     - 4
+     - 726,459
+     - 62
+     -
+     - a butterfly of stage 4 to a twiddle product of stage 3
+   * - ``ldb_ifft``
+     - 2
+     - 765,472
+     - 33
+     - 200
+     - ``twiddle_half_q[171]`` to ``g_stage1[171].u_twiddle1.g_multiply.re_im_q[29]``
+   * - ``ldb_cd_mult_lane``
+     - 512
+     - 6,309
+     - 12
+     -
+     - ``coef_im_y_b[1]`` to ``u_mul_y.prod_ii[26]``
+   * - ``ldb_cd_bulk``
+     - 1
+     - 96,860
+     - 32
+     - -2,431
+     - ``u_coef.a_twice_gg[11]`` to ``u_coef.delta[4][43]``
+   * - ``ldb_mimo_sym``, ``ldb_mimo_grad``
+     - 128, 60
+     - 90,025, 29,936
+     - 4, 4
+     -
+     - ``win_y[1]`` to ``g_out[1].g_in[1].g_tap[14].rr[24]`` (``ldb_mimo_sym``)
+   * - ``ldb_mimo_eq``
+     - 1
+     - 317,442
+     - 2
+     - -448
+     - ``u_update.u_check.chk_dc[4][1]`` to ``u_update.u_check.chk_b_ir[31]``
+   * - ``ldb_regs``, ``ldb_timing``, ``ldb_foe``, ``ldb_demap``,
+       ``ldb_llr_pack``
+     - one each
+     - 14,772, 258,941, 1,567,544, 706,231, 165,642
+     - 5, 24, 6, 27, 155
+     -
+     - ``u_est.level3_re[1][1]`` to ``u_est.word_re[26]`` (``ldb_foe``)
+   * - ``ldb_top``, with ``ldb_cd_scan``, ``ldb_seq`` and the reset
+       synchronizer
+     - 1
+     - 803,147
+     - 5
+     - -6,312
+     - ``u_mimo/inc_cma_restart`` to ``u_regs/inc_cma_restart``
+
+The slack is the synthesis estimate of the layout and decides for every
+block but ``ldb_dbp_chain``, which holds wires only. The slack with its units
+is that of the netlist linked with the models of its units, with ideal
+clocks and no buffering. It is negative wherever one register or port of the
+parent drives every slice (each active coefficient bit of ``ldb_dbp_fir``
+reaches its 256 lane slices through one inverter), and layout buffers those nets.
+
+The linked top is timed from the models of its ten units. Its worst paths
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path in the linked top at LANES = 256
+     - Slack (ps)
+     - Cause
+   * - ``u_rst_sync.sync_q`` to every unit's ``rst_n`` and to the registers
+       of ``ldb_cd_scan``
+     - -6,312
+     - The synchronized reset reaches 1,369 pins from one inverter, which
+       layout buffers as a reset tree.
+   * - ``commit_now``, ``seq_swap``, ``sh_cd_edge``, ``sh_cd_trim`` into
+       ``ldb_cd_bulk``
+     - -2,624 to -840
+     - The model of ``ldb_cd_bulk`` carries the unbuffered fan-out of these
+       inputs to its 512 multiplier slices.
+   * - ``u_mimo/inc_mimo_drop``, ``inc_cma_restart``, ``inc_mimo_repeat``
+       to ``ldb_regs``
+     - -139, -131, -59
+     - Logic on both sides of the port. ``ldb_mimo_update`` forms the event
+       pulses from its registers through gates, and ``ldb_regs`` adds them
+       to its counters before a register, so the two units together take
+       more than the period. The port budget of ``syn/ldb.sdc`` assumes a
+       register on one side.
+   * - The decision-directed error, ``u_cpr/cpr_err_valid`` to
+       ``u_mimo/mup_dd_valid``
+     - 1,715
+     - (``blocks/ldb_top/sta/through.txt``)
+   * - Worst path inside the top block, in ``ldb_cd_scan``
+       (``u_cd_scan.u_corr.gen_cand[2].gen_term[15].prod_ir[27]``)
+     - 125
+     -
+
 At LANES = 16 the assembled top was built completely (``make synth
 LANES=16``). It holds 5,638,214 cells in an area of 849,096 um2, and its
 worst setup slack is -1 ps, in ``ldb_cd_bulk`` (from
@@ -233,127 +463,6 @@ decision-directed error from the CPR to the MIMO has 1,732 ps to spare.
      - one
      - 16
      - 253 (synthesis), 300 (between units)
-
-At LANES = 256 the run (``make synth``) did not reach the top. The blocks
-below were synthesized at full width. The others were not run to an end,
-for the reasons given in the last column.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Block at LANES = 256
-     - Cells
-     - Area (um2)
-     - Worst setup slack (ps)
-     - Worst path
-     - State
-   * - ``ldb_mimo_sym``
-     - 90,025
-     - 13,655
-     - 4
-     - ``win_y[1]`` to ``g_out[1].g_in[1].g_tap[14].rr[24]``
-     - model written
-   * - ``ldb_mimo_grad`` (UPD = 16)
-     - 29,936
-     - 4,171
-     - 4
-     - ``smp[181]`` to ``g_sym[9].rr[24]``
-     - model written
-   * - ``ldb_mimo_eq`` (128 symbols and 60 taps as models)
-     - 317,408 (13.6 million with its units)
-     - 2,062,409 with its units
-     - 23
-     - ``u_update.u_check.chk_dc[2][1]`` to ``u_update.u_check.chk_b_rr[30]``
-     - model written
-   * - ``ldb_cpr_est`` (``make synth UNIT=ldb_cpr_est LANES=256``)
-     - 2,419,727
-     - 346,113
-     - -11
-     - ``sym_in[2965]`` to ``g_sym[123].u_dist.g_step[16].cos_q[18]``
-     - no model: the port timing run was stopped by the machine running
-       out of memory (4.9 GB resident at that moment), so ``ldb_cpr`` was
-       not run
-   * - ``ldb_regs``
-     - 14,763
-     - 2,352
-     - 7
-     - ``paddr[10]`` to ``cap_start``
-     - model written
-   * - ``ldb_foe``
-     - 1,567,544
-     - 214,298
-     - 6
-     - ``u_est.level3_re[1][1]`` to ``u_est.word_re[26]``
-     - model written
-   * - ``ldb_demap``
-     - 706,231
-     - 97,319
-     - 27
-     - ``scale_s2[2]`` to ``g_axis[174].g_bit[0].product[24]``
-     - model written
-   * - ``ldb_llr_pack``
-     - 165,642
-     - 24,270
-     - 155
-     - ``cfg_eff_llr_en`` to ``held[0][834]``
-     - model written
-   * - ``ldb_timing``
-     - 259,333
-     - 35,141
-     - 29
-     - ``tr_band_x[83]`` to ``gen_slot[1].gen_pol[0].prod_ir[30]``
-     - model written
-   * - ``ldb_ing_stats``
-     - 175,915
-     - 27,665
-     - 14
-     - ``total_shift[4]`` to ``biased[115]``
-     - model written
-   * - ``ldb_ing_iq``
-     - 752,393
-     - 112,554
-     - 45
-     - ``g_pol[0].phase_acc[17]`` to ``g_pol[0].g_sample[223].phase_prod_r6[23]``
-     - model written
-   * - ``ldb_fft``
-     - 1,964,703
-     - 303,540
-     - 16
-     - ``u_engine0.g_forward.g_stage[3].g_position[34].g_bfly.u_bfly.bot[16]``
-       to a twiddle product of ``g_position[50]``
-     - model written
-   * - ``ldb_ifft``
-     - 2,184,593
-     - 330,581
-     - 18
-     - ``twiddle_half_q[125]`` to ``g_stage1[125].u_twiddle1.g_multiply.im_im_q[29]``
-     - model written
-   * - ``ldb_cd_bulk`` (two of each FFT as models)
-     - 2,862,919 (11.2 million with its units)
-     - 1,674,923 with its units
-     - 14 (146 between its units)
-     - ``u_coef.phase[7][7]`` to ``u_coef.phase[7][43]``
-     - model written
-   * - ``ldb_dbp_nl``
-     - 1,574,113
-     - 235,955
-     - 34
-     - ``nl_gamma_active[2]`` to ``g_lane[77].gamma_product_s7[31]``
-     - model written
-   * - ``ldb_dbp_fir``
-     - none
-     - none
-     - none
-     - none
-     - out of memory under the 12 GB limit after about a minute, so
-       ``ldb_dbp_chain`` was not run
-   * - ``ldb_ing_skew``
-     - none
-     - none
-     - none
-     - none
-     - stopped twice by the machine running out of memory, at 6.6 GB and
-       6.1 GB resident, so ``ldb_ingress`` was not run
 
 Results of single units
 -----------------------
@@ -571,20 +680,17 @@ Each case gives the path, the slack and the likely fix.
      - Worst path
      - Slack (ps)
      - Cause and likely fix
-   * - ``ldb_cpr_est`` at 256, in ``make synth UNIT=ldb_cpr_est LANES=256``
+   * - ``ldb_cpr_est`` at 256, flat, in ``make synth UNIT=ldb_cpr_est
+       LANES=256``
      - ``sym_in`` to ``g_sym[*].u_dist.g_step[16].cos_q``
-     - -11
-     - The symbol input arrives with the port budget and goes straight into
-       the stage 1 products of ``rtl/ldb_cpr_dist.v``, and every input bit
-       drives the cosine and sine products of all 17 steps. In ``ldb_cpr``
-       the input comes from the stage 0 register (``x_s0``, ``y_s0``), so the
-       path can be timed as a whole once ``ldb_cpr`` is assembled. A register
-       on the input would take the port budget off it but adds a clock of
-       latency. The format select, which missed by 156 ps here while one
-       register drove every slicer, is now copied per symbol, and the worst
-       path of the run no longer starts at it.
-       With one copy per 8-symbol group the same target ended at -198 ps on
-       this ``sym_in`` path, so its slack moves widely between builds.
+     - -11 (before the change below)
+     - The symbol input arrived with the port budget and went straight into
+       the stage 1 products of ``rtl/ldb_cpr_dist.v``. The symbols now enter
+       the estimator one clock ahead of stage 0, from the input port of
+       ``ldb_cpr``, and each ``ldb_cpr_dist`` holds its own copy of the
+       stage 0 register, so the latency is unchanged. Built from its slices
+       in ``make synth``, ``ldb_cpr_est`` meets the clock by 2 ps and its
+       slice by 9 ps. The flat target was not run again.
    * - ``ldb_cd_bulk`` at 16, in ``make synth LANES=16``
      - ``u_mult.gen_word[0].gen_lane[1].coef_im_b`` to
        ``u_mult.gen_word[0].gen_lane[1].u_mul_x.prod_ri``
@@ -610,20 +716,17 @@ Not run
 
 The following has not been run, and these gaps stand as known issues.
 
-* The assembled top at LANES = 256 has not been timed, because
-  ``ldb_ing_skew`` and the port timing of ``ldb_cpr_est`` were stopped by
-  the machine running out of memory, and ``ldb_dbp_fir`` did not fit in
-  the 12 GB limit. ``make synth`` therefore fails at full width. The flow
-  itself ran to the end at LANES = 16.
-* ``ldb_dbp_fir`` does not fit one shared machine at full width. It holds
-  423,240 cells at 16 lanes, so about 6.8 million at 256. The largest width
-  that fitted is 64 lanes, where the whole section took 8 GB
-  (``make synth UNIT=ldb_dbp_section LANES=64``, table below). A width of
-  128 was not tried.
+* ``make synth`` fails at LANES = 256 on the linked top, for the three
+  reasons given with the paths of the linked top above. The first two are
+  nets that layout buffers, and the third is a path between
+  ``ldb_mimo_eq`` and ``ldb_regs`` that needs a register on one side.
+* The flat targets ``make synth UNIT=ldb_dbp_section LANES=256``,
+  ``UNIT=ldb_cd_bulk``, ``UNIT=ldb_fft`` and ``UNIT=ldb_cpr_est`` were not
+  run at 256 lanes, because the assembled top builds these units from their
+  slices.
 * The port models carry no wire between units, and the second timing of a
   parent leaves high fan-out nets unbuffered (``ldb_mimo_eq`` at 256 shows
-  -461 ps there on ``u_update.mup_read_addr``, which drives 59 pins from
-  one inverter), so only the synthesis estimate decides inside a block.
+  -448 ps there), so only the synthesis estimate decides inside a block.
 * ``make synth UNIT=ldb_mimo_eq LANES=64`` ran out of memory under a
   limit of 8 GB, so the equalizer has no figures at 64 lanes as a single
   unit. Its tap copy is split per group of 16 output symbols for the full
