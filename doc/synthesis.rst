@@ -417,14 +417,20 @@ are listed below.
      - 125
      -
 
-At LANES = 16 the assembled top was built completely (``make synth
-LANES=16``). It holds 5,638,214 cells in an area of 849,096 um2, and its
-worst setup slack is -1 ps, in ``ldb_cd_bulk`` (from
-``u_mult.gen_word[0].gen_lane[1].coef_im_b[1]`` to
-``u_mult.gen_word[0].gen_lane[1].u_mul_x.prod_ri[26]``). Every other block
-meets the clock. The worst path between units runs from ``commit_now`` of
-``ldb_regs`` to ``ldb_cd_bulk`` with 300 ps to spare, and the
-decision-directed error from the CPR to the MIMO has 1,732 ps to spare.
+At LANES = 16 the same tree was built completely (``make synth
+LANES=16``). The design holds 6,167,150 cells in an area of 905,753 µm².
+The multiply stage of ``ldb_cd_mult`` that missed by 1 ps in the earlier
+build of this top now meets the clock by 11 ps in its slice, but
+``ldb_cd_bulk`` misses by 6 ps on another path, the 36-bit accumulator of
+the coefficient generator (``u_coef.a_twice_gg[7]`` to
+``u_coef.init_u[35]``), which synthesis built as a ripple of full adders.
+The same block meets the clock by 32 ps at 256 lanes. Every other block
+meets the clock. The linked top misses by 6,101 ps on the synchronized reset
+as at 256 lanes, and the paths between units that miss are the event pulses
+from ``ldb_mimo_eq`` to ``ldb_regs`` (-134 ps) and ``commit_now`` and
+``seq_swap`` into the multiplier slices of ``ldb_cd_bulk`` (-98 and
+-39 ps). The decision-directed error from the CPR to the MIMO has 1,732 ps
+to spare.
 
 .. list-table::
    :header-rows: 1
@@ -432,37 +438,53 @@ decision-directed error from the CPR to the MIMO has 1,732 ps to spare.
    * - Block at LANES = 16
      - Instances
      - Cells
-     - Worst setup slack (ps)
+     - Slack (ps)
    * - ``ldb_regs``, ``ldb_timing``, ``ldb_foe``, ``ldb_demap``,
        ``ldb_llr_pack``
      - one each
-     - 14,342, 16,915, 108,177, 40,996, 9,953
-     - 9, 13, 5, 21, 176
+     - 14,889, 16,877, 108,177, 40,996, 9,953
+     - 4, 4, 5, 21, 176
    * - ``ldb_ingress`` with ``ldb_ing_stats``, ``ldb_ing_skew``,
        ``ldb_ing_iq``
      - one each
-     - 8,163, 13,020, 136,155, 61,220
-     - 17, 241, 5, 18
+     - 8,126, 13,020, 10,902, 61,220
+     - 26, 241, 287, 18
+   * - ``ldb_ing_skew_sample``
+     - 64
+     - 2,382
+     - 0
    * - ``ldb_cd_bulk`` with ``ldb_fft``, ``ldb_ifft``
      - one, two, two
-     - 184,597, 68,886, 78,980
-     - -1, 7, 26
+     - 10,371, 39,207, 47,509
+     - -6, 7, 17
+   * - ``ldb_fft_engine``, ``ldb_ifft_engine``, ``ldb_cd_mult_lane``
+     - four, four, 32
+     - 15,715, 16,782, 5,513
+     - 12, 88, 11
    * - ``ldb_dbp_chain`` with ``ldb_dbp_nl``, ``ldb_dbp_fir``
      - one, six, six
-     - 12, 96,461, 423,240
-     - 561 (wires only), 13, 12
+     - 12, 8,273, 6,140
+     - 626 (wires only), 302, 462
+   * - ``ldb_dbp_nl_lane``, ``ldb_dbp_fir_lane``
+     - 96 each
+     - 5,713, 29,206
+     - 2, 5
    * - ``ldb_mimo_eq`` with ``ldb_mimo_sym``, ``ldb_mimo_grad``
      - one, eight, 60
-     - 74,675, 90,025, 8,217
-     - 54, 4, 7
-   * - ``ldb_cpr`` with ``ldb_cpr_est``
-     - one, two
-     - 56,594, 143,160
-     - 45, 71
-   * - ``ldb_top``
-     - one
+     - 140,850, 90,025, 8,077
+     - 45, 4, 4
+   * - ``ldb_cpr`` with ``ldb_cpr_est``, ``ldb_cpr_refine``
+     - one, two, two
+     - 82,620, 20,140, 9,759
+     - 12, 461, 200
+   * - ``ldb_cpr_dist``
      - 16
-     - 253 (synthesis), 300 (between units)
+     - 15,071
+     - 9
+   * - ``ldb_top`` with ``ldb_cd_scan`` and ``ldb_seq``
+     - one
+     - 72,810
+     - 5 (synthesis), -6,101 (linked)
 
 Results of single units
 -----------------------
@@ -692,12 +714,14 @@ Each case gives the path, the slack and the likely fix.
        in ``make synth``, ``ldb_cpr_est`` meets the clock by 2 ps and its
        slice by 9 ps. The flat target was not run again.
    * - ``ldb_cd_bulk`` at 16, in ``make synth LANES=16``
-     - ``u_mult.gen_word[0].gen_lane[1].coef_im_b`` to
-       ``u_mult.gen_word[0].gen_lane[1].u_mul_x.prod_ri``
-     - -1
-     - One multiply stage of ``rtl/ldb_cd_mult.v``. The same unit built flat
-       met the clock by 8 ps, so the miss is within the scatter between
-       runs.
+     - ``u_coef.a_twice_gg[7]`` to ``u_coef.init_u[35]``
+     - -6
+     - The 36-bit accumulator of ``rtl/ldb_cd_coef.v``, built as a ripple
+       of full adders. The multiply stage that missed by 1 ps before
+       (``coef_im_b`` to ``u_mul_x.prod_ri``) now has one coefficient
+       register per polarization and meets the clock by 11 ps in
+       ``ldb_cd_mult_lane``. At 256 lanes the block meets the clock by
+       32 ps.
 
 ``ldb_mimo_eq`` at 16 lanes has 196,336 registers and a cell area of
 209,891 µm² (``make synth UNIT=ldb_mimo_eq LANES=16``). It met the clock
@@ -716,10 +740,11 @@ Not run
 
 The following has not been run, and these gaps stand as known issues.
 
-* ``make synth`` fails at LANES = 256 on the linked top, for the three
-  reasons given with the paths of the linked top above. The first two are
-  nets that layout buffers, and the third is a path between
-  ``ldb_mimo_eq`` and ``ldb_regs`` that needs a register on one side.
+* ``make synth`` fails at LANES = 256 and at LANES = 16 on the linked top,
+  for the three reasons given with the paths of the linked top above. The
+  first two are nets that layout buffers, and the third is a path between
+  ``ldb_mimo_eq`` and ``ldb_regs`` that needs a register on one side. At
+  LANES = 16 ``ldb_cd_bulk`` also misses by 6 ps.
 * The flat targets ``make synth UNIT=ldb_dbp_section LANES=256``,
   ``UNIT=ldb_cd_bulk``, ``UNIT=ldb_fft`` and ``UNIT=ldb_cpr_est`` were not
   run at 256 lanes, because the assembled top builds these units from their
