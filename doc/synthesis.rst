@@ -132,6 +132,10 @@ the top is negative. Each block runs under a limit of 7 GB of address space
 time. A block is synthesized again only when a file that it reads has
 changed, its own RTL, the RTL below it down to its black boxes and the
 include files that these read, or when one of its units was built again.
+These failures were provoked on the full-width build by removing the model
+of ``ldb_cpr_dist``, by writing ``lanes=64`` and an unreadable slack into
+the ``result.txt`` of two blocks, and by removing the timing of the linked
+top. ``make synth`` stopped with a message in each case.
 
 The decision-directed error from the CPR to the MIMO (``cpr_err_x``,
 ``cpr_err_y``, ``cpr_err_valid``) is reported on its own in
