@@ -129,9 +129,9 @@ instantiates a module that is neither a library cell, a macro nor a block,
 when a slack cannot be parsed, and when the worst slack of any block or of
 the top is negative. Each block runs under a limit of 7 GB of address space
 (``SYN_MEMORY_LIMIT``, in bytes, 7,000,000,000 by default), one block at a
-time. A block is synthesized again only when a file that it reads has
-changed, its own RTL, the RTL below it down to its black boxes and the
-include files that these read, or when one of its units was built again.
+time. A block is synthesized again only when one of the files that it reads
+has changed (its own RTL, the RTL below it down to its black boxes and the
+include files of these) or when one of its units was built again.
 These failures were provoked on the full-width build by removing the model
 of ``ldb_cpr_dist``, by writing ``lanes=64`` and an unreadable slack into
 the ``result.txt`` of two blocks, and by removing the timing of the linked
