@@ -297,8 +297,9 @@ Ports
 
 ``ldb_cd_bulk`` (parameter LANES) instantiates the FFT and IFFT of both
 polarizations, the coefficient generator, the banks (``ldb_cd_bank``) and
-the bank multiply (``ldb_cd_mult``, with ``ldb_cd_cmul`` for the bin
-products). ``ldb_cd_sincos`` reads the sine and cosine table.
+the bank multiply (``ldb_cd_mult``, with one ``ldb_cd_mult_lane`` per lane
+and word and ``ldb_cd_cmul`` for the bin products). ``ldb_cd_sincos`` reads
+the sine and cosine table.
 
 .. list-table::
    :header-rows: 1

@@ -5,7 +5,8 @@ The back-propagation chain (``ldb_dbp_chain``) follows the bulk CD
 compensator and contains six sections in physical order, section 0 first.
 Each section (``ldb_dbp_section``) is a nonlinear operator (``ldb_dbp_nl``)
 followed by a dispersion FIR (``ldb_dbp_fir``), so the nonlinear rotation of every step is
-placed at mid-step. This is the time-domain split-step scheme of
+placed at mid-step. Each of the two holds one slice per lane
+(``ldb_dbp_nl_lane``, ``ldb_dbp_fir_lane``). This is the time-domain split-step scheme of
 "Time-Domain Digital Back Propagation for Optical Communication in 28 nm
 FD-SOI" (chapter 2, Digital back propagation, and section 4.2.1, TD-DBP
 component), run in real time on both polarizations with the Manakov form of

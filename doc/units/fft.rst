@@ -426,5 +426,7 @@ Ports
      - Output valid and token, the token on the first word of the block.
 
 The parts are ``ldb_fft_engine`` (one L-point engine, forward or mirrored),
-``ldb_fft_bfly`` (one butterfly register) and ``ldb_fft_twiddle`` (one
-constant or two-way twiddle multiply with its bypass).
+``ldb_ifft_engine`` (the mirrored engine as a module of its own, which the
+IFFT instantiates), ``ldb_fft_bfly`` (one butterfly register) and
+``ldb_fft_twiddle`` (one constant or two-way twiddle multiply with its
+bypass).

@@ -24,7 +24,8 @@ never stalls. History (the skew window, the DC mean, the IQ coefficients and
 the power window) advances only on valid words, so a gap in the input valid
 changes the output timing and nothing else.
 
-The submodules are ``ldb_ing_skew`` (skew window and FIR of one lane),
+The submodules are ``ldb_ing_skew`` (skew window and FIR of one lane, with
+one ``ldb_ing_skew_sample`` per output sample),
 ``ldb_ing_iq`` (IQ correction and its statistics for one polarization),
 ``ldb_ing_stats`` (clip counts, word sums, power and loss of signal),
 ``ldb_ing_tree`` (pipelined adder tree) and ``ldb_ing_queue`` (the
