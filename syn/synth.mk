@@ -6,7 +6,7 @@ SYN_MACROS := $(basename $(notdir $(wildcard rtl/macros/*.v)))
 # units of synth-units as module:lanes
 SYN_UNITS := ldb_regs:256 ldb_ingress:16 ldb_fft:16 ldb_ifft:16 ldb_cd_bulk:16 ldb_timing:16 \
              ldb_dbp_section:16 ldb_mimo_eq:16 ldb_foe:16 ldb_foe:64 ldb_cpr:16 ldb_demap:16 \
-             ldb_llr_pack:16 ldb_cd_scan:16 ldb_seq:16
+             ldb_llr_pack:16 ldb_cd_scan:16 ldb_seq:16 ldb_pmon:16
 
 # The top is built from blocks, children first. A block named with children keeps them
 # as instances timed from their models, so each repeated part is synthesized once.
@@ -18,8 +18,8 @@ SYN_TREE := ldb_dbp_fir_lane ldb_dbp_fir:ldb_dbp_fir_lane ldb_dbp_nl_lane ldb_db
             ldb_fft_engine ldb_fft:ldb_fft_engine ldb_ifft_engine ldb_ifft:ldb_ifft_engine \
             ldb_cd_mult_lane ldb_cd_bulk:ldb_fft,ldb_ifft,ldb_cd_mult_lane \
             ldb_mimo_sym ldb_mimo_grad ldb_mimo_eq:ldb_mimo_sym,ldb_mimo_grad \
-            ldb_regs ldb_foe ldb_demap ldb_llr_pack ldb_timing \
-            ldb_top:ldb_regs,ldb_ingress,ldb_cd_bulk,ldb_timing,ldb_dbp_chain,ldb_mimo_eq,ldb_foe,ldb_cpr,ldb_demap,ldb_llr_pack
+            ldb_regs ldb_foe ldb_demap ldb_llr_pack ldb_pmon ldb_timing \
+            ldb_top:ldb_regs,ldb_ingress,ldb_cd_bulk,ldb_timing,ldb_dbp_chain,ldb_mimo_eq,ldb_foe,ldb_cpr,ldb_demap,ldb_llr_pack,ldb_pmon
 
 # slices without a LANES parameter
 export SYN_NO_LANES := ldb_cpr_dist ldb_ing_skew_sample
