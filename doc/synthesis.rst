@@ -220,12 +220,12 @@ Results of the assembled top
 At LANES = 256 every block was synthesized at full width within the 7 GB
 limit, and the linked top was timed (``make synth``). The blocks took 34
 minutes in all with four threads (``SYN_THREADS=4``), and the largest peak
-of one block was 3.4 GB resident (``ldb_foe`` and ``ldb_top``). The design
-holds 93,262,389 cells in an area of 13,652,230 µm². Every block meets the
-clock by the synthesis estimate, with 0 ps to spare in the worst case
+of one block was 3.5 GB resident (``ldb_top``). The design holds 93,431,662
+cells in an area of 13,678,733 µm². Every block meets the clock by the
+synthesis estimate, with 0 ps to spare in the worst case
 (``ldb_ing_skew_sample``). The run still fails, because the linked top,
 timed from the models of its units with ideal clocks and no buffering,
-misses the clock by 6,312 ps.
+misses the clock by 6,327 ps.
 
 .. list-table::
    :header-rows: 1
@@ -364,18 +364,18 @@ misses the clock by 6,312 ps.
      - -448
      - ``u_update.u_check.chk_dc[4][1]`` to ``u_update.u_check.chk_b_ir[31]``
    * - ``ldb_regs``, ``ldb_timing``, ``ldb_foe``, ``ldb_demap``,
-       ``ldb_llr_pack``
+       ``ldb_llr_pack``, ``ldb_pmon``
      - one each
-     - 14,772, 258,941, 1,567,544, 706,231, 165,642
-     - 5, 24, 6, 27, 155
+     - 15,064, 258,941, 1,567,544, 706,231, 165,642, 164,910
+     - 13, 24, 6, 27, 155, 35
      -
      - ``u_est.level3_re[1][1]`` to ``u_est.word_re[26]`` (``ldb_foe``)
    * - ``ldb_top``, with ``ldb_cd_scan``, ``ldb_seq`` and the reset
        synchronizer
      - 1
-     - 803,147
+     - 807,219
      - 5
-     - -6,312
+     - -6,327
      - ``u_mimo/inc_cma_restart`` to ``u_regs/inc_cma_restart``
 
 The slack is the synthesis estimate of the layout and decides for every
@@ -396,17 +396,17 @@ are listed below.
      - Cause
    * - ``u_rst_sync.sync_q`` to every unit's ``rst_n`` and to the registers
        of ``ldb_cd_scan``
-     - -6,312
-     - The synchronized reset reaches 1,369 pins from one inverter, which
+     - -6,327
+     - The synchronized reset reaches 1,371 pins from one inverter, which
        layout buffers as a reset tree.
    * - ``commit_now``, ``seq_swap``, ``sh_cd_edge``, ``sh_cd_trim`` into
        ``ldb_cd_bulk``
-     - -2,624 to -840
+     - -2,637 to -840
      - The model of ``ldb_cd_bulk`` carries the unbuffered fan-out of these
        inputs to its 512 multiplier slices.
    * - ``u_mimo/inc_mimo_drop``, ``inc_cma_restart``, ``inc_mimo_repeat``
        to ``ldb_regs``
-     - -139, -131, -59
+     - -139, -48, -50
      - Logic on both sides of the port. ``ldb_mimo_update`` forms the event
        pulses from its registers through gates, and ``ldb_regs`` adds them
        to its counters before a register, so the two units together take
@@ -417,24 +417,23 @@ are listed below.
      - 1,715
      - (``blocks/ldb_top/sta/through.txt``)
    * - Worst path inside the top block, in ``ldb_cd_scan``
-       (``u_cd_scan.u_corr.gen_cand[2].gen_term[15].prod_ir[27]``)
-     - 125
+       (``u_cd_scan.u_corr.gen_cand[3].gen_term[19].prod_rr[27]``)
+     - 126
      -
 
-At LANES = 16 the same tree was built completely (``make synth
-LANES=16``). The design holds 6,167,150 cells in an area of 905,753 µm².
-The multiply stage of ``ldb_cd_mult`` that missed by 1 ps in the earlier
-build of this top now meets the clock by 11 ps in its slice, but
-``ldb_cd_bulk`` misses by 6 ps on another path, the 36-bit accumulator of
-the coefficient generator (``u_coef.a_twice_gg[7]`` to
+At LANES = 16 the same tree was built completely (``make synth LANES=16``),
+before ``ldb_pmon`` joined the top. The design holds 6,167,150 cells in an
+area of 905,753 µm². The multiply stage of ``ldb_cd_mult`` that missed by 1
+ps in the earlier build of this top now meets the clock by 11 ps in its
+slice, but ``ldb_cd_bulk`` misses by 6 ps on another path, the 36-bit
+accumulator of the coefficient generator (``u_coef.a_twice_gg[7]`` to
 ``u_coef.init_u[35]``), which synthesis built as a ripple of full adders.
 The same block meets the clock by 32 ps at 256 lanes. Every other block
 meets the clock. The linked top misses by 6,101 ps on the synchronized reset
 as at 256 lanes, and the paths between units that miss are the event pulses
 from ``ldb_mimo_eq`` to ``ldb_regs`` (-134 ps) and ``commit_now`` and
-``seq_swap`` into the multiplier slices of ``ldb_cd_bulk`` (-98 and
--39 ps). The decision-directed error from the CPR to the MIMO has 1,732 ps
-to spare.
+``seq_swap`` into the multiplier slices of ``ldb_cd_bulk`` (-98 and -39 ps).
+The decision-directed error from the CPR to the MIMO has 1,732 ps to spare.
 
 .. list-table::
    :header-rows: 1
