@@ -421,19 +421,20 @@ are listed below.
      - 126
      -
 
-At LANES = 16 the same tree was built completely (``make synth LANES=16``),
-before ``ldb_pmon`` joined the top. The design holds 6,167,150 cells in an
-area of 905,753 µm². The multiply stage of ``ldb_cd_mult`` that missed by 1
-ps in the earlier build of this top now meets the clock by 11 ps in its
-slice, but ``ldb_cd_bulk`` misses by 6 ps on another path, the 36-bit
-accumulator of the coefficient generator (``u_coef.a_twice_gg[7]`` to
-``u_coef.init_u[35]``), which synthesis built as a ripple of full adders.
-The same block meets the clock by 32 ps at 256 lanes. Every other block
-meets the clock. The linked top misses by 6,101 ps on the synchronized reset
-as at 256 lanes, and the paths between units that miss are the event pulses
-from ``ldb_mimo_eq`` to ``ldb_regs`` (-134 ps) and ``commit_now`` and
-``seq_swap`` into the multiplier slices of ``ldb_cd_bulk`` (-98 and -39 ps).
+At LANES = 16 the same tree was built completely (``make synth LANES=16``).
+The design holds 6,181,130 cells in an area of 908,019 µm². The multiply
+stage of ``ldb_cd_mult`` that missed by 1 ps in the earlier build of this
+top now meets the clock by 11 ps in its slice, but ``ldb_cd_bulk`` misses by
+6 ps on another path, the 36-bit accumulator of the coefficient generator
+(``u_coef.a_twice_gg[7]`` to ``u_coef.init_u[35]``), which synthesis built
+as a ripple of full adders. The same block meets the clock by 32 ps at 256
+lanes. The top itself misses by 227 ps in synthesis, on the event pulses
+from ``ldb_mimo_eq`` to ``ldb_regs`` (``u_mimo/inc_mimo_repeat`` to
+``u_regs/inc_mimo_repeat``), which the linked top gives as -227, -163 and
+-101 ps for ``inc_mimo_repeat``, ``inc_mimo_drop`` and ``inc_cma_restart``.
+The linked top misses by 6,110 ps on the synchronized reset as at 256 lanes.
 The decision-directed error from the CPR to the MIMO has 1,732 ps to spare.
+Every other block meets the clock.
 
 .. list-table::
    :header-rows: 1
@@ -443,10 +444,10 @@ The decision-directed error from the CPR to the MIMO has 1,732 ps to spare.
      - Cells
      - Slack (ps)
    * - ``ldb_regs``, ``ldb_timing``, ``ldb_foe``, ``ldb_demap``,
-       ``ldb_llr_pack``
+       ``ldb_llr_pack``, ``ldb_pmon``
      - one each
-     - 14,889, 16,877, 108,177, 40,996, 9,953
-     - 4, 4, 5, 21, 176
+     - 15,094, 16,877, 108,177, 40,996, 9,953, 14,277
+     - 0, 4, 5, 21, 176, 11
    * - ``ldb_ingress`` with ``ldb_ing_stats``, ``ldb_ing_skew``,
        ``ldb_ing_iq``
      - one each
@@ -486,8 +487,8 @@ The decision-directed error from the CPR to the MIMO has 1,732 ps to spare.
      - 9
    * - ``ldb_top`` with ``ldb_cd_scan`` and ``ldb_seq``
      - one
-     - 72,810
-     - 5 (synthesis), -6,101 (linked)
+     - 72,309
+     - -227 (synthesis), -6,110 (linked)
 
 Results of single units
 -----------------------
@@ -773,7 +774,8 @@ The following has not been run, and these gaps stand as known issues.
   for the three reasons given with the paths of the linked top above. The
   first two are nets that layout buffers, and the third is a path between
   ``ldb_mimo_eq`` and ``ldb_regs`` that needs a register on one side. At
-  LANES = 16 ``ldb_cd_bulk`` also misses by 6 ps.
+  LANES = 16 that path also fails the synthesis of the top (-227 ps), and
+  ``ldb_cd_bulk`` misses by 6 ps.
 * The flat targets ``make synth UNIT=ldb_dbp_section LANES=256``,
   ``UNIT=ldb_cd_bulk``, ``UNIT=ldb_fft`` and ``UNIT=ldb_cpr_est`` were not
   run at 256 lanes, because the assembled top builds these units from their
