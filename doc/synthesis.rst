@@ -383,10 +383,11 @@ block but ``ldb_dbp_chain``, which holds wires only. The slack with its units
 is that of the netlist linked with the models of its units, with ideal
 clocks and no buffering. It is negative wherever one register or port of the
 parent drives every slice (each active coefficient bit of ``ldb_dbp_fir``
-reaches its 256 lane slices through one inverter), and layout buffers those nets.
+reaches its 256 lane slices through one inverter), and layout buffers those
+nets.
 
-The linked top is timed from the models of its ten units. Its worst paths
-are listed below.
+The linked top is timed from the models of its eleven units in the same
+way. Its worst paths are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -415,11 +416,11 @@ are listed below.
    * - The decision-directed error, ``u_cpr/cpr_err_valid`` to
        ``u_mimo/mup_dd_valid``
      - 1,715
-     - (``blocks/ldb_top/sta/through.txt``)
+     - Reported on its own in ``blocks/ldb_top/sta/through.txt``.
    * - Worst path inside the top block, in ``ldb_cd_scan``
        (``u_cd_scan.u_corr.gen_cand[3].gen_term[19].prod_rr[27]``)
      - 126
-     -
+     - Synthesized with the top.
 
 At LANES = 16 the same tree was built completely (``make synth LANES=16``).
 The design holds 6,181,130 cells in an area of 908,019 µm². The multiply
