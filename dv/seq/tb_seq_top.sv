@@ -240,6 +240,9 @@ module tb_seq_top;
     force dut.inc_slip_x = 9'd0;
     force dut.inc_slip_y = 9'd0;
 
+    // random samples have no SNR either, so the SNR-low cause is held off the same way
+    write_reg(ADDR_PMON_SNR_MIN, 32'd0);
+
     // short windows and thresholds, so every cause shows within a few hundred clocks
     write_reg(ADDR_ING_PWR_WIN, 32'd2);
     write_reg(ADDR_ING_LOS, {16'd2, 16'h0100});
@@ -285,6 +288,13 @@ module tb_seq_top;
     force dut.inc_slip_x = 9'd0;
     force dut.inc_slip_y = 9'd0;
     expect_loss("slip rate", reacq);
+    reacq++;
+
+    // SNR below PMON_SNR_MIN
+    write_reg(ADDR_PMON_SNR_MIN, 32'hFFFF);
+    wait_state(SEQ_SIGNAL, 20000, "low SNR: no loss");
+    write_reg(ADDR_PMON_SNR_MIN, 32'd0);
+    expect_loss("low SNR", reacq);
     reacq++;
 
     // loss of signal
