@@ -6,6 +6,7 @@ module ldb_capture_read #(
     input  wire                clk,
     input  wire                rst_n,
     input  wire                cap_read,
+    input  wire                cap_write,
     input  wire [         5:0] cap_word,
     input  wire [        15:0] cap_lane,
     input  wire [24*LANES-1:0] cap_rdata,
@@ -88,18 +89,22 @@ module ldb_capture_read #(
   // the entry is ready once the address and the read have held for the whole pipeline
   reg [ADDR_W-1:0] addr_prev;
   reg read_prev;
+  reg write_prev;
   reg [SETTLE_W-1:0] settle;
 
-  wire steady = read_prev && ({cap_word, cap_lane} == addr_prev);
+  // an address write restarts the count even when it leaves the address as it was
+  wire steady = read_prev && !write_prev && ({cap_word, cap_lane} == addr_prev);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      addr_prev <= {ADDR_W{1'b0}};
-      read_prev <= 1'b0;
+      addr_prev  <= {ADDR_W{1'b0}};
+      read_prev  <= 1'b0;
+      write_prev <= 1'b0;
       settle    <= {SETTLE_W{1'b0}};
     end else begin
-      addr_prev <= {cap_word, cap_lane};
-      read_prev <= cap_read;
+      addr_prev  <= {cap_word, cap_lane};
+      read_prev  <= cap_read;
+      write_prev <= cap_write;
       if (!steady) settle <= {SETTLE_W{1'b0}};
       else if (settle != SETTLED) settle <= settle + 1'b1;
     end

@@ -116,6 +116,7 @@ module ldb_regs #(
     output wire                   cfg_cap_ctrl_pol,
     output wire [            3:0] cfg_cap_ctrl_trig,
     output wire                   cap_start,
+    output wire                   cap_addr_wr,
     output wire [            5:0] cfg_cap_addr_word,
     output wire [           15:0] cfg_cap_addr_lane,
     input  wire                   seq_llr_en,
@@ -610,6 +611,7 @@ module ldb_regs #(
   assign pmon_ctrl_wr = write_ok && (word == ADDR_PMON_CTRL[15:2]) && pstrb[0];
   assign cap_start = write_ok && (word == ADDR_CAP_CTRL[15:2]) && pstrb[0] &&
       pwdata[CAP_CTRL_START_BIT];
+  assign cap_addr_wr = write_ok && (word == ADDR_CAP_ADDR[15:2]);
 
   // outputs
   assign regs_commit_busy = commit_busy;

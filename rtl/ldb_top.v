@@ -138,6 +138,7 @@ module ldb_top #(
   wire cfg_cap_ctrl_pol;
   wire [3:0] cfg_cap_ctrl_trig;
   wire cap_start;
+  wire cap_addr_wr;
   wire [5:0] cfg_cap_addr_word;
   wire [15:0] cfg_cap_addr_lane;
 
@@ -326,6 +327,7 @@ module ldb_top #(
       .cfg_cap_ctrl_pol          (cfg_cap_ctrl_pol),
       .cfg_cap_ctrl_trig         (cfg_cap_ctrl_trig),
       .cap_start                 (cap_start),
+      .cap_addr_wr               (cap_addr_wr),
       .cfg_cap_addr_word         (cfg_cap_addr_word),
       .cfg_cap_addr_lane         (cfg_cap_addr_lane),
       .seq_llr_en                (seq_llr_en),
@@ -790,6 +792,7 @@ module ldb_top #(
       .cfg_cap_ctrl_tap (cfg_cap_ctrl_tap),
       .cfg_cap_ctrl_pol (cfg_cap_ctrl_pol),
       .cfg_cap_ctrl_trig(cfg_cap_ctrl_trig),
+      .cap_addr_wr      (cap_addr_wr),
       .cfg_cap_addr_word(cfg_cap_addr_word),
       .cfg_cap_addr_lane(cfg_cap_addr_lane),
       .st_los           (st_los),

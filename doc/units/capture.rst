@@ -232,7 +232,7 @@ the capture.
 
 The RAM is one ``ldb_ram_sp`` of 64 words of ``24*LANES`` bits. It is
 written during a capture. With DONE set it is read at CAP_ADDR.WORD until the
-read-out is ready and the address has not changed, and then left idle, since
+read-out is ready, and then left idle until the next CAP_ADDR write, since
 the wrapper holds its last read word. The lane select is L registered levels of 4:1 over the entries, padded
 with zeros to a power of four, and the last level zeroes the entry when the
 lane is out of range or no capture is held.

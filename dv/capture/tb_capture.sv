@@ -30,6 +30,7 @@ module tb_capture #(
   logic cfg_pol = 1'b0;
   logic [3:0] cfg_trig = '0;
   logic [5:0] cfg_word = '0;
+  logic cap_addr_wr = 1'b0;
   logic [15:0] cfg_lane = '0;
 
   // events
@@ -70,6 +71,7 @@ module tb_capture #(
       .cfg_cap_ctrl_tap (cfg_tap),
       .cfg_cap_ctrl_pol (cfg_pol),
       .cfg_cap_ctrl_trig(cfg_trig),
+      .cap_addr_wr      (cap_addr_wr),
       .cfg_cap_addr_word(cfg_word),
       .cfg_cap_addr_lane(cfg_lane),
       .st_los           (st_los),
@@ -324,19 +326,21 @@ module tb_capture #(
     check(m_done && st_cap_done, "capture did not complete");
   endtask
 
-  // one entry: ready low for L clocks after the address is seen, then the entry
+  // one entry: the address write strobe in the access clock and the address in the next, as the
+  // register block gives them, then ready low for L clocks even for an unchanged address
   task automatic read_entry(input int word, input int lane);
     logic [23:0] expected;
-    bit same;
     expected = (lane < LANES) ? m_kept[word][lane] : 24'd0;
-    same = (6'(word) == cfg_word) && (16'(lane) == cfg_lane);
     @(negedge clk);
+    cap_addr_wr <= 1'b1;
+    @(negedge clk);
+    cap_addr_wr <= 1'b0;
     cfg_word <= 6'(word);
     cfg_lane <= 16'(lane);
     @(posedge clk);
     for (int level = 0; level < LEVELS; level++) begin
       @(posedge clk);
-      check(st_cap_ready == same, $sformatf(
+      check(!st_cap_ready, $sformatf(
             "ready %b %0d clocks after the address", st_cap_ready, level + 1));
     end
     @(posedge clk);

@@ -227,8 +227,7 @@ module tb_capture_top #(
     longint held_before;
     int held_expected;
     expected = (lane < LANES) ? m_kept[word][lane] : 24'd0;
-    held_expected = (6'(word) == dut.cfg_cap_addr_word && 16'(lane) == dut.cfg_cap_addr_lane) ?
-        0 : LEVELS;
+    held_expected = LEVELS;
     apb_write(ADDR_CAP_ADDR, {8'd0, 16'(lane), 2'd0, 6'(word)});
     held_before = held_clocks;
     apb_read(ADDR_CAP_DATA, data);
