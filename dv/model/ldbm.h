@@ -429,6 +429,9 @@ typedef struct {
     int lanes;
     ldbm_nl nl[LDBM_SECTIONS];
     ldbm_fir fir[LDBM_SECTIONS];
+    /* words that left each section in the last step, sections 0 .. sections_out-1 */
+    int sections_out;
+    ldbm_word section_out[LDBM_SECTIONS];
 } ldbm_dbp;
 
 void ldbm_sec_cfg_reset(ldbm_sec_cfg *cfg);
@@ -649,6 +652,9 @@ typedef struct {
     ldbm_boundary mimo_out;
     ldbm_boundary foe_out;
     ldbm_boundary cpr_out;
+    ldbm_boundary sec_out[LDBM_SECTIONS];
+    int8_t llr_word[2][LDBM_MAX_LLRS];
+    int llr_format[2];
     int beats;
     int8_t beat[2][LDBM_MAX_LLRS];
     int beat_user[2];

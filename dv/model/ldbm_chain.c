@@ -149,6 +149,8 @@ int ldbm_chain_step(ldbm_chain *chain, const int32_t raw[LDBM_ADC_LANES][LDBM_MA
     chain->partial_dropped = ldbm_pack_enable(&chain->pack, chain->direct.llr_en);
     chain->ing_out.count = chain->cd_out.count = chain->dbp_out.count = 0;
     chain->mimo_out.count = chain->foe_out.count = chain->cpr_out.count = 0;
+    for (i = 0; i < LDBM_SECTIONS; i++)
+        chain->sec_out[i].count = 0;
     chain->beats = 0;
     mimo.taps = chain->shadow.mimo_taps;
     mimo.format = chain->shadow.format;
@@ -175,7 +177,12 @@ int ldbm_chain_step(ldbm_chain *chain, const int32_t raw[LDBM_ADC_LANES][LDBM_MA
         ldbm_word *recovered;
         int format;
 
-        if (!ldbm_dbp_step(&chain->dbp, &chain->shadow.dbp, &chain->cd_out.word[i], sections))
+        int ok = ldbm_dbp_step(&chain->dbp, &chain->shadow.dbp, &chain->cd_out.word[i], sections);
+        int s;
+
+        for (s = 0; s < chain->dbp.sections_out; s++)
+            chain->sec_out[s].word[chain->sec_out[s].count++] = chain->dbp.section_out[s];
+        if (!ok)
             continue;
         chain->dbp_out.count++;
 
@@ -198,6 +205,8 @@ int ldbm_chain_step(ldbm_chain *chain, const int32_t raw[LDBM_ADC_LANES][LDBM_MA
         ldbm_mimo_dd_error(&chain->mimo, err_x, err_y);
 
         ldbm_demap_step(&chain->demap, &demap, recovered->x, recovered->y, recovered->token, llr, &format);
+        memcpy(chain->llr_word[chain->cpr_out.count - 1], llr, sizeof(chain->llr_word[0]));
+        chain->llr_format[chain->cpr_out.count - 1] = format;
         if (ldbm_pack_step(&chain->pack, llr, format, chain->beat[chain->beats], &chain->beat_user[chain->beats]))
             chain->beats++;
         chain->token_left |= recovered->token;

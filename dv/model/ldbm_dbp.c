@@ -238,11 +238,14 @@ int ldbm_dbp_step(ldbm_dbp *dbp, const ldbm_dbp_cfg *cfg, const ldbm_word *in, l
     int s;
 
     stage_a = *in;
+    dbp->sections_out = 0;
     for (s = 0; s < LDBM_SECTIONS; s++) {
         if (!ldbm_nl_step(&dbp->nl[s], &cfg->sec[s], &stage_a, &stage_b))
             return 0;
         if (!ldbm_fir_step(&dbp->fir[s], &cfg->sec[s], &stage_b, &stage_a))
             return 0;
+        dbp->section_out[s] = stage_a;
+        dbp->sections_out = s + 1;
     }
     *out = stage_a;
     return 1;
