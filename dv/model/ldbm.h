@@ -598,6 +598,82 @@ void ldbm_seq_init(ldbm_seq *seq, int lanes);
 void ldbm_seq_clock(ldbm_seq *seq, const ldbm_seq_cfg *cfg, const ldbm_seq_in *in);
 void ldbm_seq_follow(const ldbm_seq *seq, const ldbm_seq_in *in, ldbm_seq_out *out);
 
+/* performance monitor, one call per valid CPR output word */
+typedef struct {
+    int lanes;
+    int format;
+    long symbols;
+    uint64_t sum_sig[2];
+    uint64_t sum_err[2];
+    long windows;
+    uint32_t sig[2];
+    uint32_t err[2];
+} ldbm_pmon;
+
+int32_t ldbm_pmon_decide(int32_t value, int format);
+int ldbm_pmon_window_log2(int lanes, int log2_symbols);
+uint32_t ldbm_pmon_scale(uint64_t sum, int window_log2);
+int ldbm_pmon_snr_low(const uint32_t sig[2], const uint32_t err[2], int ratio);
+void ldbm_pmon_init(ldbm_pmon *pmon, int lanes);
+void ldbm_pmon_restart(ldbm_pmon *pmon);
+void ldbm_pmon_commit_now(ldbm_pmon *pmon, int format);
+int ldbm_pmon_word(ldbm_pmon *pmon, int log2_symbols, const ldbm_cplx *x, const ldbm_cplx *y, int token,
+                   int format);
+
+/* capture buffer, one call per clock */
+#define LDBM_CAP_WORDS 64
+
+enum {
+    LDBM_CAP_ING = 0,
+    LDBM_CAP_CDB = 1,
+    LDBM_CAP_SEC0 = 2,
+    LDBM_CAP_MIMO = 8,
+    LDBM_CAP_FOE = 9,
+    LDBM_CAP_CPR = 10,
+    LDBM_CAP_LLR = 11,
+    LDBM_CAP_ADC = 12,
+    LDBM_CAP_TAPS = 16
+};
+
+enum { LDBM_CAP_IDLE, LDBM_CAP_ARMED, LDBM_CAP_WAIT, LDBM_CAP_FINISH };
+
+typedef struct {
+    long clock;
+    int start;
+    int tap;
+    int pol;
+    int trig;
+    int los;
+    int lock_lost;
+    int cma_restart;
+    int slip;
+    int valid;
+} ldbm_capture_in;
+
+typedef struct {
+    int lanes;
+    int state;
+    int busy;
+    int done;
+    int ev_done;
+    int tap;
+    int pol;
+    int trig;
+    int words;
+    int los_last;
+    long first_clock;
+    long last_clock;
+    uint32_t row[LDBM_CAP_WORDS][LDBM_MAX_LANES];
+} ldbm_capture;
+
+int ldbm_capture_levels(int lanes);
+uint32_t ldbm_capture_entry(int tap, int lanes, int pol, const ldbm_cplx *x, const ldbm_cplx *y, const int8_t *llr,
+                            int format, int lane);
+void ldbm_capture_init(ldbm_capture *cap, int lanes);
+void ldbm_capture_reset(ldbm_capture *cap);
+int ldbm_capture_clock(ldbm_capture *cap, const ldbm_capture_in *in);
+uint32_t ldbm_capture_read(const ldbm_capture *cap, int word, int lane, int *error);
+
 /* whole chain */
 typedef struct {
     ldbm_ing_shadow ing;

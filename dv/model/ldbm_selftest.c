@@ -1111,6 +1111,242 @@ static void test_seq_slip_window(void)
            "the next window starts with the slips of the last word");
 }
 
+
+static void pmon_fill(ldbm_cplx *z, int syms, int32_t re, int32_t im)
+{
+    int s;
+
+    for (s = 0; s < syms; s++) {
+        z[s].re = re;
+        z[s].im = im;
+    }
+}
+
+static void test_pmon(void)
+{
+    static ldbm_cplx x[LDBM_MAX_SYMS];
+    static ldbm_cplx y[LDBM_MAX_SYMS];
+    ldbm_pmon pmon;
+    uint32_t sig[2];
+    uint32_t err[2];
+    int format;
+    int32_t value;
+    int ends;
+    int w;
+    int slicer_agrees = 1;
+
+    /* the demapper decision against the slicer of the phase search */
+    for (format = 0; format < 3; format++)
+        for (value = -2048; value < 2048; value++) {
+            ldbm_cplx u = {value, -value - 1};
+            ldbm_cplx a = ldbm_slice(u, format);
+
+            if (a.re != ldbm_pmon_decide(u.re, format) || a.im != ldbm_pmon_decide(u.im, format))
+                slicer_agrees = 0;
+        }
+    expect(slicer_agrees, "monitor decisions equal the CPR slicer over the 12-bit range");
+    expect(ldbm_pmon_decide(0, 0) == 512 && ldbm_pmon_decide(-1, 0) == -512, "QPSK boundary goes up");
+    expect(ldbm_pmon_decide(512, 1) == 768 && ldbm_pmon_decide(511, 1) == 256, "16QAM boundary at 2g goes up");
+    expect(ldbm_pmon_decide(2047, 2) == 896 && ldbm_pmon_decide(-2048, 2) == -896, "64QAM outer levels");
+
+    expect(ldbm_pmon_window_log2(16, 0) == 3 && ldbm_pmon_window_log2(256, 12) == 12 &&
+               ldbm_pmon_window_log2(64, 31) == 24 && ldbm_pmon_window_log2(256, 6) == 7,
+           "window length limits");
+
+    /* one word per window, scaled by the eight symbols it holds */
+    ldbm_pmon_init(&pmon, 16);
+    pmon_fill(x, 8, 512, -512);
+    pmon_fill(y, 8, 517, -515);
+    ends = ldbm_pmon_word(&pmon, 0, x, y, 0, 0);
+    expect(ends && pmon.sig[0] == 524288u * 256 && pmon.err[0] == 0, "ideal QPSK X window");
+    expect(pmon.sig[1] == 524288u * 256 && pmon.err[1] == 34u * 256, "offset QPSK Y window");
+
+    /* four words of 16QAM at n = 5, the sums truncated after the scale */
+    ldbm_pmon_init(&pmon, 16);
+    pmon_fill(x, 8, 250, 770);
+    pmon_fill(y, 8, -1, 3);
+    ends = 0;
+    for (w = 0; w < 4; w++)
+        ends += ldbm_pmon_word(&pmon, 5, x, y, w == 0, 1);
+    expect(ends == 1 && pmon.windows == 1, "a window of 32 symbols is four words at LANES = 16");
+    expect(pmon.sig[0] == (256u * 256 + 768u * 768) * 256 && pmon.err[0] == (36u + 4) * 256,
+           "16QAM window scaled by 2^(8-5)");
+    expect(pmon.sig[1] == (256u * 256 * 2) * 256 && pmon.err[1] == (255u * 255 + 253u * 253) * 256,
+           "16QAM window at the centre");
+
+    /* a token drops the partial window and brings the format with it */
+    ldbm_pmon_init(&pmon, 16);
+    pmon_fill(x, 8, 128, 128);
+    pmon_fill(y, 8, 128, 128);
+    ends = ldbm_pmon_word(&pmon, 4, x, y, 0, 2);
+    ends += ldbm_pmon_word(&pmon, 4, x, y, 1, 2);
+    expect(ends == 0, "the token word starts a new window");
+    ends = ldbm_pmon_word(&pmon, 4, x, y, 0, 0);
+    expect(ends == 1 && pmon.sig[0] == 2u * 128 * 128 * 256 && pmon.err[0] == 0, "64QAM slices after the token");
+
+    /* the largest sums at n = 24 fit in 32 bits */
+    ldbm_pmon_init(&pmon, 256);
+    pmon_fill(x, 128, 2047, -2048);
+    pmon_fill(y, 128, -2048, -2048);
+    ends = 0;
+    for (w = 0; w < (1 << 17); w++)
+        ends += ldbm_pmon_word(&pmon, 24, x, y, w == 0, w == 0 ? 2 : 0);
+    expect(ends == 1 && pmon.sig[0] == 411041792u, "largest PMON_SIG");
+    ldbm_pmon_commit_now(&pmon, 0);
+    ends = 0;
+    for (w = 0; w < (1 << 17); w++)
+        ends += ldbm_pmon_word(&pmon, 24, x, y, 0, 0);
+    expect(ends == 1 && pmon.err[1] == 1207959552u, "largest PMON_ERR");
+
+    /* the flag compares exactly */
+    sig[0] = 4096;
+    err[0] = 1024;
+    sig[1] = 1u << 31;
+    err[1] = 0;
+    expect(!ldbm_pmon_snr_low(sig, err, 1024), "SNR equal to the threshold is not low");
+    sig[0] = 4095;
+    expect(ldbm_pmon_snr_low(sig, err, 1024), "SNR just below the threshold is low");
+    sig[0] = 0xffffffffu;
+    err[0] = 0xffffffffu;
+    expect(!ldbm_pmon_snr_low(sig, err, 256) && ldbm_pmon_snr_low(sig, err, 257), "40 and 48-bit products");
+}
+
+static void cap_clock(ldbm_capture *cap, ldbm_capture_in *in, long clock, int valid)
+{
+    in->clock = clock;
+    in->valid = valid;
+    ldbm_capture_clock(cap, in);
+    in->start = 0;
+    in->lock_lost = in->cma_restart = in->slip = 0;
+}
+
+static void test_capture(void)
+{
+    static ldbm_cplx x[LDBM_MAX_LANES];
+    static ldbm_cplx y[LDBM_MAX_LANES];
+    static int8_t llr[LDBM_MAX_LLRS];
+    ldbm_capture cap;
+    ldbm_capture_in in;
+    long clock;
+    int rows[LDBM_CAP_WORDS];
+    int row;
+    int error;
+    int lane;
+
+    expect(ldbm_capture_levels(16) == 2 && ldbm_capture_levels(64) == 3 && ldbm_capture_levels(256) == 4,
+           "read-out levels");
+
+    /* entries */
+    memset(x, 0, sizeof(x));
+    memset(y, 0, sizeof(y));
+    x[3].re = -512;
+    x[3].im = 511;
+    y[3].re = -2047;
+    y[3].im = 2047;
+    expect(ldbm_capture_entry(LDBM_CAP_ING, 16, 0, x, y, llr, 0, 3) == (0xe00u | (0x1ffu << 12)),
+           "10-bit sample sign-extended");
+    expect(ldbm_capture_entry(LDBM_CAP_CPR, 16, 1, x, y, llr, 0, 3) == (0x801u | (0x7ffu << 12)),
+           "12-bit symbol as it is");
+    x[9].re = 5;
+    expect(ldbm_capture_entry(LDBM_CAP_FOE, 16, 0, x, y, llr, 0, 9) == 0 &&
+               ldbm_capture_entry(LDBM_CAP_SEC0 + 5, 16, 0, x, y, llr, 0, 9) == 5,
+           "symbol entries stop at LANES/2");
+    expect(ldbm_capture_entry(LDBM_CAP_ADC, 16, 0, x, y, llr, 0, 16) == 0 &&
+               ldbm_capture_entry(LDBM_CAP_ADC + 1, 16, 0, x, y, llr, 0, 3) == 0,
+           "lanes past LANES and reserved taps read zero");
+    for (lane = 0; lane < 6 * 16; lane++)
+        llr[lane] = (int8_t)(lane % 31 - 15);
+    expect(ldbm_capture_entry(LDBM_CAP_LLR, 16, 0, x, y, llr, 0, 1) ==
+               ((uint32_t)(-11 & 31) | ((uint32_t)(-10 & 31) << 5) | ((uint32_t)(-9 & 31) << 10) |
+                ((uint32_t)(-8 & 31) << 15)),
+           "LLRs 4 to 7 of X");
+    expect(ldbm_capture_entry(LDBM_CAP_LLR, 16, 1, x, y, llr, 0, 0) ==
+               ((uint32_t)(16 - 15) | ((uint32_t)(17 - 15) << 5) | ((uint32_t)(18 - 15) << 10) |
+                ((uint32_t)(19 - 15) << 15)),
+           "QPSK Y starts after 16 LLRs of X");
+    expect((ldbm_capture_entry(LDBM_CAP_LLR, 16, 1, x, y, llr, 2, 0) & 31) == (uint32_t)((48 % 31 - 15) & 31) &&
+               ldbm_capture_entry(LDBM_CAP_LLR, 16, 0, x, y, llr, 2, 12) == 0 &&
+               ldbm_capture_entry(LDBM_CAP_LLR, 16, 0, x, y, llr, 1, 8) == 0 &&
+               ldbm_capture_entry(LDBM_CAP_LLR, 16, 0, x, y, llr, 0, 4) == 0,
+           "LLR entries end at B*LANES/8");
+
+    /* immediate start, a word every third clock */
+    ldbm_capture_init(&cap, 16);
+    memset(&in, 0, sizeof(in));
+    in.start = 1;
+    in.tap = LDBM_CAP_MIMO;
+    cap_clock(&cap, &in, 100, 1);
+    expect(cap.busy && !cap.done, "busy from the clock after START");
+    row = 0;
+    for (clock = 101; clock < 400; clock++) {
+        in.clock = clock;
+        in.valid = clock % 3 == 0;
+        row = ldbm_capture_clock(&cap, &in);
+        if (row >= 0)
+            rows[row] = (int)clock;
+        if (cap.done)
+            break;
+    }
+    expect(rows[0] == 102 && rows[63] == 102 + 63 * 3, "first word in s+2, gaps skipped");
+    expect(cap.done && !cap.busy && clock == rows[63] + 3 && cap.ev_done, "done and the event in c+4");
+    (void)ldbm_capture_read(&cap, 0, 0, &error);
+    expect(!error, "read-out after done");
+
+    /* START in clock c+3 wins over the completion */
+    in.start = 1;
+    in.trig = 0;
+    cap_clock(&cap, &in, 500, 0);
+    for (clock = 501; clock < 566; clock++)
+        cap_clock(&cap, &in, clock, 1);
+    expect(cap.state == LDBM_CAP_FINISH && cap.last_clock == 565, "64 words by clock 565");
+    cap_clock(&cap, &in, 566, 1);
+    cap_clock(&cap, &in, 567, 1);
+    in.start = 1;
+    cap_clock(&cap, &in, 568, 1);
+    expect(cap.busy && !cap.done && !cap.ev_done, "START in the completion clock wins");
+    (void)ldbm_capture_read(&cap, 0, 0, &error);
+    expect(error, "read while busy is refused");
+
+    /* loss of signal already high when armed fires only at the next rise */
+    ldbm_capture_init(&cap, 16);
+    memset(&in, 0, sizeof(in));
+    in.los = 1;
+    cap_clock(&cap, &in, 10, 1);
+    in.start = 1;
+    in.trig = 1;
+    cap_clock(&cap, &in, 11, 1);
+    in.trig = 1;
+    for (clock = 12; clock < 30; clock++)
+        cap_clock(&cap, &in, clock, 1);
+    expect(cap.state == LDBM_CAP_ARMED, "a held loss of signal does not fire");
+    in.los = 0;
+    cap_clock(&cap, &in, 30, 1);
+    in.los = 1;
+    cap_clock(&cap, &in, 31, 1);
+    expect(cap.state == LDBM_CAP_WAIT && cap.first_clock == 33, "rise fires, words from e+2");
+    in.cma_restart = 1;
+    cap_clock(&cap, &in, 32, 1);
+    cap_clock(&cap, &in, 33, 1);
+    expect(cap.words == 1 && cap.first_clock == 33, "events during the capture are ignored");
+
+    /* an armed capture ignores events it was not set for */
+    ldbm_capture_init(&cap, 16);
+    memset(&in, 0, sizeof(in));
+    in.start = 1;
+    in.trig = 8;
+    cap_clock(&cap, &in, 5, 1);
+    in.cma_restart = 1;
+    in.lock_lost = 1;
+    cap_clock(&cap, &in, 6, 1);
+    expect(cap.state == LDBM_CAP_ARMED, "lock loss and restart do not fire a slip trigger");
+    in.slip = 1;
+    cap_clock(&cap, &in, 7, 1);
+    expect(cap.state == LDBM_CAP_WAIT && cap.first_clock == 9, "slip fires");
+    ldbm_capture_reset(&cap);
+    (void)ldbm_capture_read(&cap, 0, 0, &error);
+    expect(!cap.busy && !cap.done && !error, "reset clears busy and done");
+}
+
 int ldbm_selftest(void)
 {
     checks = 0;
@@ -1143,6 +1379,8 @@ int ldbm_selftest(void)
     test_scan(256, 60);
     test_seq();
     test_seq_slip_window();
+    test_pmon();
+    test_capture();
     printf("model self-test: %d checks, %d failures\n", checks, failures);
     return failures ? -failures : checks;
 }

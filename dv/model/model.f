@@ -11,5 +11,7 @@ dv/model/ldbm_chain.c
 dv/model/ldbm_scan.c
 dv/model/ldbm_seq.c
 dv/model/ldbm_timing.c
+dv/model/ldbm_pmon.c
+dv/model/ldbm_capture.c
 dv/model/ldbm_selftest.c
 dv/model/tb_model.sv
