@@ -1173,3 +1173,9 @@ int top_model_analyse_any(void *handle, int which, int first_word, int last_word
     *snr_db = noise > 0.0 ? 10.0 * log10(signal / noise) : 99.0;
     return 0;
 }
+
+/* the chain itself, for testbenches that look at more of its boundaries */
+void *top_model_chain(void *handle)
+{
+    return &((top_model *)handle)->chain;
+}

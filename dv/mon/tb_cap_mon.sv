@@ -1,0 +1,121 @@
+module tb_cap_mon #(
+    parameter int LANES = 16
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  cap_start,
+    input logic [           3:0] cfg_cap_ctrl_tap,
+    input logic                  cfg_cap_ctrl_pol,
+    input logic [           3:0] cfg_cap_ctrl_trig,
+    input logic [           5:0] cfg_cap_addr_word,
+    input logic [          15:0] cfg_cap_addr_lane,
+    input logic                  st_los,
+    input logic                  ev_lock_lost,
+    input logic                  inc_cma_restart,
+    input logic [           8:0] inc_slip_x,
+    input logic [           8:0] inc_slip_y,
+    input logic                  cap_adc_valid,
+    input logic                  cap_ing_valid,
+    input logic                  cap_cdb_valid,
+    input logic [           5:0] cap_sec_valid,
+    input logic                  cap_mimo_valid,
+    input logic                  cap_foe_valid,
+    input logic                  cap_cpr_valid,
+    input logic                  cap_llr_valid,
+    input logic                  st_cap_busy,
+    input logic                  st_cap_done,
+    input logic [          23:0] st_cap_data,
+    input logic                  st_cap_ready,
+    input logic                  ev_cap_done
+);
+
+  import ldb_tb_pkg::*;
+  import tb_mon_pkg::*;
+
+  longint cycle;
+  bit armed_check;
+  int start_tap;
+  int start_pol;
+  int start_trig;
+  int reported;
+
+  initial begin
+    cycle = 0;
+    armed_check = 1'b0;
+    reported = 0;
+  end
+
+  function automatic void mismatch(input string what);
+    if (reported < 10) fail(what);
+    else errors++;
+    reported++;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && tb_top_pkg::scoreboard_on) begin
+      int view;
+      int valid;
+      int events;
+      int row;
+
+      // busy, done and the event against the model's view of this clock
+      view = mon_cap_view(mon, int'(cycle));
+      if (view >= 0) begin
+        checks++;
+        if ($isunknown({st_cap_busy, st_cap_done, ev_cap_done}) ||
+            {ev_cap_done, st_cap_done, st_cap_busy} != 3'(view))
+          mismatch($sformatf(
+                   "capture in clock %0d: busy %b done %b event %b, model %0d %0d %0d", cycle,
+                   st_cap_busy, st_cap_done, ev_cap_done, view & 1, (view >> 1) & 1, (view >> 2) & 1));
+        if (ev_cap_done === 1'b1) cap_done_events++;
+      end
+
+      // read-out: a ready entry is the model's entry of the current address
+      if (st_cap_ready === 1'b1 && st_cap_done === 1'b1) begin
+        int error;
+        int expected;
+        expected = mon_cap_read(mon, int'(cfg_cap_addr_word), int'(cfg_cap_addr_lane), error);
+        checks++;
+        if ($isunknown(st_cap_data) || st_cap_data !== 24'(expected))
+          mismatch($sformatf("capture read-out in clock %0d, word %0d lane %0d: %h, model %h",
+                             cycle, cfg_cap_addr_word, cfg_cap_addr_lane, st_cap_data,
+                             24'(expected)));
+      end
+
+      // the stored fields follow the START write
+      if (armed_check) begin
+        checks++;
+        if (int'(cfg_cap_ctrl_tap) != start_tap || int'(cfg_cap_ctrl_pol) != start_pol ||
+            int'(cfg_cap_ctrl_trig) != start_trig)
+          mismatch($sformatf(
+                   "CAP_CTRL fields %0d %0d %0d after START, written %0d %0d %0d",
+                   cfg_cap_ctrl_tap, cfg_cap_ctrl_pol, cfg_cap_ctrl_trig, start_tap, start_pol,
+                   start_trig));
+        armed_check = 1'b0;
+      end
+
+      valid = int'(cap_ing_valid) | (int'(cap_cdb_valid) << 1) | (int'(cap_sec_valid) << 2) |
+          (int'(cap_mimo_valid) << 8) | (int'(cap_foe_valid) << 9) | (int'(cap_cpr_valid) << 10) |
+          (int'(cap_llr_valid) << 11) | (int'(cap_adc_valid) << 12);
+      events = int'(st_los) | (int'(ev_lock_lost) << 1) | (int'(inc_cma_restart) << 2) |
+          (int'(inc_slip_x != 0 || inc_slip_y != 0) << 3);
+      if ($isunknown({valid, events, cap_start})) mismatch($sformatf("capture inputs unknown in clock %0d", cycle));
+      if (cap_start === 1'b1) begin
+        start_tap = cap_next_tap;
+        start_pol = cap_next_pol;
+        start_trig = cap_next_trig;
+        armed_check = 1'b1;
+        cap_starts.push_back(cycle);
+      end
+      row = mon_cap_clock(mon, int'(cycle), int'(cap_start === 1'b1), start_tap, start_pol,
+                          start_trig, events, valid);
+      if (row == 0) cap_fire_clock = cycle;
+      if (row >= 0) cap_rows_taken++;
+      if (mon_message(mon) != "") begin
+        mismatch(mon_message(mon));
+      end
+    end
+  end
+
+endmodule

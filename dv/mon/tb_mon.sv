@@ -1,0 +1,631 @@
+module tb_mon;
+
+  import ldb_tb_pkg::*;
+  import tb_top_pkg::*;
+  import tb_mon_pkg::*;
+
+  parameter int LANES = 16;
+
+  localparam int SYMS = LANES / 2;
+  localparam int LOG2_SYMS = $clog2(SYMS);
+  localparam int LOAD_AT = 5 + LOG2_SYMS;
+  localparam int LEVELS = (LANES <= 16) ? 2 : (LANES <= 64) ? 3 : 4;
+  localparam logic [15:0] A_PMON_SCAN_EST = 16'h0C18;
+
+  `include "ldb_tb_top.svh"
+
+  string name;
+  string case_base;
+  string scenario;
+  bit model_on;
+  int host_scan_est;
+  bit [31:0] pair_hold[2];
+  longint ctrl_write_clocks[$];
+  longint last_addr_write;
+  int race_hits;
+  int pair_reads;
+
+  function automatic void adc_word_sent(
+      input bit [ADC_BUS_MAX-1:0] xi, input bit [ADC_BUS_MAX-1:0] xq,
+      input bit [ADC_BUS_MAX-1:0] yi, input bit [ADC_BUS_MAX-1:0] yq);
+    if (!model_on || !rst_n) return;
+    void'(top_model_step(model, xi, xq, yi, yq));
+    mon_step(mon, xi, xq, yi, yq);
+  endfunction
+
+  function automatic void register_written(input logic [15:0] address, input logic [31:0] data);
+    top_model_write(model, int'(address), int'(data));
+    if (address == ADDR_SCAN_EST) host_scan_est = int'($signed(data[15:0]));
+  endfunction
+
+  function automatic void beat_taken(input logic [BEAT_W-1:0] data, input logic [2:0] user);
+    if (!scoreboard_on || !chain_checks_on) return;
+    if (top_model_check_beat(model, BEAT_BUS_MAX'(data), int'(user)) != 0)
+      fail($sformatf("beat %0d: %s", beats_taken - 1, top_model_message(model)));
+    checks++;
+  endfunction
+
+  // set-up
+
+  task automatic reset_models();
+    top_model_reset(model);
+    mon_reset(mon);
+    tb_mon_pkg::clear();
+    pair_hold = '{0, 0};
+    ctrl_write_clocks.delete();
+    last_addr_write = -1;
+  endtask
+
+  task automatic commit_in_stall();
+    logic [31:0] status;
+    logic [31:0] unused;
+    logic error;
+    apb_write(ADDR_STALL_CLOCKS, 32'(RST_STALL_CLOCKS));
+    apb_transfer(1'b1, ADDR_COMMIT, 32'h1, 4'hF, unused, error);
+    checks++;
+    if (error) fail("COMMIT refused");
+    do apb_read(ADDR_STATUS, status); while (status[0]);
+    top_model_commit_now(model);
+    apb_write(ADDR_STALL_CLOCKS, 32'hFFFF);
+  endtask
+
+  // the input waits while the generator writes a bank, so the token lands on the model's word
+  task automatic commit_in_traffic(input int gaps);
+    logic [31:0] status;
+    logic [31:0] unused;
+    logic error;
+    adc_on = 1'b0;
+    apb_transfer(1'b1, ADDR_COMMIT, 32'h1, 4'hF, unused, error);
+    checks++;
+    if (error) fail("COMMIT refused");
+    else top_model_commit(model);
+    wait_clocks(4);
+    do apb_read(ADDR_STATUS, status); while (status[1]);
+    adc_gap_percent = gaps;
+    adc_on = 1'b1;
+    do apb_read(ADDR_STATUS, status); while (status[0]);
+  endtask
+
+  // manual mode, every loop of the case on, before the first word
+  task automatic setup_manual();
+    int tr_start;
+    tr_start = adc_cfg_int("tr_start", 32'h6000);
+    apb_write(ADDR_STALL_CLOCKS, 32'hFFFF);
+    apb_expect(ADDR_PARAMS, 32'h0000_01FF, 32'(LANES));
+    load_registers({case_base, ".regs"}, 1);
+    tr_write_value   = tr_start;
+    tr_write_pending = 1'b1;
+    apb_write(ADDR_TR_PHASE, 32'(tr_start));
+    wait_clocks(2);
+    if (tr_write_pending) fail("no tr_valid after the TR_PHASE write");
+    tr_write_pending = 1'b0;
+    apb_write(ADDR_FOE_FREQ, 32'h0);
+    if (adc_cfg_int("mimo_init", 0) != 0) begin
+      logic [31:0] data;
+      apb_read(ADDR_MIMO_CTRL, data);
+      apb_write(ADDR_MIMO_CTRL, data | 32'h100);
+    end
+    commit_in_stall();
+    apb_write(ADDR_CTRL, 32'(adc_cfg_int("ctrl", 32'h3E)));
+  endtask
+
+  // automatic mode from reset, the input still off
+  task automatic setup_auto();
+    logic [31:0] status;
+    chain_checks_on = 1'b0;
+    pmon_from_design = 1'b1;
+    tb_acq_pkg::compare_on = 1'b1;
+    load_registers({case_base, ".regs"}, 1);
+    apb_write(ADDR_COMMIT, 32'h1);
+    do apb_read(ADDR_STATUS, status); while (status[0]);
+    top_model_commit_now(model);
+    apb_write(ADDR_CTRL, 32'h1);
+  endtask
+
+  task automatic drain();
+    adc_on = 1'b0;
+    wait_clocks(600);
+  endtask
+
+  // performance monitor reads
+
+  task automatic pmon_write_ctrl(input int log2_symbols);
+    apb_write(ADDR_PMON_CTRL, 32'(log2_symbols));
+    ctrl_write_clocks.push_back(cycle);
+  endtask
+
+  // the signal word first, which holds the error word of its window
+  task automatic pmon_read_pair(input int pol, output bit race);
+    logic [31:0] sig;
+    logic [31:0] err;
+    longint a;
+    bit [31:0] expected_sig;
+    bit [31:0] expected_err;
+    apb_read(pol ? ADDR_PMON_SIG_Y : ADDR_PMON_SIG_X, sig);
+    a = cycle;
+    expected_sig = pmon_visible(a, 2 * pol);
+    pair_hold[pol] = pmon_visible(a, 2 * pol + 1);
+    apb_read(pol ? ADDR_PMON_ERR_Y : ADDR_PMON_ERR_X, err);
+    expected_err = pair_hold[pol];
+    check(sig === expected_sig && err === expected_err, $sformatf(
+          "%s pair read in clock %0d: %0d %0d, model %0d %0d", pol ? "Y" : "X", a, sig, err,
+          expected_sig, expected_err));
+    // a read in the clock before a load sees the old pair
+    race = 1'b0;
+    foreach (pmon_loads[i]) if (pmon_loads[i].clock == a + 1) race = 1'b1;
+    pair_reads++;
+  endtask
+
+  task automatic pmon_read_all();
+    bit race;
+    pmon_read_pair(0, race);
+    pmon_read_pair(1, race);
+  endtask
+
+  // readbacks of the dispersion and the frequency on a drained chain
+  task automatic readbacks();
+    apb_expect(ADDR_CD_ACTIVE, 32'hFFFF, 32'(mon_readback(mon, 0)));
+    apb_expect(ADDR_CD_SECSUM, 32'hFFFF, 32'(mon_readback(mon, 1)));
+    apb_expect(A_PMON_SCAN_EST, 32'hFFFF, 32'(host_scan_est));
+    apb_expect(ADDR_FOE_FREQ, 32'hFF_FFFF, 32'(mon_readback(mon, 2)));
+    apb_expect(ADDR_FOE_EST, 32'hFF_FFFF, 32'(mon_readback(mon, 3)));
+  endtask
+
+  task automatic wait_windows(input longint count, input int limit);
+    longint target;
+    int waited;
+    target = pmon_windows + count;
+    waited = 0;
+    while (pmon_windows < target && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    checks++;
+    if (pmon_windows < target)
+      $fatal(1, "%s: %0d windows of %0d after %0d clocks", name, pmon_windows, target, waited);
+  endtask
+
+  // capture
+
+  task automatic cap_start(input int tap, input int pol, input int trig);
+    cap_next_tap = tap;
+    cap_next_pol = pol;
+    cap_next_trig = trig;
+    apb_write(ADDR_CAP_CTRL, 32'(1 | (tap << 1) | (pol << 5) | (trig << 8)));
+  endtask
+
+  task automatic cap_status(output logic [31:0] data);
+    int view;
+    apb_read(ADDR_CAP_STATUS, data);
+    view = mon_cap_view(mon, int'(cycle));
+    if (view >= 0)
+      check(data[1:0] === 2'(view), $sformatf(
+            "CAP_STATUS %h in clock %0d, model busy %0d done %0d", data, cycle, view & 1,
+            (view >> 1) & 1));
+  endtask
+
+  task automatic cap_wait_done(input int limit);
+    logic [31:0] data;
+    int polls;
+    polls = 0;
+    do begin
+      cap_status(data);
+      polls++;
+    end while (data[1:0] !== 2'b10 && polls < limit);
+    check(data[1:0] === 2'b10, $sformatf("capture not done after %0d polls: %h", polls, data));
+  endtask
+
+  // a CAP_DATA read while busy is refused with zero data
+  task automatic cap_read_refused();
+    logic [31:0] data;
+    apb_read(ADDR_CAP_DATA, data, 1'b1);
+    check(data === 32'h0, $sformatf("CAP_DATA %h with PSLVERR", data));
+  endtask
+
+  task automatic cap_read_entry(input int word, input int lane);
+    logic [31:0] data;
+    logic error;
+    longint written;
+    longint access;
+    longint ready;
+    int expected;
+    int model_error;
+    apb_write(ADDR_CAP_ADDR, 32'(word | (lane << 8)));
+    written = cycle;
+    apb_transfer(1'b0, ADDR_CAP_DATA, 32'h0, 4'h0, data, error);
+    // the access phase starts two clocks after the write, the entry is ready L clocks later
+    access = written + 2;
+    ready = written + 2 + LEVELS;
+    if (64'(mon_cap_done_clock(mon)) + 1 + LEVELS > ready)
+      ready = 64'(mon_cap_done_clock(mon)) + 1 + LEVELS;
+    if (access > ready) ready = access;
+    expected = mon_cap_read(mon, word, lane, model_error);
+    check(error === 1'(model_error) && data === 32'(expected) && cycle == ready, $sformatf(
+          "CAP_DATA word %0d lane %0d: %h PSLVERR %b in clock %0d, model %h PSLVERR %0d in clock %0d",
+          word, lane, data, error, cycle, expected, model_error, ready));
+  endtask
+
+  // every entry of every row, and one lane past the word
+  task automatic cap_read_out();
+    for (int word = 0; word < 64; word++)
+      for (int lane = 0; lane <= LANES; lane++) cap_read_entry(word, lane);
+  endtask
+
+  // one capture at once, read out with the input off
+  task automatic cap_immediate(input int tap, input int pol, input int gaps);
+    longint done_before;
+    done_before = cap_done_events;
+    cap_start(tap, pol, 0);
+    cap_read_refused();
+    adc_gap_percent = gaps;
+    adc_on = 1'b1;
+    cap_wait_done(4000);
+    adc_on = 1'b0;
+    wait_clocks(4);
+    check(cap_done_events == done_before + 1, $sformatf(
+          "%0d completion events for one capture", cap_done_events - done_before));
+    $display("capture tap %0d pol %0d: first word %0d at clock %0d", tap, pol, mon_cap_index(mon, 0),
+             cap_fire_clock);
+    cap_read_out();
+  endtask
+
+  // scenarios
+
+  task automatic run_pmon();
+    int gaps;
+    int log2_symbols;
+    logic [31:0] unused;
+    logic error;
+    gaps = adc_cfg_int("gap", 0);
+    log2_symbols = adc_cfg_int("log2_symbols", LOG2_SYMS + 3);
+    setup_manual();
+    apb_write(ADDR_SCAN_EST, 32'h0000_FC18);
+    apb_expect(ADDR_PMON_ERR_X, 32'hFFFF_FFFF, 32'h0);
+    apb_expect(ADDR_PMON_ERR_Y, 32'hFFFF_FFFF, 32'h0);
+    pmon_read_all();
+    pmon_write_ctrl(log2_symbols);
+
+    adc_gap_percent = gaps;
+    adc_on = 1'b1;
+    for (int k = 0; k < 12; k++) begin
+      wait_windows(1, 20000);
+      wait_clocks($urandom_range(20));
+      pmon_read_all();
+    end
+
+    // a new length restarts the window, a write without the low strobe does not
+    pmon_write_ctrl(log2_symbols + 1);
+    wait_clocks($urandom_range(30));
+    apb_transfer(1'b1, ADDR_PMON_CTRL, 32'(log2_symbols), 4'b0010, unused, error);
+    check(!error, "PMON_CTRL write without the low strobe refused");
+    for (int k = 0; k < 6; k++) begin
+      wait_windows(1, 20000);
+      pmon_read_all();
+    end
+
+    // the commit token starts a window, and so does the shortest window
+    adc_on = 1'b0;
+    load_registers({case_base, ".regs"}, 2);
+    commit_in_traffic(gaps);
+    for (int k = 0; k < 4; k++) begin
+      wait_windows(1, 20000);
+      pmon_read_all();
+    end
+    pmon_write_ctrl(0);
+    wait_windows(20, 20000);
+    pmon_read_all();
+    pmon_write_ctrl(log2_symbols);
+    wait_windows(3, 20000);
+
+    drain();
+    pmon_read_all();
+    readbacks();
+    apb_expect(ADDR_PMON_CTRL, 32'h1F, 32'(log2_symbols));
+  endtask
+
+  // reads aimed at the clock before the registers load, one clock earlier and one later
+  task automatic run_pmon_race();
+    int offsets[3] = '{-1, 0, 1};
+    int log2_symbols;
+    int pol;
+    bit race;
+    log2_symbols = LOG2_SYMS + 2;
+    setup_manual();
+    pmon_write_ctrl(log2_symbols);
+    adc_gap_percent = 0;
+    adc_on = 1'b1;
+    wait_windows(2, 4000);
+    for (int k = 0; k < 24; k++) begin
+      longint ended;
+      longint target;
+      ended = pmon_window_end;
+      while (pmon_window_end == ended) @(posedge clk);
+      ended = pmon_window_end;
+      // an access in clock A starts right after the edge of clock A-2
+      target = ended + LOAD_AT + offsets[k % 3];
+      while (cycle < target - 2) @(posedge clk);
+      pol = (k / 3) % 2;
+      pmon_read_pair(pol, race);
+      if (offsets[k % 3] == 0) begin
+        check(race, $sformatf("read aimed at clock %0d did not meet the load", target));
+        race_hits += race;
+      end
+    end
+    drain();
+    pmon_read_all();
+  endtask
+
+  // automatic mode: a raised PMON_SNR_MIN makes the locked sequencer let go
+  task automatic run_snr_low();
+    logic [31:0] data;
+    int limit;
+    int log2_symbols;
+    log2_symbols = adc_cfg_int("log2_symbols", 8);
+    limit = adc_cfg_int("words", 0) - 400;
+    setup_auto();
+    pmon_write_ctrl(log2_symbols);
+    apb_write(ADDR_IRQ_ENABLE, 32'(1) << IRQ_CAP_DONE_BIT);
+    cap_start(TAP_ING, 1, TRIG_LOCK_LOST);
+    adc_gap_percent = 0;
+    adc_on = 1'b1;
+    do begin
+      wait_clocks(200);
+      apb_read(ADDR_STATUS, data);
+    end while (!data[STATUS_LOCKED_BIT] && int'(adc_words_sent) < limit);
+    check(data[STATUS_LOCKED_BIT], $sformatf("no lock within %0d words", adc_words_sent));
+    $display("locked after %0d words", adc_words_sent);
+    wait_windows(4, 20000);
+    pmon_read_all();
+    check(pmon_flag_changes == 0, "SNR-low flag set at the reset threshold");
+    apb_expect(A_PMON_SCAN_EST, 32'hFFFF, 32'(tb_acq_pkg::scan_model_estimate));
+    cap_status(data);
+    check(data[1:0] == 2'b01, "capture not armed while locked");
+
+    apb_write(ADDR_PMON_SNR_MIN, 32'hFFFF);
+    do begin
+      wait_clocks(50);
+      apb_read(ADDR_STATUS, data);
+    end while (data[STATUS_LOCKED_BIT] && int'(adc_words_sent) < limit);
+    check(!data[STATUS_LOCKED_BIT], "lock held with PMON_SNR_MIN at its top");
+    check(pmon_flag_changes == 1, $sformatf("%0d flag changes", pmon_flag_changes));
+    apb_expect(ADDR_IRQ_STATUS, 32'(1) << IRQ_LOCK_LOST_BIT, 32'(1) << IRQ_LOCK_LOST_BIT);
+    apb_expect(ADDR_CNT_REACQ, 32'hFFFF_FFFF, 32'h1);
+    pmon_read_all();
+
+    cap_wait_done(4000);
+    check(irq === 1'b1, "irq low with CAP_DONE enabled");
+    apb_expect(ADDR_IRQ_STATUS, 32'(1) << IRQ_CAP_DONE_BIT, 32'(1) << IRQ_CAP_DONE_BIT);
+    drain();
+    cap_read_out();
+  endtask
+
+  // every tap in turn, both polarizations over the set
+  task automatic run_cap_taps();
+    int taps[] = '{TAP_ADC, TAP_ING, TAP_CDB, 2, 3, 4, 5, 6, 7, TAP_MIMO, TAP_FOE, TAP_CPR, TAP_LLR};
+    int both;
+    both = adc_cfg_int("both_pols", 1);
+    setup_manual();
+    apb_write(ADDR_IRQ_ENABLE, 32'(1) << IRQ_CAP_DONE_BIT);
+    apb_expect(ADDR_CAP_DATA, 32'hFFFF_FFFF, 32'h0);
+    run_words(400, 20);
+    foreach (taps[i]) begin
+      if (adc_cfg_int("tap_mask", 16'h1FFF) >> taps[i] & 1) begin
+        cap_immediate(taps[i], i % 2, 20);
+        if (both) cap_immediate(taps[i], 1 - i % 2, 0);
+      end
+    end
+    check(irq === 1'b1, "irq low after the captures");
+    apb_write(ADDR_IRQ_STATUS, 32'(1) << IRQ_CAP_DONE_BIT);
+    apb_expect(ADDR_IRQ_STATUS, 32'(1) << IRQ_CAP_DONE_BIT, 32'h0);
+    // a reserved tap captures zero words at the ADC valid
+    cap_immediate(14, 0, 10);
+  endtask
+
+  // an armed capture fired by the event of the case
+  task automatic run_cap_trigger();
+    int trig;
+    int tap;
+    int limit;
+    logic [31:0] data;
+    trig = adc_cfg_int("trig", TRIG_LOS);
+    tap = adc_cfg_int("tap", TAP_CDB);
+    limit = adc_cfg_int("words", 0) - 200;
+    setup_manual();
+    if (adc_cfg_int("ctrl_late", -1) >= 0) begin
+      run_words(adc_cfg_int("late_at", 1000), 10);
+      apb_write(ADDR_CTRL, 32'(adc_cfg_int("ctrl_late", 0)));
+    end
+    cap_start(tap, adc_cfg_int("pol", 0), trig);
+    adc_gap_percent = 10;
+    adc_on = 1'b1;
+    do begin
+      wait_clocks(100);
+      apb_read(ADDR_CAP_STATUS, data);
+    end while (data[1:0] != 2'b10 && int'(adc_words_sent) < limit);
+    adc_on = 1'b0;
+    check(data[1:0] == 2'b10, $sformatf("no capture by word %0d", adc_words_sent));
+    wait_clocks(4);
+    $display("trigger %0d: first word %0d of tap %0d at clock %0d", trig, mon_cap_index(mon, 0), tap,
+             cap_fire_clock);
+    cap_read_out();
+    apb_read(ADDR_IRQ_STATUS, data);
+    case (trig)
+      TRIG_LOS: check(data[IRQ_LOS_BIT], "capture fired with no loss of signal flagged");
+      TRIG_CMA_RESTART: begin
+        check(top_model_count(model, 0) > 0, "the model took no CMA restart");
+        apb_expect(ADDR_CNT_CMA_RESTART, 32'hFFFF_FFFF, 32'(top_model_count(model, 0)));
+      end
+      TRIG_SLIP: begin
+        check(top_model_count(model, 1) + top_model_count(model, 2) > 0, "the model counted no slip");
+        apb_expect(ADDR_CNT_SLIP_X, 32'hFFFF_FFFF, 32'(top_model_count(model, 1)));
+        apb_expect(ADDR_CNT_SLIP_Y, 32'hFFFF_FFFF, 32'(top_model_count(model, 2)));
+      end
+      default: ;
+    endcase
+  endtask
+
+  // a reset cuts a capture, then a new one completes
+  task automatic run_cap_reset();
+    logic [31:0] data;
+    setup_manual();
+    run_words(300, 20);
+    cap_start(TAP_CPR, 1, 0);
+    adc_gap_percent = 40;
+    adc_on = 1'b1;
+    while (cap_rows_taken < 20) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    model_on = 1'b0;
+    wait_clocks(4);
+    adc_on = 1'b0;
+    @(negedge clk);
+    reset_models();
+    adc_restart();
+    rst_n = 1'b1;
+    wait_clocks(4);
+    apb_expect(ADDR_CAP_STATUS, 32'h3, 32'h0);
+    apb_expect(ADDR_STATUS, 32'h3000, 32'h0);
+    apb_expect(ADDR_IRQ_STATUS, 32'(1) << IRQ_CAP_DONE_BIT, 32'h0);
+    apb_expect(ADDR_CAP_CTRL, 32'hFFFF_FFFF, 32'h0);
+    apb_expect(ADDR_CAP_ADDR, 32'hFFFF_FFFF, 32'h0);
+    apb_write(ADDR_CAP_ADDR, 32'h0000_0305);
+    apb_read(ADDR_CAP_DATA, data);
+    check(data === 32'h0, $sformatf("CAP_DATA %h after a reset cut the capture", data));
+    setup_manual();
+    run_words(300, 20);
+    cap_immediate(TAP_SEC0 + 2, 0, 30);
+  endtask
+
+  // a START during a capture abandons it, and stored fields wait for the next START
+  task automatic run_cap_restart();
+    logic [31:0] data;
+    longint done_before;
+    setup_manual();
+    run_words(300, 20);
+    done_before = cap_done_events;
+    cap_start(TAP_MIMO, 0, 0);
+    adc_gap_percent = 30;
+    adc_on = 1'b1;
+    while (cap_rows_taken < 10) @(posedge clk);
+    apb_write(ADDR_CAP_CTRL, 32'((TAP_FOE << 1) | (1 << 5)));
+    apb_expect(ADDR_CAP_CTRL, 32'hFFE, 32'((TAP_FOE << 1) | (1 << 5)));
+    apb_write(ADDR_CAP_ADDR, 32'h0000_0203);
+    cap_read_refused();
+    // a START while armed, then a START while running
+    cap_start(TAP_CDB, 1, TRIG_CMA_RESTART);
+    wait_clocks(30);
+    cap_status(data);
+    check(data[1:0] == 2'b01, $sformatf("CAP_STATUS %h while armed", data));
+    cap_start(TAP_CDB, 1, 0);
+    wait_clocks(40);
+    cap_start(TAP_LLR, 1, 0);
+    cap_wait_done(4000);
+    adc_on = 1'b0;
+    wait_clocks(4);
+    check(cap_done_events == done_before + 1, $sformatf(
+          "%0d completion events for four starts", cap_done_events - done_before));
+    cap_read_out();
+    // START on a held capture clears DONE and captures again
+    cap_immediate(TAP_CPR, 0, 10);
+  endtask
+
+  task automatic final_checks();
+    // every model word of every tap went through the capture inputs
+    drain();
+    for (int tap = 0; tap <= TAP_ADC; tap++) begin
+      if (!chain_checks_on && tap != TAP_ING && tap != TAP_ADC) continue;
+      check(mon_pending(mon, tap) == 0, $sformatf(
+            "tap %0d: %0d model words never reached the capture input", tap, mon_pending(mon, tap)));
+    end
+    if (chain_checks_on)
+      for (int which = 0; which <= Q_TR; which++)
+        check(top_model_pending(model, which) == 0, $sformatf(
+              "model queue %0d holds %0d entries after the drain", which, top_model_pending(model, which)));
+    check(pmon_ctrl_pulses.size() == ctrl_write_clocks.size(), $sformatf(
+          "%0d PMON_CTRL restarts for %0d writes", pmon_ctrl_pulses.size(), ctrl_write_clocks.size()));
+    foreach (ctrl_write_clocks[i])
+      if (i < pmon_ctrl_pulses.size())
+        check(pmon_ctrl_pulses[i] == ctrl_write_clocks[i], $sformatf(
+              "PMON_CTRL restart in clock %0d, written in %0d", pmon_ctrl_pulses[i],
+              ctrl_write_clocks[i]));
+    $display("result %s: %0d windows, %0d pair reads, %0d reads on the load clock, %0d captures",
+             name, pmon_windows, pair_reads, race_hits, cap_starts.size());
+  endtask
+
+  initial begin
+    if (!$value$plusargs("NAME=%s", name)) name = "mon";
+    bench = name;
+    if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "pmon";
+    if (!$value$plusargs("CASE=%s", case_base)) case_base = {"build/cases/mon/", name};
+    if (adc_open(case_base) != 0) $fatal(1, "tb_mon: cannot read the case %s", case_base);
+    if (adc_cfg_int("lanes", 0) != LANES)
+      $fatal(1, "tb_mon: case %s is for LANES = %0d, built with %0d", case_base,
+             adc_cfg_int("lanes", 0), LANES);
+    watchdog_limit = 64'(adc_cfg_int("words", 0)) * 4 + 2000000;
+    model = top_model_new(LANES);
+    mon = mon_new(LANES, model);
+    pair_reads = 0;
+    race_hits = 0;
+    host_scan_est = 0;
+    chain_checks_on = 1'b1;
+    pmon_from_design = 1'b0;
+    // the sequencer and scan monitors follow the design from reset
+    tb_acq_pkg::compare_on = scenario == "snr_low";
+    model_on = 1'b1;
+    scoreboard_on = 1'b1;
+    reset_block(6);
+    reset_models();
+    wait_clocks(3);
+
+    case (scenario)
+      "pmon": run_pmon();
+      "pmon_race": run_pmon_race();
+      "snr_low": run_snr_low();
+      "cap_taps": run_cap_taps();
+      "cap_trigger": run_cap_trigger();
+      "cap_reset": run_cap_reset();
+      "cap_restart": run_cap_restart();
+      default: $fatal(1, "tb_mon: no scenario %s", scenario);
+    endcase
+    final_checks();
+    errors += tb_acq_pkg::errors;
+    checks += tb_acq_pkg::checks;
+    if (errors != 0 || checks == 0) $fatal(1, "%s: %0d errors", name, errors);
+    $display("PASS %s checks=%0d", name, checks);
+    $finish;
+  end
+
+  bind ldb_top tb_top_mon #(
+      .LANES(LANES)
+  ) u_mon (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ing_x_out     (ing_x_out),
+      .ing_y_out     (ing_y_out),
+      .ing_valid_out (ing_valid_out),
+      .ing_token_out (ing_token_out),
+      .cdb_x_out     (cdb_x_out),
+      .cdb_y_out     (cdb_y_out),
+      .cdb_valid_out (cdb_valid_out),
+      .cdb_token_out (cdb_token_out),
+      .dbp_x_out     (dbp_x_out),
+      .dbp_y_out     (dbp_y_out),
+      .dbp_valid_out (dbp_valid_out),
+      .dbp_token_out (dbp_token_out),
+      .mimo_x_out    (mimo_x_out),
+      .mimo_y_out    (mimo_y_out),
+      .mimo_valid_out(mimo_valid_out),
+      .mimo_token_out(mimo_token_out),
+      .foe_x_out     (foe_x_out),
+      .foe_y_out     (foe_y_out),
+      .foe_valid_out (foe_valid_out),
+      .foe_token_out (foe_token_out),
+      .cpr_x_out     (cpr_x_out),
+      .cpr_y_out     (cpr_y_out),
+      .cpr_valid_out (cpr_valid_out),
+      .cpr_token_out (cpr_token_out),
+      .tr_phase      (tr_phase),
+      .tr_valid      (tr_valid)
+  );
+
+endmodule

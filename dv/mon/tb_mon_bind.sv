@@ -1,0 +1,51 @@
+bind ldb_pmon tb_pmon_mon #(
+    .SYMS($bits(pmon_x_in) / 24)
+) u_pmon_mon (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .commit_now                (commit_now),
+    .sh_format                 (sh_format),
+    .cfg_pmon_ctrl_log2_symbols(cfg_pmon_ctrl_log2_symbols),
+    .pmon_ctrl_wr              (pmon_ctrl_wr),
+    .cfg_pmon_snr_min          (cfg_pmon_snr_min),
+    .pmon_x_in                 (pmon_x_in),
+    .pmon_y_in                 (pmon_y_in),
+    .pmon_valid_in             (pmon_valid_in),
+    .pmon_token_in             (pmon_token_in),
+    .st_pmon_sig_x             (st_pmon_sig_x),
+    .st_pmon_err_x             (st_pmon_err_x),
+    .st_pmon_sig_y             (st_pmon_sig_y),
+    .st_pmon_err_y             (st_pmon_err_y),
+    .pmon_snr_low              (pmon_snr_low)
+);
+
+bind ldb_capture tb_cap_mon #(
+    .LANES($bits(cap_adc_xi) / 8)
+) u_cap_mon (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .cap_start        (cap_start),
+    .cfg_cap_ctrl_tap (cfg_cap_ctrl_tap),
+    .cfg_cap_ctrl_pol (cfg_cap_ctrl_pol),
+    .cfg_cap_ctrl_trig(cfg_cap_ctrl_trig),
+    .cfg_cap_addr_word(cfg_cap_addr_word),
+    .cfg_cap_addr_lane(cfg_cap_addr_lane),
+    .st_los           (st_los),
+    .ev_lock_lost     (ev_lock_lost),
+    .inc_cma_restart  (inc_cma_restart),
+    .inc_slip_x       (inc_slip_x),
+    .inc_slip_y       (inc_slip_y),
+    .cap_adc_valid    (cap_adc_valid),
+    .cap_ing_valid    (cap_ing_valid),
+    .cap_cdb_valid    (cap_cdb_valid),
+    .cap_sec_valid    (cap_sec_valid),
+    .cap_mimo_valid   (cap_mimo_valid),
+    .cap_foe_valid    (cap_foe_valid),
+    .cap_cpr_valid    (cap_cpr_valid),
+    .cap_llr_valid    (cap_llr_valid),
+    .st_cap_busy      (st_cap_busy),
+    .st_cap_done      (st_cap_done),
+    .st_cap_data      (st_cap_data),
+    .st_cap_ready     (st_cap_ready),
+    .ev_cap_done      (ev_cap_done)
+);
