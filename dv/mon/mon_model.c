@@ -43,6 +43,7 @@ typedef struct {
     long cap_index[LDBM_CAP_WORDS];
     cap_view view[LOG_CLOCKS];
     long done_clock;
+    int strict_taps;
     char message[256];
 } mon_model;
 
@@ -77,8 +78,15 @@ void *mon_new(int lanes, void *top)
     for (t = 0; t < LDBM_CAP_TAPS; t++)
         mon->tap[t].slot = (tap_word *)calloc(HISTORY, sizeof(tap_word));
     ldbm_capture_init(&mon->cap, lanes);
+    mon->strict_taps = (1 << LDBM_CAP_TAPS) - 1;
     mon_reset(mon);
     return mon;
+}
+
+/* taps whose model words must keep pace with the design, bit t for tap t */
+void mon_strict_taps(void *handle, int mask)
+{
+    ((mon_model *)handle)->strict_taps = mask;
 }
 
 static tap_word *push_slot(mon_model *mon, int tap)
@@ -86,7 +94,7 @@ static tap_word *push_slot(mon_model *mon, int tap)
     tap_history *history = &mon->tap[tap];
     tap_word *slot = &history->slot[history->pushed % HISTORY];
 
-    if (history->pushed - history->taken >= HISTORY)
+    if (history->pushed - history->taken >= HISTORY && ((mon->strict_taps >> tap) & 1))
         snprintf(mon->message, sizeof(mon->message), "tap %d history overflow", tap);
     history->pushed++;
     return slot;

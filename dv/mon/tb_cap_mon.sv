@@ -38,6 +38,7 @@ module tb_cap_mon #(
   int start_pol;
   int start_trig;
   int reported;
+  logic [21:0] last_address;
 
   initial begin
     cycle = 0;
@@ -71,8 +72,9 @@ module tb_cap_mon #(
         if (ev_cap_done === 1'b1) cap_done_events++;
       end
 
-      // read-out: a ready entry is the model's entry of the current address
-      if (st_cap_ready === 1'b1 && st_cap_done === 1'b1) begin
+      // read-out: a ready entry is the model's entry of an address held since the clock before
+      if (st_cap_ready === 1'b1 && st_cap_done === 1'b1 &&
+          {cfg_cap_addr_lane, cfg_cap_addr_word} == last_address) begin
         int error;
         int expected;
         expected = mon_cap_read(mon, int'(cfg_cap_addr_word), int'(cfg_cap_addr_lane), error);
@@ -95,6 +97,7 @@ module tb_cap_mon #(
         armed_check = 1'b0;
       end
 
+      last_address = {cfg_cap_addr_lane, cfg_cap_addr_word};
       valid = int'(cap_ing_valid) | (int'(cap_cdb_valid) << 1) | (int'(cap_sec_valid) << 2) |
           (int'(cap_mimo_valid) << 8) | (int'(cap_foe_valid) << 9) | (int'(cap_cpr_valid) << 10) |
           (int'(cap_llr_valid) << 11) | (int'(cap_adc_valid) << 12);

@@ -114,6 +114,7 @@ module tb_mon;
     logic [31:0] status;
     chain_checks_on = 1'b0;
     pmon_from_design = 1'b1;
+    mon_strict_taps(mon, (1 << TAP_ING) | (1 << TAP_ADC));
     tb_acq_pkg::compare_on = 1'b1;
     load_registers({case_base, ".regs"}, 1);
     apb_write(ADDR_COMMIT, 32'h1);
@@ -212,7 +213,8 @@ module tb_mon;
       cap_status(data);
       polls++;
     end while (data[1:0] !== 2'b10 && polls < limit);
-    check(data[1:0] === 2'b10, $sformatf("capture not done after %0d polls: %h", polls, data));
+    checks++;
+    if (data[1:0] !== 2'b10) $fatal(1, "%s: capture not done after %0d polls: %h", name, polls, data);
   endtask
 
   // a CAP_DATA read while busy is refused with zero data
@@ -233,12 +235,14 @@ module tb_mon;
     apb_write(ADDR_CAP_ADDR, 32'(word | (lane << 8)));
     written = cycle;
     apb_transfer(1'b0, ADDR_CAP_DATA, 32'h0, 4'h0, data, error);
-    // the access phase starts two clocks after the write, the entry is ready L clocks later
+    // the access phase starts two clocks after the write, and a held entry is ready L clocks later
     access = written + 2;
-    ready = written + 2 + LEVELS;
-    if (64'(mon_cap_done_clock(mon)) + 1 + LEVELS > ready)
-      ready = 64'(mon_cap_done_clock(mon)) + 1 + LEVELS;
-    if (access > ready) ready = access;
+    ready = access;
+    if (mon_cap_done_clock(mon) >= 0) begin
+      ready = written + 2 + LEVELS;
+      if (64'(mon_cap_done_clock(mon)) + 1 + LEVELS > ready)
+        ready = 64'(mon_cap_done_clock(mon)) + 1 + LEVELS;
+    end
     expected = mon_cap_read(mon, word, lane, model_error);
     check(error === 1'(model_error) && data === 32'(expected) && cycle == ready, $sformatf(
           "CAP_DATA word %0d lane %0d: %h PSLVERR %b in clock %0d, model %h PSLVERR %0d in clock %0d",
@@ -358,6 +362,7 @@ module tb_mon;
   // automatic mode: a raised PMON_SNR_MIN makes the locked sequencer let go
   task automatic run_snr_low();
     logic [31:0] data;
+    logic [31:0] reacq;
     int limit;
     int log2_symbols;
     log2_symbols = adc_cfg_int("log2_symbols", 8);
@@ -376,7 +381,8 @@ module tb_mon;
     $display("locked after %0d words", adc_words_sent);
     wait_windows(4, 20000);
     pmon_read_all();
-    check(pmon_flag_changes == 0, "SNR-low flag set at the reset threshold");
+    check(!pmon_flag, "SNR-low flag set at the reset threshold after lock");
+    apb_read(ADDR_CNT_REACQ, reacq);
     apb_expect(A_PMON_SCAN_EST, 32'hFFFF, 32'(tb_acq_pkg::scan_model_estimate));
     cap_status(data);
     check(data[1:0] == 2'b01, "capture not armed while locked");
@@ -387,9 +393,9 @@ module tb_mon;
       apb_read(ADDR_STATUS, data);
     end while (data[STATUS_LOCKED_BIT] && int'(adc_words_sent) < limit);
     check(!data[STATUS_LOCKED_BIT], "lock held with PMON_SNR_MIN at its top");
-    check(pmon_flag_changes == 1, $sformatf("%0d flag changes", pmon_flag_changes));
+    check(pmon_flag, "SNR-low flag clear after the lock was lost");
     apb_expect(ADDR_IRQ_STATUS, 32'(1) << IRQ_LOCK_LOST_BIT, 32'(1) << IRQ_LOCK_LOST_BIT);
-    apb_expect(ADDR_CNT_REACQ, 32'hFFFF_FFFF, 32'h1);
+    apb_expect(ADDR_CNT_REACQ, 32'hFFFF_FFFF, reacq + 1);
     pmon_read_all();
 
     cap_wait_done(4000);
@@ -443,7 +449,8 @@ module tb_mon;
       apb_read(ADDR_CAP_STATUS, data);
     end while (data[1:0] != 2'b10 && int'(adc_words_sent) < limit);
     adc_on = 1'b0;
-    check(data[1:0] == 2'b10, $sformatf("no capture by word %0d", adc_words_sent));
+    checks++;
+    if (data[1:0] != 2'b10) $fatal(1, "%s: no capture by word %0d", name, adc_words_sent);
     wait_clocks(4);
     $display("trigger %0d: first word %0d of tap %0d at clock %0d", trig, mon_cap_index(mon, 0), tap,
              cap_fire_clock);

@@ -29,6 +29,10 @@ package tb_mon_pkg;
     input bit [ADC_BUS_MAX-1:0] yq
   );
   import "DPI-C" function string mon_message(input chandle handle);
+  import "DPI-C" function void mon_strict_taps(
+    input chandle handle,
+    input int mask
+  );
   import "DPI-C" function int mon_pending(
     input chandle handle,
     input int tap
@@ -99,6 +103,7 @@ package tb_mon_pkg;
   longint pmon_window_end;
   longint pmon_windows;
   longint pmon_flag_changes;
+  bit pmon_flag;
   longint pmon_ctrl_pulses[$];
 
   // fields of the next START write, set by the testbench before the write
@@ -115,6 +120,7 @@ package tb_mon_pkg;
     pmon_window_end = -1;
     pmon_windows = 0;
     pmon_flag_changes = 0;
+    pmon_flag = 0;
     pmon_ctrl_pulses.delete();
     cap_starts.delete();
     cap_done_events = 0;

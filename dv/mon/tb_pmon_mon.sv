@@ -61,6 +61,7 @@ module tb_pmon_mon #(
       flag_due.delete();
       shown = '{default: 0};
       flag = 1'b0;
+      pmon_flag = 1'b0;
     end else begin
       bit [31:0] seen[4];
       seen = '{st_pmon_sig_x, st_pmon_err_x, st_pmon_sig_y, st_pmon_err_y};
@@ -118,6 +119,7 @@ module tb_pmon_mon #(
         void'(flag_due.pop_front());
         if (flag != flag_next[0]) pmon_flag_changes++;
         flag = flag_next.pop_front();
+        pmon_flag = flag;
       end
     end
   end
