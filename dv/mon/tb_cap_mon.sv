@@ -59,6 +59,7 @@ module tb_cap_mon #(
       int valid;
       int events;
       int row;
+      cap_mon_clocks++;
 
       // busy, done and the event against the model's view of this clock
       view = mon_cap_view(mon, int'(cycle));

@@ -539,6 +539,8 @@ module tb_mon;
   task automatic final_checks();
     // every model word of every tap went through the capture inputs
     drain();
+    check(pmon_mon_clocks > 0 && cap_mon_clocks > 0, $sformatf(
+          "bound checkers ran %0d and %0d clocks", pmon_mon_clocks, cap_mon_clocks));
     for (int tap = 0; tap <= TAP_ADC; tap++) begin
       if (!chain_checks_on && tap != TAP_ING && tap != TAP_ADC) continue;
       check(mon_pending(mon, tap) == 0, $sformatf(

@@ -91,6 +91,10 @@ package tb_mon_pkg;
 
   chandle mon;
 
+  // clocks seen by each bound checker, so that a bind that found no target cannot pass
+  longint pmon_mon_clocks;
+  longint cap_mon_clocks;
+
   // automatic mode: the chain model does not follow the sequencer, so the monitor takes its own input
   bit pmon_from_design;
 

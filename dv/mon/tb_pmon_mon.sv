@@ -64,6 +64,7 @@ module tb_pmon_mon #(
       pmon_flag = 1'b0;
     end else begin
       bit [31:0] seen[4];
+      pmon_mon_clocks++;
       seen = '{st_pmon_sig_x, st_pmon_err_x, st_pmon_sig_y, st_pmon_err_y};
 
       // outputs of this clock
