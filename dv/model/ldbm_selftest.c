@@ -282,6 +282,11 @@ static void test_chain(int lanes)
     static ldbm_chain chain;
     static int32_t raw[LDBM_ADC_LANES][LDBM_MAX_LANES];
     long counts[7] = {0, 0, 0, 0, 0, 0, 0};
+    long section_words[LDBM_SECTIONS] = {0, 0, 0, 0, 0, 0};
+    static ldbm_demap demap;
+    ldbm_demap_cfg demap_cfg = {0, 256};
+    int last_equal = 1;
+    int llr_equal = 1;
     int tokens = 0;
     int token_word = -1;
     int words = 400;
@@ -291,6 +296,8 @@ static void test_chain(int lanes)
     int s;
 
     ldbm_chain_init(&chain, lanes);
+    ldbm_demap_init(&demap, lanes);
+    ldbm_demap_commit_now(&demap, &demap_cfg);
     chain.direct.llr_en = 1;
     chain.direct.cpr_en = 1;
     chain.direct.foe.foe_en = 1;
@@ -318,7 +325,26 @@ static void test_chain(int lanes)
         counts[4] += chain.foe_out.count;
         counts[5] += chain.cpr_out.count;
         tokens += chain.token_left;
+        for (s = 0; s < LDBM_SECTIONS; s++)
+            section_words[s] += chain.sec_out[s].count;
+        for (k = 0; k < chain.dbp_out.count; k++)
+            last_equal &= chain.sec_out[LDBM_SECTIONS - 1].count == chain.dbp_out.count &&
+                          !memcmp(&chain.sec_out[LDBM_SECTIONS - 1].word[k], &chain.dbp_out.word[k], sizeof(ldbm_word));
+        for (k = 0; k < chain.cpr_out.count; k++) {
+            int8_t llr[LDBM_MAX_LLRS];
+            int format;
+
+            ldbm_demap_step(&demap, &demap_cfg, chain.cpr_out.word[k].x, chain.cpr_out.word[k].y,
+                            chain.cpr_out.word[k].token, llr, &format);
+            llr_equal &= format == chain.llr_format[k] && !memcmp(llr, chain.llr_word[k], sizeof(llr));
+        }
+        demap_cfg.format = chain.shadow.format;
+        demap_cfg.scale = chain.shadow.llr_scale;
     }
+    for (s = 0; s < LDBM_SECTIONS; s++)
+        expect(section_words[s] == counts[1] - 2 * (s + 1), "each section delays by two words");
+    expect(last_equal, "the last section word is the chain output");
+    expect(llr_equal, "kept LLRs equal a second demapper on the CPR words");
     expect(token_word == 102 && tokens == 1, "one token leaves the packer for one commit");
     expect(counts[0] == words - 1, "ingress delay of one word");
     expect(counts[1] == words - 2, "bulk cd leaves both words of a block after its odd word");
