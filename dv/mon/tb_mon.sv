@@ -22,6 +22,7 @@ module tb_mon;
   bit [31:0] pair_hold[2];
   longint ctrl_write_clocks[$];
   longint last_addr_write;
+  longint start_write_clocks[$];
   int race_hits;
   int pair_reads;
 
@@ -53,6 +54,7 @@ module tb_mon;
     tb_mon_pkg::clear();
     pair_hold = '{0, 0};
     ctrl_write_clocks.delete();
+    start_write_clocks.delete();
     last_addr_write = -1;
   endtask
 
@@ -151,7 +153,7 @@ module tb_mon;
     check(sig === expected_sig && err === expected_err, $sformatf(
           "%s pair read in clock %0d: %0d %0d, model %0d %0d", pol ? "Y" : "X", a, sig, err,
           expected_sig, expected_err));
-    // a read in the clock before a load sees the old pair
+    // the load of clock a is known by now, two clocks after the signal read
     race = 1'b0;
     foreach (pmon_loads[i]) if (pmon_loads[i].clock == a + 1) race = 1'b1;
     pair_reads++;
@@ -193,6 +195,7 @@ module tb_mon;
     cap_next_pol = pol;
     cap_next_trig = trig;
     apb_write(ADDR_CAP_CTRL, 32'(1 | (tap << 1) | (pol << 5) | (trig << 8)));
+    start_write_clocks.push_back(cycle);
   endtask
 
   task automatic cap_status(output logic [31:0] data);
@@ -557,6 +560,12 @@ module tb_mon;
         check(pmon_ctrl_pulses[i] == ctrl_write_clocks[i], $sformatf(
               "PMON_CTRL restart in clock %0d, written in %0d", pmon_ctrl_pulses[i],
               ctrl_write_clocks[i]));
+    check(cap_starts.size() == start_write_clocks.size(), $sformatf(
+          "%0d capture starts for %0d START writes", cap_starts.size(), start_write_clocks.size()));
+    foreach (start_write_clocks[i])
+      if (i < cap_starts.size())
+        check(cap_starts[i] == start_write_clocks[i], $sformatf(
+              "capture start in clock %0d, written in %0d", cap_starts[i], start_write_clocks[i]));
     $display("result %s: %0d windows, %0d pair reads, %0d reads on the load clock, %0d captures",
              name, pmon_windows, pair_reads, race_hits, cap_starts.size());
   endtask
