@@ -162,12 +162,13 @@ At every window end the monitor evaluates
    snr_low = (PMON_SIG_X*256 < PMON_ERR_X*RATIO) or (PMON_SIG_Y*256 < PMON_ERR_Y*RATIO)
 
 on the new register values, exactly (40 and 48 bits), with RATIO the value
-that PMON_SNR_MIN holds in the first clock in which the new sums can be
-read. RATIO is the SNR threshold with 8 fraction bits, so the reset value
-1024 is an SNR of 4 (6.0 dB). The flag ``pmon_snr_low`` changes three clocks
-after the sums load, at the end of clock 8 + log2(LANES/2), and holds until
-the next window end. It is low after reset until the first window ends. A
-restart of the window does not change it.
+that PMON_SNR_MIN holds in the clock at whose end the sums load (clock 5 +
+log2(LANES/2) above). A write of PMON_SNR_MIN in that clock takes effect at
+the next window end. RATIO is the SNR threshold with 8 fraction bits, so the
+reset value 1024 is an SNR of 4 (6.0 dB). The flag ``pmon_snr_low`` changes
+three clocks after the sums load, at the end of clock 8 + log2(LANES/2), and
+holds until the next window end. It is low after reset until the first
+window ends. A restart of the window does not change it.
 
 The sequencer takes the flag as the low-SNR cause of lock loss and as a
 restart of its DD dwell (sequencer page). A window that ends during CMA or
@@ -271,10 +272,45 @@ Pipeline
    * - 4 + log2(SYMS)
      - Window accumulation.
    * - 5 + log2(SYMS)
-     - Scaling and load of the registers.
+     - Scaling and load of the registers, and RATIO taken.
    * - 6 + log2(SYMS)
-     - Products of the error sums with RATIO, in 16-bit halves.
+     - Products of the error sums with the RATIO taken in the clock before,
+       in 16-bit halves.
    * - 7 + log2(SYMS)
      - Sum of the halves.
    * - 8 + log2(SYMS)
      - Compare and load of the flag.
+
+Tests
+-----
+
+The testbench in ``dv/pmon`` drives the monitor and the register group
+``ldb_regs_monitor`` together. Its reference model is written from this page
+and shares no code with the RTL: it takes the decision as the nearest level
+by search, keeps the window sums as 64-bit integers and counts symbols rather
+than words. In every clock it compares the four sums and the flag, and every
+read of the group, against the model. The bound checker
+``dv/checkers/ldb_pmon_chk.sv`` is bound in the unit and the top-level
+testbenches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Contents
+   * - ``pmon``, ``pmon_seed9`` (LANES = 16), ``pmon_l64``
+     - Windows of every length from one word to 2^10 symbols under random
+       gaps, windows across long gaps, PMON_CTRL writes in the clock of a
+       word, commits of each format by the token and by ``commit_now``,
+       symbols at full scale, reads in the clock before and the clock after
+       each load, RATIO written in the clock of a load and the clock after,
+       the flag on both sides of the threshold and exactly at it,
+       a reset in the middle of a window and a LOG2_SYMBOLS above the range.
+   * - ``pmon_max``
+     - One window of 2^24 symbols, each with the largest error, which must
+       give the largest PMON_ERR of `Sums`_.
+
+The checker asserts that the window length is in range, that a window ends
+after exactly its count of words, that the four sums change only after a
+window end, that the flag changes only at its compare, and that no sum leaves
+the range of `Sums`_.
