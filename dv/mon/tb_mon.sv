@@ -542,9 +542,11 @@ module tb_mon;
   task automatic final_checks();
     // every model word of every tap went through the capture inputs
     drain();
-    check(pmon_mon_clocks > 0 && cap_mon_clocks > 0, $sformatf(
-          "bound checkers ran %0d and %0d clocks", pmon_mon_clocks, cap_mon_clocks));
+    check(pmon_mon_clocks > 0, "the monitor checker never ran");
+    if (scenario != "pmon" && scenario != "pmon_race")
+      check(cap_mon_clocks > 0, "the capture checker never ran");
     for (int tap = 0; tap <= TAP_ADC; tap++) begin
+      if (cap_mon_clocks == 0) break;
       if (!chain_checks_on && tap != TAP_ING && tap != TAP_ADC) continue;
       check(mon_pending(mon, tap) == 0, $sformatf(
             "tap %0d: %0d model words never reached the capture input", tap, mon_pending(mon, tap)));

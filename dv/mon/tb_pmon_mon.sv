@@ -24,7 +24,6 @@ module tb_pmon_mon #(
 
   localparam int LOG2_SYMS = $clog2(SYMS);
   localparam int LOAD_AT = 5 + LOG2_SYMS;
-  localparam int RATIO_AT = 6 + LOG2_SYMS;
   localparam int FLAG_AT = 8 + LOG2_SYMS;
 
   typedef struct {
@@ -34,7 +33,6 @@ module tb_pmon_mon #(
 
   longint cycle;
   window_t in_flight[$];
-  window_t flag_wait[$];
   bit [31:0] shown[4];
   bit flag;
   bit flag_next[$];
@@ -56,7 +54,6 @@ module tb_pmon_mon #(
     cycle <= cycle + 1;
     if (!rst_n || !tb_top_pkg::scoreboard_on) begin
       in_flight.delete();
-      flag_wait.delete();
       flag_next.delete();
       flag_due.delete();
       shown = '{default: 0};
@@ -97,7 +94,7 @@ module tb_pmon_mon #(
       end
       if (commit_now) mon_pmon_commit_now(mon);
 
-      // sums load at the end of clock LOAD_AT, the ratio is that of the first clock they show
+      // sums load at the end of clock LOAD_AT, and the ratio is the one of that clock
       while (in_flight.size() != 0 && in_flight[0].end_clock + LOAD_AT == cycle) begin
         pmon_load_t load;
         window_t window;
@@ -106,11 +103,6 @@ module tb_pmon_mon #(
         load.clock = cycle + 1;
         load.sum = window.sum;
         pmon_loads.push_back(load);
-        flag_wait.push_back(window);
-      end
-      while (flag_wait.size() != 0 && flag_wait[0].end_clock + RATIO_AT == cycle) begin
-        window_t window;
-        window = flag_wait.pop_front();
         flag_next.push_back(mon_pmon_snr_low(int'(window.sum[0]), int'(window.sum[1]),
                                              int'(window.sum[2]), int'(window.sum[3]),
                                              int'(cfg_pmon_snr_min)) != 0);
