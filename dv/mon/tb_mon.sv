@@ -568,8 +568,8 @@ module tb_mon;
       if (i < cap_starts.size())
         check(cap_starts[i] == start_write_clocks[i], $sformatf(
               "capture start in clock %0d, written in %0d", cap_starts[i], start_write_clocks[i]));
-    $display("result %s: %0d windows, %0d pair reads, %0d reads on the load clock, %0d captures",
-             name, pmon_windows, pair_reads, race_hits, cap_starts.size());
+    $display("result %s: %0d windows, %0d SNR-low changes, %0d pair reads, %0d reads on the load clock, %0d captures",
+             name, pmon_windows, pmon_flag_changes, pair_reads, race_hits, cap_starts.size());
   endtask
 
   initial begin
