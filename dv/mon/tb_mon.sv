@@ -498,6 +498,7 @@ module tb_mon;
     apb_expect(ADDR_IRQ_STATUS, 32'(1) << IRQ_CAP_DONE_BIT, 32'h0);
     apb_expect(ADDR_CAP_CTRL, 32'hFFFF_FFFF, 32'h0);
     apb_expect(ADDR_CAP_ADDR, 32'hFFFF_FFFF, 32'h0);
+    pmon_read_all();
     apb_write(ADDR_CAP_ADDR, 32'h0000_0305);
     apb_read(ADDR_CAP_DATA, data);
     check(data === 32'h0, $sformatf("CAP_DATA %h after a reset cut the capture", data));
