@@ -1314,7 +1314,7 @@ static void test_capture(void)
             break;
     }
     expect(rows[0] == 102 && rows[63] == 102 + 63 * 3, "first word in s+2, gaps skipped");
-    expect(cap.done && !cap.busy && clock == rows[63] + 3 && cap.ev_done, "done and the event in c+4");
+    expect(cap.done && !cap.busy && clock == rows[63] + 3 && cap.ev_done, "the completion pulse in c+3, done seen from c+4");
     (void)ldbm_capture_read(&cap, 0, 0, &error);
     expect(!error, "read-out after done");
 

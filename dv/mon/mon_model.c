@@ -302,7 +302,7 @@ int mon_cap_clock(void *handle, int clock, int start, int tap, int pol, int trig
     view->clock = clock + 1;
     view->busy = cap->busy;
     view->done = cap->done;
-    view->ev_done = cap->ev_done;
+    view->ev_done = 0;
     if (cap->done && mon->done_clock < 0)
         mon->done_clock = clock + 1;
     if (!cap->done)
@@ -310,7 +310,7 @@ int mon_cap_clock(void *handle, int clock, int start, int tap, int pol, int trig
     return row;
 }
 
-/* busy, done and the completion event that the design must show in a clock, known from the clock before */
+/* busy and done that the design must show in a clock, known from the clock before */
 int mon_cap_view(void *handle, int clock)
 {
     mon_model *mon = (mon_model *)handle;
@@ -318,7 +318,13 @@ int mon_cap_view(void *handle, int clock)
 
     if (view->clock != clock)
         return -1;
-    return view->busy | (view->done << 1) | (view->ev_done << 2);
+    return view->busy | (view->done << 1);
+}
+
+/* the completion pulse of the clock given to the last mon_cap_clock, which sets IRQ_STATUS.CAP_DONE at its end */
+int mon_cap_event(void *handle)
+{
+    return ((mon_model *)handle)->cap.ev_done;
 }
 
 /* the first clock of the held capture, -1 while none is held */

@@ -61,16 +61,13 @@ module tb_cap_mon #(
       int row;
       cap_mon_clocks++;
 
-      // busy, done and the event against the model's view of this clock
+      // busy and done against the model's view of this clock
       view = mon_cap_view(mon, int'(cycle));
       if (view >= 0) begin
         checks++;
-        if ($isunknown({st_cap_busy, st_cap_done, ev_cap_done}) ||
-            {ev_cap_done, st_cap_done, st_cap_busy} != 3'(view))
-          mismatch($sformatf(
-                   "capture in clock %0d: busy %b done %b event %b, model %0d %0d %0d", cycle,
-                   st_cap_busy, st_cap_done, ev_cap_done, view & 1, (view >> 1) & 1, (view >> 2) & 1));
-        if (ev_cap_done === 1'b1) cap_done_events++;
+        if ($isunknown({st_cap_busy, st_cap_done}) || {st_cap_done, st_cap_busy} != 2'(view))
+          mismatch($sformatf("capture in clock %0d: busy %b done %b, model %0d %0d", cycle,
+                             st_cap_busy, st_cap_done, view & 1, (view >> 1) & 1));
       end
 
       // read-out: a ready entry is the model's entry of an address held since the clock before
@@ -114,6 +111,12 @@ module tb_cap_mon #(
       end
       row = mon_cap_clock(mon, int'(cycle), int'(cap_start === 1'b1), start_tap, start_pol,
                           start_trig, events, valid);
+      // the completion pulse comes in the clock at whose end DONE is set
+      checks++;
+      if (ev_cap_done !== 1'(mon_cap_event(mon)))
+        mismatch($sformatf("capture completion pulse %b in clock %0d, model %0d", ev_cap_done, cycle,
+                           mon_cap_event(mon)));
+      if (ev_cap_done === 1'b1) cap_done_events++;
       if (row == 0) cap_fire_clock = cycle;
       if (row >= 0) cap_rows_taken++;
       if (mon_message(mon) != "") begin

@@ -252,10 +252,10 @@ module tb_mon;
           word, lane, data, error, cycle, expected, model_error, ready));
   endtask
 
-  // every entry of every row, and one lane past the word
+  // every entry of every row and one lane past the word, so that each read changes the address
   task automatic cap_read_out();
     for (int word = 0; word < 64; word++)
-      for (int lane = 0; lane <= LANES; lane++) cap_read_entry(word, lane);
+      for (int lane = LANES; lane >= 0; lane--) cap_read_entry(word, lane);
   endtask
 
   // one capture at once, read out with the input off
@@ -540,6 +540,17 @@ module tb_mon;
     cap_immediate(TAP_CPR, 0, 10);
   endtask
 
+  // a CAP_ADDR write of the value it holds still starts a new read-out
+  task automatic run_cap_addr();
+    setup_manual();
+    run_words(300, 20);
+    cap_immediate(TAP_FOE, 1, 20);
+    for (int k = 0; k < 8; k++) begin
+      cap_read_entry(k, k + 1);
+      cap_read_entry(k, k + 1);
+    end
+  endtask
+
   task automatic final_checks();
     // every model word of every tap went through the capture inputs
     drain();
@@ -606,6 +617,7 @@ module tb_mon;
       "cap_trigger": run_cap_trigger();
       "cap_reset": run_cap_reset();
       "cap_restart": run_cap_restart();
+      "cap_addr": run_cap_addr();
       default: $fatal(1, "tb_mon: no scenario %s", scenario);
     endcase
     final_checks();

@@ -72,6 +72,7 @@ package tb_mon_pkg;
     input chandle handle,
     input int clock
   );
+  import "DPI-C" function int mon_cap_event(input chandle handle);
   import "DPI-C" function int mon_cap_done_clock(input chandle handle);
   import "DPI-C" function int mon_cap_read(
     input chandle handle,
