@@ -440,10 +440,6 @@ module tb_mon;
     tap = adc_cfg_int("tap", TAP_CDB);
     limit = adc_cfg_int("words", 0) - 200;
     setup_manual();
-    if (adc_cfg_int("ctrl_late", -1) >= 0) begin
-      run_words(adc_cfg_int("late_at", 1000), 10);
-      apb_write(ADDR_CTRL, 32'(adc_cfg_int("ctrl_late", 0)));
-    end
     cap_start(tap, adc_cfg_int("pol", 0), trig);
     adc_gap_percent = 10;
     adc_on = 1'b1;
@@ -491,6 +487,7 @@ module tb_mon;
     @(negedge clk);
     reset_models();
     adc_restart();
+    model_on = 1'b1;
     rst_n = 1'b1;
     wait_clocks(4);
     apb_expect(ADDR_CAP_STATUS, 32'h3, 32'h0);
