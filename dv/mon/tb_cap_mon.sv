@@ -1,32 +1,32 @@
 module tb_cap_mon #(
     parameter int LANES = 16
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  cap_start,
-    input logic [           3:0] cfg_cap_ctrl_tap,
-    input logic                  cfg_cap_ctrl_pol,
-    input logic [           3:0] cfg_cap_ctrl_trig,
-    input logic [           5:0] cfg_cap_addr_word,
-    input logic [          15:0] cfg_cap_addr_lane,
-    input logic                  st_los,
-    input logic                  ev_lock_lost,
-    input logic                  inc_cma_restart,
-    input logic [           8:0] inc_slip_x,
-    input logic [           8:0] inc_slip_y,
-    input logic                  cap_adc_valid,
-    input logic                  cap_ing_valid,
-    input logic                  cap_cdb_valid,
-    input logic [           5:0] cap_sec_valid,
-    input logic                  cap_mimo_valid,
-    input logic                  cap_foe_valid,
-    input logic                  cap_cpr_valid,
-    input logic                  cap_llr_valid,
-    input logic                  st_cap_busy,
-    input logic                  st_cap_done,
-    input logic [          23:0] st_cap_data,
-    input logic                  st_cap_ready,
-    input logic                  ev_cap_done
+    input logic        clk,
+    input logic        rst_n,
+    input logic        cap_start,
+    input logic [ 3:0] cfg_cap_ctrl_tap,
+    input logic        cfg_cap_ctrl_pol,
+    input logic [ 3:0] cfg_cap_ctrl_trig,
+    input logic [ 5:0] cfg_cap_addr_word,
+    input logic [15:0] cfg_cap_addr_lane,
+    input logic        st_los,
+    input logic        ev_lock_lost,
+    input logic        inc_cma_restart,
+    input logic [ 8:0] inc_slip_x,
+    input logic [ 8:0] inc_slip_y,
+    input logic        cap_adc_valid,
+    input logic        cap_ing_valid,
+    input logic        cap_cdb_valid,
+    input logic [ 5:0] cap_sec_valid,
+    input logic        cap_mimo_valid,
+    input logic        cap_foe_valid,
+    input logic        cap_cpr_valid,
+    input logic        cap_llr_valid,
+    input logic        st_cap_busy,
+    input logic        st_cap_done,
+    input logic [23:0] st_cap_data,
+    input logic        st_cap_ready,
+    input logic        ev_cap_done
 );
 
   import ldb_tb_pkg::*;
@@ -66,8 +66,14 @@ module tb_cap_mon #(
       if (view >= 0) begin
         checks++;
         if ($isunknown({st_cap_busy, st_cap_done}) || {st_cap_done, st_cap_busy} != 2'(view))
-          mismatch($sformatf("capture in clock %0d: busy %b done %b, model %0d %0d", cycle,
-                             st_cap_busy, st_cap_done, view & 1, (view >> 1) & 1));
+          mismatch($sformatf(
+                   "capture in clock %0d: busy %b done %b, model %0d %0d",
+                   cycle,
+                   st_cap_busy,
+                   st_cap_done,
+                   view & 1,
+                   (view >> 1) & 1
+                   ));
       end
 
       // read-out: a ready entry is the model's entry of an address held since the clock before
@@ -78,9 +84,14 @@ module tb_cap_mon #(
         expected = mon_cap_read(mon, int'(cfg_cap_addr_word), int'(cfg_cap_addr_lane), error);
         checks++;
         if ($isunknown(st_cap_data) || st_cap_data !== 24'(expected))
-          mismatch($sformatf("capture read-out in clock %0d, word %0d lane %0d: %h, model %h",
-                             cycle, cfg_cap_addr_word, cfg_cap_addr_lane, st_cap_data,
-                             24'(expected)));
+          mismatch($sformatf(
+                   "capture read-out in clock %0d, word %0d lane %0d: %h, model %h",
+                   cycle,
+                   cfg_cap_addr_word,
+                   cfg_cap_addr_lane,
+                   st_cap_data,
+                   24'(expected)
+                   ));
       end
 
       // the stored fields follow the START write
@@ -90,8 +101,13 @@ module tb_cap_mon #(
             int'(cfg_cap_ctrl_trig) != start_trig)
           mismatch($sformatf(
                    "CAP_CTRL fields %0d %0d %0d after START, written %0d %0d %0d",
-                   cfg_cap_ctrl_tap, cfg_cap_ctrl_pol, cfg_cap_ctrl_trig, start_tap, start_pol,
-                   start_trig));
+                   cfg_cap_ctrl_tap,
+                   cfg_cap_ctrl_pol,
+                   cfg_cap_ctrl_trig,
+                   start_tap,
+                   start_pol,
+                   start_trig
+                   ));
         armed_check = 1'b0;
       end
 
@@ -101,11 +117,12 @@ module tb_cap_mon #(
           (int'(cap_llr_valid) << 11) | (int'(cap_adc_valid) << 12);
       events = int'(st_los) | (int'(ev_lock_lost) << 1) | (int'(inc_cma_restart) << 2) |
           (int'(inc_slip_x != 0 || inc_slip_y != 0) << 3);
-      if ($isunknown({valid, events, cap_start})) mismatch($sformatf("capture inputs unknown in clock %0d", cycle));
+      if ($isunknown({valid, events, cap_start}))
+        mismatch($sformatf("capture inputs unknown in clock %0d", cycle));
       if (cap_start === 1'b1) begin
-        start_tap = cap_next_tap;
-        start_pol = cap_next_pol;
-        start_trig = cap_next_trig;
+        start_tap   = cap_next_tap;
+        start_pol   = cap_next_pol;
+        start_trig  = cap_next_trig;
         armed_check = 1'b1;
         cap_starts.push_back(cycle);
       end
@@ -114,8 +131,14 @@ module tb_cap_mon #(
       // the completion pulse comes in the clock at whose end DONE is set
       checks++;
       if (ev_cap_done !== 1'(mon_cap_event(mon)))
-        mismatch($sformatf("capture completion pulse %b in clock %0d, model %0d", ev_cap_done, cycle,
-                           mon_cap_event(mon)));
+        mismatch($sformatf(
+                 "capture completion pulse %b in clock %0d, model %0d",
+                 ev_cap_done,
+                 cycle,
+                 mon_cap_event(
+                     mon
+                 )
+                 ));
       if (ev_cap_done === 1'b1) cap_done_events++;
       if (row == 0) cap_fire_clock = cycle;
       if (row >= 0) cap_rows_taken++;

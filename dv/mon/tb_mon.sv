@@ -114,7 +114,7 @@ module tb_mon;
   // automatic mode from reset, the input still off
   task automatic setup_auto();
     logic [31:0] status;
-    chain_checks_on = 1'b0;
+    chain_checks_on  = 1'b0;
     pmon_from_design = 1'b1;
     mon_strict_taps(mon, (1 << TAP_ING) | (1 << TAP_ADC));
     tb_acq_pkg::compare_on = 1'b1;
@@ -151,8 +151,14 @@ module tb_mon;
     apb_read(pol ? ADDR_PMON_ERR_Y : ADDR_PMON_ERR_X, err);
     expected_err = pair_hold[pol];
     check(sig === expected_sig && err === expected_err, $sformatf(
-          "%s pair read in clock %0d: %0d %0d, model %0d %0d", pol ? "Y" : "X", a, sig, err,
-          expected_sig, expected_err));
+          "%s pair read in clock %0d: %0d %0d, model %0d %0d",
+          pol ? "Y" : "X",
+          a,
+          sig,
+          err,
+          expected_sig,
+          expected_err
+          ));
     // the load of clock a is known by now, two clocks after the signal read
     race = 1'b0;
     foreach (pmon_loads[i]) if (pmon_loads[i].clock == a + 1) race = 1'b1;
@@ -191,8 +197,8 @@ module tb_mon;
   // capture
 
   task automatic cap_start(input int tap, input int pol, input int trig);
-    cap_next_tap = tap;
-    cap_next_pol = pol;
+    cap_next_tap  = tap;
+    cap_next_pol  = pol;
     cap_next_trig = trig;
     apb_write(ADDR_CAP_CTRL, 32'(1 | (tap << 1) | (pol << 5) | (trig << 8)));
     start_write_clocks.push_back(cycle);
@@ -204,8 +210,12 @@ module tb_mon;
     view = mon_cap_view(mon, int'(cycle));
     if (view >= 0)
       check(data[1:0] === 2'(view), $sformatf(
-            "CAP_STATUS %h in clock %0d, model busy %0d done %0d", data, cycle, view & 1,
-            (view >> 1) & 1));
+            "CAP_STATUS %h in clock %0d, model busy %0d done %0d",
+            data,
+            cycle,
+            view & 1,
+            (view >> 1) & 1
+            ));
   endtask
 
   task automatic cap_wait_done(input int limit);
@@ -217,7 +227,8 @@ module tb_mon;
       polls++;
     end while (data[1:0] !== 2'b10 && polls < limit);
     checks++;
-    if (data[1:0] !== 2'b10) $fatal(1, "%s: capture not done after %0d polls: %h", name, polls, data);
+    if (data[1:0] !== 2'b10)
+      $fatal(1, "%s: capture not done after %0d polls: %h", name, polls, data);
   endtask
 
   // a CAP_DATA read while busy is refused with zero data
@@ -240,7 +251,7 @@ module tb_mon;
     apb_transfer(1'b0, ADDR_CAP_DATA, 32'h0, 4'h0, data, error);
     // the access phase starts two clocks after the write, and a held entry is ready L clocks later
     access = written + 2;
-    ready = access;
+    ready  = access;
     if (mon_cap_done_clock(mon) >= 0) begin
       ready = written + 2 + LEVELS;
       if (64'(mon_cap_done_clock(mon)) + 1 + LEVELS > ready)
@@ -249,7 +260,15 @@ module tb_mon;
     expected = mon_cap_read(mon, word, lane, model_error);
     check(error === 1'(model_error) && data === 32'(expected) && cycle == ready, $sformatf(
           "CAP_DATA word %0d lane %0d: %h PSLVERR %b in clock %0d, model %h PSLVERR %0d in clock %0d",
-          word, lane, data, error, cycle, expected, model_error, ready));
+          word,
+          lane,
+          data,
+          error,
+          cycle,
+          expected,
+          model_error,
+          ready
+          ));
   endtask
 
   // every entry of every row and one lane past the word, so that each read changes the address
@@ -271,8 +290,8 @@ module tb_mon;
     wait_clocks(4);
     check(cap_done_events == done_before + 1, $sformatf(
           "%0d completion events for one capture", cap_done_events - done_before));
-    $display("capture tap %0d pol %0d: first word %0d at clock %0d", tap, pol, mon_cap_index(mon, 0),
-             cap_fire_clock);
+    $display("capture tap %0d pol %0d: first word %0d at clock %0d", tap, pol, mon_cap_index(mon, 0
+             ), cap_fire_clock);
     cap_read_out();
   endtask
 
@@ -347,13 +366,13 @@ module tb_mon;
       longint target;
       ended = pmon_window_end;
       while (pmon_window_end == ended) @(posedge clk);
-      ended = pmon_window_end;
+      ended  = pmon_window_end;
       // an access in clock A starts right after the edge of clock A-2
-      target = ended + LOAD_AT + offsets[k % 3];
+      target = ended + LOAD_AT + offsets[k%3];
       while (cycle < target - 2) @(posedge clk);
       pol = (k / 3) % 2;
       pmon_read_pair(pol, race);
-      if (offsets[k % 3] == 0) begin
+      if (offsets[k%3] == 0) begin
         check(race, $sformatf("read aimed at clock %0d did not meet the load", target));
         race_hits += race;
       end
@@ -410,7 +429,21 @@ module tb_mon;
 
   // every tap in turn, both polarizations over the set
   task automatic run_cap_taps();
-    int taps[] = '{TAP_ADC, TAP_ING, TAP_CDB, 2, 3, 4, 5, 6, 7, TAP_MIMO, TAP_FOE, TAP_CPR, TAP_LLR};
+    int taps[] = '{
+        TAP_ADC,
+        TAP_ING,
+        TAP_CDB,
+        2,
+        3,
+        4,
+        5,
+        6,
+        7,
+        TAP_MIMO,
+        TAP_FOE,
+        TAP_CPR,
+        TAP_LLR
+    };
     int both;
     both = adc_cfg_int("both_pols", 1);
     setup_manual();
@@ -436,8 +469,8 @@ module tb_mon;
     int tap;
     int limit;
     logic [31:0] data;
-    trig = adc_cfg_int("trig", TRIG_LOS);
-    tap = adc_cfg_int("tap", TAP_CDB);
+    trig  = adc_cfg_int("trig", TRIG_LOS);
+    tap   = adc_cfg_int("tap", TAP_CDB);
     limit = adc_cfg_int("words", 0) - 200;
     setup_manual();
     cap_start(tap, adc_cfg_int("pol", 0), trig);
@@ -451,8 +484,8 @@ module tb_mon;
     checks++;
     if (data[1:0] != 2'b10) $fatal(1, "%s: no capture by word %0d", name, adc_words_sent);
     wait_clocks(4);
-    $display("trigger %0d: first word %0d of tap %0d at clock %0d", trig, mon_cap_index(mon, 0), tap,
-             cap_fire_clock);
+    $display("trigger %0d: first word %0d of tap %0d at clock %0d", trig, mon_cap_index(mon, 0),
+             tap, cap_fire_clock);
     cap_read_out();
     apb_read(ADDR_IRQ_STATUS, data);
     case (trig)
@@ -462,11 +495,12 @@ module tb_mon;
         apb_expect(ADDR_CNT_CMA_RESTART, 32'hFFFF_FFFF, 32'(top_model_count(model, 0)));
       end
       TRIG_SLIP: begin
-        check(top_model_count(model, 1) + top_model_count(model, 2) > 0, "the model counted no slip");
+        check(top_model_count(model, 1) + top_model_count(model, 2) > 0,
+              "the model counted no slip");
         apb_expect(ADDR_CNT_SLIP_X, 32'hFFFF_FFFF, 32'(top_model_count(model, 1)));
         apb_expect(ADDR_CNT_SLIP_Y, 32'hFFFF_FFFF, 32'(top_model_count(model, 2)));
       end
-      default: ;
+      default:  ;
     endcase
   endtask
 
@@ -558,27 +592,37 @@ module tb_mon;
       if (cap_mon_clocks == 0) break;
       if (!chain_checks_on && tap != TAP_ING && tap != TAP_ADC) continue;
       check(mon_pending(mon, tap) == 0, $sformatf(
-            "tap %0d: %0d model words never reached the capture input", tap, mon_pending(mon, tap)));
+            "tap %0d: %0d model words never reached the capture input", tap, mon_pending(mon, tap)
+            ));
     end
     if (chain_checks_on)
       for (int which = 0; which <= Q_TR; which++)
         check(top_model_pending(model, which) == 0, $sformatf(
-              "model queue %0d holds %0d entries after the drain", which, top_model_pending(model, which)));
+              "model queue %0d holds %0d entries after the drain",
+              which,
+              top_model_pending(
+                  model, which
+              )
+              ));
     check(pmon_ctrl_pulses.size() == ctrl_write_clocks.size(), $sformatf(
-          "%0d PMON_CTRL restarts for %0d writes", pmon_ctrl_pulses.size(), ctrl_write_clocks.size()));
+          "%0d PMON_CTRL restarts for %0d writes", pmon_ctrl_pulses.size(), ctrl_write_clocks.size()
+          ));
     foreach (ctrl_write_clocks[i])
       if (i < pmon_ctrl_pulses.size())
         check(pmon_ctrl_pulses[i] == ctrl_write_clocks[i], $sformatf(
-              "PMON_CTRL restart in clock %0d, written in %0d", pmon_ctrl_pulses[i],
-              ctrl_write_clocks[i]));
+              "PMON_CTRL restart in clock %0d, written in %0d",
+              pmon_ctrl_pulses[i],
+              ctrl_write_clocks[i]
+              ));
     check(cap_starts.size() == start_write_clocks.size(), $sformatf(
           "%0d capture starts for %0d START writes", cap_starts.size(), start_write_clocks.size()));
     foreach (start_write_clocks[i])
       if (i < cap_starts.size())
         check(cap_starts[i] == start_write_clocks[i], $sformatf(
               "capture start in clock %0d, written in %0d", cap_starts[i], start_write_clocks[i]));
-    $display("result %s: %0d windows, %0d SNR-low changes, %0d pair reads, %0d reads on the load clock, %0d captures",
-             name, pmon_windows, pmon_flag_changes, pair_reads, race_hits, cap_starts.size());
+    $display(
+        "result %s: %0d windows, %0d SNR-low changes, %0d pair reads, %0d reads on the load clock, %0d captures",
+        name, pmon_windows, pmon_flag_changes, pair_reads, race_hits, cap_starts.size());
   endtask
 
   initial begin
@@ -588,8 +632,15 @@ module tb_mon;
     if (!$value$plusargs("CASE=%s", case_base)) case_base = {"build/cases/mon/", name};
     if (adc_open(case_base) != 0) $fatal(1, "tb_mon: cannot read the case %s", case_base);
     if (adc_cfg_int("lanes", 0) != LANES)
-      $fatal(1, "tb_mon: case %s is for LANES = %0d, built with %0d", case_base,
-             adc_cfg_int("lanes", 0), LANES);
+      $fatal(
+          1,
+          "tb_mon: case %s is for LANES = %0d, built with %0d",
+          case_base,
+          adc_cfg_int(
+              "lanes", 0
+          ),
+          LANES
+      );
     watchdog_limit = 64'(adc_cfg_int("words", 0)) * 4 + 2000000;
     model = top_model_new(LANES);
     mon = mon_new(LANES, model);
