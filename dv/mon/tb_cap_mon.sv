@@ -141,6 +141,7 @@ module tb_cap_mon #(
                  ));
       if (ev_cap_done === 1'b1) cap_done_events++;
       if (row == 0) cap_fire_clock = cycle;
+      if (row == 63) cap_last_clock = cycle;
       if (row >= 0) cap_rows_taken++;
       if (mon_message(mon) != "") begin
         mismatch(mon_message(mon));

@@ -569,6 +569,10 @@ module tb_mon;
     cap_read_out();
     // START on a held capture clears DONE and captures again
     cap_immediate(TAP_CPR, 0, 10);
+    for (int offset = 3; offset <= 4; offset++) begin
+      cap_aimed_read(ADDR_CAP_STATUS, offset);
+      cap_aimed_read(ADDR_IRQ_STATUS, offset);
+    end
   endtask
 
   // a CAP_ADDR write of the value it holds still starts a new read-out
@@ -580,6 +584,29 @@ module tb_mon;
       cap_read_entry(k, k + 1);
       cap_read_entry(k, k + 1);
     end
+  endtask
+
+  // reads aimed at the clocks around completion, c+3 and c+4 after the 64th word in clock c
+  task automatic cap_aimed_read(input logic [15:0] address, input int offset);
+    logic [31:0] data;
+    longint last;
+    longint target;
+    apb_write(ADDR_IRQ_STATUS, 32'(1) << IRQ_CAP_DONE_BIT);
+    last = cap_last_clock;
+    cap_start(TAP_ING, 0, 0);
+    adc_gap_percent = 0;
+    adc_on = 1'b1;
+    while (cap_last_clock == last) @(posedge clk);
+    target = cap_last_clock + offset;
+    while (cycle < target - 2) @(posedge clk);
+    if (address == ADDR_CAP_STATUS) cap_status(data);
+    else apb_read(address, data);
+    adc_on = 1'b0;
+    check(cycle == target, $sformatf("read aimed at clock %0d came in %0d", target, cycle));
+    if (address == ADDR_IRQ_STATUS)
+      check(data[IRQ_CAP_DONE_BIT] == (offset >= 4), $sformatf(
+            "IRQ_STATUS %h %0d clocks after the 64th word", data, offset));
+    cap_wait_done(100);
   endtask
 
   task automatic final_checks();

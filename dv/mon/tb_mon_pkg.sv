@@ -119,6 +119,7 @@ package tb_mon_pkg;
   longint cap_done_events;
   longint cap_rows_taken;
   longint cap_fire_clock;
+  longint cap_last_clock;
 
   function automatic void clear();
     pmon_loads.delete();
@@ -131,6 +132,7 @@ package tb_mon_pkg;
     cap_done_events = 0;
     cap_rows_taken = 0;
     cap_fire_clock = -1;
+    cap_last_clock = -1;
   endfunction
 
   // the four registers as a read in clock a must see them
