@@ -16,7 +16,7 @@ import gen_top  # noqa: E402
 OUT = os.path.join(ROOT, "build", "cases", "mon")
 
 # keys of the monitor testbench, handed over as they are
-MON_KEYS = ("gap", "log2_symbols", "trig", "tap", "pol", "both_pols", "tap_mask")
+MON_KEYS = ("gap", "log2_symbols", "trig", "tap", "pol", "both_pols", "tap_mask", "arm_in_los")
 
 
 def main():

@@ -473,7 +473,19 @@ module tb_mon;
     tap   = adc_cfg_int("tap", TAP_CDB);
     limit = adc_cfg_int("words", 0) - 200;
     setup_manual();
+    // armed while the loss of signal is already high, so that only the next rise fires it
+    if (adc_cfg_int("arm_in_los", 0) != 0) begin
+      adc_gap_percent = 10;
+      adc_on = 1'b1;
+      do apb_read(ADDR_STATUS, data); while (!data[STATUS_LOS_BIT] && int'(adc_words_sent) < limit);
+      check(data[STATUS_LOS_BIT], "no loss of signal to arm in");
+    end
     cap_start(tap, adc_cfg_int("pol", 0), trig);
+    if (adc_cfg_int("arm_in_los", 0) != 0) begin
+      wait_clocks(200);
+      cap_status(data);
+      check(data[1:0] == 2'b01, $sformatf("CAP_STATUS %h while the loss of signal holds", data));
+    end
     adc_gap_percent = 10;
     adc_on = 1'b1;
     do begin
