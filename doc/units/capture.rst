@@ -330,7 +330,8 @@ Ports
    * - ``ev_cap_done``
      - out
      - 1
-     - Completion pulse to IRQ_STATUS.CAP_DONE.
+     - Completion pulse to IRQ_STATUS.CAP_DONE, high in clock c+3, so the
+       status bit, BUSY and DONE change together at the end of that clock.
 
 ``ldb_dbp_chain`` brings its section outputs out as ``dbp_sec_x_out``,
 ``dbp_sec_y_out`` and ``dbp_sec_valid_out`` in the same layout.
