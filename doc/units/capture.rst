@@ -411,3 +411,39 @@ the section instances, with every access over APB. The checker ``ldb_capture_chk
      - ``capture_top``
    * - Read-out latency after DONE and after CAP_ADDR, lanes out of range
      - ``capture``, ``capture_l64``, ``capture_top``
+
+The ``mon_cap_*`` tests run the whole chain on a recorded channel and compare
+every captured entry with the bit-true model of the chain (``dv/model``,
+``ldbm_capture.c``), which keeps the words of every boundary, including each
+section output and the demapper LLRs. The capture control is modelled clock
+by clock from this page, so BUSY, DONE, the completion pulse and every
+CAP_DATA read, with its wait states, are compared in the clock they occur.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Contents
+   * - ``mon_cap_taps_l16``
+     - Every tap code 0 to 12 on both polarizations and the reserved code 14,
+       started at once under 0 % and 20 % gaps, every entry of every row read
+       back, CAP_DATA refused during each capture, the CAP_DONE interrupt.
+   * - ``mon_cap_taps_l64``
+     - Taps 12, 5, 8, 10 and 11 at LANES = 64, one polarization each.
+   * - ``mon_cap_los_l16``, ``mon_cap_los_held_l16``
+     - Armed on loss of signal, and armed while it is already high, which
+       fires only at the rise of a second silence.
+   * - ``mon_snr_low_l16``
+     - Armed on lock loss in automatic mode, fired by the SNR-low cause.
+   * - ``mon_cap_cma_l16``, ``mon_cap_slip_l16``
+     - Armed on a CMA restart (singular start) and on a cycle slip, with the
+       counters compared with the model.
+   * - ``mon_cap_reset_l16``
+     - Reset during a capture, then a new capture.
+   * - ``mon_cap_restart_l16``
+     - START while running and while armed, CAP_CTRL without START, START
+       on a held capture, and CAP_STATUS and IRQ_STATUS read in clocks c+3
+       and c+4.
+   * - ``mon_cap_addr_l16``
+     - CAP_DATA read right after a CAP_ADDR write of the address it already
+       holds.

@@ -314,3 +314,29 @@ The checker asserts that the window length is in range, that a window ends
 after exactly its count of words, that the four sums change only after a
 window end, that the flag changes only at its compare, and that no sum leaves
 the range of `Sums`_.
+
+The ``mon_pmon_*`` and ``mon_snr_low_l16`` tests run the whole chain on a
+recorded channel and compare the monitor with the bit-true model
+(``dv/model``, ``ldbm_pmon.c``), fed with the model's CPR words. The sums and
+the flag at the monitor ports are compared in every clock, and every read of
+a pair over APB against the register values of its clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Contents
+   * - ``mon_pmon_l16``, ``mon_pmon_gaps_l16``
+     - Windows of 64 and 128 symbols with no gaps and with 30 % gaps,
+       PMON_CTRL writes with and without PSTRB[0], a commit under traffic,
+       one-word windows, and CD_ACTIVE, CD_SECSUM, PMON_SCAN_EST, FOE_FREQ and
+       FOE_EST on a drained chain.
+   * - ``mon_pmon_race_l16``
+     - Pair reads with the access phase in the clock before a load, in the
+       clock of it and in the clock after.
+   * - ``mon_snr_low_l16``
+     - Automatic mode on QPSK. After lock PMON_SNR_MIN is raised to 0xFFFF,
+       the flag rises at the next window end and the sequencer loses lock.
+       The sequencer is compared clock by clock with its model, and the
+       monitor takes the design's CPR words, since the chain model does not
+       follow the sequencer past the ingress.
