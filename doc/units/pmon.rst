@@ -326,8 +326,8 @@ a pair over APB against the register values of its clock.
 
    * - Test
      - Contents
-   * - ``mon_pmon_l16``, ``mon_pmon_gaps_l16``
-     - Windows of 64 and 128 symbols with no gaps and with 30 % gaps,
+   * - ``mon_pmon_l16``, ``mon_pmon_gaps_l16``, ``mon_pmon_gaps_l64``
+     - Windows of 64, 128 and 512 symbols with no gaps and with 30 % gaps,
        PMON_CTRL writes with and without PSTRB[0], a commit under traffic,
        one-word windows, and CD_ACTIVE, CD_SECSUM, PMON_SCAN_EST, FOE_FREQ and
        FOE_EST on a drained chain.
