@@ -442,8 +442,8 @@ CAP_DATA read, with its wait states, are compared in the clock they occur.
      - Reset during a capture, then a new capture.
    * - ``mon_cap_restart_l16``
      - START while running and while armed, CAP_CTRL without START, START
-       on a held capture, and CAP_STATUS and IRQ_STATUS read in clocks c+3
-       and c+4.
+       on a held capture, and CAP_STATUS, IRQ_STATUS and CAP_DATA read in
+       clocks c+3 and c+4.
    * - ``mon_cap_addr_l16``
      - CAP_DATA read right after a CAP_ADDR write of the address it already
        holds.

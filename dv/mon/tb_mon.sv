@@ -11,6 +11,7 @@ module tb_mon;
   localparam int LOAD_AT = 5 + LOG2_SYMS;
   localparam int LEVELS = (LANES <= 16) ? 2 : (LANES <= 64) ? 3 : 4;
   localparam logic [15:0] A_PMON_SCAN_EST = 16'h0C18;
+  localparam logic [31:0] CAP_ADDRESS = 32'h0000_0507;
 
   `include "ldb_tb_top.svh"
 
@@ -581,9 +582,11 @@ module tb_mon;
     cap_read_out();
     // START on a held capture clears DONE and captures again
     cap_immediate(TAP_CPR, 0, 10);
+    apb_write(ADDR_CAP_ADDR, CAP_ADDRESS);
     for (int offset = 3; offset <= 4; offset++) begin
       cap_aimed_read(ADDR_CAP_STATUS, offset);
       cap_aimed_read(ADDR_IRQ_STATUS, offset);
+      cap_aimed_read(ADDR_CAP_DATA, offset);
     end
   endtask
 
@@ -612,7 +615,24 @@ module tb_mon;
     target = cap_last_clock + offset;
     while (cycle < target - 2) @(posedge clk);
     if (address == ADDR_CAP_STATUS) cap_status(data);
-    else apb_read(address, data);
+    else if (address == ADDR_CAP_DATA) begin
+      logic error;
+      int   expected;
+      int   model_error;
+      // refused while busy, else held until L+1 clocks after DONE rises
+      apb_transfer(1'b0, ADDR_CAP_DATA, 32'h0, 4'h0, data, error);
+      expected = mon_cap_read(mon, int'(CAP_ADDRESS[5:0]), int'(CAP_ADDRESS[23:8]), model_error);
+      if (!model_error && 64'(mon_cap_done_clock(mon)) + 1 + LEVELS > target)
+        target = 64'(mon_cap_done_clock(mon)) + 1 + LEVELS;
+      check(error === 1'(model_error) && data === 32'(expected), $sformatf(
+            "CAP_DATA %h PSLVERR %b %0d clocks after the 64th word, model %h PSLVERR %0d",
+            data,
+            error,
+            offset,
+            expected,
+            model_error
+            ));
+    end else apb_read(address, data);
     adc_on = 1'b0;
     check(cycle == target, $sformatf("read aimed at clock %0d came in %0d", target, cycle));
     if (address == ADDR_IRQ_STATUS)
