@@ -21,7 +21,7 @@ int ldbm_capture_levels(int lanes)
     return levels;
 }
 
-/* entry of one lane of a word at a tap; samples already hold the boundary values, signed */
+/* entry of one lane of a word at a tap, from the signed boundary values */
 uint32_t ldbm_capture_entry(int tap, int lanes, int pol, const ldbm_cplx *x, const ldbm_cplx *y, const int8_t *llr,
                             int format, int lane)
 {
@@ -78,7 +78,7 @@ void ldbm_capture_reset(ldbm_capture *cap)
     cap->ev_done = 0;
 }
 
-/* one clock: the inputs of clock t, outputs seen in clock t+1; returns the row written or -1 */
+/* inputs of clock t, with busy and done seen from t+1, and the row written or -1 */
 int ldbm_capture_clock(ldbm_capture *cap, const ldbm_capture_in *in)
 {
     int events = 0;

@@ -63,7 +63,7 @@ void ldbm_pmon_commit_now(ldbm_pmon *pmon, int format)
     ldbm_pmon_restart(pmon);
 }
 
-/* one valid CPR output word; 1 when it ends a window, with the scaled sums in sig and err */
+/* one valid CPR output word, 1 when it ends a window with the scaled sums in sig and err */
 int ldbm_pmon_word(ldbm_pmon *pmon, int log2_symbols, const ldbm_cplx *x, const ldbm_cplx *y, int token,
                    int format)
 {

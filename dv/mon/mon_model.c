@@ -197,7 +197,7 @@ void mon_pmon_commit_now(void *handle)
     ldbm_pmon_commit_now(&mon->pmon, chain_of(mon)->shadow.format);
 }
 
-/* the next CPR word of the model, or the design's word when given; 1 when it ends a window */
+/* the next CPR word of the model, or the design word when asked for, 1 when it ends a window */
 int mon_pmon_word(void *handle, int log2_symbols, int use_design, const svBitVecVal *x, const svBitVecVal *y,
                   int token)
 {
