@@ -430,6 +430,8 @@ CAP_DATA read, with its wait states, are compared in the clock they occur.
        back, CAP_DATA refused during each capture, the CAP_DONE interrupt.
    * - ``mon_cap_taps_l64``
      - Taps 12, 5, 8, 10 and 11 at LANES = 64, one polarization each.
+   * - ``mon_cap_llr_16qam_l16``, ``mon_cap_llr_64qam_l16``
+     - The CPR and LLR taps on both polarizations in 16QAM and 64QAM.
    * - ``mon_cap_los_l16``, ``mon_cap_los_held_l16``
      - Armed on loss of signal, and armed while it is already high, which
        fires only at the rise of a second silence.
