@@ -2,8 +2,10 @@
 """Writes the top-level cases of dv/tests/cases/top_*.txt into build/cases/top."""
 
 import glob
+import hashlib
 import os
 import sys
+from concurrent.futures import ProcessPoolExecutor
 
 import numpy as np
 
@@ -12,6 +14,7 @@ ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv", "py"))
 import channel  # noqa: E402
 import coefs  # noqa: E402
+import float_chain as fc  # noqa: E402
 import waveform as wf  # noqa: E402
 
 OUT = os.path.join(ROOT, "build", "cases", "top")
@@ -36,6 +39,10 @@ FORMAT = 0x0B00
 LLR_SCALE = 0x0B04
 
 SPARE_SYMBOLS = 256
+
+# the testbench measures the last measure_words words but 32, the float chain the same symbols
+TAIL_WORDS = 32
+FLOAT_GUARD = 256
 
 
 def read_case(path):
@@ -210,21 +217,110 @@ def register_plan(case, lanes):
     return first, second, third
 
 
-def write_case(name, case):
+def jones_matrix(case):
+    """Identity, or a random unitary matrix with a random common phase when the case asks for one."""
+    if case["jones_seed"] == "identity":
+        return np.eye(2, dtype=complex)
+    rng = np.random.default_rng(int(case["jones_seed"]))
+    jones = wf.rotation_matrix(rng)
+    if case.get("common_phase", "0") != "0":
+        jones = jones * np.exp(2j * np.pi * rng.random())
+    return jones
+
+
+class FloatPlan:
+    """Sections of a case for the float chain, with the real SEC_GAMMA of each."""
+
+    def __init__(self, section_disp, taps, gamma):
+        self.sections = len(section_disp)
+        self.gamma_real = np.array(gamma[:self.sections], dtype=float)
+        self.half_taps = [coefs.lsco_taps(disp, count) for disp, count in zip(section_disp, taps)]
+
+
+def float_snr(base, case):
+    """Effective SNR of the float chain on the measured stretch of the record, and its slips.
+
+    The float chain takes the record through an ideal 8-bit ADC at the symbol-aligned phase, so the
+    skew, DC, IQ imbalance, clip bursts and timing loop of the testbench ADC are not part of it.
+    """
+    lanes = int(case["lanes"])
+    words = int(case["words"])
+    fmt = case["format"]
+    active = int(case.get("sections", 1))
+    section_disp = per_section(case, "section_disp", max(active, 1), float)[:active]
+    taps = per_section(case, "section_taps", max(active, 1), int)
+    gamma = per_section(case, "section_gamma", max(active, 1), int)
+    # the float chain takes one order for every section, that of section 0 (1 first, 2 second order)
+    taylor = 1 + (per_section(case, "taylor", max(active, 1), int)[0] if "taylor" in case else 0)
+    field, bits = channel.read_record(base, fmt)
+
+    measure = int(case.get("measure_words", words // 4))
+    per_word = lanes // wf.SPS
+    first = max(0, (words - measure - TAIL_WORDS) * per_word - FLOAT_GUARD)
+    last = min(bits.shape[1], (words - TAIL_WORDS) * per_word + FLOAT_GUARD)
+    gain = float(case["rms"]) / np.sqrt(np.mean(np.abs(field) ** 2) / 2)
+
+    def part(v):
+        return np.clip(np.floor(gain * v + 0.5), -128, 127)
+
+    codes = part(field.real) + 1j * part(field.imag)
+    settings = fc.Settings(fmt, lanes=lanes,
+                           bulk_disp=float(coefs.round_half_up(float(case["disp"]) - sum(section_disp))),
+                           plan=FloatPlan(section_disp, taps, gamma) if active else None, taylor=taylor,
+                           mimo_taps=int(case.get("mimo_taps", 15)), cpr_groups=int(case.get("cpr_win", 7)) + 1)
+    # second-order rotation at large phases grows the float field without bound, which is reported as no figure
+    try:
+        with np.errstate(over="raise", invalid="raise"):
+            result = fc.run(4.0 * codes[:, wf.SPS * first:wf.SPS * last], bits[:, first:last], settings,
+                            lsb_per_unit=1.0, guard=FLOAT_GUARD)
+    except FloatingPointError:
+        return None, 0
+    return result.snr_db, result.slips
+
+
+def float_key(base, case):
+    digest = hashlib.sha256(repr(sorted(case.items())).encode())
+    sources = [os.path.abspath(__file__)] + [os.path.join(ROOT, "dv", "py", name) for name in
+                                              ("float_chain.py", "coefs.py", "waveform.py")]
+    for path in [base + ".c64", base + ".bits"] + sources:
+        with open(path, "rb") as handle:
+            digest.update(handle.read())
+    return digest.hexdigest()
+
+
+def float_reference(base, path, case):
+    """Float SNR of the record at base, kept in path and reused while the record and the chain are unchanged."""
+    key = float_key(base, case)
+    if os.path.exists(path):
+        with open(path) as handle:
+            fields = handle.read().split()
+        if len(fields) == 3 and fields[0] == key:
+            return None if fields[1] == "none" else float(fields[1]), int(fields[2])
+    snr_db, slips = float_snr(base, case)
+    temporary = "%s.%d" % (path, os.getpid())
+    with open(temporary, "w") as handle:
+        handle.write("%s %s %d\n" % (key, "none" if snr_db is None else "%.4f" % snr_db, slips))
+    os.replace(temporary, path)
+    return snr_db, slips
+
+
+def write_case(name, case, out=OUT, link=None):
+    """Record, register plan and settings of a case, from the linear channel unless a link is given."""
     if "random_seed" in case:
         case = random_case(case)
     lanes = int(case["lanes"])
     words = int(case["words"])
     fmt = case["format"]
     symbols = words * lanes // wf.SPS + SPARE_SYMBOLS
-    jones = wf.rotation_matrix(np.random.default_rng(int(case["jones_seed"])))
-    link = ProfiledChannel(phase_profile(case), np.deg2rad(float(case.get("carrier_deg", 0.0))), fmt,
-                           float(case["disp"]), float(case["snr_db"]), float(case["offset_hz"]),
-                           float(case.get("linewidth_hz", 0.0)), jones, int(case["seed"]))
+    if link is None:
+        link = ProfiledChannel(phase_profile(case), np.deg2rad(float(case.get("carrier_deg", 0.0))), fmt,
+                               float(case["disp"]), float(case["snr_db"]), float(case["offset_hz"]),
+                               float(case.get("linewidth_hz", 0.0)), jones_matrix(case), int(case["seed"]))
     # files are written under a temporary name and renamed, because a run may be reading them
-    base = os.path.join(OUT, name)
-    temporary = os.path.join(OUT, ".%s.%d" % (name, os.getpid()))
+    base = os.path.join(out, name)
+    temporary = os.path.join(out, ".%s.%d" % (name, os.getpid()))
     channel.write_record(temporary, link, symbols)
+    float_db, float_slips = float_reference(temporary, base + ".float", case)
 
     first, second, third = register_plan(case, lanes)
     with open(temporary + ".regs", "w") as handle:
@@ -247,11 +343,16 @@ def write_case(name, case):
         for pol, value in enumerate(floats(case["q_phase_deg"])):
             handle.write("q_phase%d=%.12g\n" % (pol, np.deg2rad(value)))
         handle.write("clip_gain=%s\n" % case.get("clip_gain", "1"))
+        if float_db is None:
+            handle.write("float_diverged=1\n")
+        else:
+            handle.write("float_snr_cdb=%d\nfloat_slips=%d\n" % (int(round(100 * float_db)), float_slips))
         if "mimo_start" in case:
             handle.write("mimo_init=1\n")
         for key in ("ctrl", "tr_start", "reset_words", "measure_words", "mimo_init", "loops", "dd_at",
                     "ctrl_dd", "min_snr_db10", "max_ser_ppm", "expect_slips", "expect_turns",
-                    "expect_restarts", "swaps", "reset_idle", "swap_gap", "converge", "ready_test"):
+                    "expect_restarts", "swaps", "reset_idle", "swap_gap", "converge", "ready_test",
+                    "jones_limit_cdb"):
             if key in case:
                 handle.write("%s=%s\n" % (key, case[key]))
         for index, burst in enumerate(b for b in bursts.split(",") if b):
@@ -261,13 +362,18 @@ def write_case(name, case):
         os.replace(temporary + suffix, base + suffix)
 
 
+def write_file(path):
+    name = os.path.splitext(os.path.basename(path))[0]
+    write_case(name, read_case(path))
+    return os.path.join(OUT, name)
+
+
 def main():
     os.makedirs(OUT, exist_ok=True)
     paths = sys.argv[1:] or sorted(glob.glob(os.path.join(ROOT, "dv", "tests", "cases", "top_*.txt")))
-    for path in paths:
-        name = os.path.splitext(os.path.basename(path))[0]
-        write_case(name, read_case(path))
-        print("wrote %s" % os.path.join(OUT, name))
+    with ProcessPoolExecutor(max_workers=min(4, os.cpu_count() or 1)) as pool:
+        for written in pool.map(write_file, paths):
+            print("wrote %s" % written)
 
 
 if __name__ == "__main__":

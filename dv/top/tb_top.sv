@@ -57,6 +57,8 @@ module tb_top;
   int lock_beat_user[$];
   longint acq_beats;
 
+  localparam int FLOAT_MISSING = -1000000;
+
 
   function automatic int count_clipped(
       input bit [ADC_BUS_MAX-1:0] xi, input bit [ADC_BUS_MAX-1:0] xq,
@@ -301,6 +303,31 @@ module tb_top;
     model_on = 1'b1;
   endtask
 
+  // effective SNR of the CPR output of design and model over the measured words, every LLR compared
+  task automatic any_format_figures();
+    real snr[2];
+    int symbol_errors[2];
+    int symbols[2];
+    int turns[2];
+    int distinct[2];
+    int words;
+    int measure_words;
+    words = adc_cfg_int("words", 0);
+    measure_words = adc_cfg_int("measure_words", words / 4);
+    for (int which = 0; which < 2; which++) begin
+      checks++;
+      if (top_model_analyse_any(model, which, words - measure_words - 32, words - 32,
+                                adc_cfg_int("format", 0), snr[which], symbol_errors[which],
+                                symbols[which], turns[which], distinct[which]) != 0)
+        fail("analysis of the output failed");
+    end
+    $display("result %s: design SNR %0.2f dB, %0d symbol errors in %0d, %0d quarter turns; model SNR %0.2f dB; %s",
+             name, snr[0], symbol_errors[0], symbols[0], turns[0], snr[1], float_figure());
+    checks++;
+    if (snr[0] != snr[1] || symbol_errors[0] != symbol_errors[1] || turns[0] != turns[1])
+      fail("design and model figures differ");
+  endtask
+
   task automatic report_and_check();
     real snr_design, snr_model;
     int err_design, err_model, bits_design, bits_model;
@@ -350,10 +377,9 @@ module tb_top;
       fail($sformatf(
            "clip counters sum to %0d, the accepted words hold %0d", clip_count, clipped_samples));
 
-    // the symbol analysis of the model knows the QPSK labels only
+    // the LLR analysis knows the QPSK labels only, the symbol analysis every format
     if (adc_cfg_int("bits_per_symbol", 2) != 2) begin
-      $display("result %s: no SNR analysis for %0d bits per symbol, every LLR compared", name,
-               adc_cfg_int("bits_per_symbol", 2));
+      any_format_figures();
       checks++;
       if (latency_max - latency_min > 1) fail("latency varies by more than the block parity");
       return;
@@ -391,8 +417,8 @@ module tb_top;
       $display("result %s: design stream has dropped beats, figures of the model only", name);
     end
 
-    $display("result %s: design SNR %0.2f dB, BER %0d/%0d; model SNR %0.2f dB, BER %0d/%0d", name,
-             snr_design, err_design, bits_design, snr_model, err_model, bits_model);
+    $display("result %s: design SNR %0.2f dB, BER %0d/%0d; model SNR %0.2f dB, BER %0d/%0d; %s", name,
+             snr_design, err_design, bits_design, snr_model, err_model, bits_model, float_figure());
     $display(
         "result %s: latency ADC word to TVALID %0d..%0d clocks; %0d words in %0d clocks, %0d beats taken",
         name, latency_min, latency_max, segment_words, segment_clocks, segment_beats);
@@ -408,6 +434,20 @@ module tb_top;
     // a beat that ends on the second word of a bulk cd block leaves one clock later
     if (latency_max - latency_min > 1) fail("latency varies by more than the block parity");
   endtask
+
+  // SNR of the float chain on the same record, written by the case generator
+  function automatic string float_figure();
+    int centi_db;
+    centi_db = adc_cfg_int("float_snr_cdb", FLOAT_MISSING);
+    if (adc_cfg_int("float_diverged", 0) != 0) return "the float chain diverges on this record";
+    checks++;
+    if (centi_db == FLOAT_MISSING) begin
+      fail("the case holds no float chain SNR");
+      return "float chain SNR missing";
+    end
+    return $sformatf("float chain SNR %0.2f dB (%0d slips)", real'(centi_db) / 100.0,
+                     adc_cfg_int("float_slips", 0));
+  endfunction
 
   // counter against the model and, when the case gives one, against the expected count
   task automatic expect_count(input logic [15:0] address, input int model_count, input int expected,
@@ -425,7 +465,7 @@ module tb_top;
   endtask
 
   // loop cases: blind start, optional decision-directed step on a drained chain, then the figures
-  task automatic loops_case(input int tr_start);
+  task automatic loops_case(input int tr_start, output real design_snr);
     int words;
     int dd_at;
     int measure_words;
@@ -498,8 +538,9 @@ module tb_top;
       if (top_model_analyse_any(model, which, words - measure_words - 32, words - 32, format, snr[which],
                                 symbol_errors[which], symbols[which], turns[which], distinct[which]) != 0)
         fail("analysis of the output failed");
-    $display("result %s: design SNR %0.2f dB, %0d symbol errors in %0d, %0d quarter turns; model SNR %0.2f dB",
-             name, snr[0], symbol_errors[0], symbols[0], turns[0], snr[1]);
+    $display("result %s: design SNR %0.2f dB, %0d symbol errors in %0d, %0d quarter turns; model SNR %0.2f dB; %s",
+             name, snr[0], symbol_errors[0], symbols[0], turns[0], snr[1], float_figure());
+    design_snr = snr[0];
     checks++;
     if (snr[0] != snr[1] || symbol_errors[0] != symbol_errors[1] || turns[0] != turns[1])
       fail("design and model figures differ");
@@ -515,6 +556,44 @@ module tb_top;
       if (turns[0] != expected_turns)
         fail($sformatf("output turned %0d times, the case expects %0d", turns[0], expected_turns));
     end
+  endtask
+
+  // The reference record runs first and the case record after a reset, each against its own model.
+  // Both records carry the same symbols and noise, so the SNR change is that of the rotation alone.
+  task automatic jones_case(input int tr_start, input string reference_base);
+    string own_base;
+    real reference_snr;
+    real rotated_snr;
+    real change;
+    int limit_cdb;
+
+    own_base = case_base;
+    open_case(reference_base);
+    loops_case(tr_start, reference_snr);
+
+    open_case(own_base);
+    model = top_model_new(LANES);
+    adc_words_sent = 0;
+    accept_cycle.delete();
+    accept_segment.delete();
+    reset_block(6);
+    loops_case(tr_start, rotated_snr);
+
+    change = rotated_snr - reference_snr;
+    limit_cdb = adc_cfg_int("jones_limit_cdb", 0);
+    $display("jones %s: reference SNR %0.3f dB, rotated SNR %0.3f dB, change %0.3f dB, limit %0.2f dB", name,
+             reference_snr, rotated_snr, change, real'(limit_cdb) / 100.0);
+    checks++;
+    if (limit_cdb <= 0) fail("the case gives no SNR change limit");
+    else if (change * 100.0 >= real'(limit_cdb) || change * 100.0 <= -real'(limit_cdb))
+      fail($sformatf("the rotation moves the SNR by %0.3f dB", change));
+  endtask
+
+  task automatic open_case(input string base);
+    case_base = base;
+    if (adc_open(base) != 0) $fatal(1, "tb_top: cannot read the case %s", base);
+    if (top_model_load_bits(base, adc_cfg_int("bits_per_symbol", 2)) != 0)
+      $fatal(1, "tb_top: cannot read %s.bits", base);
   endtask
 
   // automatic mode, from reset to AUTO with the input still off
@@ -727,6 +806,8 @@ module tb_top;
   endtask
 
   initial begin
+    string reference_base;
+    real snr_design;
     int words;
     int phase_a_words;
     int tr_start;
@@ -778,8 +859,15 @@ module tb_top;
 
     scoreboard_on = 1'b1;
     reset_block(6);
+    if ($value$plusargs("REFERENCE=%s", reference_base)) begin
+      watchdog_limit = 2 * watchdog_limit;
+      jones_case(tr_start, reference_base);
+      if (errors != 0 || checks == 0) $fatal(1, "tb_top: %0d errors", errors);
+      $display("PASS %s checks=%0d", name, checks);
+      $finish;
+    end
     if (adc_cfg_int("loops", 0) != 0) begin
-      loops_case(tr_start);
+      loops_case(tr_start, snr_design);
       if (errors != 0 || checks == 0) $fatal(1, "tb_top: %0d errors", errors);
       $display("PASS %s checks=%0d", name, checks);
       $finish;
