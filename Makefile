@@ -9,7 +9,7 @@ LINT_LANES := 64 256
 space := $(subst ,, )
 SLANG := slang --top ldb_top -q
 
-.PHONY: all check lint cases test-cases pyselftest test elab mutants sweep dbp-gain dbp-gain-fixed accuracy jones acq vl-top clean
+.PHONY: all check lint cases test-cases pyselftest test elab mutants sweep dbp-gain dbp-gain-fixed accuracy jones jones-top acq vl-top clean
 
 # test inputs are generated into build/cases, never kept in git
 CASE_GENERATORS := $(sort $(wildcard dv/*/gen_*.py))
@@ -92,6 +92,13 @@ accuracy:
 # bit-true chain under random Jones rotations; fails when one moves the SNR by 0.1 dB or more
 jones:
 	@python3 dv/acc/jones.py $(ACC_ARGS)
+
+# the Jones rotation tests of dv/tests.list through the RTL; fails when one moves the SNR by 0.1 dB or more
+jones-top:
+	@python3 dv/jones/gen_jones.py >/dev/null
+	@grep -E '^jones_' dv/tests.list > $(BUILD)/jones.list
+	@TEST_LIST=$(BUILD)/jones.list dv/run_tests.sh $(SIM_HOOK) $(BUILD)/test >/dev/null; \
+	  python3 dv/jones/report.py $(BUILD)/test $(BUILD)/jones.list
 
 # acquisition at LANES = 256 on the long records, outside CI; prints the clocks of each case
 acq:

@@ -1,0 +1,77 @@
+#!/usr/bin/env python3
+"""Writes the Jones rotation cases of the top level into build/cases/jones."""
+
+import os
+import sys
+from concurrent.futures import ProcessPoolExecutor
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
+sys.path.insert(0, os.path.join(ROOT, "dv", "top"))
+import gen_top  # noqa: E402
+
+OUT = os.path.join(ROOT, "build", "cases", "jones")
+ROTATIONS = 10
+
+# the SNR change allowed by the requirements, in hundredths of a dB
+LIMIT_CDB = 10
+
+COMMON = {
+    "lanes": "16",
+    "words": "24000",
+    "disp": "300",
+    "section_disp": "100",
+    "section_taps": "15",
+    "section_gamma": "200",
+    "swap_bulk": "210",
+    "skew": "0,0,0,0",
+    "dc": "0,0,0,0",
+    "q_gain": "1,1",
+    "q_phase_deg": "0,0",
+    "rms": "32",
+    "loops": "1",
+    "snr_db": "15",
+    "offset_hz": "1e9",
+    "linewidth_hz": "100e3",
+    "mu_shift": "10",
+    "foe_ctrl": "0x10408",
+    "ctrl": "0x3C",
+    "dd_at": "12000",
+    "dd_mu_shift": "12",
+    "dd_foe_ctrl": "0x408",
+    "ctrl_dd": "0x3E",
+    "min_snr_db10": "130",
+    "common_phase": "1",
+    "jones_limit_cdb": str(LIMIT_CDB),
+}
+
+# CMA radius for the nominal output power at 15 dB, and the symbol-error limit of a converged chain
+FORMATS = {
+    "qpsk": {"seed": "41", "cma_r2": "555938", "max_ser_ppm": "1000"},
+    "16qam": {"seed": "42", "cma_r2": "891978", "max_ser_ppm": "40000"},
+}
+
+
+def cases():
+    for index, (fmt, own) in enumerate(FORMATS.items()):
+        base = dict(COMMON, format=fmt, **own)
+        yield "jones_%s_id" % fmt, dict(base, jones_seed="identity")
+        for rotation in range(1, ROTATIONS + 1):
+            yield "jones_%s_r%02d" % (fmt, rotation), dict(base, jones_seed=str(300 + 20 * index + rotation))
+
+
+def write_one(item):
+    name, case = item
+    gen_top.write_case(name, case, OUT)
+    return os.path.join(OUT, name)
+
+
+def main():
+    os.makedirs(OUT, exist_ok=True)
+    with ProcessPoolExecutor(max_workers=min(4, os.cpu_count() or 1)) as pool:
+        for written in pool.map(write_one, list(cases())):
+            print("wrote %s" % written)
+
+
+if __name__ == "__main__":
+    main()
