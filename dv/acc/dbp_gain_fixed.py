@@ -24,10 +24,9 @@ TARGET_FRACTION = 0.85
 TAYLOR2 = 1
 CMA_SHIFT = 10
 SETTLE_DB = 1.0
-DD_SHIFT = 10
 
 
-def program(chain, fmt, plan, bulk_disp, snr_db):
+def program(chain, fmt, plan, bulk_disp, snr_db, foe_on):
     chain.set(CD_DISP=int(coefs.round_half_up(bulk_disp)), CD_TRIM=0, CD_EDGE=coefs.band_edge(LANES),
               MIMO_TAPS=acc.MIMO_TAPS, CPR_WIN=acc.CPR_M1, FORMAT=wf.FORMATS[fmt]["code"], LLR_SCALE=256)
     through = np.zeros((13, 2), dtype=np.int64)
@@ -58,19 +57,24 @@ def program(chain, fmt, plan, bulk_disp, snr_db):
     chain.lib.acc_mimo_init(chain.handle)
     chain.lib.acc_foe_write(chain.handle, 0)
     chain.lib.acc_commit_now(chain.handle)
+    # The span carries no frequency offset, so FOE_FREQ stays at zero with a tracking gain too small to move
+    # it. The record is periodic, so the data noise of the fourth-power estimate is the same in every
+    # average, and in acquisition the estimate sits about 100 MHz off and the phase search slips.
+    if not foe_on:
+        chain.set(FOE_CTRL__ACQ=0, FOE_CTRL__GAIN_SHIFT=15)
 
 
-def bit_true_snr(field, bits, fmt, plan, bulk_disp, snr_db, repeats):
+def bit_true_snr(field, bits, fmt, plan, bulk_disp, snr_db, repeats, args):
     codes = acc.adc_codes(field)
     symbols_per_period = bits.shape[1]
     chain = acc.BitTrueChain(LANES)
-    program(chain, fmt, plan, bulk_disp, snr_db)
+    program(chain, fmt, plan, bulk_disp, snr_db, args.foe)
 
-    # blind acquisition, then decision-directed, on copies of the periodic record
+    # blind acquisition, then the tracking step, on copies of the periodic record
     words = acc.adc_words(np.tile(codes, (1, repeats)), LANES)
-    switch = acc.DD_FROM // (LANES // 2)
+    switch = acc.TRACK_FROM // (LANES // 2)
     blind = chain.run(words[:switch])
-    chain.set(MIMO_CTRL__MU_SHIFT=DD_SHIFT, FOE_CTRL__ACQ=0, CTRL__MIMO_MODE=3)
+    chain.set(MIMO_CTRL__MU_SHIFT=args.track_shift, FOE_CTRL__ACQ=0, CTRL__MIMO_MODE=args.track_mode)
     out = np.concatenate([blind, chain.run(words[switch:])], axis=1)
     tiled_bits = np.tile(bits, (1, repeats, 1))
     # the record is periodic, so any lag is taken modulo its length
@@ -93,6 +97,10 @@ def main():
     parser.add_argument("--seed", type=int, default=11)
     parser.add_argument("--repeats", type=int, default=32, help="copies of the periodic record fed to the chain")
     parser.add_argument("--launches", default="12,14,16,18,20", help="dBm")
+    parser.add_argument("--track-mode", type=int, default=3, choices=(1, 3),
+                        help="MIMO_MODE of the tracking step, 1 CMA or 3 decision-directed")
+    parser.add_argument("--track-shift", type=int, default=10, help="MU_SHIFT of the tracking step")
+    parser.add_argument("--foe", action="store_true", help="frequency estimator in acquisition, not held at zero")
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "py", "dbp_gain_fixed.txt"))
     args = parser.parse_args()
 
@@ -111,8 +119,8 @@ def main():
     plan = coefs.DbpPlan(args.span, sections=coefs.SECTIONS, taps=25,
                          watts_per_lsb2=wf.dbm_to_watt(launch) / dbp_gain.NOMINAL_POWER_LSB2)
 
-    fixed_cd = bit_true_snr(field, bits, FORMAT, None, span.register_dispersion(), linear.snr_db, args.repeats)
-    fixed_dbp = bit_true_snr(field, bits, FORMAT, plan, plan.bulk_disp, dbp[0].snr_db, args.repeats)
+    fixed_cd = bit_true_snr(field, bits, FORMAT, None, span.register_dispersion(), linear.snr_db, args.repeats, args)
+    fixed_dbp = bit_true_snr(field, bits, FORMAT, plan, plan.bulk_disp, dbp[0].snr_db, args.repeats, args)
     float_gain = dbp[0].snr_db - linear.snr_db
     fixed_gain = fixed_dbp - fixed_cd
     fraction = fixed_gain / float_gain if float_gain > 0 else 0.0
@@ -126,9 +134,10 @@ def main():
         "%-18s %12.2f %12.2f %10.2f" % ("bit-true", fixed_cd, fixed_dbp, fixed_gain),
         "bit-true gain is %.0f %% of the double-precision gain, target %.0f %%: %s%s" % (
             100 * fraction, 100 * TARGET_FRACTION, verdict, "" if settled else ", the bit-true chain did not settle"),
-        "bit-true chain at LANES %d with second-order Taylor rotation, CMA then decision-directed from symbol %d, "
-        "%d copies of the periodic record, last copy measured, %.0f s" % (
-            LANES, acc.DD_FROM, args.repeats, time.time() - start),
+        "bit-true chain at LANES %d with second-order Taylor rotation, CMA then %s at MU_SHIFT %d from symbol %d, "
+        "FOE_FREQ %s, %d copies of the periodic record, last copy measured, %.0f s" % (
+            LANES, "decision-directed" if args.track_mode == 3 else "CMA", args.track_shift, acc.TRACK_FROM,
+            "from the estimator" if args.foe else "held at zero", args.repeats, time.time() - start),
     ]
     text = "\n".join(lines)
     print(text)
