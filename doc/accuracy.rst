@@ -605,6 +605,71 @@ Its rows are orthogonal at DC, so no singularity restart is taken, and each
 output still correlates with one sent polarization, but the measured SNR is
 −3.5 dB on both. The cause is not found.
 
+Jones rotations through the RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests ``jones_qpsk_r01`` to ``r10`` and ``jones_16qam_r01`` to ``r10``
+repeat the measurement at the top level, with the RTL compared against the
+model at every unit boundary, ``tr_phase`` and every LLR. Each test runs
+the unrotated record of its format through the block, resets it, and runs
+the record of its rotation, so both records carry the same symbols and
+noise. The rotations are drawn as in ``make jones``, each from its own
+seed. The test fails when the effective SNR of the design moves by 0.1 dB
+or more, and ``make jones-top`` runs all twenty and prints the change of
+each. The cases are written by ``dv/jones/gen_jones.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Value
+   * - LANES, record
+     - 16, 24,000 words (192,000 symbols per polarization)
+   * - Link
+     - 15 dB, 300 ps/nm with one section of 100 ps/nm (15 taps, SEC_GAMMA
+       200), 1 GHz LO offset, 100 kHz linewidth
+   * - ADC
+     - 32 codes RMS per part, no skew, DC or IQ imbalance, sampled by the
+       timing loop
+   * - Program
+     - CMA at MU_SHIFT 10 with the estimator in acquisition (FOE_CTRL
+       0x10408), then from word 12,000 CMA at MU_SHIFT 12 with the
+       estimator tracking (0x408)
+   * - Measured
+     - Words 17,968 to 23,968 of the CPR output, by the any-format analysis
+       of the top-level model, which resolves the quarter turn per block of
+       64 symbols
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - SNR, unrotated (dB)
+     - Largest change, rotations that pass (dB)
+     - Rotations that miss (change in dB, quarter turns rotated and unrotated)
+     - Result
+   * - QPSK
+     - 14.659 to 14.664
+     - 0.017 (rotation 10)
+     - none
+     - PASS
+   * - 16QAM
+     - 14.381 to 14.431
+     - 0.057 (rotation 10)
+     - 3 (−0.199, 6 and 2), 4 (−0.201, 7 and 3), 5 (−0.141, 4 and 2), 6
+       (−0.154, 6 and 1), 7 (−0.331, 8 and 3)
+     - FAIL
+
+The design equals the model in every test. In 16QAM the rotated records
+slip more often than the unrotated one, and the rotations that miss are
+those with the most quarter turns in the measured words. The float chain
+gives 14.77 to 14.92 dB on the same rotated records.
+
+Records of half this length, with the switch at word 6,000, were too short
+for the equalizer, and three QPSK rotations missed with them. The random
+gaps of the input change the samples that the timing loop takes, so the
+unrotated record does not give the same SNR in every test (table above).
+
 Parameter range
 ---------------
 
@@ -668,3 +733,93 @@ on a link of 300 ps/nm with a section of 100 ps/nm (``--lanes 16 --disp 300
      - 0
      - 0
      - PASS
+
+Top-level cases
+---------------
+
+Every top-level case of ``dv/tests/cases`` prints one ``result`` line with
+the effective SNR of the design at the demapper input, the SNR of the model
+and the SNR of the float chain on the same record. The design and model
+figures are taken by the top-level model over the last quarter of the
+words but 32, or over ``measure_words`` where the case gives it, and must
+be equal. QPSK cases are analysed with their LLRs and give the bit errors,
+and the other formats give the symbol errors and the quarter turns of the
+CPR output. The float chain runs with the section plan, MIMO taps and CPR
+window of the case on the sent symbols of the same words with a guard of
+256 symbols on either side. It takes the record through an ideal 8-bit ADC
+at the symbol-aligned phase, so the skew, DC, IQ imbalance, clip bursts and
+timing loop of the testbench ADC are not part of it. The case generator
+writes the float figure into the case settings and keeps it while the
+record and the float chain are unchanged. Where the float chain diverges,
+as with six second-order sections near the phase limit
+(``top_dbp6_taylor_l64``), the line says so. A case without a float figure
+fails.
+
+DBP gain of the bit-true chain
+------------------------------
+
+The bit-true chain must keep at least 85 % of the DBP gain of the
+double-precision chain over CD-only compensation, on 16QAM over a single
+span of 250 km at the launch power where the double-precision DBP peaks.
+``make dbp-gain-fixed`` runs ``dv/acc/dbp_gain_fixed.py``. It takes the
+peak from a sweep of the split-step span of ``dv/py/dbp_gain.py`` (12 to 20
+dBm in steps of 2 dB, 8,192 symbols), then runs the bit-true chain at
+LANES = 256 on 32 copies of the periodic span record at that launch, once
+with the bulk filter alone at the span's dispersion and once with the six
+sections of ``coefs.DbpPlan`` in second-order rotation. The last copy is
+measured as in `Measurement`_. The exit status is 1 when the fraction is
+below 85 % or when either bit-true figure lies more than 1 dB below its
+double-precision figure, which is taken as a chain that did not settle.
+
+The span carries no frequency offset, so FOE_FREQ is written with zero and
+held (FOE_CTRL.ACQ clear, GAIN_SHIFT 15). The estimator cannot be used on
+this record, because the record is periodic. Its fourth-power average then
+sums the same data noise in every estimate, the estimate settles far
+from zero, and the phase search slips continuously. With the estimator in acquisition (``GAIN_ARGS=--foe``) the
+bit-true chain ends at −19.40 dB CD-only and −19.91 dB with DBP.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Chain, tracking step
+     - CD only (dB)
+     - DBP (dB)
+     - Gain (dB)
+     - Fraction of the double-precision gain
+     - Result
+   * - Double precision
+     - 7.02
+     - 10.68
+     - 3.66
+     - reference
+     -
+   * - Bit-true, decision-directed at MU_SHIFT 10 (no arguments)
+     - 6.39
+     - 10.33
+     - 3.94
+     - 108 %
+     - PASS
+   * - Bit-true, CMA at MU_SHIFT 12 (``GAIN_ARGS="--track-mode 1
+       --track-shift 12"``)
+     - 6.61
+     - 9.79
+     - 3.18
+     - 87 %
+     - PASS
+
+The peak is at 16 dBm. Decision-directed tracking brings the DBP figure
+within 0.35 dB of double precision, but at the CD-only SNR of 7 dB it
+makes wrong decisions and slips, which lowers the CD-only figure and raises
+the gain above that of double precision. CMA tracking does not depend on
+decisions and gives the lower fraction, which still meets the target.
+
+A span of 250 km does not fit the bulk filter at LANES = 16 or 64, whose
+range is ±7,500·LANES/256 ps/nm and whose overlap of 2·LANES samples is
+shorter than the response of 4,250 ps/nm. The top-level test
+``span_dbp_l64`` therefore runs a split-step span of 80 km at the same
+launch power of 16 dBm through the RTL at LANES = 64, with the bulk filter
+and six sections set by ``coefs.DbpPlan`` and second-order rotation. The
+record is not periodic (128,256 symbols per polarization), and FOE_FREQ is
+held at zero as above. The case is written by ``dv/span/gen_span.py``. The
+design and the model give 21.80 dB and the float chain 23.39 dB on the
+same words (``make test T=span_dbp_l64``).
