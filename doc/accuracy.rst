@@ -755,6 +755,121 @@ as with six second-order sections near the phase limit
 (``top_dbp6_taylor_l64``), the line says so. A case without a float figure
 fails.
 
+The table gives the figures of every case at LANES = 16 and 64 (``make test
+T=name``). The cases at LANES = 256 print the same line but were not run
+for this table. Several cases lie many dB below the float chain. The 64QAM
+loop cases and ``top_sing1`` are listed known failures, and
+``top_dbp6_taylor_l64`` is not expected to converge near the phase limit.
+The 16QAM and 64QAM cases of the flow with bank swaps (``top_bp_16qam``,
+``top_bp_64qam_sparse`` and ``top_rand2`` to ``top_rand4``) check exactness
+only. They take the MIMO_CMA_R2 of 524,288 that the generator writes when a
+case gives none, which is the QPSK radius, and an estimator average of 16
+words in acquisition, so their chain does not converge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Format
+     - Design and model (dB)
+     - Float chain (dB)
+   * - ``top_qpsk``
+     - QPSK
+     - 14.16
+     - 15.04
+   * - ``top_qpsk_l64``
+     - QPSK
+     - 14.49
+     - 14.95
+   * - ``top_qpsk_init``
+     - QPSK
+     - 14.09
+     - 15.01
+   * - ``top_sing0``
+     - QPSK
+     - 12.17
+     - 15.01
+   * - ``top_sing1``
+     - QPSK
+     - −19.82
+     - 15.03
+   * - ``top_dd16_p2g``
+     - 16QAM
+     - 18.54
+     - 19.91
+   * - ``top_dd16_m2g``
+     - 16QAM
+     - 18.77
+     - 19.96
+   * - ``top_dd64_p2g``
+     - 64QAM
+     - 12.17
+     - 21.73
+   * - ``top_dd64_m2g``
+     - 64QAM
+     - 19.37
+     - 21.77
+   * - ``top_q64_drift45``
+     - 64QAM
+     - 15.61
+     - 19.88
+   * - ``top_q64_walk``
+     - 64QAM
+     - 20.29
+     - 21.67
+   * - ``top_q64_jumps``
+     - 64QAM
+     - −19.98
+     - 21.54
+   * - ``top_q64_clean``
+     - 64QAM
+     - −19.92
+     - 19.86
+   * - ``top_swap``
+     - QPSK
+     - 13.05
+     - 15.02
+   * - ``top_reset``
+     - QPSK
+     - 13.80
+     - 15.00
+   * - ``top_bp_16qam``
+     - 16QAM
+     - −12.70
+     - 20.73
+   * - ``top_bp_64qam_sparse``
+     - 64QAM
+     - −19.98
+     - 26.45
+   * - ``top_dbp6_taylor_l64``
+     - QPSK
+     - −45.17
+     - diverges
+   * - ``top_rand1``
+     - QPSK
+     - 14.17
+     - 14.84
+   * - ``top_rand2``
+     - 16QAM
+     - −5.85
+     - 20.77
+   * - ``top_rand3``
+     - 16QAM
+     - −7.25
+     - 20.58
+   * - ``top_rand4``
+     - 64QAM
+     - −20.14
+     - 25.26
+   * - ``top_rand5``
+     - QPSK
+     - 14.17
+     - 14.92
+   * - ``span_dbp_l64``
+     - 16QAM
+     - 21.80
+     - 23.39
+
 DBP gain of the bit-true chain
 ------------------------------
 
