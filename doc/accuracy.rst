@@ -764,7 +764,7 @@ The 16QAM and 64QAM cases of the flow with bank swaps (``top_bp_16qam``,
 ``top_bp_64qam_sparse`` and ``top_rand2`` to ``top_rand4``) check exactness
 only. They take the MIMO_CMA_R2 of 524,288 that the generator writes when a
 case gives none, which is the QPSK radius, and an estimator average of 16
-words in acquisition, so their chain does not converge.
+words in acquisition, and their chain does not converge.
 
 .. list-table::
    :header-rows: 1
