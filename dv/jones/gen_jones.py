@@ -13,7 +13,7 @@ import gen_top  # noqa: E402
 OUT = os.path.join(ROOT, "build", "cases", "jones")
 ROTATIONS = 10
 
-# the SNR change allowed by the requirements, in hundredths of a dB
+# largest SNR change of a rotation, in hundredths of a dB
 LIMIT_CDB = 10
 
 COMMON = {
