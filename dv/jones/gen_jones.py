@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Writes the Jones rotation cases of the top level into build/cases/jones."""
 
+import glob
 import os
 import sys
 from concurrent.futures import ProcessPoolExecutor
@@ -60,17 +61,28 @@ def cases():
             yield "jones_%s_r%02d" % (fmt, rotation), dict(base, jones_seed=str(300 + 20 * index + rotation))
 
 
+def up_to_date(name):
+    """Twenty-two long records take a while, so they are kept while newer than their sources."""
+    outputs = [os.path.join(OUT, name + suffix) for suffix in (".c64", ".bits", ".regs", ".cfg")]
+    sources = [os.path.abspath(__file__), gen_top.__file__] + glob.glob(os.path.join(ROOT, "dv", "py", "*.py"))
+    if not all(os.path.exists(output) for output in outputs):
+        return False
+    return min(os.path.getmtime(output) for output in outputs) >= max(os.path.getmtime(source) for source in sources)
+
+
 def write_one(item):
     name, case = item
+    if up_to_date(name):
+        return "kept %s" % os.path.join(OUT, name)
     gen_top.write_case(name, case, OUT)
-    return os.path.join(OUT, name)
+    return "wrote %s" % os.path.join(OUT, name)
 
 
 def main():
     os.makedirs(OUT, exist_ok=True)
     with ProcessPoolExecutor(max_workers=min(4, os.cpu_count() or 1)) as pool:
-        for written in pool.map(write_one, list(cases())):
-            print("wrote %s" % written)
+        for line in pool.map(write_one, list(cases())):
+            print(line)
 
 
 if __name__ == "__main__":
