@@ -77,6 +77,10 @@ Units
      - ``ldb_seq``
      - ``seq``
      - ``units/seq.rst``
+   * - Performance monitor
+     - ``ldb_pmon``
+     - ``pmon``
+     - ``units/pmon.rst``
    * - Registers and control
      - ``ldb_regs``
      - ``regs``
@@ -88,9 +92,7 @@ Units
      - ``units/common.rst``
 
 The capture buffer (``ldb_capture``, prefix ``cap``) is specified on its
-own page (``units/capture.rst``). The performance monitor (``ldb_pmon``) has
-its registers reserved in the interface specification and is not built
-yet.
+own page (``units/capture.rst``).
 
 Words
 -----
