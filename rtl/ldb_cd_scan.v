@@ -35,6 +35,7 @@ module ldb_cd_scan #(
   localparam integer GAP1_VALUE = LANES / 8 + 24;
   localparam [15:0] GAP0_LAST = GAP0_VALUE[15:0] - 16'd1;
   localparam [15:0] GAP1_LAST = GAP1_VALUE[15:0] - 16'd1;
+  localparam [4:0] FINE_EXTRA = 5'd4;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_SKIP0 = 3'd1;
@@ -45,10 +46,15 @@ module ldb_cd_scan #(
 
   // settings held for the scan
   reg [3:0] log2_blocks;
+  reg [3:0] log2_fine;
   reg [16:0] coarse_step;
   reg [16:0] fine_step;
+  reg [CAND_W-1:0] fine_back;
+  reg [CAND_W-1:0] fine_span;
   wire [3:0] log2_blocks_used = (cfg_scan_ctrl_log2_blocks < FLOOR) ? FLOOR :
       cfg_scan_ctrl_log2_blocks;
+  wire [4:0] log2_fine_sum = {1'b0, log2_blocks_used} + FINE_EXTRA;
+  wire [3:0] log2_fine_used = log2_fine_sum[4] ? 4'd15 : log2_fine_sum[3:0];
   wire [16:0] coarse_used = (cfg_scan_step_coarse == 16'd0) ? 17'd1 : {1'b0, cfg_scan_step_coarse};
   wire [16:0] fine_used = (cfg_scan_step_fine == 16'd0) ? 17'd1 : {1'b0, cfg_scan_step_fine};
   wire restart = scan_start || scan_abort;
@@ -63,7 +69,8 @@ module ldb_cd_scan #(
   reg [CAND_W-1:0] phase_last;
   reg more;
   reg [1:0] pass_age;
-  wire [14:0] pass_end = (15'd1 << log2_blocks) - 15'd1;
+  wire [3:0] pass_log2 = (state == ST_FINE) ? log2_fine : log2_blocks;
+  wire [14:0] pass_end = (15'd1 << pass_log2) - 15'd1;
   wire block_start = scan_bin_valid && !scan_bin_half;
   wire in_pass = (state == ST_COARSE) || (state == ST_FINE);
   wire pass_first = (pass_block == 15'd0);
@@ -103,12 +110,14 @@ module ldb_cd_scan #(
 
   // fine range once the coarse winner is known
   reg fine_arm;
+  reg fine_bound;
   reg fine_ready;
   reg [CAND_W-1:0] fine_low;
   reg [CAND_W-1:0] fine_high;
   reg [CAND_W-1:0] coarse_winner;
-  wire [CAND_W-1:0] winner_low = coarse_winner - {{(CAND_W - 17) {1'b0}}, coarse_step};
-  wire [CAND_W-1:0] winner_high = coarse_winner + {{(CAND_W - 17) {1'b0}}, coarse_step};
+  wire [CAND_W-1:0] winner_low = coarse_winner - fine_back;
+  wire [CAND_W-1:0] low_high = fine_low + fine_span;
+  wire [CAND_W-1:0] fine_used_wide = {{(CAND_W - 17) {1'b0}}, fine_used};
 
   // ramp generation requests
   reg gen_start;
@@ -124,8 +133,11 @@ module ldb_cd_scan #(
     if (!rst_n) begin
       state       <= ST_IDLE;
       log2_blocks <= FLOOR;
+      log2_fine   <= FLOOR;
       coarse_step <= 17'd1;
       fine_step   <= 17'd1;
+      fine_back   <= {CAND_W{1'b0}};
+      fine_span   <= {CAND_W{1'b0}};
       gap_count   <= 16'd0;
       pass_block  <= 15'd0;
       pass_bank   <= 1'b0;
@@ -141,6 +153,7 @@ module ldb_cd_scan #(
       tag_fine    <= 1'b0;
       tag_end     <= 1'b0;
       fine_arm    <= 1'b0;
+      fine_bound  <= 1'b0;
       fine_ready  <= 1'b0;
       fine_low    <= {CAND_W{1'b0}};
       fine_high   <= {CAND_W{1'b0}};
@@ -150,8 +163,9 @@ module ldb_cd_scan #(
       gen_step    <= 17'd1;
       gen_last    <= {CAND_W{1'b0}};
     end else begin
-      gen_start <= 1'b0;
-      fine_arm  <= 1'b0;
+      gen_start  <= 1'b0;
+      fine_arm   <= 1'b0;
+      fine_bound <= 1'b0;
 
       if (scan_bin_valid) begin
         tag_use   <= block_use;
@@ -165,8 +179,11 @@ module ldb_cd_scan #(
       if (restart) begin
         state       <= scan_start ? ST_SKIP0 : ST_IDLE;
         log2_blocks <= log2_blocks_used;
+        log2_fine   <= log2_fine_used;
         coarse_step <= coarse_used;
         fine_step   <= fine_used;
+        fine_back   <= (fine_used_wide << 1) + fine_used_wide;
+        fine_span   <= (fine_used_wide << 3) - fine_used_wide;
         gap_count   <= 16'd0;
         pass_block  <= 15'd0;
         pass_bank   <= 1'b0;
@@ -174,6 +191,7 @@ module ldb_cd_scan #(
         phase_last  <= RANGE;
         pass_age    <= 2'd0;
         tag_use     <= 1'b0;
+        fine_bound  <= 1'b0;
         fine_ready  <= 1'b0;
         gen_start   <= scan_start;
         gen_bank    <= 1'b0;
@@ -229,11 +247,14 @@ module ldb_cd_scan #(
           endcase
         end
 
-        // fine range, then the first fine ramps into bank 0
+        // fine range, then the fine ramps into bank 0
         if (compare_coarse_done) fine_arm <= 1'b1;
         if (fine_arm) begin
           fine_low   <= ($signed(winner_low) < $signed(RANGE_NEG)) ? RANGE_NEG : winner_low;
-          fine_high  <= ($signed(winner_high) > $signed(RANGE)) ? RANGE : winner_high;
+          fine_bound <= 1'b1;
+        end
+        if (fine_bound) begin
+          fine_high  <= ($signed(low_high) > $signed(RANGE)) ? RANGE : low_high;
           fine_ready <= 1'b1;
         end
         if (fine_ready) begin
@@ -346,11 +367,18 @@ module ldb_cd_scan #(
   wire [CANDS-1:0] pass_used = acc_bank ? used1 : used0;
   wire take = hold_used[0] && (!best_valid || (hold_cost[0] > best_cost));
   wire [ACC_W*CANDS-1:0] acc_shifted;
+  reg [3:0] cost_shift;
+
+  // the shift is chosen a clock ahead from the flag that arrives with the pass
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cost_shift <= FLOOR;
+    else cost_shift <= fine_pipe[FLAG_DELAY-2] ? log2_fine : log2_blocks;
+  end
 
   genvar cand;
   generate
     for (cand = 0; cand < CANDS; cand = cand + 1) begin : gen_shift
-      assign acc_shifted[ACC_W*cand+:ACC_W] = acc[ACC_W*cand+:ACC_W] >> log2_blocks;
+      assign acc_shifted[ACC_W*cand+:ACC_W] = acc[ACC_W*cand+:ACC_W] >> cost_shift;
     end
   endgenerate
 
