@@ -46,10 +46,8 @@ CASE_SEGMENTS = {
 def segment_blocks(lanes, seg):
     log2 = max(seg["log2"], scan_model.floor_log2_blocks(lanes))
     coarse = len(scan_model.coarse_list(lanes, seg["coarse"]))
-    step = max(seg["coarse"], 1)
-    fine = len(scan_model.fine_list(lanes, 0, step, seg["fine"]))
     gap0, gap1 = scan_model.gaps(lanes)
-    used = gap0 + gap1 + (1 << log2) * (-(-coarse // 8) - (-fine // 8))
+    used = gap0 + gap1 + (1 << log2) * -(-coarse // 8) + (1 << scan_model.fine_log2_blocks(log2))
     first = max(seg.get("restart", -1), seg.get("abort", -1), 0)
     if "abort" in seg:
         first += 100

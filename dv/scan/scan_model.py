@@ -44,6 +44,10 @@ def floor_log2_blocks(lanes):
     return max(int(math.log2(lanes)) - 2, 3)
 
 
+def fine_log2_blocks(log2_blocks):
+    return min(log2_blocks + 4, 15)
+
+
 def gaps(lanes):
     return lanes // 8 + 4, lanes // 8 + 24
 
@@ -59,11 +63,11 @@ def coarse_list(lanes, coarse):
     return out
 
 
-def fine_list(lanes, winner, coarse, fine):
+def fine_list(lanes, winner, fine):
     span = scan_range(lanes)
-    low = max(winner - coarse, -span)
-    high = min(winner + coarse, span)
     step = max(fine, 1)
+    low = max(winner - 3 * step, -span)
+    high = min(low + 7 * step, span)
     out = []
     value = low
     while value <= high:
@@ -140,8 +144,9 @@ def scan(lanes, tones_blocks, log2_blocks, coarse, fine):
     coarse_cands = coarse_list(lanes, coarse)
     winner, _, coarse_costs, used = run_phase(lanes, tones_blocks[position:], coarse_cands, log2_blocks)
     position += used + gap1
-    fine_cands = fine_list(lanes, winner, max(coarse, 1), fine)
-    est, cost, fine_costs, used = run_phase(lanes, tones_blocks[position:], fine_cands, log2_blocks)
+    fine_cands = fine_list(lanes, winner, fine)
+    est, cost, fine_costs, used = run_phase(lanes, tones_blocks[position:], fine_cands,
+                                            fine_log2_blocks(log2_blocks))
     position += used
     return dict(est=est, cost=cost, coarse=winner, coarse_costs=coarse_costs, fine_costs=fine_costs,
                 blocks=position, last_block=position - 1)

@@ -241,7 +241,7 @@ module tb_cd_scan;
       maybe_gap();
       if (word == 99 || word == 1000 || word == 1699) cdc_start <= 1'b1;
       if (word == 100 || word == 1700) begin
-        log2_blocks <= 4'd6;
+        log2_blocks <= 4'd4;
         coarse <= 16'd150;
         fine <= 16'd25;
         start <= 1'b1;
