@@ -708,7 +708,7 @@ Bulk CD and timing
      - Link dispersion estimate, signed, ps/nm. In automatic mode the bulk
        dispersion committed is SCAN_EST minus the sum of SEC_DISP over the
        sections being committed that are not bypassed. A scan started by
-       the host writes its winner into the host value.
+       the host writes its estimate into the host value.
    * - 0x024C
      - SCAN_COST
      - 31:0
