@@ -271,7 +271,9 @@ module ldb_cd_scan #(
     end
   end
 
-  assign scan_busy = (state != ST_IDLE);
+  wire interp_busy;
+
+  assign scan_busy = (state != ST_IDLE) || interp_busy;
 
   // ramps and correlation
   localparam integer RAMP_W = 24 * CANDS * LANES / 4;
@@ -443,6 +445,121 @@ module ldb_cd_scan #(
   assign compare_coarse_done = coarse_done_pulse;
   assign compare_fine_done   = fine_done_pulse;
 
+  // neighbours of the held best, for the interpolation of the fine winner
+  reg prev_valid;
+  reg [COST_W-1:0] prev_cost;
+  reg left_valid;
+  reg [COST_W-1:0] left_cost;
+  reg right_pending;
+  reg right_valid;
+  reg [COST_W-1:0] right_cost;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_valid    <= 1'b0;
+      prev_cost     <= {COST_W{1'b0}};
+      left_valid    <= 1'b0;
+      left_cost     <= {COST_W{1'b0}};
+      right_pending <= 1'b0;
+      right_valid   <= 1'b0;
+      right_cost    <= {COST_W{1'b0}};
+    end else if (restart) begin
+      prev_valid    <= 1'b0;
+      left_valid    <= 1'b0;
+      right_pending <= 1'b0;
+      right_valid   <= 1'b0;
+    end else if (acc_done) begin
+      prev_valid    <= 1'b0;
+      right_pending <= 1'b0;
+    end else if (compare_left != 4'd0) begin
+      prev_valid <= hold_used[0];
+      prev_cost  <= hold_cost[0];
+      if (take) begin
+        left_valid    <= prev_valid;
+        left_cost     <= prev_cost;
+        right_pending <= 1'b1;
+        right_valid   <= 1'b0;
+      end else if (right_pending) begin
+        right_pending <= 1'b0;
+        right_valid   <= hold_used[0];
+        right_cost    <= hold_cost[0];
+      end
+    end
+  end
+
+  // parabola vertex to a quarter fine step, one carry chain per stage
+  localparam integer INTERP_STAGES = 6;
+
+  reg [INTERP_STAGES-1:0] interp_valid;
+  reg interp_both_s1;
+  reg signed [31:0] drop_low_s1;
+  reg signed [31:0] drop_high_s1;
+  reg [15:0] interp_disp;
+  reg [COST_W-1:0] interp_cost;
+  reg interp_both_s2;
+  reg signed [32:0] curve_s2;
+  reg signed [32:0] slope_s2;
+  reg interp_both_s3;
+  reg signed [35:0] curve_s3;
+  reg signed [35:0] curve3_s3;
+  reg signed [35:0] slope4_s3;
+  reg interp_both_s4;
+  reg up2_s4;
+  reg up1_s4;
+  reg down1_s4;
+  reg down2_s4;
+  reg signed [19:0] offset_s5;
+  reg signed [19:0] estimate_s6;
+
+  wire signed [19:0] fine_signed = {3'b000, fine_step};
+  wire signed [19:0] quarter_s5 = offset_s5 >>> 2;
+  wire signed [19:0] disp_signed = {{4{interp_disp[15]}}, interp_disp};
+  wire signed [35:0] curve_wide = {{3{curve_s2[32]}}, curve_s2};
+  wire signed [35:0] slope_wide = {{3{slope_s2[32]}}, slope_s2};
+  wire [3:0] unused_estimate_high = estimate_s6[19:16];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) interp_valid <= {INTERP_STAGES{1'b0}};
+    else if (restart) interp_valid <= {INTERP_STAGES{1'b0}};
+    else interp_valid <= {interp_valid[INTERP_STAGES-2:0], fine_done_pulse};
+  end
+
+  assign interp_busy = |interp_valid;
+
+  always @(posedge clk) begin
+    if (fine_done_pulse) begin
+      interp_both_s1 <= left_valid && right_valid;
+      drop_low_s1    <= {1'b0, best_cost} - {1'b0, left_cost};
+      drop_high_s1   <= {1'b0, best_cost} - {1'b0, right_cost};
+      interp_disp    <= best_disp;
+      interp_cost    <= best_cost;
+    end
+
+    interp_both_s2 <= interp_both_s1;
+    curve_s2       <= drop_low_s1 + drop_high_s1;
+    slope_s2       <= drop_low_s1 - drop_high_s1;
+
+    interp_both_s3 <= interp_both_s2;
+    curve_s3       <= curve_wide;
+    curve3_s3      <= curve_wide + (curve_wide <<< 1);
+    slope4_s3      <= slope_wide <<< 2;
+
+    interp_both_s4 <= interp_both_s3;
+    up2_s4         <= slope4_s3 > curve3_s3;
+    up1_s4         <= slope4_s3 > curve_s3;
+    down1_s4       <= (slope4_s3 + curve_s3) < 0;
+    down2_s4       <= (slope4_s3 + curve3_s3) < 0;
+
+    if (!interp_both_s4) offset_s5 <= 20'sd2;
+    else if (up2_s4) offset_s5 <= (fine_signed <<< 1) + 20'sd2;
+    else if (up1_s4) offset_s5 <= fine_signed + 20'sd2;
+    else if (down2_s4) offset_s5 <= 20'sd2 - (fine_signed <<< 1);
+    else if (down1_s4) offset_s5 <= 20'sd2 - fine_signed;
+    else offset_s5 <= 20'sd2;
+
+    estimate_s6 <= disp_signed + quarter_s5;
+  end
+
   // results
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -450,10 +567,10 @@ module ldb_cd_scan #(
       scan_est    <= 16'd0;
       result_cost <= {COST_W{1'b0}};
     end else begin
-      scan_done <= fine_done_pulse && !restart;
-      if (fine_done_pulse && !restart) begin
-        scan_est    <= best_disp;
-        result_cost <= best_cost;
+      scan_done <= interp_valid[INTERP_STAGES-1] && !restart;
+      if (interp_valid[INTERP_STAGES-1] && !restart) begin
+        scan_est    <= estimate_s6[15:0];
+        result_cost <= interp_cost;
       end
     end
   end
