@@ -136,6 +136,27 @@ def run_phase(lanes, tones_blocks, candidates, log2_blocks):
     return candidates[best], costs[best], costs, used
 
 
+def refine(candidates, costs, best, fine):
+    """Fine winner moved to the parabola vertex through it and its neighbours, in quarter steps."""
+    index = candidates.index(best)
+    if index == 0 or index == len(candidates) - 1:
+        return best
+    low, centre, high = costs[index - 1], costs[index], costs[index + 1]
+    curve = 2 * centre - low - high
+    slope = 4 * (high - low)
+    if slope > 3 * curve:
+        quarters = 2
+    elif slope > curve:
+        quarters = 1
+    elif slope < -3 * curve:
+        quarters = -2
+    elif slope < -curve:
+        quarters = -1
+    else:
+        quarters = 0
+    return best + (quarters * max(fine, 1) + 2) // 4
+
+
 def scan(lanes, tones_blocks, log2_blocks, coarse, fine):
     """Whole scan over tone sums of consecutive valid blocks from block 0; returns the result dict."""
     log2_blocks = max(log2_blocks, floor_log2_blocks(lanes))
@@ -148,6 +169,7 @@ def scan(lanes, tones_blocks, log2_blocks, coarse, fine):
     est, cost, fine_costs, used = run_phase(lanes, tones_blocks[position:], fine_cands,
                                             fine_log2_blocks(log2_blocks))
     position += used
+    est = refine(fine_cands, fine_costs, est, fine)
     return dict(est=est, cost=cost, coarse=winner, coarse_costs=coarse_costs, fine_costs=fine_costs,
                 blocks=position, last_block=position - 1)
 

@@ -5,7 +5,7 @@ module tb_cd_scan;
   localparam int BAND_W = 8 * LANES;
   localparam int WORD_W = 20 * LANES;
   localparam int LOG2_L = $clog2(LANES);
-  localparam int DONE_DELAY = LOG2_L + 19;
+  localparam int DONE_DELAY = LOG2_L + 25;
   localparam int MAX_SEGMENTS = 8;
   localparam int MAX_STARTS = 16;
   localparam int MAX_BAND_LINES = 4 * 2400 * MAX_SEGMENTS;
