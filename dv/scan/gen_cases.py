@@ -36,6 +36,12 @@ CASE_SEGMENTS = {
         dict(disp=1875, offset=OFFSET, log2=8, coarse=150, fine=25, exact_only=True),
         dict(disp=-1875, offset=-OFFSET, log2=2, coarse=150, fine=25, exact_only=True),
     ]),
+    "l64_interp": (64, [
+        dict(disp=disp, offset=offset, log2=4, coarse=150, fine=fine, snr=snr, exact_only=True)
+        for disp, offset, fine, snr in [(-1381, 0.0, 40, 30), (-1377, -OFFSET, 30, SNR_DB), (-640, 0.0, 25, SNR_DB),
+                                        (-95, OFFSET, 7, SNR_DB), (526, OFFSET, 40, 30), (1098, OFFSET, 120, SNR_DB),
+                                        (1555, -OFFSET, 33, SNR_DB), (-755, OFFSET, 90, SNR_DB)]
+    ]),
     "l16": (16, [
         dict(disp=300, offset=OFFSET, log2=0, coarse=0, fine=7, exact_only=True),
         dict(disp=-450, offset=0.0, log2=4, coarse=100, fine=0, exact_only=True),
@@ -71,7 +77,8 @@ def write_case(name, lanes, segments, seed):
     band_lines = []
     for index, seg in enumerate(segments):
         count = segment_blocks(lanes, seg)
-        blocks = scan_model.band_blocks(lanes, seg["disp"], SNR_DB, seg["offset"], count, seed + index)
+        blocks = scan_model.band_blocks(lanes, seg["disp"], seg.get("snr", SNR_DB), seg["offset"], count,
+                                        seed + index)
         true_disp = -100000 if seg.get("exact_only") else seg["disp"]
         restart = seg.get("restart", -1)
         abort = seg.get("abort", -1)
