@@ -465,11 +465,18 @@ because synthesis trades every picosecond to spare for area.
      - ``make synth-units``
    * - ``ldb_cd_scan``
      - 16
-     - 69,569
-     - 15
-     - ``scan_band_y[65]``
-     - ``u_corr.gen_slot[1].gen_pol[1].prod_ri[30]``
+     - 71,099
+     - 1
+     - ``u_corr.front_tag[3][1]``
+     - ``u_corr.gen_cand[2].gen_term[1].prod_ii[27]``
      - ``make synth UNIT=ldb_cd_scan LANES=16``
+   * - ``ldb_cd_scan``
+     - 64
+     - 208,016
+     - 5
+     - ``u_corr.front_tag[3][5]``
+     - ``u_corr.gen_cand[3].gen_term[6].prod_rr[27]``
+     - ``make synth UNIT=ldb_cd_scan LANES=64``
    * - ``ldb_seq``
      - 16
      - 1,095
