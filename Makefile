@@ -9,7 +9,7 @@ LINT_LANES := 64 256
 space := $(subst ,, )
 SLANG := slang --top ldb_top -q
 
-.PHONY: all check lint cases test-cases pyselftest test elab mutants sweep dbp-gain dbp-gain-fixed accuracy jones acq vl-top clean
+.PHONY: all check lint cases test-cases pyselftest test elab mutants sweep dbp-gain dbp-gain-fixed accuracy jones acq scan-sweep vl-top clean
 
 # test inputs are generated into build/cases, never kept in git
 CASE_GENERATORS := $(sort $(wildcard dv/*/gen_*.py))
@@ -84,6 +84,10 @@ dbp-gain:
 # the bit-true chain's DBP gain on the span against the double-precision gain, 85 % required
 dbp-gain-fixed:
 	@prlimit --as=6000000000 python3 dv/acc/dbp_gain_fixed.py $(GAIN_ARGS)
+
+# scan reference on random links at 10 dB and 2.5 GHz; fails while an estimate misses 25 ps/nm
+scan-sweep:
+	@python3 dv/scan/scan_sweep.py $(SCAN_ARGS)
 
 # bit-true chain against double precision; fails while a row misses 0.3 dB
 accuracy:

@@ -475,7 +475,7 @@ because synthesis trades every picosecond to spare for area.
      - 208,016
      - 5
      - ``u_corr.front_tag[3][5]``
-     - ``u_corr.gen_cand[3].gen_term[6].prod_rr[27]``
+     - ``u_corr.gen_cand[2].gen_term[0].prod_ii[27]``
      - ``make synth UNIT=ldb_cd_scan LANES=64``
    * - ``ldb_seq``
      - 16
