@@ -1,0 +1,60 @@
+#!/usr/bin/env python3
+"""Estimate error of the scan reference over random links at 10 dB and a 2.5 GHz offset of either sign."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import scan_model  # noqa: E402
+
+SNR_DB = 10
+OFFSET = 2.5e9
+TOLERANCE = 25
+COARSE = 150
+FINE = 25
+LOG2_BLOCKS = 6
+
+
+def blocks_needed(lanes, log2_blocks):
+    log2_blocks = max(log2_blocks, scan_model.floor_log2_blocks(lanes))
+    coarse = len(scan_model.coarse_list(lanes, COARSE))
+    gap0, gap1 = scan_model.gaps(lanes)
+    return gap0 + gap1 + (1 << log2_blocks) * -(-coarse // 8) + (1 << scan_model.fine_log2_blocks(log2_blocks))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--lanes", type=int, default=256)
+    parser.add_argument("--cases", type=int, default=40)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--log2-blocks", type=int, default=LOG2_BLOCKS)
+    args = parser.parse_args()
+
+    span = scan_model.scan_range(args.lanes)
+    count = blocks_needed(args.lanes, args.log2_blocks)
+    rng = np.random.default_rng(args.seed)
+    errors = []
+    for case in range(args.cases):
+        disp = int(rng.integers(-span, span + 1))
+        offset = OFFSET if case % 2 == 0 else -OFFSET
+        band = scan_model.band_blocks(args.lanes, disp, SNR_DB, offset, count, args.seed * 1000 + case)
+        tones = [scan_model.tone_sums(args.lanes, block) for block in band]
+        result = scan_model.scan(args.lanes, tones, args.log2_blocks, COARSE, FINE)
+        error = result["est"] - disp
+        errors.append(error)
+        print(f"case {case}: link {disp} offset {offset / 1e9:+.1f} GHz estimate {result['est']} "
+              f"coarse {result['coarse']} error {error:+d}", flush=True)
+
+    errors = np.array(errors)
+    inside = int(np.sum(np.abs(errors) <= TOLERANCE))
+    print(f"lanes {args.lanes}: {inside} of {len(errors)} within {TOLERANCE} ps/nm, "
+          f"rms {np.sqrt(np.mean(errors.astype(float) ** 2)):.1f} ps/nm, "
+          f"largest {int(np.max(np.abs(errors)))} ps/nm, {count} blocks")
+    return 0 if inside == len(errors) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
