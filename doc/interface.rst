@@ -684,7 +684,8 @@ Bulk CD and timing
      - LOG2_BLOCKS
      - RW
      - 6
-     - Blocks accumulated per candidate, 2^LOG2_BLOCKS.
+     - Blocks accumulated per coarse candidate, 2^LOG2_BLOCKS. The fine
+       pass accumulates 2^(LOG2_BLOCKS + 4) blocks (scan page).
    * - 0x0244
      - SCAN_STEP
      - 15:0
