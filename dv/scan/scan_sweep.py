@@ -31,6 +31,7 @@ def main():
     parser.add_argument("--cases", type=int, default=40)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--log2-blocks", type=int, default=LOG2_BLOCKS)
+    parser.add_argument("--link", type=int, default=None, help="one link dispersion for every case, ps/nm")
     args = parser.parse_args()
 
     span = scan_model.scan_range(args.lanes)
@@ -39,6 +40,8 @@ def main():
     errors = []
     for case in range(args.cases):
         disp = int(rng.integers(-span, span + 1))
+        if args.link is not None:
+            disp = args.link
         offset = OFFSET if case % 2 == 0 else -OFFSET
         band = scan_model.band_blocks(args.lanes, disp, SNR_DB, offset, count, args.seed * 1000 + case)
         tones = [scan_model.tone_sums(args.lanes, block) for block in band]
