@@ -683,7 +683,7 @@ Bulk CD and timing
      - 11:8
      - LOG2_BLOCKS
      - RW
-     - 6
+     - 7
      - Blocks accumulated per coarse candidate, 2^LOG2_BLOCKS. The fine
        pass accumulates 2^(LOG2_BLOCKS + 4) blocks (scan page).
    * - 0x0244

@@ -302,7 +302,7 @@ acquisition target (valid signal to valid LLRs within 60,000 clocks, with
        210 after a signal appears
    * - CD scan, coarse and fine
      - 9,000
-     - 4,152 plus T_D (scan page, Sequence in blocks)
+     - 8,120 plus T_D (scan page, Sequence in blocks)
    * - Bank generation and swap
      - 200
      - 53 for the generator plus up to 6
@@ -323,7 +323,7 @@ acquisition target (valid signal to valid LLRs within 60,000 clocks, with
      - at least 2,048
    * - Total
      - 37,712
-     - about 13,200 plus the timing loop convergence, then the chain
+     - about 17,200 plus the timing loop convergence, then the chain
        latency to the first LLR
 
 Ports
