@@ -669,7 +669,7 @@ module tb_regs #(
     add(16'h0220, 32'h0E06, 32'h1F1F, K_RW);
     add(16'h0224, 32'h0, 32'h0, K_UNIT);
     add(16'h0228, 32'h0, 32'h0, K_RO);
-    add(16'h0240, 32'h0600, 32'h0F00, K_RW);
+    add(16'h0240, 32'h0700, 32'h0F00, K_RW);
     add(16'h0244, 32'h0019_0096, 32'hFFFF_FFFF, K_RW);
     add(16'h0248, 32'h0, 32'hFFFF, K_RW);
     add(16'h024C, 32'h0, 32'h0, K_RO);

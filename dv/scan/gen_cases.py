@@ -18,19 +18,19 @@ EXTRA_BLOCKS = 40
 # and the block of a restart or an abort (-1 for none)
 CASE_SEGMENTS = {
     "l256_pos": (256, [
-        dict(disp=8400, offset=OFFSET, log2=6, coarse=150, fine=25),
-        dict(disp=5000, offset=-OFFSET, log2=6, coarse=150, fine=25),
-        dict(disp=1234, offset=OFFSET, log2=6, coarse=150, fine=25),
+        dict(disp=8400, offset=OFFSET, log2=7, coarse=150, fine=25),
+        dict(disp=5000, offset=-OFFSET, log2=7, coarse=150, fine=25),
+        dict(disp=1234, offset=OFFSET, log2=7, coarse=150, fine=25),
     ]),
     "l256_neg": (256, [
-        dict(disp=-8400, offset=-OFFSET, log2=6, coarse=150, fine=25),
-        dict(disp=-5000, offset=OFFSET, log2=6, coarse=150, fine=25),
-        dict(disp=-300, offset=-OFFSET, log2=6, coarse=150, fine=25),
+        dict(disp=-8400, offset=-OFFSET, log2=7, coarse=150, fine=25),
+        dict(disp=-5000, offset=OFFSET, log2=7, coarse=150, fine=25),
+        dict(disp=-300, offset=-OFFSET, log2=7, coarse=150, fine=25),
     ]),
     "l256_restart": (256, [
-        dict(disp=3000, offset=OFFSET, log2=6, coarse=150, fine=25, restart=300),
-        dict(disp=-2000, offset=-OFFSET, log2=6, coarse=150, fine=25, restart=1100),
-        dict(disp=6500, offset=OFFSET, log2=6, coarse=150, fine=25, abort=500),
+        dict(disp=3000, offset=OFFSET, log2=7, coarse=150, fine=25, restart=300),
+        dict(disp=-2000, offset=-OFFSET, log2=7, coarse=150, fine=25, restart=1100),
+        dict(disp=6500, offset=OFFSET, log2=7, coarse=150, fine=25, abort=500),
     ]),
     "l64": (64, [
         dict(disp=1875, offset=OFFSET, log2=8, coarse=150, fine=25, exact_only=True),

@@ -15,7 +15,7 @@ OFFSET = 2.5e9
 TOLERANCE = 25
 COARSE = 150
 FINE = 25
-LOG2_BLOCKS = 6
+LOG2_BLOCKS = 7
 
 
 def blocks_needed(lanes, log2_blocks):
