@@ -683,8 +683,9 @@ Bulk CD and timing
      - 11:8
      - LOG2_BLOCKS
      - RW
-     - 6
-     - Blocks accumulated per candidate, 2^LOG2_BLOCKS.
+     - 7
+     - Blocks accumulated per coarse candidate, 2^LOG2_BLOCKS. The fine
+       pass accumulates 2^(LOG2_BLOCKS + 4) blocks (scan page).
    * - 0x0244
      - SCAN_STEP
      - 15:0
@@ -708,7 +709,7 @@ Bulk CD and timing
      - Link dispersion estimate, signed, ps/nm. In automatic mode the bulk
        dispersion committed is SCAN_EST minus the sum of SEC_DISP over the
        sections being committed that are not bypassed. A scan started by
-       the host writes its winner into the host value.
+       the host writes its estimate into the host value.
    * - 0x024C
      - SCAN_COST
      - 31:0

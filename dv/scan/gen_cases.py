@@ -18,23 +18,29 @@ EXTRA_BLOCKS = 40
 # and the block of a restart or an abort (-1 for none)
 CASE_SEGMENTS = {
     "l256_pos": (256, [
-        dict(disp=8400, offset=OFFSET, log2=6, coarse=150, fine=25),
-        dict(disp=5000, offset=-OFFSET, log2=6, coarse=150, fine=25),
-        dict(disp=1234, offset=OFFSET, log2=6, coarse=150, fine=25),
+        dict(disp=8400, offset=OFFSET, log2=7, coarse=150, fine=25),
+        dict(disp=5000, offset=-OFFSET, log2=7, coarse=150, fine=25),
+        dict(disp=1234, offset=OFFSET, log2=7, coarse=150, fine=25),
     ]),
     "l256_neg": (256, [
-        dict(disp=-8400, offset=-OFFSET, log2=6, coarse=150, fine=25),
-        dict(disp=-5000, offset=OFFSET, log2=6, coarse=150, fine=25),
-        dict(disp=-300, offset=-OFFSET, log2=6, coarse=150, fine=25),
+        dict(disp=-8400, offset=-OFFSET, log2=7, coarse=150, fine=25),
+        dict(disp=-5000, offset=OFFSET, log2=7, coarse=150, fine=25),
+        dict(disp=-300, offset=-OFFSET, log2=7, coarse=150, fine=25),
     ]),
     "l256_restart": (256, [
-        dict(disp=3000, offset=OFFSET, log2=6, coarse=150, fine=25, restart=300),
-        dict(disp=-2000, offset=-OFFSET, log2=6, coarse=150, fine=25, restart=1100),
-        dict(disp=6500, offset=OFFSET, log2=6, coarse=150, fine=25, abort=500),
+        dict(disp=3000, offset=OFFSET, log2=7, coarse=150, fine=25, restart=300),
+        dict(disp=-2000, offset=-OFFSET, log2=7, coarse=150, fine=25, restart=1100),
+        dict(disp=6500, offset=OFFSET, log2=7, coarse=150, fine=25, abort=500),
     ]),
     "l64": (64, [
         dict(disp=1875, offset=OFFSET, log2=8, coarse=150, fine=25, exact_only=True),
         dict(disp=-1875, offset=-OFFSET, log2=2, coarse=150, fine=25, exact_only=True),
+    ]),
+    "l64_interp": (64, [
+        dict(disp=disp, offset=offset, log2=4, coarse=150, fine=fine, snr=snr, exact_only=True)
+        for disp, offset, fine, snr in [(-1381, 0.0, 40, 30), (-1377, -OFFSET, 30, SNR_DB), (-640, 0.0, 25, SNR_DB),
+                                        (-95, OFFSET, 7, SNR_DB), (526, OFFSET, 40, 30), (1098, OFFSET, 120, SNR_DB),
+                                        (1555, -OFFSET, 33, SNR_DB), (-755, OFFSET, 90, SNR_DB)]
     ]),
     "l16": (16, [
         dict(disp=300, offset=OFFSET, log2=0, coarse=0, fine=7, exact_only=True),
@@ -46,10 +52,8 @@ CASE_SEGMENTS = {
 def segment_blocks(lanes, seg):
     log2 = max(seg["log2"], scan_model.floor_log2_blocks(lanes))
     coarse = len(scan_model.coarse_list(lanes, seg["coarse"]))
-    step = max(seg["coarse"], 1)
-    fine = len(scan_model.fine_list(lanes, 0, step, seg["fine"]))
     gap0, gap1 = scan_model.gaps(lanes)
-    used = gap0 + gap1 + (1 << log2) * (-(-coarse // 8) - (-fine // 8))
+    used = gap0 + gap1 + (1 << log2) * -(-coarse // 8) + (1 << scan_model.fine_log2_blocks(log2))
     first = max(seg.get("restart", -1), seg.get("abort", -1), 0)
     if "abort" in seg:
         first += 100
@@ -73,7 +77,8 @@ def write_case(name, lanes, segments, seed):
     band_lines = []
     for index, seg in enumerate(segments):
         count = segment_blocks(lanes, seg)
-        blocks = scan_model.band_blocks(lanes, seg["disp"], SNR_DB, seg["offset"], count, seed + index)
+        blocks = scan_model.band_blocks(lanes, seg["disp"], seg.get("snr", SNR_DB), seg["offset"], count,
+                                        seed + index)
         true_disp = -100000 if seg.get("exact_only") else seg["disp"]
         restart = seg.get("restart", -1)
         abort = seg.get("abort", -1)

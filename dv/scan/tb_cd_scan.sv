@@ -5,7 +5,7 @@ module tb_cd_scan;
   localparam int BAND_W = 8 * LANES;
   localparam int WORD_W = 20 * LANES;
   localparam int LOG2_L = $clog2(LANES);
-  localparam int DONE_DELAY = LOG2_L + 19;
+  localparam int DONE_DELAY = LOG2_L + 25;
   localparam int MAX_SEGMENTS = 8;
   localparam int MAX_STARTS = 16;
   localparam int MAX_BAND_LINES = 4 * 2400 * MAX_SEGMENTS;
@@ -241,7 +241,7 @@ module tb_cd_scan;
       maybe_gap();
       if (word == 99 || word == 1000 || word == 1699) cdc_start <= 1'b1;
       if (word == 100 || word == 1700) begin
-        log2_blocks <= 4'd6;
+        log2_blocks <= 4'd4;
         coarse <= 16'd150;
         fine <= 16'd25;
         start <= 1'b1;
