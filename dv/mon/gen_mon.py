@@ -32,7 +32,7 @@ def main():
             if not gen_acq.write_case(name, case, path):
                 continue
         else:
-            gen_top.write_case(name, dict(case))
+            gen_top.write_case(name, dict(case), out=OUT)
         with open(os.path.join(OUT, name + ".cfg"), "a") as handle:
             for key in MON_KEYS:
                 if key in case:
