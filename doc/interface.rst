@@ -194,7 +194,8 @@ read as zero and ignore writes. The access types are:
    * - SH
      - Shadow field. Written into the host shadow bank, taken into use by the
        next commit (see the design description, Commit token). Reads return
-       the shadow value. A write while COMMIT_BUSY is refused.
+       the shadow value. A write is refused while a host commit is pending
+       or in flight, and accepted during a sequencer bank update.
    * - RO
      - Read only. A write returns PSLVERR and changes nothing.
    * - WO
@@ -1260,7 +1261,7 @@ PSLVERR is returned, and nothing is written, for:
 
 - an address outside the map;
 - a write to an RO field's register;
-- a shadow write while COMMIT_BUSY is set;
+- a shadow write while a host commit is pending or in flight;
 - a COMMIT while COMMIT_BUSY is set;
 - a COMMIT that changes FORMAT while CTRL_EFF.LLR_EN is set;
 - a write of 3 to FORMAT;
@@ -1275,8 +1276,11 @@ Where requests meet on one register or resource, the outcome is as follows.
      - Outcome
    * - COMMIT while COMMIT_BUSY
      - PSLVERR, the request is dropped.
-   * - Shadow write while COMMIT_BUSY
+   * - Shadow write while a host commit is pending or in flight
      - PSLVERR, the shadow is unchanged.
+   * - Shadow write during a sequencer bank update
+     - The shadow is written. The bank update and the timing correction
+       keep the active values, and the next host commit takes the edit.
    * - Bulk dispersion change while the generator runs (automatic mode, a
        new SCAN_EST)
      - The generator restarts with the new value, and the token waits for

@@ -279,6 +279,12 @@ from units that are not built yet can be tied to zero.
      - out
      - 1
      - STATUS.COMMIT_BUSY.
+   * - ``regs_bank_busy``
+     - out
+     - 1
+     - A sequencer bank update runs, from the clock after its request is
+       taken through the clock of ``regs_bank_done``. Shadow writes are
+       accepted meanwhile.
    * - ``regs_stall``
      - out
      - 1

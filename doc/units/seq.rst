@@ -221,15 +221,29 @@ runs as follows.
    ``regs_bank_done`` pulses in the clock of the swap.
 
 COMMIT_BUSY is set from the clock after the request is taken through the
-clock of ``regs_bank_done``, so shadow writes and COMMIT are refused
-meanwhile.
-A bank update does not set IRQ_STATUS.COMMIT_DONE.
+clock of ``regs_bank_done``, and a COMMIT is refused meanwhile. Shadow writes
+are accepted during a bank update, because the update reads only the active
+section sum and SCAN_EST. A shadow edit made then is taken into use by the
+next host commit. A bank update does not set IRQ_STATUS.COMMIT_DONE.
 
 A host COMMIT in automatic mode derives the bulk dispersion the same way from
 the sequencer's SCAN_EST and the section sum being committed (interface
-specification, SCAN_EST). The timing correction is always formed from
-``cdc_disp`` and the shadow section sum, so after a bank update it equals
-SCAN_EST only while the shadow section fields equal the active ones.
+specification, SCAN_EST).
+
+The timing correction follows the dispersion in effect in the data path, which
+is the active bulk dispersion (CD_ACTIVE) plus the active section sum
+(CD_SECSUM). Both change only with the word they apply to:
+
+- a host commit, in manual or automatic mode, loads ``cdc_disp`` plus the
+  section sum being committed at the token block or at ``commit_now``;
+- a bank update loads T plus CD_SECSUM at the swap, which is SCAN_EST unless
+  T saturated.
+
+An uncommitted edit of the shadow section fields never reaches the
+correction. The register block drives ``regs_bank_busy`` from the clock
+after the bank request is taken through the clock of ``regs_bank_done``, and
+the timing unit takes CD_SECSUM in place of the shadow sum while it is high
+(timing page, Dispersion correction).
 
 Loss of lock
 ------------

@@ -42,22 +42,45 @@ generator), and c(δ) turns it back by the phase index
 
 in units of 2^−10 turn. c(δ) is the (cos, sin) pair of θ(δ) from the table.
 
-D_t is formed as ``cdc_disp`` plus the sum of ``sh_sec_disp`` over the
-sections whose ``sh_sec_ctrl_bypass`` bit is clear, that sum being saturated
-to 16 bits. Both hold the link dispersion with the sign of CD_DISP, and the
-unit multiplies D_t by −A_q. These are the values that the next commit brings into use, and
-they do not change while a commit is in flight. The unit computes the L/4
-values c(δ) from them continuously and loads them into its active copy at
-the bins of the block whose first word carries the token, or at
-``commit_now``, or at the bins that come with ``tr_swap`` (the bank swap of
-a sequencer bank update). The active copy is reset to c(δ) = (1024, 0),
-which is D_t = 0.
+Dispersion correction
+~~~~~~~~~~~~~~~~~~~~~
+
+D_t is the dispersion in effect in the data path, the active bulk
+dispersion plus the active section sum, and it changes only at the block that
+a commit or a bank swap applies to. The unit forms the next value as
+``cdc_disp`` plus a section sum S, saturated to 16 bits. S is the sum of
+``sh_sec_disp`` over the sections whose ``sh_sec_ctrl_bypass`` bit is clear,
+saturated to 16 bits, while ``regs_bank_busy`` is low, and ``regs_cd_secsum``
+(CD_SECSUM) while it is high. All of these hold the link dispersion with the
+sign of CD_DISP, and the unit multiplies D_t by −A_q.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Loads at
+     - D_t after the load
+   * - Host commit (manual or automatic mode)
+     - the bins of the token block, or ``commit_now``
+     - ``cdc_disp`` plus the shadow section sum being committed
+   * - Sequencer bank update with a swap
+     - the bins that come with ``tr_swap``
+     - the bank target plus CD_SECSUM
+   * - Bank update with an unchanged target, or none
+     - nothing
+     - unchanged
+
+The shadow fields and ``cdc_disp`` do not change while a host commit is in
+flight, and ``regs_bank_busy`` covers a whole bank update, so a host edit of
+the shadow section fields during a bank update does not reach the
+correction. The active copy is reset to c(δ) = (1024, 0), which is D_t = 0.
 
 The computed values follow a change of these inputs in clock t from clock
 t + 7 on. A ``commit_now`` in clock t + 7 or later, or a token block whose
 clock 0 is at ``tr_bin_valid`` in clock t + 6 or later, therefore loads the
-new values. The register block places the token far later than that after
-any change of the shadow bank or of ``cdc_disp``.
+new values. A token reaches the detector far later than that after the
+COMMIT write is accepted. A bank update raises ``regs_bank_busy`` and sets ``cdc_disp``
+more than 50 clocks before its swap.
 
 Fixed point
 ~~~~~~~~~~~
@@ -260,6 +283,14 @@ Ports
      - in
      - 96, 6
      - Shadow section dispersions and bypass bits.
+   * - ``regs_cd_secsum``
+     - in
+     - 16
+     - Active section sum (CD_SECSUM).
+   * - ``regs_bank_busy``
+     - in
+     - 1
+     - A sequencer bank update runs.
    * - ``cfg_eff_tr_en``
      - in
      - 1
