@@ -28,6 +28,7 @@ module ldb_regs #(
     input  wire                   cdc_busy,
     input  wire                   cdc_done,
     output wire                   regs_commit_busy,
+    output wire                   regs_bank_busy,
     output wire                   regs_stall,
     input  wire                   seq_bank_req,
     input  wire                   cdb_bin_valid,
@@ -218,13 +219,16 @@ module ldb_regs #(
 
   // commit state
   wire commit_busy;
+  wire bank_busy;
   wire stall;
   wire commit_done;
   wire [1:0] format_active;
   wire format_changing;
   wire [15:0] cd_active;
   wire [15:0] cd_secsum;
-  wire shadow_write = write_ok && !commit_busy;
+  // a bank update reads no shadow field, so only a host commit holds the shadow bank
+  wire shadow_hold = commit_busy && !bank_busy;
+  wire shadow_write = write_ok && !shadow_hold;
 
   // control group
   wire ctrl_auto;
@@ -511,7 +515,7 @@ module ldb_regs #(
   wire commit_refused = commit_busy || ((format != format_active) && eff_llr_en);
   wire format_three = hit_format && pstrb[0] && (pwdata[1:0] == 2'd3);
 
-  assign error = !mapped || (pwrite && read_only) || (pwrite && shadow && commit_busy) ||
+  assign error = !mapped || (pwrite && read_only) || (pwrite && shadow && shadow_hold) ||
       (pwrite && commit_request && commit_refused) || (pwrite && format_three) ||
       (!pwrite && hit_cap_data && st_cap_busy);
 
@@ -589,6 +593,7 @@ module ldb_regs #(
       .cdc_start      (cdc_start),
       .cdc_disp       (cdc_disp),
       .busy           (commit_busy),
+      .bank_busy      (bank_busy),
       .stall          (stall),
       .cd_active      (cd_active),
       .cd_secsum      (cd_secsum),
@@ -613,6 +618,7 @@ module ldb_regs #(
 
   // outputs
   assign regs_commit_busy = commit_busy;
+  assign regs_bank_busy = bank_busy;
   assign regs_stall = stall;
   assign regs_cd_active = cd_active;
   assign regs_cd_secsum = cd_secsum;

@@ -25,6 +25,7 @@ module ldb_regs_commit (
     output reg         cdc_start,
     output wire [15:0] cdc_disp,
     output wire        busy,
+    output wire        bank_busy,
     output wire        stall,
     output reg  [15:0] cd_active,
     output reg  [15:0] cd_secsum,
@@ -149,6 +150,7 @@ module ldb_regs_commit (
   assign bank_swap = (state == ST_BANK_SWAP) && ((bin_valid && !bin_half) || stall_free);
   assign bank_done = bank_swap || ((state == ST_BANK_SETTLE) && bank_same);
   assign busy = (state != ST_IDLE);
+  assign bank_busy = (state == ST_BANK_SETTLE) || (state == ST_BANK_GEN) || (state == ST_BANK_SWAP);
   assign cdc_disp = commit_bulk;
 
   always @(posedge clk or negedge rst_n) begin

@@ -15,6 +15,8 @@ module ldb_timing #(
     input  wire [       15:0] cdc_disp,
     input  wire [       95:0] sh_sec_disp,
     input  wire [        5:0] sh_sec_ctrl_bypass,
+    input  wire [       15:0] regs_cd_secsum,
+    input  wire               regs_bank_busy,
     input  wire               cfg_eff_tr_en,
     input  wire [        4:0] cfg_tr_gain_kp_shift,
     input  wire [        4:0] cfg_tr_gain_ki_shift,
@@ -51,6 +53,8 @@ module ldb_timing #(
       .cdc_disp          (cdc_disp),
       .sh_sec_disp       (sh_sec_disp),
       .sh_sec_ctrl_bypass(sh_sec_ctrl_bypass),
+      .regs_cd_secsum    (regs_cd_secsum),
+      .regs_bank_busy    (regs_bank_busy),
       .corr_next         (corr_next)
   );
 

@@ -55,6 +55,7 @@ module ldb_top #(
   wire cdc_busy;
   wire cdc_done;
   wire regs_commit_busy;
+  wire regs_bank_busy;
   wire regs_stall;
   wire [15:0] regs_cd_active;
   wire [15:0] regs_cd_secsum;
@@ -238,6 +239,7 @@ module ldb_top #(
       .cdc_busy                  (cdc_busy),
       .cdc_done                  (cdc_done),
       .regs_commit_busy          (regs_commit_busy),
+      .regs_bank_busy            (regs_bank_busy),
       .regs_stall                (regs_stall),
       .seq_bank_req              (seq_bank_req),
       .cdb_bin_valid             (cdb_bin_valid),
@@ -475,6 +477,8 @@ module ldb_top #(
       .cdc_disp            (cdc_disp),
       .sh_sec_disp         (sh_sec_disp),
       .sh_sec_ctrl_bypass  (sh_sec_ctrl_bypass),
+      .regs_cd_secsum      (regs_cd_secsum),
+      .regs_bank_busy      (regs_bank_busy),
       .cfg_eff_tr_en       (cfg_eff_tr_en),
       .cfg_tr_gain_kp_shift(cfg_tr_gain_kp_shift),
       .cfg_tr_gain_ki_shift(cfg_tr_gain_ki_shift),

@@ -7,6 +7,8 @@ module ldb_tr_corr #(
     input  wire [            15:0] cdc_disp,
     input  wire [            95:0] sh_sec_disp,
     input  wire [             5:0] sh_sec_ctrl_bypass,
+    input  wire [            15:0] regs_cd_secsum,
+    input  wire                    regs_bank_busy,
     output wire [24*(LANES/4)-1:0] corr_next
 );
 
@@ -21,13 +23,15 @@ module ldb_tr_corr #(
   localparam signed [9:0] DISP_LOW = -10'sd284;
 
   // section sum, saturated to 16 bits
-  reg signed [16:0] pair_sum[0:2];
+  reg signed [16:0] pair_sum [0:2];
   reg signed [15:0] bulk_q;
   reg signed [15:0] bulk_qq;
+  reg signed [15:0] active_q;
+  reg               bank_q;
   reg signed [15:0] sec_sum;
   reg signed [16:0] total;
 
-  integer p;
+  integer           p;
   always @(posedge clk) begin
     for (p = 0; p < 3; p = p + 1) begin
       pair_sum[p] <= (sh_sec_ctrl_bypass[2*p] ? 17'sd0 :
@@ -35,15 +39,19 @@ module ldb_tr_corr #(
           (sh_sec_ctrl_bypass[2*p+1] ? 17'sd0 :
            $signed({sh_sec_disp[32*p+31], sh_sec_disp[32*p+16+:16]}));
     end
-    bulk_q  <= cdc_disp;
-    bulk_qq <= bulk_q;
+    bulk_q   <= cdc_disp;
+    bulk_qq  <= bulk_q;
+    active_q <= regs_cd_secsum;
+    bank_q   <= regs_bank_busy;
   end
 
   wire signed [18:0] sec_wide = {{2{pair_sum[0][16]}}, pair_sum[0]} + {{2{pair_sum[1][16]}}, pair_sum[1]}
       + {{2{pair_sum[2][16]}}, pair_sum[2]};
 
+  // a bank swap keeps the active sections, so host edits of the shadow must not reach it
   always @(posedge clk) begin
-    if (sec_wide > SEC_MAX) sec_sum <= 16'sd32767;
+    if (bank_q) sec_sum <= active_q;
+    else if (sec_wide > SEC_MAX) sec_sum <= 16'sd32767;
     else if (sec_wide < SEC_MIN) sec_sum <= -16'sd32767;
     else sec_sum <= sec_wide[15:0];
     total <= bulk_qq + sec_sum;

@@ -111,6 +111,8 @@ module tb_timing_body #(
       .cdc_disp            (cdc_disp),
       .sh_sec_disp         (96'd0),
       .sh_sec_ctrl_bypass  (6'h3f),
+      .regs_cd_secsum      (16'd0),
+      .regs_bank_busy      (1'b0),
       .cfg_eff_tr_en       (tr_en),
       .cfg_tr_gain_kp_shift(kp),
       .cfg_tr_gain_ki_shift(ki),

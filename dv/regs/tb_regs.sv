@@ -39,6 +39,10 @@ module tb_regs #(
   wire ing_token_in, commit_now, cdc_start;
   wire [15:0] cdc_disp;
   wire regs_commit_busy, regs_stall;
+  wire regs_bank_busy, regs_bank_done, regs_bank_swap;
+  logic seq_bank_req = 1'b0;
+  logic cdb_bin_valid = 1'b0;
+  logic cdb_bin_half = 1'b0;
   wire [15:0] regs_cd_active, regs_cd_secsum;
 
   // unit status and sequencer
@@ -149,12 +153,13 @@ module tb_regs #(
       .cdc_busy                  (cdc_busy),
       .cdc_done                  (cdc_done),
       .regs_commit_busy          (regs_commit_busy),
+      .regs_bank_busy            (regs_bank_busy),
       .regs_stall                (regs_stall),
-      .seq_bank_req              (1'b0),
-      .cdb_bin_valid             (1'b0),
-      .cdb_bin_half              (1'b0),
-      .regs_bank_done            (),
-      .regs_bank_swap            (),
+      .seq_bank_req              (seq_bank_req),
+      .cdb_bin_valid             (cdb_bin_valid),
+      .cdb_bin_half              (cdb_bin_half),
+      .regs_bank_done            (regs_bank_done),
+      .regs_bank_swap            (regs_bank_swap),
       .regs_format_active        (),
       .regs_format_done          (),
       .scan_host_done            (1'b0),
@@ -310,7 +315,8 @@ module tb_regs #(
       .pk_token_out    (pk_token_out),
       .cdc_start       (cdc_start),
       .regs_commit_busy(regs_commit_busy),
-      .regs_stall      (regs_stall)
+      .regs_stall      (regs_stall),
+      .regs_bank_done  (regs_bank_done)
   );
 
   // bookkeeping
@@ -386,6 +392,16 @@ module tb_regs #(
   bit commit_active = 1'b0;
   bit token_seen = 1'b0;
   bit token_pending = 1'b0;
+  bit bank_running = 1'b0;
+  bit bins_on = 1'b0;
+  int bank_dones = 0;
+  int bank_swaps = 0;
+
+  // block bins at the bank multiply, two clocks per block
+  always @(posedge clk) begin
+    cdb_bin_valid <= bins_on && !cdb_bin_valid;
+    if (cdb_bin_valid) cdb_bin_half <= !cdb_bin_half;
+  end
 
   always @(posedge clk) begin
     bit stalled;
@@ -402,12 +418,32 @@ module tb_regs #(
       commit_active = 1'b0;
       token_seen = 1'b0;
       token_pending = 1'b0;
+      bank_running = 1'b0;
+      seq_bank_req <= 1'b0;
       expect_place_from = NEVER;
     end else begin
       stalled = (idle_clocks >= stall_setting);
       even = (words % 2 == 0);
       check(regs_stall == stalled, $sformatf("STALL output at clock %0d", cycle));
       check(regs_commit_busy == model_busy, $sformatf("COMMIT_BUSY at clock %0d", cycle));
+      check(regs_bank_busy == bank_running, $sformatf("bank busy output at clock %0d", cycle));
+
+      // sequencer bank update, taken when no commit is pending
+      if (regs_bank_swap) begin
+        bank_swaps++;
+        check(bank_running && !cdc_busy && (!adc_valid && stalled || cdb_bin_valid && !cdb_bin_half),
+              $sformatf("bank swap not expected at clock %0d", cycle));
+      end
+      if (regs_bank_done) begin
+        bank_dones++;
+        check(bank_running, $sformatf("bank done outside a bank update at clock %0d", cycle));
+        bank_running = 1'b0;
+        model_busy = 1'b0;
+        seq_bank_req <= 1'b0;
+      end else if (seq_bank_req && !model_busy) begin
+        bank_running = 1'b1;
+        model_busy = 1'b1;
+      end
 
       // generator
       if (cdc_start && cdc_done) start_meets_done++;
@@ -1275,6 +1311,88 @@ module tb_regs #(
     pk_words = 4;
   endtask
 
+  // shadow writes during a sequencer bank update
+  task automatic test_bank_shadow;
+    int starts;
+    int swaps;
+    reset_and_wait();
+    traffic_on = 1'b1;
+    pk_words   = 4;
+
+    // active sections: section 0 counted with 100
+    wr(16'h0400, 32'h1900);
+    wr(16'h0404, 32'd100);
+    wr(16'h0484, 32'd50);
+    seq_scan_est = 16'd1000;
+    wr(16'h0008, 32'h1);
+    commit_ok();
+    wait_commit_done();
+    rd(16'h0210, 32'd900);
+    rd(16'h0214, 32'd100);
+
+    // host edits held in the shadow while the bank update runs
+    seq_scan_est = 16'd3000;
+    starts = gen_starts;
+    swaps = bank_swaps;
+    @(negedge clk);
+    seq_bank_req = 1'b1;
+    wait (regs_commit_busy);
+    clocks(1);
+    check(regs_bank_busy, "bank busy while the bank update runs");
+    wr(16'h0404, 32'd500);
+    wr(16'h0480, 32'h1900);
+    wr(16'h0200, 32'h0000_0123);
+    wr(16'h000C, 32'h1, 1'b1);
+    rd(16'h0404, 32'd500);
+    rd(16'h0480, 32'h1900);
+    check(regs_commit_busy && regs_bank_busy, "bank update still running after the edits");
+    bins_on = 1'b1;
+    wait (bank_dones == 1);
+    clocks(2);
+    bins_on = 1'b0;
+    check(gen_starts == starts + 1 && gen_disp == 16'd2900,
+          "bank target from the active section sum, not the shadow edits");
+    check(bank_swaps == swaps + 1, "one bank swap");
+    check(!regs_bank_busy && !regs_commit_busy, "bank update ended");
+    rd(16'h0210, 32'd2900);
+    rd(16'h0214, 32'd100);
+    rd(16'h0404, 32'd500);
+    rd(16'h0200, 32'h0000_0123);
+
+    // the next host commit takes the edits
+    commit_ok();
+    wait_commit_done();
+    check(gen_starts == starts + 2 && gen_disp == 16'd2450, "commit takes the shadow edits");
+    rd(16'h0210, 32'd2450);
+    rd(16'h0214, 32'd550);
+
+    // unchanged target: done without a bank, shadow writes still taken
+    starts = gen_starts;
+    @(negedge clk);
+    seq_bank_req = 1'b1;
+    wait (bank_dones == 2);
+    clocks(2);
+    check(gen_starts == starts && bank_swaps == swaps + 1, "no bank for an unchanged target");
+    wr(16'h0404, 32'd70);
+    rd(16'h0404, 32'd70);
+
+    // a write whose access phase is inside the bank update
+    seq_scan_est = 16'd3450;
+    @(negedge clk);
+    seq_bank_req = 1'b1;
+    wr(16'h0504, 32'd33);
+    check(regs_bank_busy, "write inside the bank update");
+    rd(16'h0504, 32'd33);
+    bins_on = 1'b1;
+    wait (bank_dones == 3);
+    clocks(2);
+    bins_on = 1'b0;
+    check(gen_disp == 16'd2900, "second bank target from the active section sum");
+    rd(16'h0214, 32'd550);
+    seq_scan_est = 16'd0;
+    wr(16'h0008, 32'h0);
+  endtask
+
   task automatic cdc_busy_read;
     rd(16'h0010, 32'h3);
   endtask
@@ -1528,6 +1646,7 @@ module tb_regs #(
     test_busy_refusals();
     test_stall();
     test_automatic();
+    test_bank_shadow();
     test_format();
     test_reset_in_traffic();
 

@@ -74,6 +74,8 @@ module tb_trm;
     .cdc_disp(cdc_disp),
     .sh_sec_disp(sh_sec_disp),
     .sh_sec_ctrl_bypass(sh_sec_ctrl_bypass),
+    .regs_cd_secsum(16'd0),
+    .regs_bank_busy(1'b0),
     .cfg_eff_tr_en(cfg_eff_tr_en),
     .cfg_tr_gain_kp_shift(cfg_tr_gain_kp_shift),
     .cfg_tr_gain_ki_shift(cfg_tr_gain_ki_shift),
