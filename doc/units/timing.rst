@@ -48,7 +48,7 @@ Dispersion correction
 D_t is the dispersion in effect in the data path, the active bulk
 dispersion plus the active section sum, and it changes only at the block that
 a commit or a bank swap applies to. The unit forms the next value as
-``cdc_disp`` plus a section sum S, saturated to 16 bits. S is the sum of
+``cdc_disp`` plus a section sum S, at full width. S is the sum of
 ``sh_sec_disp`` over the sections whose ``sh_sec_ctrl_bypass`` bit is clear,
 saturated to 16 bits, while ``regs_bank_busy`` is low, and ``regs_cd_secsum``
 (CD_SECSUM) while it is high. All of these hold the link dispersion with the

@@ -50,6 +50,9 @@ module tb_trm;
   logic [15:0] cdc_disp;
   logic [95:0] sh_sec_disp;
   logic [5:0] sh_sec_ctrl_bypass;
+  logic [15:0] regs_cd_secsum;
+  logic regs_bank_busy;
+  logic tr_swap;
   logic cfg_eff_tr_en;
   logic [4:0] cfg_tr_gain_kp_shift;
   logic [4:0] cfg_tr_gain_ki_shift;
@@ -70,12 +73,12 @@ module tb_trm;
     .tr_bin_half(tr_bin_half),
     .tr_bin_token(tr_bin_token),
     .commit_now(commit_now),
-    .tr_swap(1'b0),
+    .tr_swap(tr_swap),
     .cdc_disp(cdc_disp),
     .sh_sec_disp(sh_sec_disp),
     .sh_sec_ctrl_bypass(sh_sec_ctrl_bypass),
-    .regs_cd_secsum(16'd0),
-    .regs_bank_busy(1'b0),
+    .regs_cd_secsum(regs_cd_secsum),
+    .regs_bank_busy(regs_bank_busy),
     .cfg_eff_tr_en(cfg_eff_tr_en),
     .cfg_tr_gain_kp_shift(cfg_tr_gain_kp_shift),
     .cfg_tr_gain_ki_shift(cfg_tr_gain_ki_shift),
@@ -104,6 +107,16 @@ module tb_trm;
   bit pending_write;
   int settings_cycle;
 
+  // sequencer bank updates with host edits held in the shadow
+  bit bank_mode;
+  bit bank_ending;
+  string test_name;
+  int bank_start_cycle;
+  int bank_swaps;
+  int bank_swaps_at_stall;
+  int host_edits;
+  int active_secsum;
+
   // blocks whose error has not updated the model yet
   int block_error_q[$];
   int block_cycle_q[$];
@@ -129,6 +142,61 @@ module tb_trm;
     return ldbm_dpi_tr_link(int'(cdc_disp), sh_sec_disp, sh_sec_ctrl_bypass);
   endfunction
 
+  function automatic int section_sum(input bit [95:0] disp, input bit [5:0] bypass);
+    int sum;
+    sum = 0;
+    for (int s = 0; s < 6; s++) if (!bypass[s]) sum += int'($signed(disp[16*s+:16]));
+    if (sum > 32767) sum = 32767;
+    if (sum < -32767) sum = -32767;
+    return sum;
+  endfunction
+
+  // a host commit makes the shadow sections active
+  task automatic commit_sections();
+    active_secsum = section_sum(sh_sec_disp, sh_sec_ctrl_bypass);
+    regs_cd_secsum <= 16'(active_secsum);
+  endtask
+
+  // the swap brings the bank target with the sections already active
+  function automatic int bank_link_disp();
+    return int'($signed(cdc_disp)) + active_secsum;
+  endfunction
+
+  task automatic host_edit();
+    for (int s = 0; s < 6; s++) sh_sec_disp[16*s+:16] = 16'(uniform(150));
+    sh_sec_ctrl_bypass = 6'($urandom);
+    settings_cycle = cycle;
+    host_edits++;
+  endtask
+
+  // the bank busy input falls in the clock after the swap
+  task automatic bank_step();
+    if (bank_ending) begin
+      regs_bank_busy <= 1'b0;
+      bank_ending = 1'b0;
+    end else if (!regs_bank_busy) begin
+      if (token_cycle < 0 && $urandom_range(199) == 0) begin
+        regs_bank_busy <= 1'b1;
+        bank_start_cycle = cycle;
+        cdc_disp = 16'(uniform(468));
+        settings_cycle = cycle;
+      end
+    end else if ($urandom_range(7) == 0) host_edit();
+  endtask
+
+  function automatic bit bank_ready();
+    return regs_bank_busy && !bank_ending && cycle - bank_start_cycle > SETTLE;
+  endfunction
+
+  task automatic bank_swap(input bit at_stall);
+    tr_swap <= 1'b1;
+    ldbm_dpi_tr_load(model, bank_link_disp());
+    bank_ending = 1'b1;
+    settings_cycle = cycle;
+    bank_swaps++;
+    if (at_stall) bank_swaps_at_stall++;
+  endtask
+
   // the corrections follow the settings a few clocks late, so a commit waits for them
   task automatic new_settings();
     settings_cycle = cycle;
@@ -142,12 +210,14 @@ module tb_trm;
     int token;
     int error;
     for (int part = 0; part < 4; part++) band[part] = random_band();
-    token = (token_cycle < 0 && cycle - settings_cycle > SETTLE && $urandom_range(15) == 0) ? 1 : 0;
+    token = (token_cycle < 0 && !regs_bank_busy && cycle - settings_cycle > SETTLE &&
+             $urandom_range(15) == 0) ? 1 : 0;
     if (token != 0) begin
       ldbm_dpi_tr_load(model, link_disp());
+      commit_sections();
       token_cycle = cycle;
       commits++;
-    end
+    end else if (bank_ready()) bank_swap(1'b0);
     error = ldbm_dpi_tr_block(model, band[0], band[1], band[2], band[3]);
     tr_bin_valid <= 1'b1;
     tr_bin_half <= 1'b0;
@@ -231,6 +301,8 @@ module tb_trm;
     tr_band_y <= random_band();
     tr_phase_wr <= 1'b0;
     commit_now <= 1'b0;
+    tr_swap <= 1'b0;
+    if (bank_mode) bank_step();
 
     // the token block settles before the settings change again
     if (token_cycle >= 0 && cycle - token_cycle > 60) begin
@@ -254,11 +326,13 @@ module tb_trm;
     end else if (blocks < BLOCKS) begin
       if (gap > 0) begin
         gap--;
-        if (gap == SETTLE + 1 && token_cycle < 0) new_settings();
-        if (gap == 0 && token_cycle < 0 && block_cycle_q.size() == 0 &&
-            cycle - settings_cycle > SETTLE) begin
+        if (gap == SETTLE + 1 && token_cycle < 0 && !regs_bank_busy) new_settings();
+        if (gap == 0 && bank_ready()) bank_swap(1'b1);
+        else if (gap == 0 && token_cycle < 0 && !regs_bank_busy && block_cycle_q.size() == 0 &&
+                 cycle - settings_cycle > SETTLE) begin
           commit_now <= 1'b1;
           ldbm_dpi_tr_load(model, link_disp());
+          commit_sections();
           immediate_commits++;
         end
       end else if ($urandom_range(99) == 0 && error_latency >= 0) gap = 40 + $urandom_range(20);
@@ -277,6 +351,14 @@ module tb_trm;
     tr_band_x = '0;
     tr_band_y = '0;
     commit_now = 1'b0;
+    tr_swap = 1'b0;
+    regs_bank_busy = 1'b0;
+    regs_cd_secsum = '0;
+    active_secsum = 0;
+    bank_mode = $test$plusargs("BANK");
+    bank_ending = 1'b0;
+    test_name = LANES == 16 ? "trm" : $sformatf("trm_l%0d", LANES);
+    void'($value$plusargs("NAME=%s", test_name));
     cfg_eff_tr_en = 1'b1;
     cfg_tr_gain_kp_shift = 5'd5;
     cfg_tr_gain_ki_shift = 5'd12;
@@ -310,8 +392,16 @@ module tb_trm;
       $error("timing: too few updates, writes or commits");
       errors++;
     end
+    if (bank_mode) begin
+      $display("timing: %0d bank swaps (%0d at a stall), %0d host edits held in the shadow",
+               bank_swaps, bank_swaps_at_stall, host_edits);
+      if (bank_swaps < 5 || bank_swaps_at_stall < 1 || host_edits < 20) begin
+        $error("timing: too few bank swaps or host edits");
+        errors++;
+      end
+    end
     if (errors != 0) $fatal(1, "tb_trm: %0d errors", errors);
-    $display("PASS %s checks=%0d", LANES == 16 ? "trm" : $sformatf("trm_l%0d", LANES), checks);
+    $display("PASS %s checks=%0d", test_name, checks);
     $finish;
   endtask
 
