@@ -244,6 +244,18 @@ Without the correction, or with its sign reversed, the loop does not lock at
 per bin, so a reversed sign nearly aliases onto the right one, and the sign
 is checked at 234 ps/nm.
 
+Two tests check which dispersion the correction follows. ``tr_bank_hold``
+drives the unit with random bins, host commits and bank swaps, and changes
+the shadow section fields while each bank update runs. ``seq_bank_hold`` runs
+the top level in automatic mode from a manual commit of the sections through
+the sequencer bank update, with shadow section edits written before and
+during the update and held uncommitted. Both compare every TR_ERR value and
+every ``tr_phase`` update with the bit-true detector and loop, loaded with the
+dispersion in effect that the testbench forms itself (bank target plus the
+active section sum, or the committed fields). ``seq_bank_hold`` also compares
+the active correction with c(δ) computed from CD_ACTIVE plus CD_SECSUM, and
+checks that the next host commit brings the edits into use.
+
 Ports
 -----
 
