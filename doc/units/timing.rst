@@ -79,8 +79,9 @@ The computed values follow a change of these inputs in clock t from clock
 t + 7 on. A ``commit_now`` in clock t + 7 or later, or a token block whose
 clock 0 is at ``tr_bin_valid`` in clock t + 6 or later, therefore loads the
 new values. A token reaches the detector far later than that after the
-COMMIT write is accepted. A bank update raises ``regs_bank_busy`` and sets ``cdc_disp``
-more than 50 clocks before its swap.
+COMMIT write is accepted. A bank update raises ``regs_bank_busy`` and sets
+``cdc_disp`` at least the generator latency before its swap (17 clocks at
+L = 16, bulk CD page).
 
 Fixed point
 ~~~~~~~~~~~
