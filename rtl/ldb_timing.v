@@ -78,6 +78,19 @@ module ldb_timing #(
     end
   end
 
+  // After commit_now the copy keeps loading for seven clocks, until the computed values hold the
+  // settings of the commit_now clock. The first bins end this early, so a block never mixes two.
+  localparam [2:0] FOLLOW_CLOCKS = 3'd7;
+  reg [2:0] follow_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) follow_count <= 3'd0;
+    else if (commit_now) follow_count <= FOLLOW_CLOCKS;
+    else if (tr_bin_valid) follow_count <= 3'd0;
+    else if (follow_count != 3'd0) follow_count <= follow_count - 3'd1;
+  end
+
+  wire corr_follow = (follow_count != 3'd0) && !tr_bin_valid;
   wire corr_load = (token_pipe && valid_pipe[0]) || swap_pipe;
   wire [24*OFFSETS-1:0] corr_used = corr_load ? corr_next : corr_active;
 
@@ -86,7 +99,8 @@ module ldb_timing #(
     for (d = 0; d < OFFSETS; d = d + 1) begin : gen_corr_reset
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) corr_active[24*d+:24] <= {12'd0, 12'd1024};
-        else if (corr_load || commit_now) corr_active[24*d+:24] <= corr_next[24*d+:24];
+        else if (corr_load || commit_now || corr_follow)
+          corr_active[24*d+:24] <= corr_next[24*d+:24];
       end
     end
   endgenerate

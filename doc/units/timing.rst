@@ -76,10 +76,15 @@ the shadow section fields during a bank update does not reach the
 correction. The active copy is reset to c(δ) = (1024, 0), which is D_t = 0.
 
 The computed values follow a change of these inputs in clock t from clock
-t + 7 on. A ``commit_now`` in clock t + 7 or later, or a token block whose
-clock 0 is at ``tr_bin_valid`` in clock t + 6 or later, therefore loads the
-new values. A token reaches the detector far later than that after the
-COMMIT write is accepted. A bank update raises ``regs_bank_busy`` and sets
+t + 7 on. A token block whose clock 0 is at ``tr_bin_valid`` in clock t + 6
+or later therefore loads the new values, and a token reaches the detector far
+later than that after the COMMIT write is accepted. A ``commit_now`` can follow
+the last shadow write by fewer than seven clocks, so the unit loads the copy in
+the clock of ``commit_now`` and again in each of the seven clocks that follow,
+until the copy holds the values of the ``commit_now`` clock. The first
+``tr_bin_valid`` ends this early, to avoid a block that uses two corrections,
+and a stall shorter than that can then leave the copy on the values of a
+shadow change made less than seven clocks before ``commit_now``. A bank update raises ``regs_bank_busy`` and sets
 ``cdc_disp`` at least the generator latency before its swap (17 clocks at
 L = 16, bulk CD page).
 
@@ -256,6 +261,8 @@ dispersion in effect that the testbench forms itself (bank target plus the
 active section sum, or the committed fields). ``seq_bank_hold`` also compares
 the active correction with c(δ) computed from CD_ACTIVE plus CD_SECSUM, and
 checks that the next host commit brings the edits into use.
+``tr_commit_now_late`` changes the settings three clocks before each
+``commit_now`` and holds the stall for ten clocks after it.
 
 Ports
 -----

@@ -109,6 +109,9 @@ module tb_trm;
 
   // sequencer bank updates with host edits held in the shadow
   bit bank_mode;
+  bit late_mode;
+  bit stall_hold;
+  int settings_lead;
   bit bank_ending;
   string test_name;
   int bank_start_cycle;
@@ -326,14 +329,24 @@ module tb_trm;
     end else if (blocks < BLOCKS) begin
       if (gap > 0) begin
         gap--;
-        if (gap == SETTLE + 1 && token_cycle < 0 && !regs_bank_busy) new_settings();
-        if (gap == 0 && bank_ready()) bank_swap(1'b1);
-        else if (gap == 0 && token_cycle < 0 && !regs_bank_busy && block_cycle_q.size() == 0 &&
-                 cycle - settings_cycle > SETTLE) begin
-          commit_now <= 1'b1;
-          ldbm_dpi_tr_load(model, link_disp());
-          commit_sections();
-          immediate_commits++;
+        if (stall_hold) begin
+          if (gap == 0) stall_hold = 1'b0;
+        end else begin
+          if (gap == settings_lead && token_cycle < 0 && !regs_bank_busy) new_settings();
+          if (gap == 0 && bank_ready()) bank_swap(1'b1);
+          else if (gap == 0 && token_cycle < 0 && !regs_bank_busy && block_cycle_q.size() == 0 &&
+                   cycle - settings_cycle >= settings_lead) begin
+            commit_now <= 1'b1;
+            ldbm_dpi_tr_load(model, link_disp());
+            commit_sections();
+            immediate_commits++;
+
+            // the stall goes on, so the correction has time to settle before the next bins
+            if (late_mode) begin
+              gap = 10;
+              stall_hold = 1'b1;
+            end
+          end
         end
       end else if ($urandom_range(99) == 0 && error_latency >= 0) gap = 40 + $urandom_range(20);
       else if ($urandom_range(2) != 0) start_block();
@@ -356,6 +369,9 @@ module tb_trm;
     regs_cd_secsum = '0;
     active_secsum = 0;
     bank_mode = $test$plusargs("BANK");
+    late_mode = $test$plusargs("LATE");
+    stall_hold = 1'b0;
+    settings_lead = late_mode ? 3 : SETTLE + 1;
     bank_ending = 1'b0;
     test_name = LANES == 16 ? "trm" : $sformatf("trm_l%0d", LANES);
     void'($value$plusargs("NAME=%s", test_name));
