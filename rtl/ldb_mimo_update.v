@@ -92,9 +92,9 @@ module ldb_mimo_update (
   input wire [DD_BUS_W-1:0] mup_dd_err_y;
   input wire mup_dd_valid;
   output wire [MIMO_TAP_BUS_W-1:0] mup_taps;
-  output wire inc_cma_restart;
-  output wire inc_mimo_drop;
-  output wire inc_mimo_repeat;
+  output reg inc_cma_restart;
+  output reg inc_mimo_drop;
+  output reg inc_mimo_repeat;
 
   // format of the output words, loaded with the token
   reg [1:0] mup_format;
@@ -278,9 +278,18 @@ module ldb_mimo_update (
   wire mup_apply = mup_free & mup_mode_adapts & ~mup_restart & ~mup_drop & ~mup_repeat;
   wire mup_discard = mup_init_now | mup_restart | mup_drop | mup_repeat;
 
-  assign inc_cma_restart = mup_restart;
-  assign inc_mimo_drop   = mup_drop;
-  assign inc_mimo_repeat = mup_repeat;
+  // event pulses leave from flops because they cross to the register block
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inc_cma_restart <= 1'b0;
+      inc_mimo_drop   <= 1'b0;
+      inc_mimo_repeat <= 1'b0;
+    end else begin
+      inc_cma_restart <= mup_restart;
+      inc_mimo_drop   <= mup_drop;
+      inc_mimo_repeat <= mup_repeat;
+    end
+  end
 
   ldb_mimo_check #(
       .LANES(LANES)
