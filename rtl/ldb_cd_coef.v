@@ -29,6 +29,8 @@ module ldb_cd_coef #(
   localparam [STEP_W:0] COUNT_LAST_RUN = LAST_RUN[STEP_W:0];
   localparam [STEP_W:0] COUNT_LAST_INIT = LAST_INIT[STEP_W:0];
   localparam [FR-1:0] ROUND_OFFSET = {{(FR - 1) {1'b0}}, 1'b1} << (FR - 11);
+  localparam integer LOW_W = FR / 2;
+  localparam integer HIGH_W = FR - LOW_W;
 
   reg        [          2:0] state;
   reg        [     STEP_W:0] count;
@@ -41,13 +43,27 @@ module ldb_cd_coef #(
   reg        [       FR-1:0] init_u;
   reg        [       FR-1:0] init_v;
   reg        [       FR-1:0] init_w;
-  reg        [       FR-1:0] phase                                                     [0:GEN_G-1];
-  reg        [       FR-1:0] delta                                                     [0:GEN_G-1];
+  reg        [       FR-1:0] phase      [0:GEN_G-1];
+  reg        [       FR-1:0] delta      [0:GEN_G-1];
   reg                        last_q;
 
   wire       [       FR-1:0] prod_sum;
 
-  wire                       run_last = (state == ST_RUN) && (count == COUNT_LAST_RUN);
+  // The accumulators add as two halves with both upper sums formed beside the lower one.
+  // A single 36-bit add was built as a ripple and missed the clock at 16 lanes.
+  function automatic [FR-1:0] add_split(input [FR-1:0] left, input [FR-1:0] right);
+    reg [LOW_W:0] low_sum;
+    reg [HIGH_W-1:0] high_sum;
+    reg [HIGH_W-1:0] high_sum_carry;
+    begin
+      low_sum = {1'b0, left[LOW_W-1:0]} + {1'b0, right[LOW_W-1:0]};
+      high_sum = left[FR-1:LOW_W] + right[FR-1:LOW_W];
+      high_sum_carry = left[FR-1:LOW_W] + right[FR-1:LOW_W] + 1'b1;
+      add_split = {low_sum[LOW_W] ? high_sum_carry : high_sum, low_sum[LOW_W-1:0]};
+    end
+  endfunction
+
+  wire run_last = (state == ST_RUN) && (count == COUNT_LAST_RUN);
 
   assign cdc_busy = (state != ST_IDLE) || cdc_wr_en;
 
@@ -122,9 +138,9 @@ module ldb_cd_coef #(
       init_v <= prod_sum[FR-1:0];
       init_w <= prod_sum[FR-1:0] << (2 * LOG2_G);
     end else if (state == ST_INIT) begin
-      init_u <= init_u + init_v;
-      init_v <= init_v + a_twice;
-      init_w <= init_w + a_twice_g;
+      init_u <= add_split(init_u, init_v);
+      init_v <= add_split(init_v, a_twice);
+      init_w <= add_split(init_w, a_twice_g);
     end
   end
 
@@ -142,8 +158,8 @@ module ldb_cd_coef #(
             delta[g] <= delta[g+1];
           end
         end else if (state == ST_RUN) begin
-          phase[g] <= phase[g] + delta[g];
-          delta[g] <= delta[g] + a_twice_gg;
+          phase[g] <= add_split(phase[g], delta[g]);
+          delta[g] <= add_split(delta[g], a_twice_gg);
         end
       end
 
