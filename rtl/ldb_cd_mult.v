@@ -45,7 +45,7 @@ module ldb_cd_mult #(
 
   wire        sel_eff = bank_swap ? ~bank_sel : bank_sel;
   wire        all_pass_eff = bank_all_pass && !bank_swap;
-  wire [ 4:0] trim_eff = all_pass_eff ? 5'd0 : (token_now ? sh_cd_trim : trim_active);
+  wire [ 4:0] trim_eff = token_now ? sh_cd_trim : trim_active;
   wire [10:0] edge_eff = token_now ? sh_cd_edge : edge_active;
 
   always @(posedge clk or negedge rst_n) begin

@@ -56,6 +56,17 @@ module ldb_cd_mult_lane #(
       .sin_out(trim_im)
   );
 
+  // The all-pass bank takes the factor of a zero trim after the table, not a zero trim
+  // before the product, so the bank swap of the same clock stays off the trim path.
+  wire signed [COEF_W-1:0] trim_zero_re;
+  wire signed [COEF_W-1:0] trim_zero_im;
+
+  ldb_cd_sincos u_trim_zero (
+      .phase  (10'd0),
+      .cos_out(trim_zero_re),
+      .sin_out(trim_zero_im)
+  );
+
   // quarter turn of the n/4 delay on the bins, k mod 4 = 2*word + half; the bins are
   // symmetric, so a negation never overflows
   wire [1:0] quarter = {mul_word, mul_half_in};
@@ -81,8 +92,8 @@ module ldb_cd_mult_lane #(
   always @(posedge clk) begin
     bank_re <= mul_all_pass ? ONE : entry[COEF_W-1:0];
     bank_im <= mul_all_pass ? {COEF_W{1'b0}} : entry[ENTRY_W-1:COEF_W];
-    trim_re_q <= trim_re;
-    trim_im_q <= trim_im;
+    trim_re_q <= mul_all_pass ? trim_zero_re : trim_re;
+    trim_im_q <= mul_all_pass ? trim_zero_im : trim_im;
     zero_q <= !mul_all_pass && (mag_code > mul_edge);
     x_q <= turn(quarter, x0_re, x0_im);
     y_q <= turn(quarter, y0_re, y0_im);
