@@ -443,6 +443,9 @@ increment as the new value.
      - CNT_MIMO_REPEAT
      - MIMO centering shifts that repeated one symbol per polarization.
 
+CNT_CMA_RESTART, CNT_MIMO_DROP, CNT_MIMO_REPEAT and IRQ_STATUS.CMA_RESTART
+change one clock after the equalizer changes its taps.
+
 Sample ingress
 ~~~~~~~~~~~~~~
 

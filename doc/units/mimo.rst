@@ -172,12 +172,12 @@ Ports
    * - ``inc_cma_restart``
      - out
      - 1
-     - A singularity restart was taken in this clock.
+     - A singularity restart was taken in the previous clock.
    * - ``inc_mimo_drop``, ``inc_mimo_repeat``
      - out
      - 1
-     - A centering shift that drops or repeats one symbol was taken in this
-       clock.
+     - A centering shift that drops or repeats one symbol was taken in the
+       previous clock.
 
 ``ldb_mimo_filter`` and ``ldb_mimo_update`` are connected inside
 ``ldb_mimo_eq`` by the taps in use (60 complex taps of 16 bits), the tap mask
@@ -521,9 +521,14 @@ about the centre tap and conjugated, on the whole accumulators:
    a_yy[j] =  conj(a_xx[14 − j])       j = 0 .. 14
 
 The X row keeps its taps. The new response at DC has orthogonal rows, and
-CMA continues from it. ``inc_cma_restart`` is pulsed in the clock of the
+CMA continues from it. ``inc_cma_restart`` is pulsed in the clock after the
 restart, which counts CNT_CMA_RESTART and sets IRQ_STATUS.CMA_RESTART in the
 register block.
+
+The three event pulses are registered before they leave the unit, because
+they cross to the register block. The counters, the interrupt, the capture
+trigger and the sequencer therefore see a restart or a centering shift one
+clock after the taps are changed.
 
 Initialisation and read-back
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

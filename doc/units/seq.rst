@@ -395,7 +395,7 @@ Ports
    * - ``inc_cma_restart``
      - in
      - 1
-     - CMA singularity restart.
+     - CMA singularity restart, one clock after the equalizer takes it.
    * - ``pmon_snr_low``
      - in
      - 1
