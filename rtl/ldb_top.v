@@ -37,10 +37,28 @@ module ldb_top #(
   localparam integer DD_BUS_W = 2 * SYM_W * UPD;
   localparam integer ROT_BUS_W = 2 * ROT_W * UPD;
 
-  // reset
-  wire rst_sync_n;
+  // reset, one synchronized copy per unit
+  localparam integer RST_REGS = 0;
+  localparam integer RST_INGRESS = 1;
+  localparam integer RST_CD_BULK = 2;
+  localparam integer RST_TIMING = 3;
+  localparam integer RST_CD_SCAN = 4;
+  localparam integer RST_SEQ = 5;
+  localparam integer RST_DBP_CHAIN = 6;
+  localparam integer RST_MIMO = 7;
+  localparam integer RST_FOE = 8;
+  localparam integer RST_CPR = 9;
+  localparam integer RST_DEMAP = 10;
+  localparam integer RST_PMON = 11;
+  localparam integer RST_LLR_PACK = 12;
+  localparam integer RST_CAPTURE = 13;
+  localparam integer RST_COPIES = 14;
 
-  ldb_rst_sync u_rst_sync (
+  wire [RST_COPIES-1:0] rst_sync_n;
+
+  ldb_rst_sync #(
+      .COPIES(RST_COPIES)
+  ) u_rst_sync (
       .clk      (clk),
       .rst_n_in (rst_n),
       .rst_n_out(rst_sync_n)
@@ -217,7 +235,7 @@ module ldb_top #(
       .LANES(LANES)
   ) u_regs (
       .clk                       (clk),
-      .rst_n                     (rst_sync_n),
+      .rst_n                     (rst_sync_n[RST_REGS]),
       .psel                      (psel),
       .penable                   (penable),
       .pwrite                    (pwrite),
@@ -385,7 +403,7 @@ module ldb_top #(
       .LANES(LANES)
   ) u_ingress (
       .clk                       (clk),
-      .rst_n                     (rst_sync_n),
+      .rst_n                     (rst_sync_n[RST_INGRESS]),
       .ing_xi_in                 (adc_xi),
       .ing_xq_in                 (adc_xq),
       .ing_yi_in                 (adc_yi),
@@ -434,7 +452,7 @@ module ldb_top #(
       .LANES(LANES)
   ) u_cd_bulk (
       .clk           (clk),
-      .rst_n         (rst_sync_n),
+      .rst_n         (rst_sync_n[RST_CD_BULK]),
       .cdb_x_in      (ing_x_out),
       .cdb_y_in      (ing_y_out),
       .cdb_valid_in  (ing_valid_out),
@@ -464,7 +482,7 @@ module ldb_top #(
       .LANES(LANES)
   ) u_timing (
       .clk                 (clk),
-      .rst_n               (rst_sync_n),
+      .rst_n               (rst_sync_n[RST_TIMING]),
       .tr_band_x           (cdb_band_x),
       .tr_band_y           (cdb_band_y),
       .tr_bin_valid        (cdb_bin_valid),
@@ -489,7 +507,7 @@ module ldb_top #(
       .LANES(LANES)
   ) u_cd_scan (
       .clk                      (clk),
-      .rst_n                    (rst_sync_n),
+      .rst_n                    (rst_sync_n[RST_CD_SCAN]),
       .scan_band_x              (cdb_band_x),
       .scan_band_y              (cdb_band_y),
       .scan_bin_valid           (cdb_bin_valid),
@@ -510,7 +528,7 @@ module ldb_top #(
       .LANES(LANES)
   ) u_seq (
       .clk                     (clk),
-      .rst_n                   (rst_sync_n),
+      .rst_n                   (rst_sync_n[RST_SEQ]),
       .cfg_ctrl_auto           (cfg_ctrl_auto),
       .adc_valid               (adc_valid),
       .st_los                  (st_los),
@@ -576,7 +594,7 @@ module ldb_top #(
       .LANES(LANES)
   ) u_dbp_chain (
       .clk                  (clk),
-      .rst_n                (rst_sync_n),
+      .rst_n                (rst_sync_n[RST_DBP_CHAIN]),
       .commit_now           (commit_now),
       .sh_sec_ctrl_bypass   (sh_sec_ctrl_bypass),
       .sh_sec_ctrl_taylor2  (sh_sec_ctrl_taylor2),
@@ -612,7 +630,7 @@ module ldb_top #(
       .UPD  (UPD)
   ) u_mimo (
       .clk                     (clk),
-      .rst_n                   (rst_sync_n),
+      .rst_n                   (rst_sync_n[RST_MIMO]),
       .commit_now              (commit_now),
       .sh_mimo_taps            (sh_mimo_taps),
       .sh_format               (sh_format),
@@ -657,7 +675,7 @@ module ldb_top #(
       .UPD  (UPD)
   ) u_foe (
       .clk                    (clk),
-      .rst_n                  (rst_sync_n),
+      .rst_n                  (rst_sync_n[RST_FOE]),
       .commit_now             (commit_now),
       .cfg_eff_foe_en         (cfg_eff_foe_en),
       .cfg_foe_ctrl_log2_avg  (cfg_foe_ctrl_log2_avg),
@@ -690,7 +708,7 @@ module ldb_top #(
       .ROT_W(ROT_W)
   ) u_cpr (
       .clk           (clk),
-      .rst_n         (rst_sync_n),
+      .rst_n         (rst_sync_n[RST_CPR]),
       .commit_now    (commit_now),
       .sh_cpr_win    (sh_cpr_win),
       .sh_format     (sh_format),
@@ -724,7 +742,7 @@ module ldb_top #(
       .LANES(LANES)
   ) u_demap (
       .clk           (clk),
-      .rst_n         (rst_sync_n),
+      .rst_n         (rst_sync_n[RST_DEMAP]),
       .commit_now    (commit_now),
       .sh_format     (sh_format),
       .sh_llr_scale  (sh_llr_scale),
@@ -743,7 +761,7 @@ module ldb_top #(
       .LANES(LANES)
   ) u_pmon (
       .clk                       (clk),
-      .rst_n                     (rst_sync_n),
+      .rst_n                     (rst_sync_n[RST_PMON]),
       .commit_now                (commit_now),
       .sh_format                 (sh_format),
       .cfg_pmon_ctrl_log2_symbols(cfg_pmon_ctrl_log2_symbols),
@@ -765,7 +783,7 @@ module ldb_top #(
       .LANES(LANES)
   ) u_llr_pack (
       .clk           (clk),
-      .rst_n         (rst_sync_n),
+      .rst_n         (rst_sync_n[RST_LLR_PACK]),
       .cfg_eff_llr_en(cfg_eff_llr_en),
       .pk_llr_in     (dmp_llr_out),
       .pk_format_in  (dmp_format_out),
@@ -785,7 +803,7 @@ module ldb_top #(
       .LANES(LANES)
   ) u_capture (
       .clk              (clk),
-      .rst_n            (rst_sync_n),
+      .rst_n            (rst_sync_n[RST_CAPTURE]),
       .cap_start        (cap_start),
       .cfg_cap_ctrl_tap (cfg_cap_ctrl_tap),
       .cfg_cap_ctrl_pol (cfg_cap_ctrl_pol),

@@ -65,12 +65,12 @@ module tb_capture_top #(
 
   // CAP_CTRL as written over APB, seen from the clock after the write
   logic [31:0] ctrl_image = '0;
-  wire apb_done = psel && penable && pready && dut.rst_sync_n;
+  wire apb_done = psel && penable && pready && dut.rst_sync_n[dut.RST_CAPTURE];
   wire ctrl_write = apb_done && pwrite && !pslverr && (paddr[15:2] == ADDR_CAP_CTRL[15:2]) &&
       pstrb[0];
 
-  always @(posedge clk or negedge dut.rst_sync_n) begin
-    if (!dut.rst_sync_n) ctrl_image <= '0;
+  always @(posedge clk or negedge dut.rst_sync_n[dut.RST_CAPTURE]) begin
+    if (!dut.rst_sync_n[dut.RST_CAPTURE]) ctrl_image <= '0;
     else if (ctrl_write) ctrl_image <= pwdata;
   end
 
@@ -78,12 +78,12 @@ module tb_capture_top #(
   longint held_clocks = 0;
 
   always @(posedge clk) begin
-    if (psel && penable && !pready && dut.rst_sync_n) held_clocks++;
+    if (psel && penable && !pready && dut.rst_sync_n[dut.RST_CAPTURE]) held_clocks++;
   end
 
   // model hooks, on the nets of ldb_top
   wire model_clk = clk;
-  wire model_rst_n = dut.rst_sync_n;
+  wire model_rst_n = dut.rst_sync_n[dut.RST_CAPTURE];
   wire model_start = ctrl_write && pwdata[0];
   wire [3:0] model_tap = ctrl_image[4:1];
   wire model_pol = ctrl_image[5];

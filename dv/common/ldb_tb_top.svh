@@ -164,7 +164,7 @@ end
 // The synchronizer output is held high while rst_n falls, so that every unit
 // sees the edge of its asynchronous reset whatever its random initial value.
 task automatic reset_block(input int hold_clocks);
-  force dut.rst_sync_n = 1'b1;
+  force dut.rst_sync_n = '1;
   #0.1 rst_n = 1'b0;
   #0.1 release dut.rst_sync_n;
   repeat (hold_clocks) @(negedge clk);

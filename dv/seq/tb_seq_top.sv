@@ -139,7 +139,7 @@ module tb_seq_top;
     llr_q   <= dut.cfg_eff_llr_en;
     if (dut.st_seq_state != state_q) $display("%0d: state %0d", cycle, dut.st_seq_state);
     if (dut.cfg_eff_llr_en != llr_q) $display("%0d: LLR enable %0b", cycle, dut.cfg_eff_llr_en);
-    if (dut.rst_sync_n && m_axis_tvalid && m_axis_tuser[2]) $display("%0d: first beat", cycle);
+    if (dut.rst_sync_n[dut.RST_LLR_PACK] && m_axis_tvalid && m_axis_tuser[2]) $display("%0d: first beat", cycle);
   end
 
   // output beats
@@ -147,7 +147,7 @@ module tb_seq_top;
   int first_marks = 0;
   logic [1:0] beat_format;
   always @(posedge clk) begin
-    if (dut.rst_sync_n && m_axis_tvalid) begin
+    if (dut.rst_sync_n[dut.RST_LLR_PACK] && m_axis_tvalid) begin
       beats <= beats + 1;
       beat_format <= m_axis_tuser[1:0];
       if (m_axis_tuser[2]) first_marks <= first_marks + 1;
