@@ -93,12 +93,12 @@ the slice is synthesized once and instanced across the word.
      - ``ldb_cpr_dist`` (one symbol)
      - LANES/2 symbols
    * - ``ldb_top``
-     - the ten units of the chain, ``ldb_pmon`` and ``ldb_capture``
-       (``ldb_cd_scan``, ``ldb_seq`` and the reset synchronizer are
+     - the ten units of the chain, ``ldb_pmon``, ``ldb_capture`` and
+       ``ldb_cd_scan`` (``ldb_seq`` and the reset synchronizer are
        synthesized with the top)
      - one
    * - ``ldb_regs``, ``ldb_timing``, ``ldb_foe``, ``ldb_demap``,
-       ``ldb_llr_pack``, ``ldb_pmon``, ``ldb_capture``
+       ``ldb_llr_pack``, ``ldb_pmon``, ``ldb_capture``, ``ldb_cd_scan``
      - none
      - one each
 
@@ -137,6 +137,15 @@ These failures were provoked on the full-width build by removing the model
 of ``ldb_cpr_dist``, by writing ``lanes=64`` and an unreadable slack into
 the ``result.txt`` of two blocks, and by removing the timing of the linked
 top. ``make synth`` stopped with a message in each case.
+
+The reset synchronizer ends in one flop per unit, and every copy is loaded
+from the same first stage, so all units leave reset in the same clock as
+before. Each copy drives the ``rst_n`` port of one unit, and the fan-out
+inside a unit is buffered by the synthesis of that unit. ``ldb_cd_scan`` is
+a block of its own for this reason. Synthesized inside the top, its 1,167
+reset pins hung on one inverter of the linked netlist. The copy of
+``ldb_seq`` still drives its 156 registers from one inverter in the top,
+which leaves 1,248 ps of recovery slack at LANES = 16.
 
 The decision-directed error from the CPR to the MIMO (``cpr_err_x``,
 ``cpr_err_y``, ``cpr_err_valid``) is reported on its own in
@@ -462,20 +471,25 @@ way. Its worst paths are listed below.
      - 126
      - Synthesized with the top.
 
-At LANES = 16 the same tree was built completely (``make synth LANES=16``).
-The design holds 6,181,130 cells in an area of 908,019 µm². The multiply
-stage of ``ldb_cd_mult`` that missed by 1 ps in the earlier build of this
-top now meets the clock by 11 ps in its slice, but ``ldb_cd_bulk`` misses by
-6 ps on another path, the 36-bit accumulator of the coefficient generator
-(``u_coef.a_twice_gg[7]`` to ``u_coef.init_u[35]``), which synthesis built
-as a ripple of full adders. The same block meets the clock by 32 ps at 256
-lanes. The top itself misses by 227 ps in synthesis, on the event pulses
-from ``ldb_mimo_eq`` to ``ldb_regs`` (``u_mimo/inc_mimo_repeat`` to
-``u_regs/inc_mimo_repeat``), which the linked top gives as -227, -163 and
--101 ps for ``inc_mimo_repeat``, ``inc_mimo_drop`` and ``inc_cma_restart``.
-The linked top misses by 6,110 ps on the synchronized reset as at 256 lanes.
-The decision-directed error from the CPR to the MIMO has 1,732 ps to spare.
-Every other block meets the clock.
+At LANES = 16 the tree was built completely and ``make synth LANES=16``
+passes. The design holds 6,192,145 cells in an area of 912,839 µm². Every
+block meets the clock by its synthesis, with 0 ps to spare in the worst case
+(``ldb_ing_skew_sample``), and the linked top meets it by 317 ps. Its worst
+path runs from ``u_ingress/inc_clip_yq[0]`` to ``u_regs``. The synthesis of
+the top itself has 297 ps to spare, on the APB read data that passes from
+``u_regs/prdata`` to the port. The decision-directed error from the CPR to
+the MIMO has 1,728 ps to spare.
+
+Three changes closed the misses of the earlier build of this tree. The event
+pulses of ``ldb_mimo_eq`` (``inc_cma_restart``, ``inc_mimo_drop``,
+``inc_mimo_repeat``) now leave the unit from flops, one clock later (see the
+MIMO page). The accumulators of the coefficient generator in
+``ldb_cd_coef`` add as two 18-bit halves, with both upper sums formed beside
+the lower one and chosen by its carry. The multiplier slice applies the
+all-pass bank after its trim table, so ``commit_now`` and ``seq_swap``
+reach the slice registers through the bank swap and one select only. Before
+that change they went through the trim product and the table, and the
+linked top missed by 124 and 66 ps from ``u_regs`` into ``ldb_cd_bulk``.
 
 .. list-table::
    :header-rows: 1
@@ -487,8 +501,12 @@ Every other block meets the clock.
    * - ``ldb_regs``, ``ldb_timing``, ``ldb_foe``, ``ldb_demap``,
        ``ldb_llr_pack``, ``ldb_pmon``
      - one each
-     - 15,094, 16,877, 108,177, 40,996, 9,953, 14,277
-     - 0, 4, 5, 21, 176, 11
+     - 15,023, 16,877, 108,177, 40,996, 9,953, 14,277
+     - 10, 4, 5, 21, 176, 11
+   * - ``ldb_capture``, ``ldb_cd_scan``
+     - one each
+     - 10,930, 69,122
+     - 1,054, 2
    * - ``ldb_ingress`` with ``ldb_ing_stats``, ``ldb_ing_skew``,
        ``ldb_ing_iq``
      - one each
@@ -500,12 +518,12 @@ Every other block meets the clock.
      - 0
    * - ``ldb_cd_bulk`` with ``ldb_fft``, ``ldb_ifft``
      - one, two, two
-     - 10,371, 39,207, 47,509
-     - -6, 7, 17
+     - 10,737, 39,207, 47,509
+     - 8, 7, 17
    * - ``ldb_fft_engine``, ``ldb_ifft_engine``, ``ldb_cd_mult_lane``
      - four, four, 32
-     - 15,715, 16,782, 5,513
-     - 12, 88, 11
+     - 15,715, 16,782, 5,558
+     - 12, 88, 12
    * - ``ldb_dbp_chain`` with ``ldb_dbp_nl``, ``ldb_dbp_fir``
      - one, six, six
      - 12, 8,273, 6,140
@@ -516,8 +534,8 @@ Every other block meets the clock.
      - 2, 5
    * - ``ldb_mimo_eq`` with ``ldb_mimo_sym``, ``ldb_mimo_grad``
      - one, eight, 60
-     - 140,850, 90,025, 8,077
-     - 45, 4, 4
+     - 140,587, 90,025, 8,077
+     - 16, 4, 4
    * - ``ldb_cpr`` with ``ldb_cpr_est``, ``ldb_cpr_refine``
      - one, two, two
      - 82,620, 20,140, 9,759
@@ -526,10 +544,10 @@ Every other block meets the clock.
      - 16
      - 15,071
      - 9
-   * - ``ldb_top`` with ``ldb_cd_scan`` and ``ldb_seq``
+   * - ``ldb_top`` with ``ldb_seq``
      - one
-     - 72,309
-     - -227 (synthesis), -6,110 (linked)
+     - 1,161
+     - 297 (synthesis), 317 (linked)
 
 Results of single units
 -----------------------
@@ -818,15 +836,6 @@ Each case gives the path, the slack and the likely fix.
        stage 0 register, so the latency is unchanged. Built from its slices
        in ``make synth``, ``ldb_cpr_est`` meets the clock by 2 ps and its
        slice by 9 ps. The flat target was not run again.
-   * - ``ldb_cd_bulk`` at 16, in ``make synth LANES=16``
-     - ``u_coef.a_twice_gg[7]`` to ``u_coef.init_u[35]``
-     - -6
-     - The 36-bit accumulator of ``rtl/ldb_cd_coef.v``, built as a ripple
-       of full adders. The multiply stage that missed by 1 ps before
-       (``coef_im_b`` to ``u_mul_x.prod_ri``) now has one coefficient
-       register per polarization and meets the clock by 11 ps in
-       ``ldb_cd_mult_lane``. At 256 lanes the block meets the clock by
-       32 ps.
 
 ``ldb_mimo_eq`` at 16 lanes has 196,336 registers and a cell area of
 209,891 µm² (``make synth UNIT=ldb_mimo_eq LANES=16``). It met the clock
@@ -845,12 +854,9 @@ Not run
 
 The following has not been run, and these gaps stand as known issues.
 
-* ``make synth`` fails at LANES = 256 and at LANES = 16 on the linked top,
-  for the three reasons given with the paths of the linked top above. The
-  first two are nets that layout buffers, and the third is a path between
-  ``ldb_mimo_eq`` and ``ldb_regs`` that needs a register on one side. At
-  LANES = 16 that path also fails the synthesis of the top (-227 ps), and
-  ``ldb_cd_bulk`` misses by 6 ps.
+* ``make synth`` at LANES = 256 fails on the linked top. The figures of
+  the full-width table above were measured before the changes that closed
+  LANES = 16.
 * The flat targets ``make synth UNIT=ldb_dbp_section LANES=256``,
   ``UNIT=ldb_cd_bulk``, ``UNIT=ldb_fft`` and ``UNIT=ldb_cpr_est`` were not
   run at 256 lanes, because the assembled top builds these units from their
