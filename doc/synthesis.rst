@@ -266,7 +266,62 @@ the full-width netlist has not been checked.
 Results of the assembled top
 ----------------------------
 
-At LANES = 256 every block was synthesized at full width within the 7 GB
+A second full-width run of ``make synth``, after the changes described
+with the LANES = 16 results below, rebuilt every block within the 7 GB limit
+and every block meets the clock by its synthesis. The synthesis of the top
+itself then stopped while it read the models of its units. The synthesis
+tool refuses the Liberty model of ``ldb_dbp_chain`` (83,817 pins in one
+cell) and that of ``ldb_capture`` (116,322 pins), each of them also when it
+is read alone. The linked top was therefore not timed at 256 lanes after
+the changes, and the table of this section gives the earlier run except for
+the blocks below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block at LANES = 256, second run
+     - Cells
+     - Slack (ps)
+     - Slack with its units (ps)
+     - Worst path in synthesis
+   * - ``ldb_cd_mult_lane``
+     - 6,702
+     - 4
+     -
+     - ``mul_half_in`` to ``trim_re_q[8]``
+   * - ``ldb_cd_bulk``
+     - 96,719
+     - 37
+     - -2,965
+     - ``u_coef.a_twice_gg[11]`` to ``u_coef.delta[2][43]``
+   * - ``ldb_mimo_eq``
+     - 317,183
+     - 22
+     - -426
+     - ``u_update.u_check.chk_dc[1][1]`` to ``u_update.u_check.chk_a_ii[30]``
+   * - ``ldb_regs``
+     - 15,043
+     - 12
+     -
+     - ``paddr[7]`` to ``prdata[3]``
+   * - ``ldb_cd_scan``
+     - 775,057
+     - 27
+     -
+     - ``u_corr.front_tag[3][1]`` to ``u_corr.gen_cand[0].gen_term[29].prod_ii[26]``
+
+``ldb_cd_bulk`` timed with its units misses on the trim select
+(``mul_trim``), which one register of ``ldb_cd_mult`` drives into all 512
+multiplier slices through one select. The bank select and the all-pass flag
+have the same shape. These nets can only be buffered in layout. A register
+copy per group of slices would act one clock late, because
+``commit_now``, ``seq_swap`` and the token that choose these values arrive
+in the clock in which the slices use them. Moving the copies one stage
+earlier would need those inputs a clock sooner from ``ldb_regs`` and
+``ldb_seq``, and delaying the data to match would add one clock to the
+latency that the CD page gives.
+
+In the earlier run at LANES = 256 every block was synthesized at full width within the 7 GB
 limit, and the linked top was timed (``make synth``). The blocks took 34
 minutes in all with four threads (``SYN_THREADS=4``), and the largest peak
 of one block was 3.5 GB resident (``ldb_top``). The design holds 93,431,662
@@ -854,9 +909,10 @@ Not run
 
 The following has not been run, and these gaps stand as known issues.
 
-* ``make synth`` at LANES = 256 fails on the linked top. The figures of
-  the full-width table above were measured before the changes that closed
-  LANES = 16.
+* ``make synth`` at LANES = 256 fails, because the synthesis of the top
+  cannot read the models of ``ldb_dbp_chain`` and ``ldb_capture``. The
+  linked top at 256 lanes was last timed before the changes that closed
+  LANES = 16, at -6,327 ps.
 * The flat targets ``make synth UNIT=ldb_dbp_section LANES=256``,
   ``UNIT=ldb_cd_bulk``, ``UNIT=ldb_fft`` and ``UNIT=ldb_cpr_est`` were not
   run at 256 lanes, because the assembled top builds these units from their
