@@ -139,8 +139,7 @@ the ``result.txt`` of two blocks, and by removing the timing of the linked
 top. ``make synth`` stopped with a message in each case.
 
 The reset synchronizer ends in one flop per unit, and every copy is loaded
-from the same first stage, so all units leave reset in the same clock as
-before. Each copy drives the ``rst_n`` port of one unit, and the fan-out
+from its second stage, so all units leave reset in the same clock. Each copy drives the ``rst_n`` port of one unit, and the fan-out
 inside a unit is buffered by the synthesis of that unit. ``ldb_cd_scan`` is
 a block of its own for this reason. Synthesized inside the top, its 1,167
 reset pins hung on one inverter of the linked netlist. The copy of

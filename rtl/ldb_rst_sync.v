@@ -8,33 +8,37 @@ module ldb_rst_sync #(
     output wire [COPIES-1:0] rst_n_out
 );
 
-  // two scalar stages, so lint sees the first as data only and the second as the reset
+  // synchronizer stages
   reg meta_q;
+  reg sync_q;
 
   always @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) begin
       meta_q <= 1'b0;
+      sync_q <= 1'b0;
     end else begin
       meta_q <= 1'b1;
+      sync_q <= meta_q;
     end
   end
 
-  // The second stage is built as one flop per copy, all loaded from the first stage, so
-  // every copy is released in the same clock. The keep stops synthesis from merging them.
+  // One flop per copy, all loaded from the settled second stage, so every copy is released in
+  // the same clock. Copies fed from the first stage could resolve a metastable value apart. The
+  // keep stops synthesis from merging them.
   genvar copy;
   generate
     for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
-      (* keep *) reg sync_q;
+      (* keep *) reg copy_q;
 
       always @(posedge clk or negedge rst_n_in) begin
         if (!rst_n_in) begin
-          sync_q <= 1'b0;
+          copy_q <= 1'b0;
         end else begin
-          sync_q <= meta_q;
+          copy_q <= sync_q;
         end
       end
 
-      assign rst_n_out[copy] = sync_q;
+      assign rst_n_out[copy] = copy_q;
     end
   endgenerate
 

@@ -588,8 +588,11 @@ Shared pieces
 Reset synchronizer
 ~~~~~~~~~~~~~~~~~~
 
-``ldb_rst_sync`` asserts its output asynchronously with ``rst_n_in`` and
-releases it after two rising edges of ``clk`` through a chain of two flops.
+``ldb_rst_sync`` asserts its outputs asynchronously with ``rst_n_in`` and
+releases them after three rising edges of ``clk``, through a chain of two
+synchronizer flops and then one flop per copy (COPIES). Every copy is loaded
+from the second stage, so all copies are released in the same clock even
+when the first stage goes metastable.
 
 .. list-table::
    :header-rows: 1
@@ -608,8 +611,8 @@ releases it after two rising edges of ``clk`` through a chain of two flops.
      - Asynchronous reset, active low.
    * - ``rst_n_out``
      - out
-     - 1
-     - Synchronized reset, active low.
+     - COPIES
+     - Synchronized reset, active low, one bit per copy.
 
 Round and saturate
 ~~~~~~~~~~~~~~~~~~
