@@ -288,9 +288,9 @@ module tb_top;
       @(posedge clk);
       waited++;
     end while (!pready && waited < 8);
-    // two synchronizer clocks, then the first clock out of reset
+    // two synchronizer clocks and the copy stage, then the first clock out of reset
     checks++;
-    if (waited != 3 || !pready)
+    if (waited != 4 || !pready)
       fail($sformatf("first access after the release took %0d clocks", waited));
     else if (prdata !== RST_ID || pslverr !== 1'b0)
       fail($sformatf("first access after reset: %h PSLVERR %b", prdata, pslverr));
