@@ -5,4 +5,6 @@ dv/model/ldbm_seq.c
 dv/model/ldbm_dpi.c
 dv/acq/tb_scan_mon.sv
 dv/acq/tb_seq_mon.sv
+dv/acq/tb_auto_tap.sv
+dv/acq/tb_auto_est.sv
 dv/acq/tb_acq_bind.sv

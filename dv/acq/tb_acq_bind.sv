@@ -18,6 +18,65 @@ bind ldb_cd_scan tb_scan_mon #(
     .st_scan_cost             (st_scan_cost)
 );
 
+bind ldb_cd_bulk tb_auto_tap #(
+    .UNIT(tb_auto_pkg::AT_CD),
+    .MARK_SAME_CLOCK(1'b1)
+) u_auto_tap (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .strobe(cdb_bin_valid & ~cdb_bin_half),
+    .value (2'b00),
+    .mark  (seq_swap)
+);
+
+bind ldb_mimo_eq tb_auto_tap #(
+    .UNIT(tb_auto_pkg::AT_MIMO)
+) u_auto_tap (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .strobe(mimo_valid_in),
+    .value (cfg_eff_mimo_mode),
+    .mark  (mimo_init)
+);
+
+bind ldb_foe tb_auto_tap #(
+    .UNIT(tb_auto_pkg::AT_FOE)
+) u_auto_tap (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .strobe(foe_valid_in),
+    .value ({1'b0, cfg_eff_foe_en}),
+    .mark  (1'b0)
+);
+
+// CPR_EN is taken where the angles are formed, four clocks before the output word
+bind ldb_cpr tb_auto_tap #(
+    .UNIT (tb_auto_pkg::AT_CPR),
+    .DELAY(4)
+) u_auto_tap (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .strobe(cpr_valid_out),
+    .value ({1'b0, cfg_eff_cpr_en}),
+    .mark  (1'b0)
+);
+
+bind ldb_llr_pack tb_auto_tap #(
+    .UNIT(tb_auto_pkg::AT_PACK)
+) u_auto_tap (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .strobe(pk_valid_in),
+    .value ({1'b0, cfg_eff_llr_en}),
+    .mark  (1'b0)
+);
+
+bind ldb_seq tb_auto_est u_auto_est (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .seq_scan_est(seq_scan_est)
+);
+
 bind ldb_seq tb_seq_mon #(
     .LANES(1 << ($bits(inc_clip_xi) - 1))
 ) u_seq_mon (

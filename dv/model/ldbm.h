@@ -622,6 +622,9 @@ typedef struct {
     ldbm_word word[2];
 } ldbm_boundary;
 
+/* units whose sequencer-owned settings a chain hook may change before each of their words */
+enum { LDBM_AT_CD, LDBM_AT_MIMO, LDBM_AT_FOE, LDBM_AT_CPR, LDBM_AT_PACK, LDBM_AT_UNITS };
+
 typedef struct {
     int lanes;
     ldbm_ingress ing;
@@ -652,6 +655,9 @@ typedef struct {
     int beats;
     int8_t beat[2][LDBM_MAX_LLRS];
     int beat_user[2];
+    /* automatic mode: called before a unit takes a word, and the packer enable is then taken per word */
+    void (*hook)(void *context, int unit);
+    void *hook_context;
 } ldbm_chain;
 
 void ldbm_shadow_reset(ldbm_shadow *shadow, int lanes);

@@ -146,7 +146,7 @@ int ldbm_chain_step(ldbm_chain *chain, const int32_t raw[LDBM_ADC_LANES][LDBM_MA
     int i;
 
     chain->token_left = 0;
-    chain->partial_dropped = ldbm_pack_enable(&chain->pack, chain->direct.llr_en);
+    chain->partial_dropped = chain->hook ? 0 : ldbm_pack_enable(&chain->pack, chain->direct.llr_en);
     chain->ing_out.count = chain->cd_out.count = chain->dbp_out.count = 0;
     chain->mimo_out.count = chain->foe_out.count = chain->cpr_out.count = 0;
     chain->beats = 0;
@@ -164,6 +164,8 @@ int ldbm_chain_step(ldbm_chain *chain, const int32_t raw[LDBM_ADC_LANES][LDBM_MA
 
     chain->ing_out.count = ldbm_ingress_step(&chain->ing, &chain->direct.ing, &chain->shadow.ing, raw, token,
                                              &chain->ing_out.word[0], &chain->ing_status);
+    if (chain->ing_out.count && chain->hook)
+        chain->hook(chain->hook_context, LDBM_AT_CD);
     if (chain->ing_out.count)
         chain->cd_out.count =
             ldbm_cd_step(&chain->cd, &chain->shadow.cd, &chain->ing_out.word[0], chain->cd_out.word, NULL, NULL);
@@ -179,16 +181,26 @@ int ldbm_chain_step(ldbm_chain *chain, const int32_t raw[LDBM_ADC_LANES][LDBM_MA
             continue;
         chain->dbp_out.count++;
 
+        if (chain->hook) {
+            chain->hook(chain->hook_context, LDBM_AT_MIMO);
+            mimo.mode = chain->direct.mimo.mode;
+        }
         if (!ldbm_mimo_step(&chain->mimo, &mimo, sections, symbols->x, symbols->y, &symbols->token))
             continue;
         symbols->valid = 1;
         chain->mimo_out.count++;
 
+        if (chain->hook)
+            chain->hook(chain->hook_context, LDBM_AT_FOE);
         derotated = &chain->foe_out.word[chain->foe_out.count++];
         ldbm_foe_step(&chain->foe, &chain->direct.foe, symbols->x, symbols->y, derotated->x, derotated->y, rot);
         derotated->valid = 1;
         derotated->token = symbols->token;
 
+        if (chain->hook) {
+            chain->hook(chain->hook_context, LDBM_AT_CPR);
+            cpr.cpr_en = chain->direct.cpr_en;
+        }
         recovered = &chain->cpr_out.word[chain->cpr_out.count];
         if (!ldbm_cpr_step(&chain->cpr, &cpr, derotated->x, derotated->y, rot, derotated->token, recovered->x,
                            recovered->y, &recovered->token, err_x, err_y))
@@ -198,6 +210,10 @@ int ldbm_chain_step(ldbm_chain *chain, const int32_t raw[LDBM_ADC_LANES][LDBM_MA
         ldbm_mimo_dd_error(&chain->mimo, err_x, err_y);
 
         ldbm_demap_step(&chain->demap, &demap, recovered->x, recovered->y, recovered->token, llr, &format);
+        if (chain->hook) {
+            chain->hook(chain->hook_context, LDBM_AT_PACK);
+            chain->partial_dropped |= ldbm_pack_enable(&chain->pack, chain->direct.llr_en);
+        }
         if (ldbm_pack_step(&chain->pack, llr, format, chain->beat[chain->beats], &chain->beat_user[chain->beats]))
             chain->beats++;
         chain->token_left |= recovered->token;

@@ -127,6 +127,8 @@ module tb_top;
   always @(posedge clk) begin
     if (acq_on && rst_n && m_axis_tvalid && m_axis_tready) begin
       top_model_record_beat(model, BEAT_BUS_MAX'(m_axis_tdata));
+      if (tb_auto_pkg::auto_model_on)
+        tb_auto_pkg::top_model_defer_beat(model, BEAT_BUS_MAX'(m_axis_tdata), int'(m_axis_tuser));
       if (m_axis_tuser[2]) begin
         lock_beat_cycle.push_back(cycle + 1);
         lock_beat_index.push_back(acq_beats);
@@ -524,6 +526,12 @@ module tb_top;
     tb_acq_pkg::compare_on = 1'b1;
     acq_on = 1'b1;
     model = top_model_new(LANES);
+    // +MODEL_AUTO compares every boundary and beat, the model taking each unit's settings from the design
+    if ($test$plusargs("MODEL_AUTO")) begin
+      tb_auto_pkg::top_model_defer(model);
+      tb_auto_pkg::auto_model_on = 1'b1;
+      boundary_checks_on = 1'b1;
+    end
     model_on = 1'b1;
     scoreboard_on = 1'b1;
     reset_block(6);
@@ -610,6 +618,28 @@ module tb_top;
       fail($sformatf("state %0d: STATUS %h after a stalled commit, %0d clocks", state, status, waited));
     top_model_commit_now(model);
     $display("stalled commit in state %0d ended after about %0d clocks", state, waited);
+  endtask
+
+  task automatic acq_model_summary();
+    int compared;
+    int waiting[9];
+    compared = tb_auto_pkg::top_model_deferred_count(model, 0);
+    for (int which = 0; which < 9; which++) waiting[which] = tb_auto_pkg::top_model_deferred_count(model, which);
+    $display("model in automatic mode %s: %0d words and beats compared, %0d differ; still waiting %0d inputs, design words %0d %0d %0d %0d %0d %0d, beats %0d",
+             name, compared, waiting[1], waiting[2], waiting[3], waiting[4], waiting[5], waiting[6],
+             waiting[7], waiting[8], tb_auto_pkg::top_model_deferred_count(model, 9));
+    $display("model in automatic mode %s: compared ing %0d, cdb %0d, dbp %0d, mimo %0d, foe %0d, cpr %0d, beats %0d",
+             name, tb_auto_pkg::top_model_deferred_count(model, 10), tb_auto_pkg::top_model_deferred_count(model, 11),
+             tb_auto_pkg::top_model_deferred_count(model, 12), tb_auto_pkg::top_model_deferred_count(model, 13),
+             tb_auto_pkg::top_model_deferred_count(model, 14), tb_auto_pkg::top_model_deferred_count(model, 15),
+             tb_auto_pkg::top_model_deferred_count(model, 16));
+    checks += compared;
+    if (waiting[1] != 0) fail($sformatf("%0d words or beats differ from the model", waiting[1]));
+    for (int which = 10; which <= 16; which++) begin
+      checks++;
+      if (tb_auto_pkg::top_model_deferred_count(model, which) == 0)
+        fail($sformatf("nothing compared with the model at boundary %0d", which - 10));
+    end
   endtask
 
   task automatic run_acquisition();
@@ -761,6 +791,7 @@ module tb_top;
     if ($test$plusargs("ACQ")) begin
       watchdog_limit = 64'(adc_cfg_int("words", 0)) * 3 + 200000;
       run_acquisition();
+      if (tb_auto_pkg::auto_model_on) acq_model_summary();
       errors += tb_acq_pkg::errors;
       checks += tb_acq_pkg::checks;
       if (errors != 0 || checks == 0) $fatal(1, "tb_top: %0d errors", errors);

@@ -70,15 +70,15 @@ module tb_top_mon #(
         if (word_count[B_ING] % 2 == 1) odd_cycle.push_back(cycle);
         check(B_ING, WORD_BUS_MAX'(ing_x_out), WORD_BUS_MAX'(ing_y_out), ing_token_out);
       end
-      if (cdb_valid_out && chain_checks_on)
+      if (cdb_valid_out && (chain_checks_on || boundary_checks_on))
         check(B_CDB, WORD_BUS_MAX'(cdb_x_out), WORD_BUS_MAX'(cdb_y_out), cdb_token_out);
-      if (dbp_valid_out && chain_checks_on)
+      if (dbp_valid_out && (chain_checks_on || boundary_checks_on))
         check(B_DBP, WORD_BUS_MAX'(dbp_x_out), WORD_BUS_MAX'(dbp_y_out), dbp_token_out);
-      if (mimo_valid_out && chain_checks_on)
+      if (mimo_valid_out && (chain_checks_on || boundary_checks_on))
         check(B_MIMO, WORD_BUS_MAX'(mimo_x_out), WORD_BUS_MAX'(mimo_y_out), mimo_token_out);
-      if (foe_valid_out && chain_checks_on)
+      if (foe_valid_out && (chain_checks_on || boundary_checks_on))
         check(B_FOE, WORD_BUS_MAX'(foe_x_out), WORD_BUS_MAX'(foe_y_out), foe_token_out);
-      if (cpr_valid_out && chain_checks_on)
+      if (cpr_valid_out && (chain_checks_on || boundary_checks_on))
         check(B_CPR, WORD_BUS_MAX'(cpr_x_out), WORD_BUS_MAX'(cpr_y_out), cpr_token_out);
 
       if (tr_valid && chain_checks_on) begin

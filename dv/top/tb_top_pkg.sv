@@ -102,6 +102,8 @@ package tb_top_pkg;
   bit scoreboard_on;
   // low in automatic mode, where the model does not follow the sequencer past the ingress
   bit chain_checks_on = 1'b1;
+  // automatic mode with the model fed from the units: the boundaries are compared, tr_phase is not
+  bit boundary_checks_on;
 
   // set by the testbench around a TR_PHASE write
   bit tr_write_pending;

@@ -18,5 +18,6 @@ dv/top/top_model.c
 dv/common/ldb_tb_pkg.sv
 dv/top/tb_top_pkg.sv
 dv/acq/tb_acq_pkg.sv
+dv/acq/tb_auto_pkg.sv
 dv/top/tb_top_mon.sv
 dv/top/tb_top.sv

@@ -18,6 +18,8 @@ extern "C" {
 #define BEAT_U32 (6 * LDBM_MAX_LANES * 5 / 32)
 #define TR_QUEUE 1024
 #define TR_SHIFT_BASE 12
+#define EVENTS 4096
+#define CONTROLS 8192
 
 static const int boundary_width[BOUNDARIES] = {10, 10, 10, 12, 12, 12};
 static const char *const boundary_name[BOUNDARIES] = {"ing", "cdb", "dbp", "mimo", "foe", "cpr"};
@@ -40,6 +42,22 @@ typedef struct {
     uint32_t data[BEAT_U32];
     int user;
 } queued_beat;
+
+/* automatic mode: inputs kept in order until the design has shown the settings their words need */
+enum { EV_WORD, EV_WRITE, EV_COMMIT, EV_COMMIT_NOW, EV_SCAN_EST };
+
+typedef struct {
+    int kind;
+    int address;
+    int data;
+    int8_t raw[LDBM_ADC_LANES][LDBM_MAX_LANES];
+} model_event;
+
+typedef struct {
+    int value[CONTROLS];
+    int head;
+    int count;
+} control_queue;
 
 /* symbols and hard bits of one source (rtl or model) */
 typedef struct {
@@ -80,7 +98,24 @@ typedef struct {
     record source[2];
     char message[512];
     int dumped[BOUNDARIES];
+
+    int deferred;
+    model_event *event;
+    int event_head;
+    int event_count;
+    control_queue control[LDBM_AT_UNITS];
+    long blocks;
+    long armed_block;
+    word_queue design[BOUNDARIES];
+    queued_beat *design_beat;
+    int design_beat_head;
+    int design_beat_count;
+    long deferred_checks;
+    long deferred_errors;
+    long compared[BOUNDARIES + 1];
 } top_model;
+
+static void hook(void *context, int unit);
 
 static int log2_of(int n)
 {
@@ -127,6 +162,18 @@ static void clear_queues(top_model *model)
     model->beat_count = 0;
     model->tr_head = 0;
     model->tr_count = 0;
+    for (b = 0; b < BOUNDARIES; b++) {
+        model->design[b].head = 0;
+        model->design[b].count = 0;
+        model->design[b].pushed = 0;
+    }
+    model->design_beat_head = 0;
+    model->design_beat_count = 0;
+    model->event_head = 0;
+    model->event_count = 0;
+    memset(model->control, 0, sizeof(model->control));
+    model->blocks = 0;
+    model->armed_block = -1;
 }
 
 static void clear_record(record *rec)
@@ -159,6 +206,10 @@ void top_model_reset(void *handle)
     clear_record(&model->source[0]);
     clear_record(&model->source[1]);
     model->message[0] = 0;
+    if (model->deferred) {
+        model->chain.hook = hook;
+        model->chain.hook_context = model;
+    }
 }
 
 void *top_model_new(int lanes)
@@ -168,16 +219,22 @@ void *top_model_new(int lanes)
 
     model->lanes = lanes;
     model->log2_lanes = log2_of(lanes);
-    for (b = 0; b < BOUNDARIES; b++)
+    for (b = 0; b < BOUNDARIES; b++) {
         model->queue[b].slot = (queued_word *)calloc(QUEUE_WORDS, sizeof(queued_word));
+        model->design[b].slot = (queued_word *)calloc(QUEUE_WORDS, sizeof(queued_word));
+    }
+    model->design_beat = (queued_beat *)calloc(QUEUE_WORDS, sizeof(queued_beat));
+    model->event = (model_event *)calloc(EVENTS, sizeof(model_event));
     top_model_reset(model);
     return model;
 }
 
+static int push_event(top_model *model, int kind, int address, int data);
+static void pump(top_model *model);
+
 /* register writes as the interface specification defines them, full strobes only */
-void top_model_write(void *handle, int address, int data)
+static void write_now(top_model *model, int address, int data)
 {
-    top_model *model = (top_model *)handle;
     ldbm_chain *chain = &model->chain;
     ldbm_ing_cfg *ing = &chain->direct.ing;
     uint32_t d = (uint32_t)data;
@@ -267,7 +324,8 @@ void top_model_write(void *handle, int address, int data)
     case 0x0800:
         chain->direct.mimo.mu_shift = d & 15;
         chain->direct.mimo.init_spike = (d >> 9) & 1;
-        if ((d >> 8) & 1)
+        /* in automatic mode every INIT pulse, the host's included, comes from the design's MIMO input */
+        if (((d >> 8) & 1) && !model->deferred)
             ldbm_mimo_request_init(&chain->mimo);
         break;
     case 0x0804:
@@ -315,20 +373,43 @@ void top_model_write(void *handle, int address, int data)
     }
 }
 
+void top_model_write(void *handle, int address, int data)
+{
+    top_model *model = (top_model *)handle;
+
+    if (model->deferred && push_event(model, EV_WRITE, address, data))
+        pump(model);
+    else if (!model->deferred)
+        write_now(model, address, data);
+}
+
 void top_model_commit(void *handle)
 {
-    ldbm_chain_commit(&((top_model *)handle)->chain);
+    top_model *model = (top_model *)handle;
+
+    if (model->deferred && push_event(model, EV_COMMIT, 0, 0))
+        pump(model);
+    else if (!model->deferred)
+        ldbm_chain_commit(&model->chain);
 }
 
 static int link_disp(const top_model *model);
+
+static void commit_now(top_model *model)
+{
+    model->active_disp = link_disp(model);
+    ldbm_chain_commit_now(&model->chain);
+}
 
 /* a commit that the input stall completes at once */
 void top_model_commit_now(void *handle)
 {
     top_model *model = (top_model *)handle;
 
-    model->active_disp = link_disp(model);
-    ldbm_chain_commit_now(&model->chain);
+    if (model->deferred && push_event(model, EV_COMMIT_NOW, 0, 0))
+        pump(model);
+    else if (!model->deferred)
+        commit_now(model);
 }
 
 static int link_disp(const top_model *model)
@@ -422,31 +503,18 @@ static void record_llrs(record *rec, const uint32_t *beat, int count)
         rec->llr[rec->llr_count++] = (int8_t)ldbm_sext(ldbm_get_bits(beat, 5 * i, 5), 5);
 }
 
-/* one ADC word, returns the beats it completes */
-int top_model_step(void *handle, const svBitVecVal *xi, const svBitVecVal *xq, const svBitVecVal *yi,
-                   const svBitVecVal *yq)
+static int step_raw(top_model *model, const int32_t raw[LDBM_ADC_LANES][LDBM_MAX_LANES])
 {
-    top_model *model = (top_model *)handle;
     ldbm_chain *chain = &model->chain;
-    static int32_t raw[LDBM_ADC_LANES][LDBM_MAX_LANES];
     static ldbm_cplx bins_x[LDBM_MAX_N];
     static ldbm_cplx bins_y[LDBM_MAX_N];
-    const svBitVecVal *bus[LDBM_ADC_LANES];
     int lanes = model->lanes;
     int beats;
-    int k;
-    int l;
     int i;
 
-    bus[0] = xi;
-    bus[1] = xq;
-    bus[2] = yi;
-    bus[3] = yq;
-    for (k = 0; k < LDBM_ADC_LANES; k++)
-        for (l = 0; l < lanes; l++)
-            raw[k][l] = (int32_t)ldbm_sext(ldbm_get_bits((const uint32_t *)bus[k], 8 * l, 8), 8);
-
     beats = ldbm_chain_step(chain, raw);
+    if (chain->cd_out.count)
+        model->blocks++;
 
     if (chain->ing_out.count) {
         const ldbm_word *word = &chain->ing_out.word[0];
@@ -495,6 +563,37 @@ int top_model_step(void *handle, const svBitVecVal *xi, const svBitVecVal *xq, c
     return beats;
 }
 
+/* one ADC word, returns the beats it completes (none in automatic mode, where words wait for settings) */
+int top_model_step(void *handle, const svBitVecVal *xi, const svBitVecVal *xq, const svBitVecVal *yi,
+                   const svBitVecVal *yq)
+{
+    top_model *model = (top_model *)handle;
+    static int32_t raw[LDBM_ADC_LANES][LDBM_MAX_LANES];
+    const svBitVecVal *bus[LDBM_ADC_LANES];
+    int k;
+    int l;
+
+    bus[0] = xi;
+    bus[1] = xq;
+    bus[2] = yi;
+    bus[3] = yq;
+    for (k = 0; k < LDBM_ADC_LANES; k++)
+        for (l = 0; l < model->lanes; l++)
+            raw[k][l] = (int32_t)ldbm_sext(ldbm_get_bits((const uint32_t *)bus[k], 8 * l, 8), 8);
+    if (!model->deferred)
+        return step_raw(model, raw);
+
+    if (push_event(model, EV_WORD, 0, 0)) {
+        model_event *event = &model->event[(model->event_head + model->event_count - 1) % EVENTS];
+
+        for (k = 0; k < LDBM_ADC_LANES; k++)
+            for (l = 0; l < model->lanes; l++)
+                event->raw[k][l] = (int8_t)raw[k][l];
+        pump(model);
+    }
+    return 0;
+}
+
 const char *top_model_message(void *handle)
 {
     return ((top_model *)handle)->message;
@@ -533,6 +632,10 @@ static void dump_word(int which, const queued_word *expect, const svBitVecVal *x
     }
 }
 
+static int compare_word(top_model *model, int which, const queued_word *expect, const svBitVecVal *x,
+                        const svBitVecVal *y, int token);
+static void match_words(top_model *model, int which);
+
 /* 0 when the design word equals the next model word, else 1 with a message */
 int top_model_check_word(void *handle, int which, const svBitVecVal *x, const svBitVecVal *y, int token)
 {
@@ -541,8 +644,26 @@ int top_model_check_word(void *handle, int which, const svBitVecVal *x, const sv
     int width = boundary_width[which];
     int lanes = which < 3 ? model->lanes : model->lanes / 2;
     queued_word *expect;
-    int pol;
-    int l;
+
+    if (model->deferred) {
+        word_queue *seen = &model->design[which];
+        queued_word *slot;
+        int words = (2 * width * lanes + 31) / 32;
+
+        if (seen->count == QUEUE_WORDS) {
+            snprintf(model->message, sizeof(model->message), "%s: %d design words wait for the model",
+                     boundary_name[which], QUEUE_WORDS);
+            return 1;
+        }
+        slot = &seen->slot[(seen->head + seen->count) % QUEUE_WORDS];
+        memcpy(slot->x, x, sizeof(uint32_t) * words);
+        memcpy(slot->y, y, sizeof(uint32_t) * words);
+        slot->token = token;
+        slot->index = seen->pushed++;
+        seen->count++;
+        match_words(model, which);
+        return 0;
+    }
 
     if (queue->count == 0) {
         snprintf(model->message, sizeof(model->message), "%s: word with no model word pending",
@@ -552,6 +673,16 @@ int top_model_check_word(void *handle, int which, const svBitVecVal *x, const sv
     expect = &queue->slot[queue->head];
     queue->head = (queue->head + 1) % QUEUE_WORDS;
     queue->count--;
+    return compare_word(model, which, expect, x, y, token);
+}
+
+static int compare_word(top_model *model, int which, const queued_word *expect, const svBitVecVal *x,
+                        const svBitVecVal *y, int token)
+{
+    int width = boundary_width[which];
+    int lanes = which < 3 ? model->lanes : model->lanes / 2;
+    int pol;
+    int l;
 
     if (which == 5) {
         ldbm_cplx sx[LDBM_MAX_SYMS];
@@ -591,12 +722,13 @@ int top_model_check_word(void *handle, int which, const svBitVecVal *x, const sv
     return 0;
 }
 
+static int compare_beat(top_model *model, const queued_beat *expect, const svBitVecVal *data, int user);
+
 int top_model_check_beat(void *handle, const svBitVecVal *data, int user)
 {
     top_model *model = (top_model *)handle;
     int count = 6 * model->lanes;
     queued_beat *expect;
-    int i;
 
     record_llrs(&model->source[0], (const uint32_t *)data, count);
     if (model->beat_count == 0) {
@@ -606,6 +738,13 @@ int top_model_check_beat(void *handle, const svBitVecVal *data, int user)
     expect = &model->beat[model->beat_head];
     model->beat_head = (model->beat_head + 1) % QUEUE_WORDS;
     model->beat_count--;
+    return compare_beat(model, expect, data, user);
+}
+
+static int compare_beat(top_model *model, const queued_beat *expect, const svBitVecVal *data, int user)
+{
+    int count = 6 * model->lanes;
+    int i;
 
     if (user != expect->user) {
         snprintf(model->message, sizeof(model->message), "TUSER %d, model %d", user, expect->user);
@@ -971,9 +1110,6 @@ int top_model_llr_ber(void *handle, int base_beat, int first_word, int last_word
     return 0;
 }
 
-#ifdef __cplusplus
-}
-#endif
 
 /* restarts, slips on x and slips on y counted by the model */
 int top_model_count(void *handle, int which)
@@ -1173,3 +1309,256 @@ int top_model_analyse_any(void *handle, int which, int first_word, int last_word
     *snr_db = noise > 0.0 ? 10.0 * log10(signal / noise) : 99.0;
     return 0;
 }
+
+static int push_event(top_model *model, int kind, int address, int data)
+{
+    model_event *event;
+
+    if (model->event_count == EVENTS) {
+        model->deferred_errors++;
+        printf("automatic mode: more than %d inputs wait for settings from the design\n", EVENTS);
+        return 0;
+    }
+    event = &model->event[(model->event_head + model->event_count) % EVENTS];
+    event->kind = kind;
+    event->address = address;
+    event->data = data;
+    model->event_count++;
+    return 1;
+}
+
+static void deferred_fail(top_model *model)
+{
+    model->deferred_errors++;
+    if (model->deferred_errors <= 20)
+        printf("automatic mode: %s\n", model->message);
+}
+
+/* settings of the next word of a unit, as the design took them */
+static void hook(void *context, int unit)
+{
+    static const char *const unit_name[LDBM_AT_UNITS] = {"bulk cd", "mimo", "foe", "cpr", "packer"};
+    top_model *model = (top_model *)context;
+    ldbm_chain *chain = &model->chain;
+    control_queue *queue = &model->control[unit];
+    int value;
+
+    /* one entry a block, taken before its first word */
+    if (unit == LDBM_AT_CD) {
+        if (model->armed_block == model->blocks)
+            return;
+        model->armed_block = model->blocks;
+    }
+    /* the first cpr word fills the look-ahead and leaves nothing */
+    if (unit == LDBM_AT_CPR && chain->cpr.count == 0)
+        return;
+    if (queue->count == 0) {
+        snprintf(model->message, sizeof(model->message), "%s: no setting from the design", unit_name[unit]);
+        deferred_fail(model);
+        return;
+    }
+    value = queue->value[queue->head];
+    queue->head = (queue->head + 1) % CONTROLS;
+    queue->count--;
+
+    switch (unit) {
+    case LDBM_AT_CD:
+        if (value & 4) {
+            chain->scan_est = (int)ldbm_sext((uint32_t)value >> 16, 16);
+            if (!ldbm_chain_bank_update(chain)) {
+                snprintf(model->message, sizeof(model->message),
+                         "bulk cd block %ld: the design swapped the bank, the model target %d is already active",
+                         model->blocks, chain->cd_active_disp);
+                deferred_fail(model);
+            }
+        }
+        break;
+    case LDBM_AT_MIMO:
+        chain->direct.mimo.mode = value & 3;
+        if (value & 4)
+            ldbm_mimo_request_init(&chain->mimo);
+        break;
+    case LDBM_AT_FOE:
+        chain->direct.foe.foe_en = value & 1;
+        break;
+    case LDBM_AT_CPR:
+        chain->direct.cpr_en = value & 1;
+        break;
+    default:
+        chain->direct.llr_en = value & 1;
+        break;
+    }
+}
+
+/* a word is stepped once every unit holds the settings of the words it may produce */
+static int settings_ready(const top_model *model)
+{
+    int unit;
+
+    if (model->armed_block != model->blocks && model->control[LDBM_AT_CD].count == 0)
+        return 0;
+    for (unit = LDBM_AT_MIMO; unit < LDBM_AT_UNITS; unit++)
+        if (model->control[unit].count < 2)
+            return 0;
+    return 1;
+}
+
+static void match_words(top_model *model, int which)
+{
+    word_queue *mine = &model->queue[which];
+    word_queue *seen = &model->design[which];
+
+    while (mine->count && seen->count) {
+        const queued_word *expect = &mine->slot[mine->head];
+        const queued_word *got = &seen->slot[seen->head];
+
+        mine->head = (mine->head + 1) % QUEUE_WORDS;
+        mine->count--;
+        seen->head = (seen->head + 1) % QUEUE_WORDS;
+        seen->count--;
+        model->deferred_checks++;
+        model->compared[which]++;
+        if (which == 5) {
+            ldbm_cplx sx[LDBM_MAX_SYMS];
+            ldbm_cplx sy[LDBM_MAX_SYMS];
+
+            ldbm_unpack_bus(got->x, model->lanes / 2, 12, sx);
+            ldbm_unpack_bus(got->y, model->lanes / 2, 12, sy);
+            record_symbols(&model->source[0], sx, sy, model->lanes / 2);
+        }
+        if (compare_word(model, which, expect, (const svBitVecVal *)got->x, (const svBitVecVal *)got->y,
+                         got->token))
+            deferred_fail(model);
+    }
+}
+
+static void match_beats(top_model *model)
+{
+    while (model->beat_count && model->design_beat_count) {
+        const queued_beat *expect = &model->beat[model->beat_head];
+        const queued_beat *got = &model->design_beat[model->design_beat_head];
+
+        model->beat_head = (model->beat_head + 1) % QUEUE_WORDS;
+        model->beat_count--;
+        model->design_beat_head = (model->design_beat_head + 1) % QUEUE_WORDS;
+        model->design_beat_count--;
+        model->deferred_checks++;
+        model->compared[BOUNDARIES]++;
+        if (compare_beat(model, expect, (const svBitVecVal *)got->data, got->user))
+            deferred_fail(model);
+    }
+}
+
+static void pump(top_model *model)
+{
+    static int32_t raw[LDBM_ADC_LANES][LDBM_MAX_LANES];
+    int b;
+
+    while (model->event_count) {
+        model_event *event = &model->event[model->event_head];
+
+        if (event->kind == EV_WORD) {
+            int k;
+            int l;
+
+            if (!settings_ready(model))
+                break;
+            for (k = 0; k < LDBM_ADC_LANES; k++)
+                for (l = 0; l < model->lanes; l++)
+                    raw[k][l] = event->raw[k][l];
+            step_raw(model, raw);
+        } else if (event->kind == EV_WRITE) {
+            write_now(model, event->address, event->data);
+        } else if (event->kind == EV_COMMIT) {
+            ldbm_chain_commit(&model->chain);
+        } else if (event->kind == EV_COMMIT_NOW) {
+            commit_now(model);
+        } else {
+            model->chain.scan_est = event->data;
+        }
+        model->event_head = (model->event_head + 1) % EVENTS;
+        model->event_count--;
+    }
+    for (b = 0; b < BOUNDARIES; b++)
+        match_words(model, b);
+    match_beats(model);
+}
+
+/* automatic mode: the sequencer-owned settings of each word come from the design's unit inputs */
+void top_model_defer(void *handle)
+{
+    top_model *model = (top_model *)handle;
+
+    model->deferred = 1;
+    model->chain.hook = hook;
+    model->chain.hook_context = model;
+    model->armed_block = -1;
+}
+
+/* one entry per word of a unit, or per block for the bulk cd: value, mark at bit 2, scan estimate above */
+void top_model_control(void *handle, int unit, int value)
+{
+    top_model *model = (top_model *)handle;
+    control_queue *queue = &model->control[unit];
+
+    if (queue->count == CONTROLS) {
+        snprintf(model->message, sizeof(model->message), "unit %d: %d settings wait for the model", unit,
+                 CONTROLS);
+        deferred_fail(model);
+        return;
+    }
+    queue->value[(queue->head + queue->count) % CONTROLS] = value;
+    queue->count++;
+    pump(model);
+}
+
+/* the sequencer's SCAN_EST, which a later commit in automatic mode derives the bulk dispersion from */
+void top_model_scan_est(void *handle, int value)
+{
+    top_model *model = (top_model *)handle;
+
+    if (!model->deferred)
+        model->chain.scan_est = value;
+    else if (push_event(model, EV_SCAN_EST, 0, value))
+        pump(model);
+}
+
+void top_model_defer_beat(void *handle, const svBitVecVal *data, int user)
+{
+    top_model *model = (top_model *)handle;
+    queued_beat *slot;
+
+    if (model->design_beat_count == QUEUE_WORDS) {
+        snprintf(model->message, sizeof(model->message), "%d design beats wait for the model", QUEUE_WORDS);
+        deferred_fail(model);
+        return;
+    }
+    slot = &model->design_beat[(model->design_beat_head + model->design_beat_count) % QUEUE_WORDS];
+    memcpy(slot->data, data, sizeof(uint32_t) * ((30 * model->lanes + 31) / 32));
+    slot->user = user;
+    model->design_beat_count++;
+    match_beats(model);
+}
+
+/* 0 compares, 1 mismatches, 2 inputs still waiting, 3 to 9 design words and beats still waiting,
+   10 to 16 words and beats compared */
+int top_model_deferred_count(void *handle, int which)
+{
+    top_model *model = (top_model *)handle;
+
+    if (which == 0)
+        return (int)model->deferred_checks;
+    if (which == 1)
+        return (int)model->deferred_errors;
+    if (which == 2)
+        return model->event_count;
+    if (which < 3 + BOUNDARIES)
+        return model->design[which - 3].count;
+    if (which == 3 + BOUNDARIES)
+        return model->design_beat_count;
+    return (int)model->compared[which - 4 - BOUNDARIES];
+}
+
+#ifdef __cplusplus
+}
+#endif
