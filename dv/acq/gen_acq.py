@@ -27,7 +27,8 @@ SCAN_STEP = 0x0244
 SUFFIXES = (".c64", ".bits", ".regs", ".cfg")
 
 # keys handed to the testbench as they are
-PASSED_KEYS = ("measure_words", "target_clocks", "locks", "est_tolerance", "ber_max_ppm", "new_secsum")
+PASSED_KEYS = ("measure_words", "target_clocks", "locks", "est_tolerance", "ber_max_ppm", "new_secsum",
+               "commit_after")
 
 
 def register_plan(case, lanes):

@@ -39,6 +39,17 @@ bind ldb_mimo_eq tb_auto_tap #(
     .mark  (mimo_init)
 );
 
+bind ldb_mimo_eq tb_auto_tap #(
+    .UNIT (tb_auto_pkg::AT_ROW),
+    .AFTER(1'b1)
+) u_auto_row_tap (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .strobe(mimo_valid_out),
+    .value (cfg_eff_mimo_mode),
+    .mark  (1'b0)
+);
+
 bind ldb_foe tb_auto_tap #(
     .UNIT(tb_auto_pkg::AT_FOE)
 ) u_auto_tap (

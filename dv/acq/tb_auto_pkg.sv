@@ -8,6 +8,7 @@ package tb_auto_pkg;
   localparam int AT_FOE = 2;
   localparam int AT_CPR = 3;
   localparam int AT_PACK = 4;
+  localparam int AT_ROW = 5;
 
   bit auto_model_on;
   int auto_scan_est;
@@ -21,6 +22,10 @@ package tb_auto_pkg;
   import "DPI-C" function void top_model_scan_est(
     input chandle model,
     input int value
+  );
+  import "DPI-C" function void top_model_place(
+    input chandle model,
+    input int bank
   );
   import "DPI-C" function void top_model_defer_beat(
     input chandle model,

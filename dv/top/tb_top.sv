@@ -32,6 +32,9 @@ module tb_top;
   localparam logic [15:0] A_FORMAT = 16'h0B00;
   localparam logic [15:0] A_UNMAPPED = 16'h3000;
 
+  // coefficient generation in clocks, cdc_start to cdc_done
+  localparam int GEN_CLOCKS = LANES == 16 ? 17 : LANES == 256 ? 53 : 0;
+
   `include "ldb_tb_top.svh"
 
   // test state
@@ -158,7 +161,23 @@ module tb_top;
     apb_transfer(1'b1, ADDR_COMMIT, 32'h1, 4'hF, unused, error);
     checks++;
     if (error) fail("COMMIT refused");
-    else top_model_commit(model);
+    else model_commit();
+  endtask
+
+  // Called at the edge that accepts COMMIT. Under traffic the token waits for PLACE, which starts
+  // in clock 2 without a bank and in the clock after cdc_done with one, so the model is told both.
+  task automatic model_commit();
+    top_model_commit(model);
+    if (tb_auto_pkg::auto_model_on) begin
+      fork
+        begin
+          repeat (2) @(posedge clk);
+          tb_auto_pkg::top_model_place(model, 0);
+          repeat (GEN_CLOCKS + 1) @(posedge clk);
+          tb_auto_pkg::top_model_place(model, 1);
+        end
+      join_none
+    end
   endtask
 
   // A commit that changes the format holds CTRL_EFF.LLR_EN low until its token has left the
@@ -528,6 +547,7 @@ module tb_top;
     model = top_model_new(LANES);
     // +MODEL_AUTO compares every boundary and beat, the model taking each unit's settings from the design
     if ($test$plusargs("MODEL_AUTO")) begin
+      if (GEN_CLOCKS == 0) $fatal(1, "tb_top: no generation time known for LANES = %0d", LANES);
       tb_auto_pkg::top_model_defer(model);
       tb_auto_pkg::auto_model_on = 1'b1;
       boundary_checks_on = 1'b1;
@@ -702,6 +722,27 @@ module tb_top;
         commit();
         wait_generator();
         apb_expect(A_STATUS, 32'h1, 32'h1);
+      end
+      // a commit under traffic late in the scan, so that the bank request finds it in flight
+      if (scenario == "commit_scan" && lock == 1) begin
+        logic [31:0] unused;
+        logic error;
+        int scan_entry;
+        do apb_read(A_STATUS, data); while (data[4] && int'(adc_words_sent) < record_words);
+        do apb_read(A_STATUS, data); while (data[11:8] != 4'd2 && int'(adc_words_sent) < record_words);
+        scan_entry = int'(adc_words_sent);
+        while (int'(adc_words_sent) < scan_entry + adc_cfg_int("commit_after", 0)) @(negedge clk);
+        load_registers({case_base, ".regs"}, 2);
+        apb_transfer(1'b1, A_COMMIT, 32'h1, 4'hF, unused, error);
+        checks++;
+        if (error) fail("COMMIT refused in CD_SCAN");
+        else model_commit();
+        apb_read(A_STATUS, data);
+        $display("acquisition %s: commit in sequencer state %0d at word %0d", name, data[11:8],
+                 adc_words_sent);
+        do apb_read(A_STATUS, data); while (data[0] && int'(adc_words_sent) < record_words);
+        $display("acquisition %s: commit done in sequencer state %0d at word %0d", name, data[11:8],
+                 adc_words_sent);
       end
       acq_until_lock(lock, record_words - measure);
       checks++;

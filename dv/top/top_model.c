@@ -20,6 +20,8 @@ extern "C" {
 #define TR_SHIFT_BASE 12
 #define EVENTS 4096
 #define CONTROLS 8192
+/* error kind of each mimo update row, taken in the clock after its output word leaves */
+#define ROW_KIND LDBM_AT_UNITS
 
 static const int boundary_width[BOUNDARIES] = {10, 10, 10, 12, 12, 12};
 static const char *const boundary_name[BOUNDARIES] = {"ing", "cdb", "dbp", "mimo", "foe", "cpr"};
@@ -44,7 +46,7 @@ typedef struct {
 } queued_beat;
 
 /* automatic mode: inputs kept in order until the design has shown the settings their words need */
-enum { EV_WORD, EV_WRITE, EV_COMMIT, EV_COMMIT_NOW, EV_SCAN_EST };
+enum { EV_WORD, EV_WRITE, EV_COMMIT, EV_COMMIT_NOW, EV_SCAN_EST, EV_PLACE };
 
 typedef struct {
     int kind;
@@ -103,8 +105,11 @@ typedef struct {
     model_event *event;
     int event_head;
     int event_count;
-    control_queue control[LDBM_AT_UNITS];
+    control_queue control[LDBM_AT_UNITS + 1];
+    long rows;
     long blocks;
+    int commit_waiting;
+    int commit_bank;
     long armed_block;
     word_queue design[BOUNDARIES];
     queued_beat *design_beat;
@@ -172,7 +177,9 @@ static void clear_queues(top_model *model)
     model->event_head = 0;
     model->event_count = 0;
     memset(model->control, 0, sizeof(model->control));
+    model->rows = 0;
     model->blocks = 0;
+    model->commit_waiting = 0;
     model->armed_block = -1;
 }
 
@@ -1352,6 +1359,14 @@ static void hook(void *context, int unit)
     /* the first cpr word fills the look-ahead and leaves nothing */
     if (unit == LDBM_AT_CPR && chain->cpr.count == 0)
         return;
+    /* rows are used 96 words after they are formed, long after the design has shown their kind */
+    while (unit == LDBM_AT_MIMO && model->control[ROW_KIND].count && model->rows < chain->mimo.outputs) {
+        control_queue *kinds = &model->control[ROW_KIND];
+
+        ldbm_mimo_row_cfg(&chain->mimo, model->rows++, kinds->value[kinds->head] & 3, chain->direct.mimo.cma_r2);
+        kinds->head = (kinds->head + 1) % CONTROLS;
+        kinds->count--;
+    }
     if (queue->count == 0) {
         snprintf(model->message, sizeof(model->message), "%s: no setting from the design", unit_name[unit]);
         deferred_fail(model);
@@ -1470,9 +1485,21 @@ static void pump(top_model *model)
         } else if (event->kind == EV_WRITE) {
             write_now(model, event->address, event->data);
         } else if (event->kind == EV_COMMIT) {
+            int active = model->chain.cd_active_disp;
+
+            /* the token waits for the PLACE of this commit, which depends on a bank being generated */
             ldbm_chain_commit(&model->chain);
+            model->chain.commit_pending = 0;
+            model->commit_waiting = 1;
+            model->commit_bank = model->chain.cd_active_disp != active;
+        } else if (event->kind == EV_PLACE) {
+            if (model->commit_waiting && event->data == model->commit_bank) {
+                model->chain.commit_pending = 1;
+                model->commit_waiting = 0;
+            }
         } else if (event->kind == EV_COMMIT_NOW) {
             commit_now(model);
+            model->commit_waiting = 0;
         } else {
             model->chain.scan_est = event->data;
         }
@@ -1520,6 +1547,15 @@ void top_model_scan_est(void *handle, int value)
     if (!model->deferred)
         model->chain.scan_est = value;
     else if (push_event(model, EV_SCAN_EST, 0, value))
+        pump(model);
+}
+
+/* the clock in which PLACE would start for a commit without (0) or with (1) a bank */
+void top_model_place(void *handle, int bank)
+{
+    top_model *model = (top_model *)handle;
+
+    if (model->deferred && push_event(model, EV_PLACE, 0, bank))
         pump(model);
 }
 
