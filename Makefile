@@ -93,20 +93,26 @@ accuracy:
 jones:
 	@python3 dv/acc/jones.py $(ACC_ARGS)
 
-# acquisition at LANES = 256 on the long records, outside CI; prints the clocks of each case
+# acquisition at LANES = 256 on the long records in Verilator, outside CI; prints the clocks of each case
+ACQ_CASES = $(shell awk '!/^\#/ && NF {print $$1}' dv/acq.list)
+VL_ACQ_MEM ?= 10000000000
+
 acq:
 	@python3 dv/acq/gen_acq.py --long
-	@TEST_LIST=dv/acq.list dv/run_tests.sh $(SIM_HOOK) $(BUILD)/acq $(T); status=$$?; \
-	  grep -h "^acquisition " $(BUILD)/acq/*/sim.log; exit $$status
+	@TEST_LIST=dv/acq.list prlimit --as=$(VL_ACQ_MEM) dv/vl/run_vl.sh $(BUILD)/acq 0 $(VL_THREADS) \
+	  $(or $(T),$(ACQ_CASES)); status=$$?; \
+	  grep -h "^acquisition \|^model in automatic mode" $(BUILD)/acq/*/sim.log; exit $$status
 
-# top-level tests of dv/tests.list in Verilator, VL_COV=1 adds line and branch coverage of the RTL
-VT ?= top_qpsk
+# top-level tests of dv/tests.list in Verilator, VL_COV=1 adds line and branch coverage of the RTL;
+# the tb_top tests share one model built with the acquisition monitors, which stay idle in manual mode
+VT ?= top_qpsk top_swap top_reset top_rand1 acq_seq_model_l16 acq_los_model_l16 acq_stall_model_l16 \
+      acq_commit_scan_model_l16 acq_section_model_l16
 VL_COV ?= 0
 VL_THREADS ?= 4
 VL_MEM ?= 12000000000
 
 vl-top: cases
-	@prlimit --as=$(VL_MEM) dv/vl/run_vl.sh $(BUILD)/vl $(VL_COV) $(VL_THREADS) $(VT)
+	@VL_TOP_FLIST=dv/acq/acq.f prlimit --as=$(VL_MEM) dv/vl/run_vl.sh $(BUILD)/vl $(VL_COV) $(VL_THREADS) $(VT)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,10 +1,12 @@
 #!/usr/bin/env bash
 # usage: dv/vl/run_vl.sh BUILD_DIR COVERAGE(0|1) THREADS TEST_NAME...
-# builds the named top-level tests of dv/tests.list in Verilator and runs them
+# builds the named top-level tests of dv/tests.list (or TEST_LIST) in Verilator and runs them;
+# VL_TIMEOUT stops a run after that many seconds, VL_JOBS sets the compile jobs (4), and
+# VL_TOP_FLIST builds every tb_top test from one file list, so that they share one model
 set -uo pipefail
 build=$1 coverage=$2 threads=$3
 shift 3
-list=dv/tests.list
+list=${TEST_LIST:-dv/tests.list}
 known=dv/known_failures.list
 mkdir -p "$build"
 passed=0 failed=0 known_fail=0
@@ -22,17 +24,26 @@ build_model() {
   [[ $lanes -ge 256 ]] && model_threads=$threads
   local cov_flags=()
   [[ $coverage == 1 ]] && cov_flags=(--coverage-line --coverage-user)
-  if [[ -x $dir/V$top && $dir/V$top -nt $flist ]] && ! find rtl dv/common dv/top dv/model dv/checkers \
+  # At full width the inlined design and the DFG pass took more than 10 GB to verilate. Kept
+  # apart, every lane instance shares its module's code.
+  local wide_flags=()
+  [[ $lanes -ge 256 ]] && wide_flags=(-fno-inline -fno-dfg --verilate-jobs 1)
+  if [[ -x $dir/V$top && $dir/V$top -nt $flist ]] && ! find rtl dv/common dv/top dv/model dv/checkers dv/acq \
       -newer "$dir/V$top" -type f | grep -q .; then
     return 0
   fi
   mkdir -p "$dir"
-  verilator --binary --timing --assert -j 4 --threads "$model_threads" \
+  local start=$SECONDS rc
+  /usr/bin/time -v verilator --binary --timing --assert -j "${VL_JOBS:-4}" --threads "$model_threads" \
     --top-module "$top" -GLANES="$lanes" --x-initial unique --timescale 1ns/1ps \
-    -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN "${cov_flags[@]}" \
+    -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN "${cov_flags[@]}" "${wide_flags[@]}" \
     -CFLAGS "-I$PWD/dv/model -I$PWD/dv/top" -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" \
     --Mdir "$dir" -o "V$top" \
     -f "$flist" >"$dir/build.log" 2>&1
+  rc=$?
+  echo "build of $dir: $((SECONDS - start)) s, peak $(awk '/Maximum resident/ {printf "%.1f", $NF / 1e6}' \
+    "$dir/build.log") GB in one process"
+  return $rc
 }
 
 for name in "$@"; do
@@ -44,6 +55,7 @@ for name in "$@"; do
     continue
   fi
   read -r _ flist top seed args <<<"$line"
+  [[ -n ${VL_TOP_FLIST:-} && $top == tb_top ]] && flist=$VL_TOP_FLIST
   lanes=16
   plusargs=()
   for arg in $args; do
@@ -54,7 +66,7 @@ for name in "$@"; do
   done
   suffix=l$lanes
   [[ $coverage == 1 ]] && suffix=${suffix}_cov
-  dir=$build/obj_${top}_$suffix
+  dir=$build/obj_${top}_$(basename "$flist" .f)_$suffix
   out=$build/$name
   mkdir -p "$out"
   start=$(date +%s)
@@ -65,7 +77,9 @@ for name in "$@"; do
     failures+=("$name")
     continue
   fi
-  "$dir/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+  limit=()
+  [[ -n ${VL_TIMEOUT:-} ]] && limit=(timeout "$VL_TIMEOUT")
+  "${limit[@]}" "$dir/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 \
     +verilator+coverage+file+"$out/coverage.dat" "${plusargs[@]}" >"$out/sim.log" 2>&1
   rc=$?
   secs=$(($(date +%s) - start))
