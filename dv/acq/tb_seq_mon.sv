@@ -72,7 +72,7 @@ module tb_seq_mon #(
     input chandle handle,
     input int flags,
     input bit [79:0] power,
-    input bit [31:0] clip,
+    input bit [63:0] clip,
     input int clip_width,
     input int tr_err,
     input int slip_x,
@@ -115,7 +115,8 @@ module tb_seq_mon #(
       last_state = '0;
     end else if (compare_on) begin
       int flags;
-      bit [31:0] clip;
+      // four counts of log2(L) + 1 bits, 36 at L = 256
+      bit [63:0] clip;
 
       if (st_seq_state != last_state)
         $display("seq state %0d at clock %0d, word %0d", st_seq_state, cycle, words);

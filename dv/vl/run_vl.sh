@@ -28,7 +28,11 @@ build_model() {
   # apart, every lane instance shares its module's code.
   local wide_flags=()
   [[ $lanes -ge 256 ]] && wide_flags=(-fno-inline -fno-dfg --verilate-jobs 1)
-  if [[ -x $dir/V$top && $dir/V$top -nt $flist ]] && ! find rtl dv/common dv/top dv/model dv/checkers dv/acq \
+  # Verilator joins its output into one file per compile job by default, and one such file of the
+  # top did not compile in 2 GB, so the pieces are kept small.
+  local groups=$((4 * ${VL_JOBS:-4}))
+  [[ $lanes -ge 256 ]] && groups=64
+  if [[ -x $dir/V$top && $dir/V$top -nt $flist ]] && ! find rtl dv/common dv/top dv/model dv/checkers dv/acq dv/vl/ldb_vl.vlt \
       -newer "$dir/V$top" -type f | grep -q .; then
     return 0
   fi
@@ -37,6 +41,7 @@ build_model() {
   /usr/bin/time -v verilator --binary --timing --assert -j "${VL_JOBS:-4}" --threads "$model_threads" \
     --top-module "$top" -GLANES="$lanes" --x-initial unique --timescale 1ns/1ps \
     -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN "${cov_flags[@]}" "${wide_flags[@]}" \
+    --output-groups "$groups" dv/vl/ldb_vl.vlt \
     -CFLAGS "-I$PWD/dv/model -I$PWD/dv/top" -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" \
     --Mdir "$dir" -o "V$top" \
     -f "$flist" >"$dir/build.log" 2>&1
