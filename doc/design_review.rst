@@ -93,9 +93,12 @@ known-issues list in the README carries it.
        after the bank update with no section on. ``acq_section_l16``: a
        section added while locked moves the bulk to the estimate minus the
        new section sum and the lock holds. ``acq_commit_reacq_l16``: a
-       section commit during a reacquisition. Acquisition at a link total
-       of ±8,400 ps/nm at LANES = 256 (``acq_cd_p7500``, ``acq_cd_m7500``
-       in ``make acq``) is not run yet.
+       section commit during a reacquisition. ``acq_commit_scan_model_l16``:
+       a section commit under traffic late in the scan, which the bank
+       update waits for, exact against the model. Acquisition at a link
+       total of ±8,400 ps/nm at LANES = 256 (``acq_cd_p7500``,
+       ``acq_cd_m7500`` in ``make acq``) is not run yet, because the
+       Verilator build of that width needs more than its 10 GB.
    * - R7
      - Loop results returned after a fixed number of clocks while delay
        lines advance on valid words, so a gap paired an error with the wrong
@@ -153,8 +156,9 @@ known-issues list in the README carries it.
      - Linear-channel stimulus streamed in chunks, split-step only for
        short records, synthesis unit by unit.
      - ``make acq`` holds the LANES = 256 acquisition records, streamed in
-       chunks, but has not been run to the end, because the simulator runs
-       too slowly at that width. ``make synth`` builds the top from blocks
+       chunks, and runs them in a Verilator build, because the event
+       simulator is too slow at that width. The build has not completed in
+       10 GB, so the records are not run yet. ``make synth`` builds the top from blocks
        synthesized one at a time, and three blocks did not fit in memory at
        full width (see the synthesis page).
    * - R13
