@@ -96,10 +96,12 @@ jones:
 # acquisition at LANES = 256 on the long records in Verilator, outside CI; prints the clocks of each case
 ACQ_CASES = $(shell awk '!/^\#/ && NF {print $$1}' dv/acq.list)
 VL_ACQ_MEM ?= 10000000000
+# With four threads the verilation of this width stopped at the 10 GB limit, with one it peaked at 9.7 GB.
+VL_ACQ_THREADS ?= 1
 
 acq:
 	@python3 dv/acq/gen_acq.py --long
-	@TEST_LIST=dv/acq.list prlimit --as=$(VL_ACQ_MEM) dv/vl/run_vl.sh $(BUILD)/acq 0 $(VL_THREADS) \
+	@TEST_LIST=dv/acq.list prlimit --as=$(VL_ACQ_MEM) dv/vl/run_vl.sh $(BUILD)/acq 0 $(VL_ACQ_THREADS) \
 	  $(or $(T),$(ACQ_CASES)); status=$$?; \
 	  grep -h "^acquisition \|^model in automatic mode" $(BUILD)/acq/*/sim.log; exit $$status
 
