@@ -84,7 +84,8 @@ for name in "$@"; do
   fi
   limit=()
   [[ -n ${VL_TIMEOUT:-} ]] && limit=(timeout "$VL_TIMEOUT")
-  "${limit[@]}" "$dir/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+  # Verilator stops at the first $error, where the testbench counts them and reports at the end
+  "${limit[@]}" "$dir/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 +verilator+error+limit+1000 \
     +verilator+coverage+file+"$out/coverage.dat" "${plusargs[@]}" >"$out/sim.log" 2>&1
   rc=$?
   secs=$(($(date +%s) - start))
