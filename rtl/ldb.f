@@ -18,6 +18,7 @@ rtl/ldb_regs_read.v
 rtl/ldb_regs.v
 rtl/ldb_ing_tree.v
 rtl/ldb_ing_queue.v
+rtl/ldb_ing_skew_sample.v
 rtl/ldb_ing_skew.v
 rtl/ldb_ing_iq.v
 rtl/ldb_ing_stats.v
@@ -26,11 +27,13 @@ rtl/ldb_fft_bfly.v
 rtl/ldb_fft_twiddle.v
 rtl/ldb_fft_engine.v
 rtl/ldb_fft.v
+rtl/ldb_ifft_engine.v
 rtl/ldb_ifft.v
 rtl/ldb_cd_sincos.v
 rtl/ldb_cd_coef.v
 rtl/ldb_cd_bank.v
 rtl/ldb_cd_cmul.v
+rtl/ldb_cd_mult_lane.v
 rtl/ldb_cd_mult.v
 rtl/ldb_cd_bulk.v
 rtl/ldb_tr_tree.v
@@ -39,7 +42,9 @@ rtl/ldb_timing.v
 rtl/ldb_cd_scan_ramp.v
 rtl/ldb_cd_scan_corr.v
 rtl/ldb_cd_scan.v
+rtl/ldb_dbp_nl_lane.v
 rtl/ldb_dbp_nl.v
+rtl/ldb_dbp_fir_lane.v
 rtl/ldb_dbp_fir.v
 rtl/ldb_dbp_section.v
 rtl/ldb_dbp_chain.v
