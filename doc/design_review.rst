@@ -96,8 +96,7 @@ known-issues list in the README carries it.
        a section commit under traffic late in the scan, which the bank
        update waits for, exact against the model. Acquisition at a link
        total of ±8,400 ps/nm at LANES = 256 (``acq_cd_p7500``,
-       ``acq_cd_m7500`` in ``make acq``) is not run yet, because the
-       Verilator build of that width needs more than its 10 GB.
+       ``acq_cd_m7500`` in ``make acq``) has not completed.
    * - R7
      - Loop results returned after a fixed number of clocks while delay
        lines advance on valid words, so a gap paired an error with the wrong
@@ -156,8 +155,11 @@ known-issues list in the README carries it.
        short records, synthesis unit by unit.
      - ``make acq`` holds the LANES = 256 acquisition records, streamed in
        chunks, and runs them in a Verilator build, because the event
-       simulator is too slow at that width. The build has not completed in
-       10 GB, so the records are not run yet. ``make synth`` builds the top from blocks
+       simulator is too slow at that width. The build takes about an hour
+       and 9.7 GB with one model thread and runs about 47 clocks per second.
+       ``acq_qpsk_pp`` and ``acq_qpsk_mm`` lock in 9,314 and 9,186 clocks
+       and match the model at every boundary, but both outputs carry one
+       polarization. The other cases have not been run to the end. ``make synth`` builds the top from blocks
        synthesized one at a time, and three blocks did not fit in memory at
        full width (see the synthesis page).
    * - R13
