@@ -56,7 +56,7 @@ bind ldb_foe tb_auto_tap #(
     .clk   (clk),
     .rst_n (rst_n),
     .strobe(foe_valid_in),
-    .value ({1'b0, cfg_eff_foe_en}),
+    .value ({cfg_foe_ctrl_acq, cfg_eff_foe_en}),
     .mark  (1'b0)
 );
 

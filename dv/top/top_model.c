@@ -1395,6 +1395,7 @@ static void hook(void *context, int unit)
         break;
     case LDBM_AT_FOE:
         chain->direct.foe.foe_en = value & 1;
+        chain->direct.foe.acq = (value >> 1) & 1;
         break;
     case LDBM_AT_CPR:
         chain->direct.cpr_en = value & 1;
