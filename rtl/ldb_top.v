@@ -55,6 +55,7 @@ module ldb_top #(
   wire cdc_busy;
   wire cdc_done;
   wire regs_commit_busy;
+  wire regs_bank_busy;
   wire regs_stall;
   wire [15:0] regs_cd_active;
   wire [15:0] regs_cd_secsum;
@@ -138,6 +139,7 @@ module ldb_top #(
   wire cfg_cap_ctrl_pol;
   wire [3:0] cfg_cap_ctrl_trig;
   wire cap_start;
+  wire cap_addr_wr;
   wire [5:0] cfg_cap_addr_word;
   wire [15:0] cfg_cap_addr_lane;
 
@@ -238,6 +240,7 @@ module ldb_top #(
       .cdc_busy                  (cdc_busy),
       .cdc_done                  (cdc_done),
       .regs_commit_busy          (regs_commit_busy),
+      .regs_bank_busy            (regs_bank_busy),
       .regs_stall                (regs_stall),
       .seq_bank_req              (seq_bank_req),
       .cdb_bin_valid             (cdb_bin_valid),
@@ -326,6 +329,7 @@ module ldb_top #(
       .cfg_cap_ctrl_pol          (cfg_cap_ctrl_pol),
       .cfg_cap_ctrl_trig         (cfg_cap_ctrl_trig),
       .cap_start                 (cap_start),
+      .cap_addr_wr               (cap_addr_wr),
       .cfg_cap_addr_word         (cfg_cap_addr_word),
       .cfg_cap_addr_lane         (cfg_cap_addr_lane),
       .seq_llr_en                (seq_llr_en),
@@ -475,6 +479,8 @@ module ldb_top #(
       .cdc_disp            (cdc_disp),
       .sh_sec_disp         (sh_sec_disp),
       .sh_sec_ctrl_bypass  (sh_sec_ctrl_bypass),
+      .regs_cd_secsum      (regs_cd_secsum),
+      .regs_bank_busy      (regs_bank_busy),
       .cfg_eff_tr_en       (cfg_eff_tr_en),
       .cfg_tr_gain_kp_shift(cfg_tr_gain_kp_shift),
       .cfg_tr_gain_ki_shift(cfg_tr_gain_ki_shift),
@@ -790,6 +796,7 @@ module ldb_top #(
       .cfg_cap_ctrl_tap (cfg_cap_ctrl_tap),
       .cfg_cap_ctrl_pol (cfg_cap_ctrl_pol),
       .cfg_cap_ctrl_trig(cfg_cap_ctrl_trig),
+      .cap_addr_wr      (cap_addr_wr),
       .cfg_cap_addr_word(cfg_cap_addr_word),
       .cfg_cap_addr_lane(cfg_cap_addr_lane),
       .st_los           (st_los),

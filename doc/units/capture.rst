@@ -232,7 +232,7 @@ the capture.
 
 The RAM is one ``ldb_ram_sp`` of 64 words of ``24*LANES`` bits. It is
 written during a capture. With DONE set it is read at CAP_ADDR.WORD until the
-read-out is ready and the address has not changed, and then left idle, since
+read-out is ready, and then left idle until the next CAP_ADDR write, since
 the wrapper holds its last read word. The lane select is L registered levels of 4:1 over the entries, padded
 with zeros to a power of four, and the last level zeroes the entry when the
 lane is out of range or no capture is held.
@@ -330,7 +330,8 @@ Ports
    * - ``ev_cap_done``
      - out
      - 1
-     - Completion pulse to IRQ_STATUS.CAP_DONE.
+     - Completion pulse to IRQ_STATUS.CAP_DONE, high in clock c+3, so the
+       status bit, BUSY and DONE change together at the end of that clock.
 
 ``ldb_dbp_chain`` brings its section outputs out as ``dbp_sec_x_out``,
 ``dbp_sec_y_out`` and ``dbp_sec_valid_out`` in the same layout.
@@ -410,3 +411,41 @@ the section instances, with every access over APB. The checker ``ldb_capture_chk
      - ``capture_top``
    * - Read-out latency after DONE and after CAP_ADDR, lanes out of range
      - ``capture``, ``capture_l64``, ``capture_top``
+
+The ``mon_cap_*`` tests run the whole chain on a recorded channel and compare
+every captured entry with the bit-true model of the chain (``dv/model``,
+``ldbm_capture.c``), which keeps the words of every boundary, including each
+section output and the demapper LLRs. The capture control is modelled clock
+by clock from this page, so BUSY, DONE, the completion pulse and every
+CAP_DATA read, with its wait states, are compared in the clock they occur.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Contents
+   * - ``mon_cap_taps_l16``
+     - Every tap code 0 to 12 on both polarizations and the reserved code 14,
+       started at once under 0 % and 20 % gaps, every entry of every row read
+       back, CAP_DATA refused during each capture, the CAP_DONE interrupt.
+   * - ``mon_cap_taps_l64``
+     - Taps 12, 5, 8, 10 and 11 at LANES = 64, one polarization each.
+   * - ``mon_cap_llr_16qam_l16``, ``mon_cap_llr_64qam_l16``
+     - The CPR and LLR taps on both polarizations in 16QAM and 64QAM.
+   * - ``mon_cap_los_l16``, ``mon_cap_los_held_l16``
+     - Armed on loss of signal, and armed while it is already high, which
+       fires only at the rise of a second silence.
+   * - ``mon_snr_low_l16``
+     - Armed on lock loss in automatic mode, fired by the SNR-low cause.
+   * - ``mon_cap_cma_l16``, ``mon_cap_slip_l16``
+     - Armed on a CMA restart (singular start) and on a cycle slip, with the
+       counters compared with the model.
+   * - ``mon_cap_reset_l16``
+     - Reset during a capture, then a new capture.
+   * - ``mon_cap_restart_l16``
+     - START while running and while armed, CAP_CTRL without START, START
+       on a held capture, and CAP_STATUS, IRQ_STATUS and CAP_DATA read in
+       clocks c+3 and c+4.
+   * - ``mon_cap_addr_l16``
+     - CAP_DATA read right after a CAP_ADDR write of the address it already
+       holds.

@@ -1596,6 +1596,12 @@ int top_model_deferred_count(void *handle, int which)
     return (int)model->compared[which - 4 - BOUNDARIES];
 }
 
+/* the chain itself, for testbenches that look at more of its boundaries */
+void *top_model_chain(void *handle)
+{
+    return &((top_model *)handle)->chain;
+}
+
 #ifdef __cplusplus
 }
 #endif
