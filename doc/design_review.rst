@@ -95,8 +95,10 @@ known-issues list in the README carries it.
        section commit during a reacquisition. ``acq_commit_scan_model_l16``:
        a section commit under traffic late in the scan, which the bank
        update waits for, exact against the model. Acquisition at a link
-       total of ±8,400 ps/nm at LANES = 256 (``acq_cd_p7500``,
-       ``acq_cd_m7500`` in ``make acq``) has not completed.
+       total of ±8,400 ps/nm at LANES = 256 (``make acq``): on the RTL
+       before FOE_CTRL.ACQ followed the sequencer, ``acq_cd_p7500`` finds
+       8,400 ps/nm but does not lock within its record, and
+       ``acq_cd_m7500`` has not been run.
    * - R7
      - Loop results returned after a fixed number of clocks while delay
        lines advance on valid words, so a gap paired an error with the wrong
@@ -159,7 +161,9 @@ known-issues list in the README carries it.
        and 9.7 GB with one model thread and runs about 47 clocks per second.
        ``acq_qpsk_pp`` and ``acq_qpsk_mm`` lock in 9,314 and 9,186 clocks
        and match the model at every boundary, but both outputs carry one
-       polarization. The other cases have not been run to the end. ``make synth`` builds the top from blocks
+       polarization. ``acq_cd_p7500`` does not lock, and the other cases
+       have not been run to the end. These runs used the RTL before
+       FOE_CTRL.ACQ followed the sequencer. ``make synth`` builds the top from blocks
        synthesized one at a time, and three blocks did not fit in memory at
        full width (see the synthesis page).
    * - R13
