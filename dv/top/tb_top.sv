@@ -32,6 +32,9 @@ module tb_top;
   localparam logic [15:0] A_FORMAT = 16'h0B00;
   localparam logic [15:0] A_UNMAPPED = 16'h3000;
 
+  // coefficient generation in clocks, cdc_start to cdc_done
+  localparam int GEN_CLOCKS = LANES == 16 ? 17 : LANES == 256 ? 53 : 0;
+
   `include "ldb_tb_top.svh"
 
   // test state
@@ -129,6 +132,8 @@ module tb_top;
   always @(posedge clk) begin
     if (acq_on && rst_n && m_axis_tvalid && m_axis_tready) begin
       top_model_record_beat(model, BEAT_BUS_MAX'(m_axis_tdata));
+      if (tb_auto_pkg::auto_model_on)
+        tb_auto_pkg::top_model_defer_beat(model, BEAT_BUS_MAX'(m_axis_tdata), int'(m_axis_tuser));
       if (m_axis_tuser[2]) begin
         lock_beat_cycle.push_back(cycle + 1);
         lock_beat_index.push_back(acq_beats);
@@ -158,7 +163,23 @@ module tb_top;
     apb_transfer(1'b1, ADDR_COMMIT, 32'h1, 4'hF, unused, error);
     checks++;
     if (error) fail("COMMIT refused");
-    else top_model_commit(model);
+    else model_commit();
+  endtask
+
+  // Called at the edge that accepts COMMIT. Under traffic the token waits for PLACE, which starts
+  // in clock 2 without a bank and in the clock after cdc_done with one, so the model is told both.
+  task automatic model_commit();
+    top_model_commit(model);
+    if (tb_auto_pkg::auto_model_on) begin
+      fork
+        begin
+          repeat (2) @(posedge clk);
+          tb_auto_pkg::top_model_place(model, 0);
+          repeat (GEN_CLOCKS + 1) @(posedge clk);
+          tb_auto_pkg::top_model_place(model, 1);
+        end
+      join_none
+    end
   endtask
 
   // A commit that changes the format holds CTRL_EFF.LLR_EN low until its token has left the
@@ -603,6 +624,13 @@ module tb_top;
     tb_acq_pkg::compare_on = 1'b1;
     acq_on = 1'b1;
     model = top_model_new(LANES);
+    // +MODEL_AUTO compares every boundary and beat, the model taking each unit's settings from the design
+    if ($test$plusargs("MODEL_AUTO")) begin
+      if (GEN_CLOCKS == 0) $fatal(1, "tb_top: no generation time known for LANES = %0d", LANES);
+      tb_auto_pkg::top_model_defer(model);
+      tb_auto_pkg::auto_model_on = 1'b1;
+      boundary_checks_on = 1'b1;
+    end
     model_on = 1'b1;
     scoreboard_on = 1'b1;
     reset_block(6);
@@ -691,6 +719,28 @@ module tb_top;
     $display("stalled commit in state %0d ended after about %0d clocks", state, waited);
   endtask
 
+  task automatic acq_model_summary();
+    int compared;
+    int waiting[9];
+    compared = tb_auto_pkg::top_model_deferred_count(model, 0);
+    for (int which = 0; which < 9; which++) waiting[which] = tb_auto_pkg::top_model_deferred_count(model, which);
+    $display("model in automatic mode %s: %0d words and beats compared, %0d differ; still waiting %0d inputs, design words %0d %0d %0d %0d %0d %0d, beats %0d",
+             name, compared, waiting[1], waiting[2], waiting[3], waiting[4], waiting[5], waiting[6],
+             waiting[7], waiting[8], tb_auto_pkg::top_model_deferred_count(model, 9));
+    $display("model in automatic mode %s: compared ing %0d, cdb %0d, dbp %0d, mimo %0d, foe %0d, cpr %0d, beats %0d",
+             name, tb_auto_pkg::top_model_deferred_count(model, 10), tb_auto_pkg::top_model_deferred_count(model, 11),
+             tb_auto_pkg::top_model_deferred_count(model, 12), tb_auto_pkg::top_model_deferred_count(model, 13),
+             tb_auto_pkg::top_model_deferred_count(model, 14), tb_auto_pkg::top_model_deferred_count(model, 15),
+             tb_auto_pkg::top_model_deferred_count(model, 16));
+    checks += compared;
+    if (waiting[1] != 0) fail($sformatf("%0d words or beats differ from the model", waiting[1]));
+    for (int which = 10; which <= 16; which++) begin
+      checks++;
+      if (tb_auto_pkg::top_model_deferred_count(model, which) == 0)
+        fail($sformatf("nothing compared with the model at boundary %0d", which - 10));
+    end
+  endtask
+
   task automatic run_acquisition();
     string scenario;
     int record_words;
@@ -751,6 +801,27 @@ module tb_top;
         commit();
         wait_generator();
         apb_expect(A_STATUS, 32'h1, 32'h1);
+      end
+      // a commit under traffic late in the scan, so that the bank request finds it in flight
+      if (scenario == "commit_scan" && lock == 1) begin
+        logic [31:0] unused;
+        logic error;
+        int scan_entry;
+        do apb_read(A_STATUS, data); while (data[4] && int'(adc_words_sent) < record_words);
+        do apb_read(A_STATUS, data); while (data[11:8] != 4'd2 && int'(adc_words_sent) < record_words);
+        scan_entry = int'(adc_words_sent);
+        while (int'(adc_words_sent) < scan_entry + adc_cfg_int("commit_after", 0)) @(negedge clk);
+        load_registers({case_base, ".regs"}, 2);
+        apb_transfer(1'b1, A_COMMIT, 32'h1, 4'hF, unused, error);
+        checks++;
+        if (error) fail("COMMIT refused in CD_SCAN");
+        else model_commit();
+        apb_read(A_STATUS, data);
+        $display("acquisition %s: commit in sequencer state %0d at word %0d", name, data[11:8],
+                 adc_words_sent);
+        do apb_read(A_STATUS, data); while (data[0] && int'(adc_words_sent) < record_words);
+        $display("acquisition %s: commit done in sequencer state %0d at word %0d", name, data[11:8],
+                 adc_words_sent);
       end
       acq_until_lock(lock, record_words - measure);
       checks++;
@@ -842,6 +913,7 @@ module tb_top;
     if ($test$plusargs("ACQ")) begin
       watchdog_limit = 64'(adc_cfg_int("words", 0)) * 3 + 200000;
       run_acquisition();
+      if (tb_auto_pkg::auto_model_on) acq_model_summary();
       errors += tb_acq_pkg::errors;
       checks += tb_acq_pkg::checks;
       if (errors != 0 || checks == 0) $fatal(1, "tb_top: %0d errors", errors);
