@@ -36,71 +36,143 @@ package ldb_tb_pkg;
     if (!ok) fail(what);
   endfunction
 
-  // expected words in order, each with its side bits and the clock it is due in (-1 for any)
+  // a run passes with at least one check and no error
+  function automatic void finish_run(input string name);
+    if (errors != 0 || checks == 0) $fatal(1, "%s: %0d errors in %0d checks", name, errors, checks);
+    $display("PASS %s checks=%0d", name, checks);
+    $finish;
+  endfunction
+
+  // expected words from the model in order, each of PARTS buses of SAMPLES samples, with side
+  // bits and the clock it is due in (-1 for any)
   class word_scoreboard #(
-      int WIDTH = 32,
-      int SIDE_W = 1
+      int SAMPLES  = 16,
+      int SAMPLE_W = 20,
+      int PARTS    = 1,
+      int SIDE_W   = 1
   );
+    localparam int PART_W = SAMPLES * SAMPLE_W;
+    localparam int WORD_W = PARTS * PART_W;
+    localparam int REPORTED = 10;
+    localparam int LISTED = 16;
+
     typedef struct {
-      bit [WIDTH-1:0]  data;
-      bit [WIDTH-1:0]  mask;
+      bit [WORD_W-1:0] data;
+      bit [WORD_W-1:0] mask;
       bit [SIDE_W-1:0] side;
+      bit [SIDE_W-1:0] side_mask;
       longint          due;
     } entry_t;
 
     string name;
+    string part_names[PARTS];
+    string side_name;
     entry_t expected[$];
+    entry_t last;
     longint compared;
-    int mismatches;
-    int reported;
+    longint mismatches;
+    longint missed_words;
 
-    function new(input string name);
+    function new(input string name, input string side_name = "side");
       this.name = name;
+      this.side_name = side_name;
+      foreach (part_names[p]) part_names[p] = (PARTS == 1) ? "" : $sformatf("part %0d", p);
       compared = 0;
       mismatches = 0;
-      reported = 0;
+      missed_words = 0;
     endfunction
 
-    function void push(input bit [WIDTH-1:0] data, input bit [SIDE_W-1:0] side = '0,
-                       input longint due = -1, input bit [WIDTH-1:0] mask = '1);
+    function void push(input bit [WORD_W-1:0] data, input bit [SIDE_W-1:0] side = '0,
+                       input longint due = -1, input bit [WORD_W-1:0] mask = '1,
+                       input bit [SIDE_W-1:0] side_mask = '1);
       entry_t entry;
       entry.data = data;
       entry.mask = mask;
       entry.side = side;
+      entry.side_mask = side_mask;
       entry.due = due;
       expected.push_back(entry);
     endfunction
 
-    // compares one word that the design gave, returns 1 when it matches
-    function bit compare(input logic [WIDTH-1:0] data, input logic [SIDE_W-1:0] side = '0,
+    function string lane_name(input int index);
+      string part;
+      part = part_names[index/SAMPLES];
+      return $sformatf("%s%slane %0d", part, part == "" ? "" : " ", index % SAMPLES);
+    endfunction
+
+    function logic [SAMPLE_W-1:0] sample(input logic [WORD_W-1:0] word, input int index);
+      return word[SAMPLE_W*index+:SAMPLE_W];
+    endfunction
+
+    function bit lane_differs(input logic [WORD_W-1:0] data, input int index);
+      logic [SAMPLE_W-1:0] lane_mask;
+      lane_mask = sample(last.mask, index);
+      return (sample(data, index) & lane_mask) !== (sample(last.data, index) & lane_mask);
+    endfunction
+
+    // compares one word of the design with the next expected one, 1 when they match
+    function bit compare(input logic [WORD_W-1:0] data, input logic [SIDE_W-1:0] side = '0,
                          input longint now = -1);
-      entry_t entry;
       string what;
+      int first;
+      int differing;
+      bit listed;
       checks++;
       compared++;
+      what = "";
+      listed = 1'b0;
       if (expected.size() == 0) begin
-        what = $sformatf("%s word %0d with none expected", name, compared - 1);
+        what = "none expected";
       end else begin
-        entry = expected.pop_front();
-        if ($isunknown(data & entry.mask) || $isunknown(side))
-          what = $sformatf("%s word %0d has unknown bits", name, compared - 1);
-        else if ((data & entry.mask) !== (entry.data & entry.mask))
-          what = $sformatf("%s word %0d: %h, expected %h", name, compared - 1, data & entry.mask,
-                           entry.data & entry.mask);
-        else if (side !== entry.side)
-          what = $sformatf("%s word %0d: side %h, expected %h", name, compared - 1, side,
-                           entry.side);
-        else if (entry.due >= 0 && now >= 0 && now != entry.due)
-          what = $sformatf("%s word %0d in clock %0d, due in %0d", name, compared - 1, now,
-                           entry.due);
-        else return 1'b1;
+        last = expected.pop_front();
+        listed = 1'b1;
+        first = -1;
+        differing = 0;
+        for (int index = 0; index < PARTS * SAMPLES; index++)
+          if (lane_differs(data, index)) begin
+            if (first < 0) first = index;
+            differing++;
+          end
+        if (first >= 0)
+          what = $sformatf("%s seen %h, expected %h (%0d of %0d lanes differ)", lane_name(first),
+                           sample(data, first), sample(last.data, first), differing,
+                           PARTS * SAMPLES);
+        if ((side & last.side_mask) !== (last.side & last.side_mask))
+          what = {what, what == "" ? "" : ", ", $sformatf("%s seen %h, expected %h", side_name,
+                  side & last.side_mask, last.side & last.side_mask)};
+        if (last.due >= 0 && now >= 0 && now != last.due)
+          what = {what, what == "" ? "" : ", ", $sformatf("due in clock %0d", last.due)};
+        if (what == "") return 1'b1;
       end
       mismatches++;
       errors++;
-      // the first mismatches tell the story, later ones only count
-      if (reported < 10) $error("%s: %s", bench, what);
-      reported++;
+      // the first mismatches tell the story, later ones are only counted
+      if (mismatches <= REPORTED)
+        $error("%s: %s word %0d%s: %s", bench, name, compared - 1,
+               now >= 0 ? $sformatf(" in clock %0d", now) : "", what);
+      if (mismatches == 1 && listed) begin
+        differing = 0;
+        for (int index = 0; index < PARTS * SAMPLES && differing < LISTED; index++)
+          if (lane_differs(data, index)) begin
+            $display("  %s seen %h expected %h", lane_name(index), sample(data, index),
+                     sample(last.data, index));
+            differing++;
+          end
+      end
       return 1'b0;
+    endfunction
+
+    // called in a clock without a word, drops and reports the words due by now
+    function int missed(input longint now);
+      int count;
+      count = 0;
+      while (expected.size() != 0 && expected[0].due >= 0 && expected[0].due <= now) begin
+        last = expected.pop_front();
+        missed_words++;
+        count++;
+        fail($sformatf("%s word due in clock %0d missing in clock %0d", name, last.due, now));
+      end
+      return count;
     endfunction
 
     function int pending();
