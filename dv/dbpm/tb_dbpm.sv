@@ -1,4 +1,6 @@
 module tb_dbpm;
+  import ldb_tb_pkg::*;
+
   parameter int LANES = 16;
   parameter int WORDS = 2400;
 
@@ -75,8 +77,6 @@ module tb_dbpm;
 
   chandle model;
   int cycle;
-  int checks;
-  int errors;
   int words_in;
   int words_out;
   int tokens_in_flight;
@@ -88,10 +88,11 @@ module tb_dbpm;
   int last_valid_cycle;
   bit pending_now;
 
-  bit [WORD_W-1:0] x_q[$];
-  bit [WORD_W-1:0] y_q[$];
-  int token_q[$];
-  int out_cycle_q[$];
+  word_scoreboard #(
+      .SAMPLES (LANES),
+      .SAMPLE_W(20),
+      .PARTS   (2)
+  ) out_sb = new("output", "token");
 
   function automatic int uniform(int limit);
     return int'($urandom_range(2 * limit)) - limit;
@@ -165,41 +166,16 @@ module tb_dbpm;
     dbp_valid_in <= 1'b1;
     dbp_token_in <= token[0];
     push_model();
-    if (ldbm_dpi_dbp_step(model, x, y, token, x_out, y_out, token_out) != 0) begin
-      x_q.push_back(x_out);
-      y_q.push_back(y_out);
-      token_q.push_back(token_out);
-      out_cycle_q.push_back(cycle + LATENCY);
-    end
+    if (ldbm_dpi_dbp_step(model, x, y, token, x_out, y_out, token_out) != 0)
+      out_sb.push({y_out, x_out}, token_out[0], cycle + LATENCY);
     words_in++;
     last_valid_cycle = cycle;
   endtask
 
   task automatic check_output();
     if (dbp_valid_out !== 1'b1) return;
-    if (out_cycle_q.size() == 0) begin
-      $error("dbp: unexpected output word in cycle %0d", cycle);
-      errors++;
-      return;
-    end
-    checks++;
-    if (out_cycle_q[0] != cycle || dbp_token_out !== token_q[0][0] || dbp_x_out !== x_q[0] ||
-        dbp_y_out !== y_q[0]) begin
-      $error("dbp: output word %0d mismatch in cycle %0d (expected cycle %0d token %0d)", words_out,
-             cycle, out_cycle_q[0], token_q[0]);
-      for (int lane = 0; lane < LANES; lane++)
-        if (dbp_x_out[20*lane+:20] !== x_q[0][20*lane+:20] ||
-            dbp_y_out[20*lane+:20] !== y_q[0][20*lane+:20])
-          $display("  lane %0d x seen %h expected %h, y seen %h expected %h", lane,
-                   dbp_x_out[20*lane+:20], x_q[0][20*lane+:20], dbp_y_out[20*lane+:20],
-                   y_q[0][20*lane+:20]);
-      errors++;
-    end
+    void'(out_sb.compare({dbp_y_out, dbp_x_out}, dbp_token_out, cycle));
     if (dbp_token_out === 1'b1) tokens_in_flight--;
-    void'(x_q.pop_front());
-    void'(y_q.pop_front());
-    void'(token_q.pop_front());
-    void'(out_cycle_q.pop_front());
     words_out++;
   endtask
 
@@ -231,6 +207,8 @@ module tb_dbpm;
   initial begin
     clk = 1'b0;
     rst_n = 1'b0;
+    bench = "dbp";
+    out_sb.part_names = '{"x", "y"};
     model = ldbm_dpi_dbp_new(LANES);
     commit_now = 1'b0;
     sh_sec_ctrl_bypass = '1;
@@ -262,26 +240,20 @@ module tb_dbpm;
         immediate_commits++;
         pending_now = 1'b0;
       end else drive();
-      if (words_in >= WORDS && out_cycle_q.size() == 0 && cycle - last_valid_cycle > 2 * LATENCY)
+      if (words_in >= WORDS && out_sb.pending() == 0 && cycle - last_valid_cycle > 2 * LATENCY)
         finish_test();
     end
     if (cycle > MAX_CYCLES) $fatal(1, "watchdog: cycle %0d", cycle);
   end
 
   task automatic finish_test();
-    if (commits < 5 || immediate_commits < 1) begin
-      $error("dbp: only %0d commits and %0d immediate commits", commits, immediate_commits);
-      errors++;
-    end
-    if (words_out != words_in - 12) begin
-      $error("dbp: %0d words out for %0d words in", words_out, words_in);
-      errors++;
-    end
+    if (commits < 5 || immediate_commits < 1)
+      fail($sformatf("only %0d commits and %0d immediate commits", commits, immediate_commits));
+    if (words_out != words_in - 12)
+      fail($sformatf("%0d words out for %0d words in", words_out, words_in));
     $display("dbp: %0d words, %0d commits by token, %0d by commit_now", words_in, commits,
              immediate_commits);
-    if (errors != 0) $fatal(1, "tb_dbpm: %0d errors", errors);
-    $display("PASS %s checks=%0d", LANES == 16 ? "dbpm" : $sformatf("dbpm_l%0d", LANES), checks);
-    $finish;
+    finish_run(LANES == 16 ? "dbpm" : $sformatf("dbpm_l%0d", LANES));
   endtask
 
 endmodule
