@@ -92,7 +92,7 @@ module tb_dbpm;
       .SAMPLES (LANES),
       .SAMPLE_W(20),
       .PARTS   (2)
-  ) out_sb = new("output", "token");
+  ) out_sb;
 
   function automatic int uniform(int limit);
     return int'($urandom_range(2 * limit)) - limit;
@@ -208,6 +208,7 @@ module tb_dbpm;
     clk = 1'b0;
     rst_n = 1'b0;
     bench = "dbp";
+    out_sb = new("output", "token");
     out_sb.part_names = '{"x", "y"};
     model = ldbm_dpi_dbp_new(LANES);
     commit_now = 1'b0;
