@@ -1,4 +1,6 @@
 module tb_cdm;
+  import ldb_tb_pkg::*;
+
   parameter int LANES = 16;
   parameter int WORDS = 1600;
 
@@ -122,8 +124,6 @@ module tb_cdm;
 
   chandle model;
   int cycle;
-  int checks;
-  int errors;
   int words_in;
   int words_out;
   int gap;
@@ -154,16 +154,19 @@ module tb_cdm;
   int tone;
   int sample;
 
-  bit [WORD_W-1:0] x_q[$];
-  bit [WORD_W-1:0] y_q[$];
-  int token_q[$];
-  int half_q[$];
-  int odd_cycle_q[$];
-  bit [8*LANES-1:0] band_x_q[$];
-  bit [8*LANES-1:0] band_y_q[$];
-  int band_token_q[$];
-  int band_half_q[$];
-  int band_cycle_q[$];
+  word_scoreboard #(
+      .SAMPLES (LANES),
+      .SAMPLE_W(20),
+      .PARTS   (2)
+  ) out_sb;
+
+  // bins of 32 bits, side bits half and token
+  word_scoreboard #(
+      .SAMPLES (LANES / 4),
+      .SAMPLE_W(32),
+      .PARTS   (2),
+      .SIDE_W  (2)
+  ) band_sb;
   int band_checks;
 
   function automatic int uniform(int limit);
@@ -254,23 +257,11 @@ module tb_cdm;
     if (ldbm_dpi_cd_step(
             model, x, y, token, x0, y0, x1, y1, token_out, band[0], band[1], band[2], band[3]
         ) != 0) begin
-      for (int half = 0; half < 2; half++) begin
-        band_x_q.push_back(band[2*half]);
-        band_y_q.push_back(band[2*half+1]);
-        band_token_q.push_back(half == 0 ? token_out : 0);
-        band_half_q.push_back(half);
-        band_cycle_q.push_back(cycle + BAND_LATENCY + half);
-      end
-      x_q.push_back(x0);
-      y_q.push_back(y0);
-      token_q.push_back(token_out);
-      half_q.push_back(0);
-      odd_cycle_q.push_back(cycle);
-      x_q.push_back(x1);
-      y_q.push_back(y1);
-      token_q.push_back(0);
-      half_q.push_back(1);
-      odd_cycle_q.push_back(cycle);
+      // the token is compared on the first half of the band only
+      band_sb.push({band[1], band[0]}, {1'b0, token_out[0]}, cycle + BAND_LATENCY);
+      band_sb.push({band[3], band[2]}, 2'b10, cycle + BAND_LATENCY + 1, '1, 2'b10);
+      out_sb.push({y0, x0}, token_out[0], cycle + LATENCY);
+      out_sb.push({y1, x1}, 1'b0, cycle + LATENCY + 1);
     end
     words_in++;
     last_valid_cycle = cycle;
@@ -278,57 +269,16 @@ module tb_cdm;
 
   task automatic check_output();
     if (cdb_valid_out !== 1'b1) return;
-    if (x_q.size() == 0) begin
-      $error("cd: unexpected output word in cycle %0d", cycle);
-      errors++;
-      return;
-    end
-    checks++;
-    if (cycle != odd_cycle_q[0] + LATENCY + half_q[0] || cdb_token_out !== token_q[0][0] ||
-        cdb_x_out !== x_q[0] || cdb_y_out !== y_q[0]) begin
-      $error("cd: output word %0d mismatch in cycle %0d (expected cycle %0d token %0d)", words_out,
-             cycle, odd_cycle_q[0] + LATENCY + half_q[0], token_q[0]);
-      for (int lane = 0; lane < LANES; lane++)
-        if (cdb_x_out[20*lane+:20] !== x_q[0][20*lane+:20] ||
-            cdb_y_out[20*lane+:20] !== y_q[0][20*lane+:20])
-          $display("  lane %0d x seen %h expected %h, y seen %h expected %h", lane,
-                   cdb_x_out[20*lane+:20], x_q[0][20*lane+:20], cdb_y_out[20*lane+:20],
-                   y_q[0][20*lane+:20]);
-      errors++;
-    end
-    if (cdb_token_out === 1'b1) begin
-      if (ctl == CTL_FLIGHT) ctl = CTL_IDLE;
-    end
-    void'(x_q.pop_front());
-    void'(y_q.pop_front());
-    void'(token_q.pop_front());
-    void'(half_q.pop_front());
-    void'(odd_cycle_q.pop_front());
+    void'(out_sb.compare({cdb_y_out, cdb_x_out}, cdb_token_out, cycle));
+    if (cdb_token_out === 1'b1 && ctl == CTL_FLIGHT) ctl = CTL_IDLE;
     words_out++;
   endtask
 
   // clock tone band for the timing detector
   task automatic check_band();
     if (cdb_bin_valid !== 1'b1) return;
-    if (band_cycle_q.size() == 0) begin
-      $error("cd: unexpected band in cycle %0d", cycle);
-      errors++;
-      return;
-    end
-    checks++;
     band_checks++;
-    if (band_cycle_q[0] != cycle || cdb_bin_half !== band_half_q[0][0] ||
-        (band_half_q[0] == 0 && cdb_bin_token !== band_token_q[0][0]) ||
-        cdb_band_x !== band_x_q[0] || cdb_band_y !== band_y_q[0]) begin
-      $error("cd: band mismatch in cycle %0d (expected cycle %0d half %0d token %0d)", cycle,
-             band_cycle_q[0], band_half_q[0], band_token_q[0]);
-      errors++;
-    end
-    void'(band_x_q.pop_front());
-    void'(band_y_q.pop_front());
-    void'(band_token_q.pop_front());
-    void'(band_half_q.pop_front());
-    void'(band_cycle_q.pop_front());
+    void'(band_sb.compare({cdb_band_y, cdb_band_x}, {cdb_bin_half, cdb_bin_token}, cycle));
   endtask
 
   task automatic check_generator();
@@ -341,11 +291,9 @@ module tb_cdm;
     checks++;
     // busy is not compared in the clock of a restart
     if (cdc_done !== expect_done ||
-        (cdc_busy !== expect_busy && !(cycle == gen_start_cycle && gen_first_cycle != cycle))) begin
-      $error("cd: generator busy %b done %b in cycle %0d, expected %b %b (start in %0d)", cdc_busy,
-             cdc_done, cycle, expect_busy, expect_done, gen_start_cycle);
-      errors++;
-    end
+        (cdc_busy !== expect_busy && !(cycle == gen_start_cycle && gen_first_cycle != cycle)))
+      fail($sformatf("generator busy %b done %b in cycle %0d, expected %b %b (start in %0d)",
+                     cdc_busy, cdc_done, cycle, expect_busy, expect_done, gen_start_cycle));
     if (expect_done) begin
       if (verbose) $display("cd: cycle %0d generator done", cycle);
       ldbm_dpi_cd_gen_done(model, gen_disp);
@@ -421,16 +369,19 @@ module tb_cdm;
   task automatic check_select();
     if (ctl != CTL_IDLE || cycle - last_valid_cycle != QUIET) return;
     checks++;
-    if (st_cd_bank_sel !== ldbm_dpi_cd_select(model)) begin
-      $error("cd: bank select %b in cycle %0d, expected %0d", st_cd_bank_sel, cycle,
-             ldbm_dpi_cd_select(model));
-      errors++;
-    end
+    if (st_cd_bank_sel !== ldbm_dpi_cd_select(model))
+      fail($sformatf("bank select %b in cycle %0d, expected %0d", st_cd_bank_sel, cycle,
+                     ldbm_dpi_cd_select(model)));
   endtask
 
   initial begin
     clk = 1'b0;
     rst_n = 1'b0;
+    bench = "cd";
+    out_sb = new("output", "token");
+    band_sb = new("band", "half and token");
+    out_sb.part_names = '{"x", "y"};
+    band_sb.part_names = '{"x", "y"};
     model = ldbm_dpi_cd_new(LANES);
     verbose = $test$plusargs("VERBOSE");
     sh_cd_trim = '0;
@@ -459,7 +410,7 @@ module tb_cdm;
       check_select();
       control();
       drive();
-      if (words_in >= WORDS && x_q.size() == 0 && ctl == CTL_IDLE &&
+      if (words_in >= WORDS && out_sb.pending() == 0 && ctl == CTL_IDLE &&
           cycle - last_valid_cycle > QUIET)
         finish_test();
     end
@@ -469,17 +420,10 @@ module tb_cdm;
   task automatic finish_test();
     $display("cd: %0d words, %0d commits by token, %0d by commit_now, %0d banks generated, %0d band clocks",
              words_in, commits, immediate_commits, generations, band_checks);
-    if (commits < 5 || immediate_commits < 1 || generations < 3) begin
-      $error("cd: too few commits or generations");
-      errors++;
-    end
-    if (words_out != words_in) begin
-      $error("cd: %0d words out for %0d words in", words_out, words_in);
-      errors++;
-    end
-    if (errors != 0) $fatal(1, "tb_cdm: %0d errors", errors);
-    $display("PASS %s checks=%0d", LANES == 16 ? "cdm" : $sformatf("cdm_l%0d", LANES), checks);
-    $finish;
+    if (commits < 5 || immediate_commits < 1 || generations < 3)
+      fail("too few commits or generations");
+    if (words_out != words_in) fail($sformatf("%0d words out for %0d words in", words_out, words_in));
+    finish_run(LANES == 16 ? "cdm" : $sformatf("cdm_l%0d", LANES));
   endtask
 
 endmodule
