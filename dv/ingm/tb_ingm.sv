@@ -1,4 +1,6 @@
 module tb_ingm;
+  import ldb_tb_pkg::*;
+
   parameter int LANES = 16;
   parameter int WORDS = 2400;
 
@@ -134,8 +136,6 @@ module tb_ingm;
   chandle model;
   string name;
   int cycle;
-  int checks;
-  int errors;
   int words_in;
   int words_out;
   int tokens_in_flight;
@@ -155,10 +155,11 @@ module tb_ingm;
   int seg_gain;
   int seg_skew;
 
-  bit [WORD_W-1:0] x_q[$];
-  bit [WORD_W-1:0] y_q[$];
-  int token_q[$];
-  int out_cycle_q[$];
+  word_scoreboard #(
+      .SAMPLES (LANES),
+      .SAMPLE_W(20),
+      .PARTS   (2)
+  ) out_sb;
   int clip_q[$];
   int clip_cycle_q[$];
   bit [79:0] power_q[$];
@@ -266,12 +267,8 @@ module tb_ingm;
     push_model();
     if (ldbm_dpi_ing_step(
             model, xi, xq, yi, yq, token, x_out, y_out, token_out, clip, power_ready, power, los
-        ) != 0) begin
-      x_q.push_back(x_out);
-      y_q.push_back(y_out);
-      token_q.push_back(token_out);
-      out_cycle_q.push_back(cycle + LATENCY);
-    end
+        ) != 0)
+      out_sb.push({y_out, x_out}, token_out[0], cycle + LATENCY);
     for (int k = 0; k < 4; k++) clip_q.push_back(clip[k]);
     clip_cycle_q.push_back(cycle + CLIP_LATENCY);
     if (power_ready != 0) begin
@@ -285,29 +282,8 @@ module tb_ingm;
 
   task automatic check_output();
     if (ing_valid_out !== 1'b1) return;
-    if (out_cycle_q.size() == 0) begin
-      $error("ingress: unexpected output word in cycle %0d", cycle);
-      errors++;
-      return;
-    end
-    checks++;
-    if (out_cycle_q[0] != cycle || ing_token_out !== token_q[0][0] || ing_x_out !== x_q[0] ||
-        ing_y_out !== y_q[0]) begin
-      $error("ingress: output word %0d mismatch in cycle %0d (expected cycle %0d token %0d)",
-             words_out, cycle, out_cycle_q[0], token_q[0]);
-      for (int lane = 0; lane < LANES; lane++)
-        if (ing_x_out[20*lane+:20] !== x_q[0][20*lane+:20] ||
-            ing_y_out[20*lane+:20] !== y_q[0][20*lane+:20])
-          $display("  lane %0d x seen %h expected %h, y seen %h expected %h", lane,
-                   ing_x_out[20*lane+:20], x_q[0][20*lane+:20], ing_y_out[20*lane+:20],
-                   y_q[0][20*lane+:20]);
-      errors++;
-    end
+    void'(out_sb.compare({ing_y_out, ing_x_out}, ing_token_out, cycle));
     if (ing_token_out === 1'b1) tokens_in_flight--;
-    void'(x_q.pop_front());
-    void'(y_q.pop_front());
-    void'(token_q.pop_front());
-    void'(out_cycle_q.pop_front());
     words_out++;
   endtask
 
@@ -320,12 +296,10 @@ module tb_ingm;
     end
     checks++;
     if (inc_clip_xi !== expected[0][L2:0] || inc_clip_xq !== expected[1][L2:0] ||
-        inc_clip_yi !== expected[2][L2:0] || inc_clip_yq !== expected[3][L2:0]) begin
-      $error("ingress: clip counts %0d %0d %0d %0d in cycle %0d, expected %0d %0d %0d %0d",
-             inc_clip_xi, inc_clip_xq, inc_clip_yi, inc_clip_yq, cycle, expected[0], expected[1],
-             expected[2], expected[3]);
-      errors++;
-    end
+        inc_clip_yi !== expected[2][L2:0] || inc_clip_yq !== expected[3][L2:0])
+      fail($sformatf("clip counts %0d %0d %0d %0d in cycle %0d, expected %0d %0d %0d %0d",
+                     inc_clip_xi, inc_clip_xq, inc_clip_yi, inc_clip_yq, cycle, expected[0],
+                     expected[1], expected[2], expected[3]));
   endtask
 
   // a window is compared when no later window ended before its check clock
@@ -336,11 +310,9 @@ module tb_ingm;
       checks++;
       power_checks++;
       los_windows += los_q[0];
-      if (st_ing_power !== power_q[0] || st_los !== los_q[0][0]) begin
-        $error("ingress: power %h los %0d in cycle %0d, expected %h los %0d", st_ing_power, st_los,
-               cycle, power_q[0], los_q[0]);
-        errors++;
-      end
+      if (st_ing_power !== power_q[0] || st_los !== los_q[0][0])
+        fail($sformatf("power %h los %0d in cycle %0d, expected %h los %0d", st_ing_power,
+                       st_los, cycle, power_q[0], los_q[0]));
     end
     void'(power_q.pop_front());
     void'(los_q.pop_front());
@@ -353,10 +325,7 @@ module tb_ingm;
     ldbm_dpi_ing_dc(model, DC_DELAY - 1, dc);
     checks++;
     dc_checks++;
-    if (st_ing_dc !== dc) begin
-      $error("ingress: dc readback %h in cycle %0d, expected %h", st_ing_dc, cycle, dc);
-      errors++;
-    end
+    if (st_ing_dc !== dc) fail($sformatf("dc readback %h in cycle %0d, expected %h", st_ing_dc, cycle, dc));
   endtask
 
   task automatic drive();
@@ -399,6 +368,7 @@ module tb_ingm;
     if (!$value$plusargs("ADAPT=%d", adapt)) adapt = 1;
     if (!$value$plusargs("DC_EN=%d", dc_enable)) dc_enable = 1;
     if (!$value$plusargs("IQ_EN=%d", iq_enable)) iq_enable = 1;
+    bench = "ingress";
     model = ldbm_dpi_ing_new(LANES);
     cfg_ing_ctrl_dc_en = dc_enable[0];
     cfg_ing_ctrl_iq_en = iq_enable[0];
@@ -420,6 +390,9 @@ module tb_ingm;
     ing_token_in = 1'b0;
     commit_wait = -1;
     new_segment();
+    // built after the last random draw of this process, which its seeding would move
+    out_sb = new("output", "token");
+    out_sb.part_names = '{"x", "y"};
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
   end
@@ -442,7 +415,7 @@ module tb_ingm;
         immediate_commits++;
         pending_now = 1'b0;
       end else drive();
-      if (words_in >= WORDS && out_cycle_q.size() == 0 && cycle - last_valid_cycle > 40)
+      if (words_in >= WORDS && out_sb.pending() == 0 && cycle - last_valid_cycle > 40)
         finish_test();
     end
     if (cycle > MAX_CYCLES) $fatal(1, "watchdog: cycle %0d", cycle);
@@ -452,17 +425,11 @@ module tb_ingm;
     $display("ingress: %0d words, %0d commits by token, %0d by commit_now, %0d power windows (%0d overlapped, %0d with loss of signal), %0d dc readbacks",
              words_in, commits, immediate_commits, power_checks, power_skipped, los_windows,
              dc_checks);
-    if (commits < 5 || immediate_commits < 1 || power_checks < 10 || los_windows < 1) begin
-      $error("ingress: too few commits or power windows compared");
-      errors++;
-    end
-    if (words_out != words_in - 1) begin
-      $error("ingress: %0d words out for %0d words in", words_out, words_in);
-      errors++;
-    end
-    if (errors != 0) $fatal(1, "tb_ingm: %0d errors", errors);
-    $display("PASS %s checks=%0d", name, checks);
-    $finish;
+    if (commits < 5 || immediate_commits < 1 || power_checks < 10 || los_windows < 1)
+      fail("too few commits or power windows compared");
+    if (words_out != words_in - 1)
+      fail($sformatf("%0d words out for %0d words in", words_out, words_in));
+    finish_run(name);
   endtask
 
 endmodule
