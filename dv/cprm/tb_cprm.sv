@@ -1,4 +1,6 @@
 module tb_cprm;
+  import ldb_tb_pkg::*;
+
   parameter int LANES = 16;
   parameter int WORDS = 2000;
 
@@ -105,8 +107,6 @@ module tb_cprm;
   chandle model;
   string name;
   int cycle;
-  int checks;
-  int errors;
   int words_in;
   int words_out;
   int tokens_in_flight;
@@ -127,15 +127,19 @@ module tb_cprm;
   int slips_seen;
   int thresh_changes;
 
-  bit [SYM_W-1:0] x_q[$];
-  bit [SYM_W-1:0] y_q[$];
-  int token_q[$];
-  int out_cycle_q[$];
-  int slip_x_q[$];
-  int slip_y_q[$];
-  bit [ERR_W-1:0] err_x_q[$];
-  bit [ERR_W-1:0] err_y_q[$];
-  int err_cycle_q[$];
+  // side bits slip_y, slip_x and token
+  word_scoreboard #(
+      .SAMPLES (SYMS),
+      .SAMPLE_W(24),
+      .PARTS   (2),
+      .SIDE_W  (19)
+  ) out_sb;
+
+  word_scoreboard #(
+      .SAMPLES (UPD),
+      .SAMPLE_W(24),
+      .PARTS   (2)
+  ) err_sb;
 
   function automatic int uniform(int limit);
     return int'($urandom_range(2 * limit)) - limit;
@@ -217,78 +221,33 @@ module tb_cprm;
     ldbm_dpi_cpr_cfg(model, cpr_enable, sh_format, sh_cpr_win);
     ldbm_dpi_cpr_slip_thresh(model, cfg_cpr_slip);
     if (ldbm_dpi_cpr_step(model, x, y, rot, token, x_out, y_out, token_out, err_x, err_y) != 0) begin
-      slip_x_q.push_back(ldbm_dpi_cpr_slips(model, 0));
-      slip_y_q.push_back(ldbm_dpi_cpr_slips(model, 1));
-      x_q.push_back(x_out);
-      y_q.push_back(y_out);
-      token_q.push_back(token_out);
-      out_cycle_q.push_back(cycle + LATENCY);
-      err_x_q.push_back(err_x);
-      err_y_q.push_back(err_y);
-      err_cycle_q.push_back(cycle + LATENCY + ERR_LATENCY);
+      out_sb.push({y_out, x_out},
+                  {9'(ldbm_dpi_cpr_slips(model, 1)), 9'(ldbm_dpi_cpr_slips(model, 0)), token_out[0]},
+                  cycle + LATENCY);
+      err_sb.push({err_y, err_x}, 1'b0, cycle + LATENCY + ERR_LATENCY);
     end
     words_in++;
     last_valid_cycle = cycle;
   endtask
 
   task automatic check_output();
+    bit expected_word;
     if (cpr_valid_out !== 1'b1) begin
-      if (inc_slip_x !== 9'd0 || inc_slip_y !== 9'd0) begin
-        $error("cpr: slip increments %0d %0d without an output word in cycle %0d", inc_slip_x,
-               inc_slip_y, cycle);
-        errors++;
-      end
+      if (inc_slip_x !== 9'd0 || inc_slip_y !== 9'd0)
+        fail($sformatf("slip increments %0d %0d without an output word in cycle %0d", inc_slip_x,
+                       inc_slip_y, cycle));
       return;
     end
-    if (out_cycle_q.size() == 0) begin
-      $error("cpr: unexpected output word in cycle %0d", cycle);
-      errors++;
-      return;
-    end
-    checks++;
-    if (out_cycle_q[0] != cycle || cpr_token_out !== token_q[0][0] || cpr_x_out !== x_q[0] ||
-        cpr_y_out !== y_q[0] || inc_slip_x !== 9'(slip_x_q[0]) || inc_slip_y !== 9'(slip_y_q[0])) begin
-      $error("cpr: output word %0d mismatch in cycle %0d (expected cycle %0d token %0d slips %0d %0d, seen %0d %0d)",
-             words_out, cycle, out_cycle_q[0], token_q[0], slip_x_q[0], slip_y_q[0], inc_slip_x,
-             inc_slip_y);
-      for (int s = 0; s < SYMS; s++)
-        if (cpr_x_out[24*s+:24] !== x_q[0][24*s+:24] || cpr_y_out[24*s+:24] !== y_q[0][24*s+:24])
-          $display("  symbol %0d x seen %h expected %h, y seen %h expected %h", s,
-                   cpr_x_out[24*s+:24], x_q[0][24*s+:24], cpr_y_out[24*s+:24], y_q[0][24*s+:24]);
-      errors++;
-    end
+    expected_word = out_sb.pending() != 0;
+    void'(out_sb.compare({cpr_y_out, cpr_x_out}, {inc_slip_y, inc_slip_x, cpr_token_out}, cycle));
+    if (expected_word) slips_seen += int'(out_sb.last.side[18:10]) + int'(out_sb.last.side[9:1]);
     if (cpr_token_out === 1'b1) tokens_in_flight--;
-    slips_seen += slip_x_q[0] + slip_y_q[0];
-    void'(slip_x_q.pop_front());
-    void'(slip_y_q.pop_front());
-    void'(x_q.pop_front());
-    void'(y_q.pop_front());
-    void'(token_q.pop_front());
-    void'(out_cycle_q.pop_front());
     words_out++;
   endtask
 
   task automatic check_error();
     if (cpr_err_valid !== 1'b1) return;
-    if (err_cycle_q.size() == 0) begin
-      $error("cpr: unexpected error word in cycle %0d", cycle);
-      errors++;
-      return;
-    end
-    checks++;
-    if (err_cycle_q[0] != cycle || cpr_err_x !== err_x_q[0] || cpr_err_y !== err_y_q[0]) begin
-      $error("cpr: error word mismatch in cycle %0d (expected cycle %0d)", cycle, err_cycle_q[0]);
-      for (int u = 0; u < UPD; u++)
-        if (cpr_err_x[24*u+:24] !== err_x_q[0][24*u+:24] ||
-            cpr_err_y[24*u+:24] !== err_y_q[0][24*u+:24])
-          $display("  symbol %0d x seen %h expected %h, y seen %h expected %h", u,
-                   cpr_err_x[24*u+:24], err_x_q[0][24*u+:24], cpr_err_y[24*u+:24],
-                   err_y_q[0][24*u+:24]);
-      errors++;
-    end
-    void'(err_x_q.pop_front());
-    void'(err_y_q.pop_front());
-    void'(err_cycle_q.pop_front());
+    void'(err_sb.compare({cpr_err_y, cpr_err_x}, 1'b0, cycle));
   endtask
 
   // carried phases are compared once the pipeline is empty
@@ -297,12 +256,10 @@ module tb_cprm;
     checks++;
     phase_checks++;
     if (st_cpr_phase_x !== 16'(ldbm_dpi_cpr_phase(model, 0)) ||
-        st_cpr_phase_y !== 16'(ldbm_dpi_cpr_phase(model, 1))) begin
-      $error("cpr: carried phases %h %h in cycle %0d, expected %h %h", st_cpr_phase_x,
-             st_cpr_phase_y, cycle, 16'(ldbm_dpi_cpr_phase(model, 0)),
-             16'(ldbm_dpi_cpr_phase(model, 1)));
-      errors++;
-    end
+        st_cpr_phase_y !== 16'(ldbm_dpi_cpr_phase(model, 1)))
+      fail($sformatf("carried phases %h %h in cycle %0d, expected %h %h", st_cpr_phase_x,
+                     st_cpr_phase_y, cycle, 16'(ldbm_dpi_cpr_phase(model, 0)),
+                     16'(ldbm_dpi_cpr_phase(model, 1))));
   endtask
 
   task automatic drive();
@@ -347,6 +304,11 @@ module tb_cprm;
     if (!$value$plusargs("FORMAT=%d", fixed_format)) fixed_format = -1;
     if (!$value$plusargs("JUMPS=%d", jump_rate)) jump_rate = 150;
     if (!$value$plusargs("NOISE=%d", noise_level)) noise_level = 60;
+    bench = "cpr";
+    out_sb = new("output", "slips and token");
+    out_sb.part_names = '{"x symbol", "y symbol"};
+    err_sb = new("error", "none");
+    err_sb.part_names = '{"x symbol", "y symbol"};
     model = ldbm_dpi_cpr_new(LANES, UPD);
     cfg_eff_cpr_en = cpr_enable[0];
     sh_format = (fixed_format >= 0) ? 2'(fixed_format) : 2'd0;
@@ -377,7 +339,7 @@ module tb_cprm;
         immediate_commits++;
         pending_now = 1'b0;
       end else drive();
-      if (words_in >= WORDS && err_cycle_q.size() == 0 && cycle - last_valid_cycle > QUIET)
+      if (words_in >= WORDS && err_sb.pending() == 0 && cycle - last_valid_cycle > QUIET)
         finish_test();
     end
     if (cycle > MAX_CYCLES) $fatal(1, "watchdog: cycle %0d", cycle);
@@ -386,17 +348,11 @@ module tb_cprm;
   task automatic finish_test();
     $display("cpr: %0d words, %0d commits by token, %0d by commit_now, %0d phase readbacks, %0d slips, %0d threshold changes",
              words_in, commits, immediate_commits, phase_checks, slips_seen, thresh_changes);
-    if (commits < 5 || immediate_commits < 1 || slips_seen < 1 || thresh_changes < 1) begin
-      $error("cpr: too few commits, slips or threshold changes");
-      errors++;
-    end
-    if (words_out != words_in - 1) begin
-      $error("cpr: %0d words out for %0d words in", words_out, words_in);
-      errors++;
-    end
-    if (errors != 0) $fatal(1, "tb_cprm: %0d errors", errors);
-    $display("PASS %s checks=%0d", name, checks);
-    $finish;
+    if (commits < 5 || immediate_commits < 1 || slips_seen < 1 || thresh_changes < 1)
+      fail("too few commits, slips or threshold changes");
+    if (words_out != words_in - 1)
+      fail($sformatf("%0d words out for %0d words in", words_out, words_in));
+    finish_run(name);
   endtask
 
 endmodule
