@@ -1,4 +1,6 @@
 module tb_foem;
+  import ldb_tb_pkg::*;
+
   parameter int LANES = 16;
   parameter int WORDS = 3000;
 
@@ -87,8 +89,6 @@ module tb_foem;
   chandle model;
   string name;
   int cycle;
-  int checks;
-  int errors;
   int words_in;
   int words_out;
   int gap;
@@ -100,11 +100,13 @@ module tb_foem;
   real carrier;
   real offset;
 
-  bit [SYM_W-1:0] x_q[$];
-  bit [SYM_W-1:0] y_q[$];
-  bit [ROT_BUS_W-1:0] rot_q[$];
-  int token_q[$];
-  int out_cycle_q[$];
+  // side bits the rotation bus and the token
+  word_scoreboard #(
+      .SAMPLES (SYMS),
+      .SAMPLE_W(24),
+      .PARTS   (2),
+      .SIDE_W  (ROT_BUS_W + 1)
+  ) out_sb;
 
   function automatic int uniform(int limit);
     return int'($urandom_range(2 * limit)) - limit;
@@ -163,40 +165,14 @@ module tb_foem;
     ldbm_dpi_foe_cfg(model, cfg_eff_foe_en, cfg_foe_ctrl_log2_avg, cfg_foe_ctrl_gain_shift,
                      cfg_foe_ctrl_acq);
     ldbm_dpi_foe_step(model, x, y, x_out, y_out, rot);
-    x_q.push_back(x_out);
-    y_q.push_back(y_out);
-    rot_q.push_back(rot);
-    token_q.push_back(token);
-    out_cycle_q.push_back(cycle + LATENCY);
+    out_sb.push({y_out, x_out}, {rot, token[0]}, cycle + LATENCY);
     words_in++;
     last_valid_cycle = cycle;
   endtask
 
   task automatic check_output();
     if (foe_valid_out !== 1'b1) return;
-    if (out_cycle_q.size() == 0) begin
-      $error("foe: unexpected output word in cycle %0d", cycle);
-      errors++;
-      return;
-    end
-    checks++;
-    if (out_cycle_q[0] != cycle || foe_token_out !== token_q[0][0] || foe_x_out !== x_q[0] ||
-        foe_y_out !== y_q[0] || foe_rot_out !== rot_q[0]) begin
-      $error("foe: output word %0d mismatch in cycle %0d (expected cycle %0d token %0d)", words_out,
-             cycle, out_cycle_q[0], token_q[0]);
-      for (int s = 0; s < SYMS; s++)
-        if (foe_x_out[24*s+:24] !== x_q[0][24*s+:24] || foe_y_out[24*s+:24] !== y_q[0][24*s+:24])
-          $display("  symbol %0d x seen %h expected %h, y seen %h expected %h", s,
-                   foe_x_out[24*s+:24], x_q[0][24*s+:24], foe_y_out[24*s+:24], y_q[0][24*s+:24]);
-      if (foe_rot_out !== rot_q[0])
-        $display("  rotation seen %h expected %h", foe_rot_out, rot_q[0]);
-      errors++;
-    end
-    void'(x_q.pop_front());
-    void'(y_q.pop_front());
-    void'(rot_q.pop_front());
-    void'(token_q.pop_front());
-    void'(out_cycle_q.pop_front());
+    void'(out_sb.compare({foe_y_out, foe_x_out}, {foe_rot_out, foe_token_out}, cycle));
     words_out++;
   endtask
 
@@ -206,11 +182,10 @@ module tb_foem;
     checks++;
     status_checks++;
     if (st_foe_est !== 24'(ldbm_dpi_foe_estimate(model)) ||
-        st_foe_freq !== 24'(ldbm_dpi_foe_freq(model))) begin
-      $error("foe: estimate %h frequency %h in cycle %0d, expected %h %h", st_foe_est, st_foe_freq,
-             cycle, 24'(ldbm_dpi_foe_estimate(model)), 24'(ldbm_dpi_foe_freq(model)));
-      errors++;
-    end
+        st_foe_freq !== 24'(ldbm_dpi_foe_freq(model)))
+      fail($sformatf("estimate %h frequency %h in cycle %0d, expected %h %h", st_foe_est,
+                     st_foe_freq, cycle, 24'(ldbm_dpi_foe_estimate(model)),
+                     24'(ldbm_dpi_foe_freq(model))));
   endtask
 
   task automatic drive();
@@ -242,6 +217,9 @@ module tb_foem;
     rst_n = 1'b0;
     if (!$value$plusargs("NAME=%s", name)) name = "foem";
     if (!$value$plusargs("ACQ=%d", acq)) acq = 2;
+    bench = "foe";
+    out_sb = new("output", "rotation and token");
+    out_sb.part_names = '{"x symbol", "y symbol"};
     model = ldbm_dpi_foe_new(LANES, UPD);
     cfg_eff_foe_en = 1'b1;
     cfg_foe_ctrl_log2_avg = 4'd2;
@@ -268,7 +246,7 @@ module tb_foem;
         pending_write = 1'b0;
       end
       drive();
-      if (words_in >= WORDS && out_cycle_q.size() == 0 && cycle - last_valid_cycle > QUIET)
+      if (words_in >= WORDS && out_sb.pending() == 0 && cycle - last_valid_cycle > QUIET)
         finish_test();
     end
     if (cycle > MAX_CYCLES) $fatal(1, "watchdog: cycle %0d", cycle);
@@ -277,13 +255,8 @@ module tb_foem;
   task automatic finish_test();
     $display("foe: %0d words, %0d frequency writes, %0d status readbacks", words_in, writes,
              status_checks);
-    if (writes < 3 || status_checks < 5) begin
-      $error("foe: too few writes or readbacks");
-      errors++;
-    end
-    if (errors != 0) $fatal(1, "tb_foem: %0d errors", errors);
-    $display("PASS %s checks=%0d", name, checks);
-    $finish;
+    if (writes < 3 || status_checks < 5) fail("too few writes or readbacks");
+    finish_run(name);
   endtask
 
 endmodule
