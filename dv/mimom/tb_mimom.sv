@@ -1,4 +1,6 @@
 module tb_mimom;
+  import ldb_tb_pkg::*;
+
   parameter int LANES = 16;
   parameter int WORDS = 1500;
 
@@ -140,8 +142,6 @@ module tb_mimom;
   chandle model;
   string name;
   int cycle;
-  int checks;
-  int errors;
   int words_in;
   int words_out;
   int tokens_in_flight;
@@ -181,10 +181,11 @@ module tb_mimom;
   int pulse_q[$];
   int pulse_cycle_q[$];
 
-  bit [SYM_W-1:0] x_q[$];
-  bit [SYM_W-1:0] y_q[$];
-  int token_q[$];
-  int out_cycle_q[$];
+  word_scoreboard #(
+      .SAMPLES (SYMS),
+      .SAMPLE_W(24),
+      .PARTS   (2)
+  ) out_sb;
 
   function automatic int uniform(int limit);
     return int'($urandom_range(2 * limit)) - limit;
@@ -282,10 +283,7 @@ module tb_mimom;
           event_q.push_back(e);
           event_cycle_q.push_back(cycle);
         end
-      x_q.push_back(x_out);
-      y_q.push_back(y_out);
-      token_q.push_back(token_out);
-      out_cycle_q.push_back(cycle + LATENCY);
+      out_sb.push({y_out, x_out}, token_out[0], cycle + LATENCY);
     end
     words_in++;
     last_valid_cycle = cycle;
@@ -293,27 +291,8 @@ module tb_mimom;
 
   task automatic check_output();
     if (mimo_valid_out !== 1'b1) return;
-    if (out_cycle_q.size() == 0) begin
-      $error("mimo: unexpected output word in cycle %0d", cycle);
-      errors++;
-      return;
-    end
-    checks++;
-    if (out_cycle_q[0] != cycle || mimo_token_out !== token_q[0][0] || mimo_x_out !== x_q[0] ||
-        mimo_y_out !== y_q[0]) begin
-      $error("mimo: output word %0d mismatch in cycle %0d (expected cycle %0d token %0d)",
-             words_out, cycle, out_cycle_q[0], token_q[0]);
-      for (int s = 0; s < SYMS; s++)
-        if (mimo_x_out[24*s+:24] !== x_q[0][24*s+:24] || mimo_y_out[24*s+:24] !== y_q[0][24*s+:24])
-          $display("  symbol %0d x seen %h expected %h, y seen %h expected %h", s,
-                   mimo_x_out[24*s+:24], x_q[0][24*s+:24], mimo_y_out[24*s+:24], y_q[0][24*s+:24]);
-      errors++;
-    end
+    void'(out_sb.compare({mimo_y_out, mimo_x_out}, mimo_token_out, cycle));
     if (mimo_token_out === 1'b1) tokens_in_flight--;
-    void'(x_q.pop_front());
-    void'(y_q.pop_front());
-    void'(token_q.pop_front());
-    void'(out_cycle_q.pop_front());
     left_word = words_out;
     row_due = 1'b1;
     words_out++;
@@ -327,10 +306,7 @@ module tb_mimom;
     pulses = {inc_mimo_repeat, inc_mimo_drop, inc_cma_restart};
     if (pulses !== 3'b000) begin
       for (int e = 0; e < 3; e++) if (pulses[e] === 1'b1) events_seen[e]++;
-      if ($countones(pulses) != 1) begin
-        $error("mimo: check pulses %b together in cycle %0d", pulses, cycle);
-        errors++;
-      end
+      if ($countones(pulses) != 1) fail($sformatf("check pulses %b together in cycle %0d", pulses, cycle));
       for (int e = 0; e < 3; e++)
         if (pulses[e] === 1'b1) begin
           pulse_q.push_back(e);
@@ -341,11 +317,9 @@ module tb_mimom;
       event_checks++;
       checks++;
       if (pulse_q[0] != event_q[0] || pulse_cycle_q[0] < event_cycle_q[0] - 3 ||
-          pulse_cycle_q[0] > event_cycle_q[0] + 3) begin
-        $error("mimo: check pulse %0d in cycle %0d, the model acts with %0d at the word driven in cycle %0d",
-               pulse_q[0], pulse_cycle_q[0], event_q[0], event_cycle_q[0]);
-        errors++;
-      end
+          pulse_cycle_q[0] > event_cycle_q[0] + 3)
+        fail($sformatf("check pulse %0d in cycle %0d, the model acts with %0d at the word driven in cycle %0d",
+                       pulse_q[0], pulse_cycle_q[0], event_q[0], event_cycle_q[0]));
       void'(pulse_q.pop_front());
       void'(pulse_cycle_q.pop_front());
       void'(event_q.pop_front());
@@ -379,11 +353,10 @@ module tb_mimom;
     expected = ldbm_dpi_mimo_tap(model, cfg_mimo_tap_sel_filter, cfg_mimo_tap_sel_tap);
     checks++;
     tap_checks++;
-    if (st_mimo_tap !== 32'(expected)) begin
-      $error("mimo: tap %0d of filter %0d reads %h in cycle %0d, expected %h", cfg_mimo_tap_sel_tap,
-             cfg_mimo_tap_sel_filter, st_mimo_tap, cycle, 32'(expected));
-      errors++;
-    end
+    if (st_mimo_tap !== 32'(expected))
+      fail($sformatf("tap %0d of filter %0d reads %h in cycle %0d, expected %h",
+                     cfg_mimo_tap_sel_tap, cfg_mimo_tap_sel_filter, st_mimo_tap, cycle,
+                     32'(expected)));
   endtask
 
   task automatic drive();
@@ -451,6 +424,9 @@ module tb_mimom;
   initial begin
     clk = 1'b0;
     rst_n = 1'b0;
+    bench = "mimo";
+    out_sb = new("output", "token");
+    out_sb.part_names = '{"x symbol", "y symbol"};
     if (!$value$plusargs("NAME=%s", name)) name = "mimom";
     if (!$value$plusargs("MODE=%d", mode)) mode = 1;
     if (!$value$plusargs("FORMAT=%d", format)) format = 0;
@@ -563,7 +539,7 @@ module tb_mimom;
         row_pending = 1'b1;
         row_due = 1'b0;
       end
-      if (words_in >= WORDS && out_cycle_q.size() == 0 && cycle - last_valid_cycle > QUIET)
+      if (words_in >= WORDS && out_sb.pending() == 0 && cycle - last_valid_cycle > QUIET)
         finish_test();
     end
     if (cycle > MAX_CYCLES) $fatal(1, "watchdog: cycle %0d", cycle);
@@ -575,28 +551,18 @@ module tb_mimom;
     $display("mimo: %0d restarts, %0d drops, %0d repeats (model %0d %0d %0d), %0d mode changes",
              events_seen[0], events_seen[1], events_seen[2], ldbm_dpi_mimo_events(model, 1),
              ldbm_dpi_mimo_events(model, 2), ldbm_dpi_mimo_events(model, 3), mode_changes);
-    if (commits < 3 || immediate_commits < 1 || (host_traffic != 0 && inits < 2) || tap_checks < 5) begin
-      $error("mimo: too few commits, inits or readbacks");
-      errors++;
-    end
+    if (commits < 3 || immediate_commits < 1 || (host_traffic != 0 && inits < 2) || tap_checks < 5)
+      fail("too few commits, inits or readbacks");
     if (event_q.size() != 0 || pulse_q.size() != 0 || events_seen[0] != ldbm_dpi_mimo_events(model, 1) ||
         events_seen[1] != ldbm_dpi_mimo_events(model, 2) ||
-        events_seen[2] != ldbm_dpi_mimo_events(model, 3)) begin
-      $error("mimo: check pulses differ from the model");
-      errors++;
-    end
+        events_seen[2] != ldbm_dpi_mimo_events(model, 3))
+      fail("check pulses differ from the model");
     if (events_seen[0] < min_restarts || events_seen[1] + events_seen[2] < min_shifts ||
-        ((modes != 0 || rde_at > 0) && mode_changes < 1)) begin
-      $error("mimo: the case did not take its restarts, shifts or mode changes");
-      errors++;
-    end
-    if (words_out != words_in - 1) begin
-      $error("mimo: %0d words out for %0d words in", words_out, words_in);
-      errors++;
-    end
-    if (errors != 0) $fatal(1, "tb_mimom: %0d errors", errors);
-    $display("PASS %s checks=%0d", name, checks);
-    $finish;
+        ((modes != 0 || rde_at > 0) && mode_changes < 1))
+      fail("the case did not take its restarts, shifts or mode changes");
+    if (words_out != words_in - 1)
+      fail($sformatf("%0d words out for %0d words in", words_out, words_in));
+    finish_run(name);
   endtask
 
 endmodule
