@@ -67,6 +67,7 @@ package ldb_tb_pkg;
     string name;
     string part_names[PARTS];
     string side_name;
+    string sample_name;
     entry_t expected[$];
     entry_t last;
     longint compared;
@@ -76,6 +77,7 @@ package ldb_tb_pkg;
     function new(input string name, input string side_name = "side");
       this.name = name;
       this.side_name = side_name;
+      sample_name = "lane";
       foreach (part_names[p]) part_names[p] = (PARTS == 1) ? "" : $sformatf("part %0d", p);
       compared = 0;
       mismatches = 0;
@@ -97,7 +99,7 @@ package ldb_tb_pkg;
     function string lane_name(input int index);
       string part;
       part = part_names[index/SAMPLES];
-      return $sformatf("%s%slane %0d", part, part == "" ? "" : " ", index % SAMPLES);
+      return $sformatf("%s%s%s %0d", part, part == "" ? "" : " ", sample_name, index % SAMPLES);
     endfunction
 
     function logic [SAMPLE_W-1:0] sample(input logic [WORD_W-1:0] word, input int index);
@@ -134,7 +136,7 @@ package ldb_tb_pkg;
             differing++;
           end
         if (first >= 0)
-          what = $sformatf("%s seen %h, expected %h (%0d of %0d lanes differ)", lane_name(first),
+          what = $sformatf("%s seen %h, expected %h (%0d of %0d differ)", lane_name(first),
                            sample(data, first), sample(last.data, first), differing,
                            PARTS * SAMPLES);
         if ((side & last.side_mask) !== (last.side & last.side_mask))
