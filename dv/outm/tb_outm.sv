@@ -1,4 +1,6 @@
 module tb_outm;
+  import ldb_tb_pkg::*;
+
   parameter int LANES = 16;
   parameter int WORDS = 3000;
 
@@ -99,8 +101,6 @@ module tb_outm;
 
   chandle model;
   int cycle;
-  int checks;
-  int errors;
   int words_in;
   int gap;
   int last_valid_cycle;
@@ -117,12 +117,23 @@ module tb_outm;
   int low_run;
   int high_run;
 
+  // words on their way to the packer model
   bit [LLR_W-1:0] llr_q[$];
   int format_q[$];
-  int token_q[$];
   int arrive_q[$];
-  bit [LLR_W-1:0] beat_q[$];
-  int user_q[$];
+
+  // side bits format and token
+  word_scoreboard #(
+      .SAMPLES (6 * LANES),
+      .SAMPLE_W(5),
+      .SIDE_W  (3)
+  ) demap_sb;
+
+  word_scoreboard #(
+      .SAMPLES (6 * LANES),
+      .SAMPLE_W(5),
+      .SIDE_W  (3)
+  ) beat_sb;
 
   function automatic int uniform(int limit);
     return int'($urandom_range(2 * limit)) - limit;
@@ -170,9 +181,9 @@ module tb_outm;
     dmp_valid_in <= 1'b1;
     dmp_token_in <= token[0];
     ldbm_dpi_demap(model, sh_format, sh_llr_scale, x, y, token, llr, format);
+    demap_sb.push(llr, {format[1:0], token[0]}, cycle + DEMAP_LATENCY);
     llr_q.push_back(llr);
     format_q.push_back(format);
-    token_q.push_back(token);
     arrive_q.push_back(cycle + DEMAP_LATENCY);
     words_in++;
     last_valid_cycle = cycle;
@@ -180,22 +191,7 @@ module tb_outm;
 
   task automatic check_demap();
     if (dmp_valid_out !== 1'b1) return;
-    if (arrive_q.size() == 0) begin
-      $error("demap: unexpected output word in cycle %0d", cycle);
-      errors++;
-      return;
-    end
-    checks++;
-    if (arrive_q[0] != cycle || dmp_llr_out !== llr_q[0] || dmp_format_out !== format_q[0][1:0] ||
-        dmp_token_out !== token_q[0][0]) begin
-      $error("demap: word mismatch in cycle %0d (expected cycle %0d format %0d token %0d)", cycle,
-             arrive_q[0], format_q[0], token_q[0]);
-      for (int i = 0; i < 6 * LANES; i++)
-        if (dmp_llr_out[5*i+:5] !== llr_q[0][5*i+:5])
-          $display("  llr %0d seen %0d expected %0d", i, $signed(dmp_llr_out[5*i+:5]),
-                   $signed(llr_q[0][5*i+:5]));
-      errors++;
-    end
+    void'(demap_sb.compare(dmp_llr_out, {dmp_format_out, dmp_token_out}, cycle));
   endtask
 
   // the packer sees the enable of the clock in which a word reaches it
@@ -205,38 +201,21 @@ module tb_outm;
     partial_expected += ldbm_dpi_pack_enable(model, cfg_eff_llr_en);
     if (arrive_q.size() == 0 || arrive_q[0] != cycle) return;
     if (ldbm_dpi_pack(model, llr_q[0], format_q[0], beat, user) != 0) begin
-      beat_q.push_back(beat);
-      user_q.push_back(user);
+      beat_sb.push(beat, user[2:0]);
       beats_expected++;
     end
     void'(llr_q.pop_front());
     void'(format_q.pop_front());
-    void'(token_q.pop_front());
     void'(arrive_q.pop_front());
   endtask
 
   task automatic check_stream(bit ready);
-    if (inc_overflow === 1'b1) begin
-      $error("pack: beat dropped at the FIFO in cycle %0d", cycle);
-      errors++;
-    end
+    if (inc_overflow === 1'b1) fail($sformatf("beat dropped at the FIFO in cycle %0d", cycle));
     if (inc_partial === 1'b1) partial_seen++;
     if (pk_token_out === 1'b1) tokens_seen++;
     if (m_axis_tvalid !== 1'b1 || !ready) return;
-    checks++;
     beats_seen++;
-    if (beat_q.size() == 0) begin
-      $error("pack: unexpected beat in cycle %0d", cycle);
-      errors++;
-      return;
-    end
-    if (m_axis_tdata !== beat_q[0] || m_axis_tuser !== user_q[0][2:0]) begin
-      $error("pack: beat %0d mismatch in cycle %0d (user %0d expected %0d)", beats_seen, cycle,
-             m_axis_tuser, user_q[0]);
-      errors++;
-    end
-    void'(beat_q.pop_front());
-    void'(user_q.pop_front());
+    void'(beat_sb.compare(m_axis_tdata, m_axis_tuser, cycle));
   endtask
 
   task automatic step();
@@ -284,6 +263,11 @@ module tb_outm;
   initial begin
     clk = 1'b0;
     rst_n = 1'b0;
+    bench = "output";
+    demap_sb = new("demapper", "format and token");
+    demap_sb.sample_name = "llr";
+    beat_sb = new("beat", "tuser");
+    beat_sb.sample_name = "llr";
     model = ldbm_dpi_out_new(LANES);
     sh_format = 2'd0;
     sh_llr_scale = 12'd256;
@@ -303,7 +287,7 @@ module tb_outm;
     if (rst_n) begin
       check_demap();
       step();
-      if (words_in >= WORDS && arrive_q.size() == 0 && beat_q.size() == 0 &&
+      if (words_in >= WORDS && arrive_q.size() == 0 && beat_sb.pending() == 0 &&
           cycle - last_valid_cycle > 20)
         finish_test();
     end
@@ -313,19 +297,13 @@ module tb_outm;
   task automatic finish_test();
     $display("output: %0d words, %0d beats, %0d enable changes, %0d tokens, %0d partial beats",
              words_in, beats_seen, enable_toggles, tokens_sent, partial_expected);
-    if (tokens_seen != tokens_sent || partial_seen != partial_expected) begin
-      $error("pack: %0d tokens left for %0d sent, %0d partial pulses for %0d expected",
-             tokens_seen, tokens_sent, partial_seen, partial_expected);
-      errors++;
-    end
+    if (tokens_seen != tokens_sent || partial_seen != partial_expected)
+      fail($sformatf("%0d tokens left for %0d sent, %0d partial pulses for %0d expected",
+                     tokens_seen, tokens_sent, partial_seen, partial_expected));
     if (beats_seen != beats_expected || tokens_sent < 3 || enable_toggles < 4 ||
-        format_words[0] == 0 || format_words[1] == 0 || format_words[2] == 0) begin
-      $error("pack: %0d beats for %0d expected, or too few commits", beats_seen, beats_expected);
-      errors++;
-    end
-    if (errors != 0) $fatal(1, "tb_outm: %0d errors", errors);
-    $display("PASS %s checks=%0d", LANES == 16 ? "outm" : $sformatf("outm_l%0d", LANES), checks);
-    $finish;
+        format_words[0] == 0 || format_words[1] == 0 || format_words[2] == 0)
+      fail($sformatf("%0d beats for %0d expected, or too few commits", beats_seen, beats_expected));
+    finish_run(LANES == 16 ? "outm" : $sformatf("outm_l%0d", LANES));
   endtask
 
 endmodule
