@@ -1,4 +1,6 @@
 module tb_trm;
+  import ldb_tb_pkg::*;
+
   parameter int LANES = 16;
   parameter int BLOCKS = 1500;
 
@@ -86,8 +88,6 @@ module tb_trm;
 
   chandle model;
   int cycle;
-  int checks;
-  int errors;
   int blocks;
   int updates;
   int writes;
@@ -105,10 +105,12 @@ module tb_trm;
   // blocks whose error has not updated the model yet
   int block_error_q[$];
   int block_cycle_q[$];
-  // expected tr_valid events
-  int event_cycle_q[$];
-  int event_phase_q[$];
-  int event_error_q[$];
+  // tr_valid events, the phase with the TR_ERR of three clocks before, which a host write leaves out
+  word_scoreboard #(
+      .SAMPLES (1),
+      .SAMPLE_W(16),
+      .SIDE_W  (32)
+  ) event_sb;
   int err_history[int];
 
   function automatic int uniform(int limit);
@@ -166,9 +168,7 @@ module tb_trm;
         error_cycle = block_cycle_q[0] + error_latency;
         if (write && error_cycle >= cycle - 2) break;
         ldbm_dpi_tr_update(model, block_error_q[0], cfg_tr_gain_kp_shift, cfg_tr_gain_ki_shift);
-        event_cycle_q.push_back(error_cycle + 3);
-        event_phase_q.push_back(ldbm_dpi_tr_phase(model));
-        event_error_q.push_back(block_error_q[0]);
+        event_sb.push(16'(ldbm_dpi_tr_phase(model)), 32'(block_error_q[0]), error_cycle + 3);
         void'(block_error_q.pop_front());
         void'(block_cycle_q.pop_front());
         updates++;
@@ -181,9 +181,7 @@ module tb_trm;
         cancelled++;
       end
       ldbm_dpi_tr_write(model, int'(cfg_tr_phase));
-      event_cycle_q.push_back(cycle + 1);
-      event_phase_q.push_back(ldbm_dpi_tr_phase(model));
-      event_error_q.push_back(-100000);
+      event_sb.push(16'(ldbm_dpi_tr_phase(model)), '0, cycle + 1, '1, '0);
       writes++;
     end
   endtask
@@ -191,33 +189,11 @@ module tb_trm;
   task automatic check_events();
     err_history[cycle] = int'($signed(st_tr_err));
     if (tr_valid !== 1'b1) begin
-      if (event_cycle_q.size() != 0 && event_cycle_q[0] <= cycle) begin
-        $error("timing: no tr_valid in cycle %0d", cycle);
-        errors++;
-        void'(event_cycle_q.pop_front());
-        void'(event_phase_q.pop_front());
-        void'(event_error_q.pop_front());
-      end
+      void'(event_sb.missed(cycle));
       return;
     end
-
-    checks++;
-    if (event_cycle_q.size() == 0 || event_cycle_q[0] != cycle ||
-        tr_phase !== 16'(event_phase_q[0])) begin
-      $error("timing: tr_valid in cycle %0d with phase %h, expected cycle %0d phase %h", cycle,
-             tr_phase, event_cycle_q.size() ? event_cycle_q[0] : -1,
-             event_phase_q.size() ? 16'(event_phase_q[0]) : 16'h0);
-      errors++;
-    end else if (event_error_q[0] != -100000 && err_history[cycle-3] != event_error_q[0]) begin
-      $error("timing: TR_ERR %0d in cycle %0d, expected %0d", err_history[cycle-3], cycle - 3,
-             event_error_q[0]);
-      errors++;
-    end
-    if (event_cycle_q.size() != 0) begin
-      void'(event_cycle_q.pop_front());
-      void'(event_phase_q.pop_front());
-      void'(event_error_q.pop_front());
-    end
+    void'(event_sb.compare(tr_phase, err_history.exists(cycle - 3) ? 32'(err_history[cycle-3]) : '0,
+                           cycle));
   endtask
 
   task automatic drive();
@@ -283,6 +259,9 @@ module tb_trm;
     error_latency = ERROR_LATENCY;
     token_cycle = -1;
     new_settings();
+    // built after the last random draw of this process, which its seeding would move
+    bench = "timing";
+    event_sb = new("tr_valid event", "TR_ERR three clocks before");
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
   end
@@ -295,7 +274,7 @@ module tb_trm;
       drive();
       run_model(pending_write);
       pending_write = 1'b0;
-      if (blocks >= BLOCKS && half == 0 && block_cycle_q.size() == 0 && event_cycle_q.size() == 0)
+      if (blocks >= BLOCKS && half == 0 && block_cycle_q.size() == 0 && event_sb.pending() == 0)
         finish_test();
     end
     if (cycle > MAX_CYCLES) $fatal(1, "watchdog: cycle %0d", cycle);
@@ -304,13 +283,9 @@ module tb_trm;
   task automatic finish_test();
     $display("timing: %0d blocks, %0d loop updates, %0d writes cancelling %0d updates, %0d commits by token, %0d by commit_now",
              blocks, updates, writes, cancelled, commits, immediate_commits);
-    if (updates < 100 || writes < 5 || commits < 5 || immediate_commits < 1) begin
-      $error("timing: too few updates, writes or commits");
-      errors++;
-    end
-    if (errors != 0) $fatal(1, "tb_trm: %0d errors", errors);
-    $display("PASS %s checks=%0d", LANES == 16 ? "trm" : $sformatf("trm_l%0d", LANES), checks);
-    $finish;
+    if (updates < 100 || writes < 5 || commits < 5 || immediate_commits < 1)
+      fail("too few updates, writes or commits");
+    finish_run(LANES == 16 ? "trm" : $sformatf("trm_l%0d", LANES));
   endtask
 
 endmodule

@@ -17,4 +17,5 @@ dv/model/ldbm_scan.c
 dv/model/ldbm_seq.c
 dv/model/ldbm_timing.c
 dv/model/ldbm_dpi.c
+dv/common/ldb_tb_pkg.sv
 dv/trm/tb_trm.sv
