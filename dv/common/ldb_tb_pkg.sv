@@ -26,9 +26,11 @@ package ldb_tb_pkg;
   longint checks;
   int errors;
 
+  // the first errors tell the story, later ones are only counted
   function automatic void fail(input string what);
     errors++;
-    $error("%s: %s", bench, what);
+    if (errors <= 50) $error("%s: %s", bench, what);
+    if (errors == 50) $display("%s: further errors are counted only", bench);
   endfunction
 
   function automatic void check(input bit ok, input string what);
