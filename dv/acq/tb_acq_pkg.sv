@@ -2,14 +2,7 @@ package tb_acq_pkg;
 
   // the bound monitors compare only while this is set
   bit compare_on;
-  longint checks;
-  int errors;
   // winner of the last scan that the scan monitor compared
   int scan_model_estimate;
-
-  function automatic void fail(input string what);
-    errors++;
-    if (errors <= 20) $error("acquisition monitor: %s", what);
-  endfunction
 
 endpackage

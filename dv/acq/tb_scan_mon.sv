@@ -18,6 +18,7 @@ module tb_scan_mon #(
     input logic [       31:0] st_scan_cost
 );
 
+  import ldb_tb_pkg::*;
   import tb_acq_pkg::*;
 
   localparam int MAX_LANES = 256;

@@ -55,6 +55,7 @@ module tb_seq_mon #(
     input logic                     ev_locked
 );
 
+  import ldb_tb_pkg::*;
   import tb_acq_pkg::*;
 
   import "DPI-C" function chandle ldbm_dpi_seq_new(input int lanes);

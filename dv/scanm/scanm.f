@@ -17,6 +17,7 @@ dv/model/ldbm_timing.c
 dv/model/ldbm_scan.c
 dv/model/ldbm_seq.c
 dv/model/ldbm_dpi.c
+dv/common/ldb_tb_pkg.sv
 dv/acq/tb_acq_pkg.sv
 dv/acq/tb_scan_mon.sv
 dv/scanm/tb_scanm.sv

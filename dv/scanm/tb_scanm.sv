@@ -1,5 +1,6 @@
 module tb_scanm;
 
+  import ldb_tb_pkg::*;
   import tb_acq_pkg::*;
 
   parameter int LANES = 16;
@@ -145,6 +146,7 @@ module tb_scanm;
     int range;
     int limit;
 
+    bench = "scan";
     if (!$value$plusargs("NAME=%s", name)) name = "scanm";
     if (!$value$plusargs("GAP=%d", gap_percent)) gap_percent = 20;
     clk = 1'b0;
@@ -204,9 +206,7 @@ module tb_scanm;
     end
 
     repeat (100) @(posedge clk);
-    if (errors != 0 || checks == 0) $fatal(1, "tb_scanm: %0d errors", errors);
-    $display("PASS %s checks=%0d", name, checks);
-    $finish;
+    finish_run(name);
   end
 
   initial begin

@@ -1,5 +1,6 @@
 module tb_seqm;
 
+  import ldb_tb_pkg::*;
   import tb_acq_pkg::*;
 
   parameter int LANES = 16;
@@ -261,6 +262,7 @@ module tb_seqm;
   end
 
   initial begin
+    bench = "sequencer";
     if (!$value$plusargs("NAME=%s", name)) name = "seqm";
     if (!$value$plusargs("RATE=%d", event_rate)) event_rate = 40;
     slip_window_case = $test$plusargs("SLIP_WINDOW");
@@ -332,9 +334,7 @@ module tb_seqm;
       checks++;
       if (lock_losses == 0) fail("no loss of lock at the slip window end");
     end
-    if (errors != 0 || checks == 0) $fatal(1, "tb_seqm: %0d errors", errors);
-    $display("PASS %s checks=%0d", name, checks);
-    $finish;
+    finish_run(name);
   end
 
 endmodule

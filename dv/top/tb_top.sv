@@ -761,8 +761,6 @@ module tb_top;
     if ($test$plusargs("ACQ")) begin
       watchdog_limit = 64'(adc_cfg_int("words", 0)) * 3 + 200000;
       run_acquisition();
-      errors += tb_acq_pkg::errors;
-      checks += tb_acq_pkg::checks;
       if (errors != 0 || checks == 0) $fatal(1, "tb_top: %0d errors", errors);
       $display("PASS %s checks=%0d", name, checks);
       $finish;
