@@ -116,8 +116,8 @@ typedef struct {
     int64_t dc_after[LDBM_HISTORY][LDBM_ADC_LANES];
     int64_t gain_acc[2];
     int64_t phase_acc[2];
-    int64_t gain_after[LDBM_HISTORY][2];
-    int64_t phase_after[LDBM_HISTORY][2];
+    int64_t gain_step[LDBM_HISTORY][2];
+    int64_t phase_step[LDBM_HISTORY][2];
     long outputs;
     int window_words;
     int window_fill;

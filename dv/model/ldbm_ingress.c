@@ -187,24 +187,21 @@ static void correct_iq(ldbm_ingress *ing, const ldbm_ing_cfg *cfg, int32_t f[LDB
 
     for (pol = 0; pol < 2; pol++) {
         ldbm_cplx *samples = pol ? out->y : out->x;
-        int64_t gain_state = ing->gain_acc[pol];
-        int64_t phase_state = ing->phase_acc[pol];
+        int64_t gain_state;
+        int64_t phase_state;
         int64_t gain;
         int64_t phase;
         int64_t sum_ii = 0;
         int64_t sum_qq = 0;
         int64_t sum_iq = 0;
 
-        if (cfg->iq_adapt && word >= LDBM_IQ_DELAY) {
-            gain_state = ing->gain_after[(word - LDBM_IQ_DELAY) % LDBM_HISTORY][pol];
-            phase_state = ing->phase_after[(word - LDBM_IQ_DELAY) % LDBM_HISTORY][pol];
-        } else if (cfg->iq_adapt) {
-            gain_state = (int64_t)2048 << 16;
-            phase_state = 0;
-        } else {
-            gain_state = (int64_t)cfg->host_gain[pol] << 16;
-            phase_state = ldbm_sext((uint64_t)cfg->host_phase[pol], 12) * 65536;
+        /* with IQ_ADAPT clear the state is reloaded from the host registers in every clock */
+        if (!cfg->iq_adapt) {
+            ing->gain_acc[pol] = (int64_t)cfg->host_gain[pol] << 16;
+            ing->phase_acc[pol] = ldbm_sext((uint64_t)cfg->host_phase[pol], 12) * 65536;
         }
+        gain_state = ing->gain_acc[pol];
+        phase_state = ing->phase_acc[pol];
         gain = cfg->iq_en ? ldbm_asr(gain_state, 16) : 2048;
         phase = cfg->iq_en ? ldbm_asr(phase_state, 16) : 0;
 
@@ -220,19 +217,23 @@ static void correct_iq(ldbm_ingress *ing, const ldbm_ing_cfg *cfg, int32_t f[LDB
             sum_iq += (int64_t)samples[lane].re * samples[lane].im;
         }
 
-        if (!cfg->iq_adapt) {
-            ing->gain_acc[pol] = (int64_t)cfg->host_gain[pol] << 16;
-            ing->phase_acc[pol] = ldbm_sext((uint64_t)cfg->host_phase[pol], 12) * 65536;
-        } else if (cfg->iq_en && ing->clip_total_cur <= cfg->clip_freeze) {
+        /* every word forms a step, zero when its input word clipped too much */
+        if (ing->clip_total_cur <= cfg->clip_freeze) {
             int shift = ing->log2_lanes + cfg->iq_shift;
-            int64_t gain_step = ldbm_round((sum_ii - sum_qq) * 8192, shift, 28);
-            int64_t phase_step = ldbm_round(sum_iq * 8192, shift, 28);
-
-            ing->gain_acc[pol] = clamp64(ing->gain_acc[pol] + gain_step, 0, GAIN_MAX);
-            ing->phase_acc[pol] = clamp64(ing->phase_acc[pol] + phase_step, PHASE_MIN, PHASE_MAX);
+            ing->gain_step[word % LDBM_HISTORY][pol] = ldbm_round((sum_ii - sum_qq) * 8192, shift, 28);
+            ing->phase_step[word % LDBM_HISTORY][pol] = ldbm_round(sum_iq * 8192, shift, 28);
+        } else {
+            ing->gain_step[word % LDBM_HISTORY][pol] = 0;
+            ing->phase_step[word % LDBM_HISTORY][pol] = 0;
         }
-        ing->gain_after[word % LDBM_HISTORY][pol] = ing->gain_acc[pol];
-        ing->phase_after[word % LDBM_HISTORY][pol] = ing->phase_acc[pol];
+
+        /* the step of word n - D_IQ + 1 is applied as word n passes, under the settings of that clock */
+        if (cfg->iq_adapt && cfg->iq_en && word >= LDBM_IQ_DELAY - 1) {
+            long from = (word - (LDBM_IQ_DELAY - 1)) % LDBM_HISTORY;
+            ing->gain_acc[pol] = clamp64(ing->gain_acc[pol] + ing->gain_step[from][pol], 0, GAIN_MAX);
+            ing->phase_acc[pol] =
+                clamp64(ing->phase_acc[pol] + ing->phase_step[from][pol], PHASE_MIN, PHASE_MAX);
+        }
     }
 }
 

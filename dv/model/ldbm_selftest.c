@@ -276,6 +276,66 @@ static void test_ingress_identity(int lanes)
     expect(produced == 11 && good, "ingress at reset settings scales by four");
 }
 
+/* IQ_ADAPT set after some words: the steps formed while it was clear are applied D_IQ - 1 words
+   late, and clearing it reloads the host values at the next word */
+static void test_ingress_iq_switch(void)
+{
+    enum { LANES = 16, SET_AT = 40, CLEAR_AT = 70, WORDS = 90 };
+    static ldbm_ingress ing;
+    static int64_t step[WORDS];
+    int32_t raw[LDBM_ADC_LANES][LDBM_MAX_LANES];
+    ldbm_ing_cfg cfg;
+    ldbm_ing_shadow shadow;
+    ldbm_ing_status status;
+    ldbm_word out;
+    int64_t expected = (int64_t)2048 << 16;
+    int produced = 0;
+    int held = 1;
+    int applied = 1;
+    int reloaded = 1;
+    int moved = 0;
+    int lane;
+    int n;
+
+    ldbm_ingress_init(&ing, LANES);
+    ldbm_ing_cfg_reset(&cfg);
+    ldbm_ing_shadow_reset(&shadow);
+    cfg.dc_en = 0;
+    cfg.iq_shift = 6;
+    for (n = 0; n < WORDS + 1; n++) {
+        for (lane = 0; lane < LANES; lane++) {
+            raw[0][lane] = random_range(-100, 100);
+            raw[1][lane] = random_range(-60, 60);
+            raw[2][lane] = random_range(-100, 100);
+            raw[3][lane] = random_range(-100, 100);
+        }
+        cfg.iq_adapt = produced >= SET_AT && produced < CLEAR_AT;
+        if (!ldbm_ingress_step(&ing, &cfg, &shadow, (const int32_t(*)[LDBM_MAX_LANES])raw, 0, &out, &status))
+            continue;
+
+        /* the gain step of this word by the page formula, from its X outputs */
+        {
+            int64_t sum = 0;
+            for (lane = 0; lane < LANES; lane++)
+                sum += (int64_t)out.x[lane].re * out.x[lane].re - (int64_t)out.x[lane].im * out.x[lane].im;
+            step[produced] = ldbm_round(sum * 8192, 4 + cfg.iq_shift, 28);
+        }
+        if (produced < SET_AT) {
+            held &= ing.gain_acc[0] == (int64_t)2048 << 16;
+        } else if (produced < CLEAR_AT) {
+            expected += step[produced - (LDBM_IQ_DELAY - 1)];
+            applied &= ing.gain_acc[0] == expected;
+            moved |= step[produced - (LDBM_IQ_DELAY - 1)] != 0;
+        } else {
+            reloaded &= ing.gain_acc[0] == (int64_t)2048 << 16;
+        }
+        produced++;
+    }
+    expect(held, "IQ gain state holds the host value while IQ_ADAPT is clear");
+    expect(applied && moved, "steps formed before IQ_ADAPT was set are applied D_IQ - 1 words later");
+    expect(reloaded, "clearing IQ_ADAPT reloads the host value at the next word");
+}
+
 /* a commit under traffic leaves the packer once, and every boundary keeps its word delay */
 static void test_chain(int lanes)
 {
@@ -1143,6 +1203,7 @@ int ldbm_selftest(void)
     test_scan(256, 60);
     test_seq();
     test_seq_slip_window();
+    test_ingress_iq_switch();
     printf("model self-test: %d checks, %d failures\n", checks, failures);
     return failures ? -failures : checks;
 }
