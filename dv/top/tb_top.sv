@@ -301,6 +301,110 @@ module tb_top;
     model_on = 1'b1;
   endtask
 
+  // Reset with a held STALL_CLOCKS write and words in every clock, idle or in mid-traffic. Edges
+  // are counted from a release a quarter clock after a rising edge: the synchronizer takes the
+  // next two, and the third ends the first clock out of reset, in which the write must complete
+  // and the word driven at the negative edge before it is the first one accepted.
+  task automatic reset_first_clock(input bit with_traffic);
+    longint beats_before;
+    int waited;
+
+    if (with_traffic) begin
+      adc_on = 1'b1;
+      adc_gap_percent = 20;
+      ready_mode = READY_DUTY;
+      waited = 0;
+      do begin
+        @(negedge clk);
+        waited++;
+      end while (!m_axis_tvalid && waited < 2000);
+      if (!m_axis_tvalid) fail("no beat was offered before the reset");
+    end else begin
+      ready_mode = READY_ALWAYS;
+      wait_clocks(600);
+    end
+
+    @(posedge clk);
+    #0.25;
+    rst_n = 1'b0;
+    model_on = 1'b0;
+    adc_gap_percent = 0;
+    ready_mode = READY_ALWAYS;
+    @(negedge clk);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= 1'b1;
+    paddr <= ADDR_STALL_CLOCKS;
+    pwdata <= 32'hFFFF;
+    pstrb <= 4'hF;
+    @(negedge clk);
+    penable <= 1'b1;
+
+    // nothing is taken or offered in reset, also with every request raised
+    for (int c = 0; c < 6; c++) begin
+      @(posedge clk);
+      checks++;
+      if (pready !== 1'b0 || m_axis_tvalid !== 1'b0 || tr_valid !== 1'b0 || irq !== 1'b0)
+        fail($sformatf("in reset: PREADY %b TVALID %b tr_valid %b irq %b", pready, m_axis_tvalid,
+                       tr_valid, irq));
+    end
+    adc_on = 1'b0;
+    top_model_reset(model);
+    adc_restart();
+    accept_cycle.delete();
+    accept_segment.delete();
+    adc_on = with_traffic;
+
+    #0.25;
+    rst_n = 1'b1;
+    for (int c = 0; c < 2; c++) begin
+      @(posedge clk);
+      checks++;
+      if (pready !== 1'b0 || m_axis_tvalid !== 1'b0 || tr_valid !== 1'b0)
+        fail($sformatf("synchronizer clock %0d after the release: PREADY %b TVALID %b tr_valid %b",
+                       c + 1, pready, m_axis_tvalid, tr_valid));
+    end
+    #0.25;
+    model_on = 1'b1;
+    adc_on = 1'b1;
+    @(posedge clk);
+    checks++;
+    if (pready !== 1'b1 || pslverr !== 1'b0 || prdata !== 32'h0)
+      fail($sformatf("first clock out of reset: PREADY %b PSLVERR %b PRDATA %h", pready, pslverr,
+                     prdata));
+    else register_written(ADDR_STALL_CLOCKS, 32'hFFFF);
+    checks++;
+    if (tr_phase !== 16'h0) fail($sformatf("tr_phase %h after reset", tr_phase));
+    @(negedge clk);
+    psel <= 1'b0;
+    penable <= 1'b0;
+    $display("reset release%s: write and word in the first clock out of reset",
+             with_traffic ? " in traffic" : " when idle");
+
+    // traffic at the reset settings, compared at every unit boundary
+    run_segment(adc_cfg_int("words", 0) / 8, 20, READY_RANDOM);
+    adc_on = 1'b0;
+    apb_expect(ADDR_STALL_CLOCKS, 32'hFFFF, 32'hFFFF);
+    wait_clocks(600);
+    // the timing loop is off at the reset settings, so these blocks never give an update
+    dut.u_mon.odd_cycle.delete();
+
+    // then the case settings, with LLRs compared beat by beat
+    beats_before = beats_taken;
+    start_phase(adc_cfg_int("tr_start", 32'h6000));
+    run_segment(adc_cfg_int("words", 0) / 2, 20, READY_RANDOM);
+    wait_clocks(600);
+    for (int which = 0; which <= Q_TR; which++) begin
+      checks++;
+      if (top_model_pending(model, which) != 0)
+        fail($sformatf("model queue %0d still holds %0d entries after the drain", which,
+                       top_model_pending(model, which)));
+    end
+    checks++;
+    if (beats_taken == beats_before) fail("no beat after the reset");
+    $display("result %s: %0d beats after the reset", name, beats_taken - beats_before);
+  endtask
+
   task automatic report_and_check();
     real snr_design, snr_model;
     int err_design, err_model, bits_design, bits_model;
@@ -733,6 +837,7 @@ module tb_top;
     int swap_at;
     int swaps;
     int swap_gap;
+    string reset_first;
 
     if (!$value$plusargs("NAME=%s", name)) name = "top_qpsk";
     bench = name;
@@ -785,6 +890,10 @@ module tb_top;
     start_phase(tr_start);
     segment = 0;
     run_segment(phase_a_words, 30, READY_RANDOM);
+    if ($value$plusargs("RESET_FIRST=%s", reset_first)) begin
+      reset_first_clock(reset_first == "busy");
+      finish_run(name);
+    end
     reset_in_traffic(1'b1);
     if (adc_cfg_int("reset_idle", 0) != 0) reset_in_traffic(1'b0);
 
