@@ -1171,6 +1171,49 @@ static void test_seq_slip_window(void)
            "the next window starts with the slips of the last word");
 }
 
+/* the SNR-low input restarts the DD dwell and, in LOCKED, drops the lock */
+static void test_seq_snr_low(void)
+{
+    ldbm_seq seq;
+    ldbm_seq_cfg cfg;
+    int k;
+
+    ldbm_seq_init(&seq, 16);
+    ldbm_seq_cfg_reset(&cfg);
+    memset(&seq_in, 0, sizeof(seq_in));
+    seq_in.auto_mode = 1;
+    seq_in.adc_valid = 1;
+    for (k = 0; k < LDBM_ADC_LANES; k++)
+        seq_in.power[k] = 0x100;
+
+    expect(seq_until(&seq, &cfg, LDBM_SEQ_CD_SCAN, 200), "walk reaches CD_SCAN");
+    seq_in.scan_done = 1;
+    seq_run(&seq, &cfg, 1);
+    seq_in.scan_done = 0;
+    seq_in.bank_done = 1;
+    seq_run(&seq, &cfg, 1);
+    seq_in.bank_done = 0;
+    seq_in.bin_valid = seq_in.bin_half = 1;
+    expect(seq_until(&seq, &cfg, LDBM_SEQ_CMA, 100), "walk reaches CMA");
+    seq_in.bin_valid = seq_in.bin_half = 0;
+    expect(seq_until(&seq, &cfg, LDBM_SEQ_DD, 10000), "walk reaches DD");
+
+    seq_run(&seq, &cfg, 2000);
+    seq_in.snr_low = 1;
+    seq_run(&seq, &cfg, 1);
+    seq_in.snr_low = 0;
+    seq_run(&seq, &cfg, 2040);
+    expect(seq.out.state == LDBM_SEQ_DD, "the SNR-low input restarts the DD dwell");
+    expect(seq_until(&seq, &cfg, LDBM_SEQ_LOCKED, 20), "DD locks 2,048 words after the SNR-low input");
+
+    seq_run(&seq, &cfg, 100);
+    seq_in.snr_low = 1;
+    seq_run(&seq, &cfg, 1);
+    seq_in.snr_low = 0;
+    expect(seq.out.state == LDBM_SEQ_SIGNAL_DETECT && seq.out.ev_lock_lost && seq.out.inc_reacq,
+           "the SNR-low input in LOCKED is a loss of lock");
+}
+
 int ldbm_selftest(void)
 {
     checks = 0;
@@ -1204,6 +1247,7 @@ int ldbm_selftest(void)
     test_seq();
     test_seq_slip_window();
     test_ingress_iq_switch();
+    test_seq_snr_low();
     printf("model self-test: %d checks, %d failures\n", checks, failures);
     return failures ? -failures : checks;
 }
