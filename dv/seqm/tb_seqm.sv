@@ -189,9 +189,13 @@ module tb_seqm;
   int stall_left;
   int clip_left;
   int tr_bad_left;
+  int snr_low_left;
 
   // the slip window case has no random events and places slips around the end of each first window in LOCKED
   bit slip_window_case;
+  bit snr_low_case;
+  int snr_low_dd;
+  int snr_low_locked;
   int locked_words;
   int lock_losses;
   bit valid_now;
@@ -207,6 +211,7 @@ module tb_seqm;
       stall_left <= 0;
       clip_left <= 0;
       tr_bad_left <= 0;
+      snr_low_left <= 0;
     end else begin
       valid_now = stall_left == 0 && $urandom_range(99) >= 10;
       adc_valid <= valid_now;
@@ -233,7 +238,8 @@ module tb_seqm;
         slip_y <= rare(2) ? 9'd1 : 9'd0;
       end
       cma_restart <= rare(2);
-      snr_low <= 1'b0;
+      // the monitor holds its flag from one window end to the next
+      snr_low <= snr_low_left > 0;
       format_done <= rare();
       host_scan_start <= rare(50);
 
@@ -249,6 +255,8 @@ module tb_seqm;
       stall_left <= stall_left > 0 ? stall_left - 1 : rare() ? 1200 : 0;
       clip_left <= clip_left > 0 ? clip_left - 1 : rare(2) ? 4 + $urandom_range(30) : 0;
       tr_bad_left <= tr_bad_left > 0 ? tr_bad_left - 1 : rare() ? 10 + $urandom_range(100) : 0;
+      snr_low_left <= snr_low_left > 0 ? snr_low_left - 1 :
+          snr_low_case && (state == 4'd7 || state == 4'd8) && rare(20) ? 1 + $urandom_range(300) : 0;
     end
   end
 
@@ -256,6 +264,8 @@ module tb_seqm;
     cycle <= cycle + 1;
     if (rst_n) begin
       visits[state]++;
+      if (snr_low && state == 4'd7) snr_low_dd++;
+      if (snr_low && state == 4'd8) snr_low_locked++;
       if (inc_reacq) reacqs++;
       if (ev_lock_lost) lock_losses++;
     end
@@ -266,6 +276,7 @@ module tb_seqm;
     if (!$value$plusargs("NAME=%s", name)) name = "seqm";
     if (!$value$plusargs("RATE=%d", event_rate)) event_rate = 40;
     slip_window_case = $test$plusargs("SLIP_WINDOW");
+    snr_low_case = $test$plusargs("SNR_LOW");
     if (slip_window_case) event_rate = 0;
     lock_losses = 0;
     clk = 1'b0;
@@ -330,6 +341,11 @@ module tb_seqm;
 
     // 10 slips in each window keep the lock, and the 7 after the window end lose it only when
     // the new window starts with the 10 slips of its last word
+    if (snr_low_case) begin
+      $display("seqm: SNR low in %0d clocks of DD and %0d of LOCKED", snr_low_dd, snr_low_locked);
+      checks++;
+      if (snr_low_dd == 0 || snr_low_locked == 0) fail("the SNR-low input never met DD and LOCKED");
+    end
     if (slip_window_case) begin
       checks++;
       if (lock_losses == 0) fail("no loss of lock at the slip window end");
