@@ -150,7 +150,6 @@ package ldb_tb_pkg;
       end
       mismatches++;
       errors++;
-      // the first mismatches tell the story, later ones are only counted
       if (mismatches <= REPORTED)
         $error("%s: %s word %0d%s: %s", bench, name, compared - 1,
                now >= 0 ? $sformatf(" in clock %0d", now) : "", what);
