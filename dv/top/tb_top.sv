@@ -301,10 +301,10 @@ module tb_top;
     model_on = 1'b1;
   endtask
 
-  // Reset with a held STALL_CLOCKS write and words in every clock, idle or in mid-traffic. Edges
-  // are counted from a release a quarter clock after a rising edge: the synchronizer takes the
-  // next two, and the third ends the first clock out of reset, in which the write must complete
-  // and the word driven at the negative edge before it is the first one accepted.
+  // reset, idle or in mid-traffic, with a STALL_CLOCKS write held across it and words in every
+  // clock. The release comes a quarter clock after a rising edge, so the synchronizer takes the
+  // next two edges and the third ends the first clock out of reset, in which the write must
+  // complete and the word driven at the falling edge before it is the first one accepted.
   task automatic reset_first_clock(input bit with_traffic);
     longint beats_before;
     int waited;
