@@ -134,6 +134,7 @@ int ldbm_ingress_step(ldbm_ingress *ing, const ldbm_ing_cfg *cfg, const ldbm_ing
                       const int32_t raw[LDBM_ADC_LANES][LDBM_MAX_LANES], int token, ldbm_word *out,
                       ldbm_ing_status *status);
 void ldbm_ingress_commit_now(ldbm_ingress *ing, const ldbm_ing_shadow *shadow);
+void ldbm_ingress_idle(ldbm_ingress *ing, const ldbm_ing_cfg *cfg);
 int32_t ldbm_ingress_dc_readback(int64_t state);
 
 /* bulk cd compensator */

@@ -278,6 +278,14 @@ int ldbm_dpi_ing_step(void *handle, const svBitVecVal *xi, const svBitVecVal *xq
     return produced;
 }
 
+/* a clock without a word under the settings of the last ldbm_dpi_ing_cfg */
+void ldbm_dpi_ing_idle(void *handle)
+{
+    dpi_ingress *unit = (dpi_ingress *)handle;
+
+    ldbm_ingress_idle(&unit->ing, &unit->cfg);
+}
+
 void ldbm_dpi_ing_commit_now(void *handle)
 {
     dpi_ingress *unit = (dpi_ingress *)handle;

@@ -177,6 +177,24 @@ static void skew_filter(const ldbm_ingress *ing, int32_t d_next[LDBM_ADC_LANES][
     }
 }
 
+/* with IQ_ADAPT clear the state is reloaded from the host registers in every clock */
+static void reload_host(ldbm_ingress *ing, const ldbm_ing_cfg *cfg)
+{
+    int pol;
+
+    if (cfg->iq_adapt)
+        return;
+    for (pol = 0; pol < 2; pol++) {
+        ing->gain_acc[pol] = (int64_t)cfg->host_gain[pol] << 16;
+        ing->phase_acc[pol] = ldbm_sext((uint64_t)cfg->host_phase[pol], 12) * 65536;
+    }
+}
+
+void ldbm_ingress_idle(ldbm_ingress *ing, const ldbm_ing_cfg *cfg)
+{
+    reload_host(ing, cfg);
+}
+
 /* gram-schmidt correction and the iq loop */
 static void correct_iq(ldbm_ingress *ing, const ldbm_ing_cfg *cfg, int32_t f[LDBM_ADC_LANES][LDBM_MAX_LANES],
                        ldbm_word *out)
@@ -185,6 +203,7 @@ static void correct_iq(ldbm_ingress *ing, const ldbm_ing_cfg *cfg, int32_t f[LDB
     int pol;
     int lane;
 
+    reload_host(ing, cfg);
     for (pol = 0; pol < 2; pol++) {
         ldbm_cplx *samples = pol ? out->y : out->x;
         int64_t gain_state;
@@ -195,11 +214,6 @@ static void correct_iq(ldbm_ingress *ing, const ldbm_ing_cfg *cfg, int32_t f[LDB
         int64_t sum_qq = 0;
         int64_t sum_iq = 0;
 
-        /* with IQ_ADAPT clear the state is reloaded from the host registers in every clock */
-        if (!cfg->iq_adapt) {
-            ing->gain_acc[pol] = (int64_t)cfg->host_gain[pol] << 16;
-            ing->phase_acc[pol] = ldbm_sext((uint64_t)cfg->host_phase[pol], 12) * 65536;
-        }
         gain_state = ing->gain_acc[pol];
         phase_state = ing->phase_acc[pol];
         gain = cfg->iq_en ? ldbm_asr(gain_state, 16) : 2048;

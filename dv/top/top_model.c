@@ -228,6 +228,7 @@ void top_model_write(void *handle, int address, int data)
         ing->dc_shift = (d >> 4) & 15;
         ing->iq_shift = (d >> 8) & 15;
         ing->clip_freeze = (d >> 16) & 255;
+        ldbm_ingress_idle(&chain->ing, ing);
         break;
     case 0x0104:
         ing->log2_words = d & 15;
@@ -240,6 +241,7 @@ void top_model_write(void *handle, int address, int data)
     case 0x0114:
         ing->host_gain[(address - 0x0110) / 4] = d & 0xfff;
         ing->host_phase[(address - 0x0110) / 4] = (d >> 16) & 0xfff;
+        ldbm_ingress_idle(&chain->ing, ing);
         break;
     case 0x0140: {
         int k;
