@@ -49,6 +49,7 @@ module tb_ingm;
     output int los
   );
   import "DPI-C" function void ldbm_dpi_ing_commit_now(input chandle handle);
+  import "DPI-C" function void ldbm_dpi_ing_idle(input chandle handle);
   import "DPI-C" function void ldbm_dpi_ing_dc(
     input chandle handle,
     input int back,
@@ -344,6 +345,18 @@ module tb_ingm;
     if (gap > 0) begin
       gap--;
       if (gap == 1) dc_pending = 1'b1;
+
+      // IQ_ADAPT cleared with new host values and set again, all between two words
+      if (toggle_case && gap == 20 && cfg_ing_ctrl_iq_adapt) begin
+        cfg_ing_ctrl_iq_adapt = 1'b0;
+        cfg_ing_iq_host_x = {4'd0, 12'(uniform(400)), 4'd0, 12'(1600 + $urandom_range(900))};
+        cfg_ing_iq_host_y = {4'd0, 12'(uniform(400)), 4'd0, 12'(1600 + $urandom_range(900))};
+        push_model();
+        ldbm_dpi_ing_idle(model);
+        iq_toggles++;
+      end
+      if (toggle_case && gap == 10) cfg_ing_ctrl_iq_adapt = 1'b1;
+
       if (gap == 0 && tokens_in_flight == 0 && commit_wait < 0 && $urandom_range(3) != 0) begin
         new_shadow();
         commit_wait = -1;
@@ -358,6 +371,8 @@ module tb_ingm;
   endtask
 
   int adapt;
+  bit toggle_case;
+  int iq_toggles;
   int dc_enable;
   int iq_enable;
 
@@ -368,6 +383,7 @@ module tb_ingm;
     if (!$value$plusargs("ADAPT=%d", adapt)) adapt = 1;
     if (!$value$plusargs("DC_EN=%d", dc_enable)) dc_enable = 1;
     if (!$value$plusargs("IQ_EN=%d", iq_enable)) iq_enable = 1;
+    toggle_case = $test$plusargs("TOGGLE");
     bench = "ingress";
     model = ldbm_dpi_ing_new(LANES);
     cfg_ing_ctrl_dc_en = dc_enable[0];
@@ -429,6 +445,11 @@ module tb_ingm;
       fail("too few commits or power windows compared");
     if (words_out != words_in - 1)
       fail($sformatf("%0d words out for %0d words in", words_out, words_in));
+    if (toggle_case) begin
+      $display("ingress: IQ_ADAPT cleared and set %0d times between words", iq_toggles);
+      checks++;
+      if (iq_toggles < 3) fail("too few IQ_ADAPT toggles");
+    end
     finish_run(name);
   endtask
 
