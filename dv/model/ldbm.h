@@ -112,8 +112,11 @@ typedef struct {
     int32_t d_cur[LDBM_ADC_LANES][LDBM_MAX_LANES];
     int token_cur;
     int clip_total_cur;
+    int frozen_cur;
     int64_t dc[LDBM_ADC_LANES];
     int64_t dc_after[LDBM_HISTORY][LDBM_ADC_LANES];
+    int64_t dc_sum[LDBM_HISTORY][LDBM_ADC_LANES];
+    int dc_clip[LDBM_HISTORY];
     int64_t gain_acc[2];
     int64_t phase_acc[2];
     int64_t gain_step[LDBM_HISTORY][2];

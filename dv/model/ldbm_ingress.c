@@ -123,30 +123,39 @@ static int input_statistics(ldbm_ingress *ing, const ldbm_ing_cfg *cfg,
     return total;
 }
 
-/* dc removal and the dc loop */
+/* dc removal and the dc loop: the update of word m waits in the queue until word m + D_DC - 1
+   arrives, and then runs under the settings of that clock */
 static void remove_dc(ldbm_ingress *ing, const ldbm_ing_cfg *cfg,
                       const int32_t raw[LDBM_ADC_LANES][LDBM_MAX_LANES], int clip_total,
                       int32_t d[LDBM_ADC_LANES][LDBM_MAX_LANES])
 {
     long word = ing->words;
+    long from = word - (LDBM_DC_DELAY - 1);
     int lanes = ing->lanes;
     int k;
     int lane;
 
     for (k = 0; k < LDBM_ADC_LANES; k++) {
-        int64_t state = word >= LDBM_DC_DELAY ? ing->dc_after[(word - LDBM_DC_DELAY) % LDBM_HISTORY][k] : 0;
-        int32_t mean = cfg->dc_en ? ldbm_round(state, 22, 32) : 0;
+        int32_t mean = cfg->dc_en ? ldbm_round(ing->dc[k], 22, 32) : 0;
         int64_t sum = 0;
 
         for (lane = 0; lane < lanes; lane++) {
             d[k][lane] = 4 * raw[k][lane] - mean;
             sum += raw[k][lane];
         }
-        if (clip_total <= cfg->clip_freeze) {
+        ing->dc_sum[word % LDBM_HISTORY][k] = sum;
+    }
+    ing->dc_clip[word % LDBM_HISTORY] = clip_total > cfg->clip_freeze;
+
+    if (from < 0)
+        return;
+    for (k = 0; k < LDBM_ADC_LANES; k++) {
+        if (!ing->dc_clip[from % LDBM_HISTORY]) {
             int shift = cfg->dc_shift;
-            ing->dc[k] += sum * ((int64_t)1 << (24 - ing->log2_lanes - shift)) - ldbm_asr(ing->dc[k], shift);
+            ing->dc[k] += ing->dc_sum[from % LDBM_HISTORY][k] * ((int64_t)1 << (24 - ing->log2_lanes - shift)) -
+                          ldbm_asr(ing->dc[k], shift);
         }
-        ing->dc_after[word % LDBM_HISTORY][k] = ing->dc[k];
+        ing->dc_after[from % LDBM_HISTORY][k] = ing->dc[k];
     }
 }
 
@@ -232,7 +241,7 @@ static void correct_iq(ldbm_ingress *ing, const ldbm_ing_cfg *cfg, int32_t f[LDB
         }
 
         /* every word forms a step, zero when its input word clipped too much */
-        if (ing->clip_total_cur <= cfg->clip_freeze) {
+        if (!ing->frozen_cur) {
             int shift = ing->log2_lanes + cfg->iq_shift;
             ing->gain_step[word % LDBM_HISTORY][pol] = ldbm_round((sum_ii - sum_qq) * 8192, shift, 28);
             ing->phase_step[word % LDBM_HISTORY][pol] = ldbm_round(sum_iq * 8192, shift, 28);
@@ -278,6 +287,7 @@ int ldbm_ingress_step(ldbm_ingress *ing, const ldbm_ing_cfg *cfg, const ldbm_ing
     memcpy(ing->d_cur, d_next, sizeof(d_next));
     ing->token_cur = token;
     ing->clip_total_cur = clip_total;
+    ing->frozen_cur = clip_total > cfg->clip_freeze;
     ing->words++;
     return produced;
 }

@@ -1171,6 +1171,54 @@ static void test_seq_slip_window(void)
            "the next window starts with the slips of the last word");
 }
 
+/* a DC update waits until word m + D_DC - 1 arrives and runs under the DC_SHIFT of that clock,
+   while the freeze of word m is decided by CLIP_FREEZE when it arrives */
+static void test_ingress_dc_queue(void)
+{
+    enum { LANES = 16, CHANGE_AT = 30, WORDS = 40 };
+    static ldbm_ingress ing;
+    static int64_t sums[WORDS];
+    int32_t raw[LDBM_ADC_LANES][LDBM_MAX_LANES];
+    ldbm_ing_cfg cfg;
+    ldbm_ing_shadow shadow;
+    ldbm_ing_status status;
+    ldbm_word out;
+    int good = 1;
+    int lane;
+    int n;
+
+    ldbm_ingress_init(&ing, LANES);
+    ldbm_ing_cfg_reset(&cfg);
+    ldbm_ing_shadow_reset(&shadow);
+    cfg.dc_shift = 4;
+    cfg.clip_freeze = 20;
+    for (n = 0; n < WORDS; n++) {
+        int64_t before = ing.dc[0];
+        int64_t expected;
+        long from = n - (LDBM_DC_DELAY - 1);
+
+        sums[n] = 0;
+        for (lane = 0; lane < LANES; lane++) {
+            raw[0][lane] = random_range(-20, 60);
+            raw[1][lane] = raw[2][lane] = raw[3][lane] = 0;
+            /* word CHANGE_AT - 12 clips 8 samples, under the freeze limit it arrives with */
+            if (n == CHANGE_AT - LDBM_DC_DELAY + 1 && lane < 8)
+                raw[0][lane] = 127;
+            sums[n] += raw[0][lane];
+        }
+        if (n == CHANGE_AT) {
+            cfg.dc_shift = 6;
+            cfg.clip_freeze = 2;
+        }
+        ldbm_ingress_step(&ing, &cfg, &shadow, (const int32_t(*)[LDBM_MAX_LANES])raw, 0, &out, &status);
+        if (from < 0)
+            continue;
+        expected = before + sums[from] * ((int64_t)1 << (24 - 4 - cfg.dc_shift)) - ldbm_asr(before, cfg.dc_shift);
+        good &= ing.dc[0] == expected;
+    }
+    expect(good, "DC updates run D_DC - 1 words late under that DC_SHIFT, frozen by CLIP_FREEZE at arrival");
+}
+
 /* the SNR-low input restarts the DD dwell and, in LOCKED, drops the lock */
 static void test_seq_snr_low(void)
 {
@@ -1248,6 +1296,7 @@ int ldbm_selftest(void)
     test_seq_slip_window();
     test_ingress_iq_switch();
     test_seq_snr_low();
+    test_ingress_dc_queue();
     printf("model self-test: %d checks, %d failures\n", checks, failures);
     return failures ? -failures : checks;
 }
