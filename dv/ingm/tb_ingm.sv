@@ -147,6 +147,10 @@ module tb_ingm;
   int last_valid_cycle;
   bit pending_now;
   bit dc_pending;
+  bit toggle_case;
+  int iq_toggles;
+  bit settings_case;
+  int settings_changes;
 
   // signal segment
   int seg_left;
@@ -357,6 +361,17 @@ module tb_ingm;
       end
       if (toggle_case && gap == 10) cfg_ing_ctrl_iq_adapt = 1'b1;
 
+      // loop settings changed while DC updates wait in the queue and the look-ahead word is held.
+      // The change comes 35 clocks or more after the last word, because at 64 lanes the IQ step
+      // of that word is still being formed some 20 clocks after it, in a clock the page leaves open.
+      if (settings_case && gap == 5) begin
+        cfg_ing_ctrl_dc_shift = 4'(2 + $urandom_range(6));
+        cfg_ing_ctrl_clip_freeze = 8'($urandom_range(6));
+        cfg_ing_ctrl_iq_shift = 4'(3 + $urandom_range(5));
+        cfg_ing_ctrl_dc_en = $urandom_range(1);
+        settings_changes++;
+      end
+
       if (gap == 0 && tokens_in_flight == 0 && commit_wait < 0 && $urandom_range(3) != 0) begin
         new_shadow();
         commit_wait = -1;
@@ -371,8 +386,6 @@ module tb_ingm;
   endtask
 
   int adapt;
-  bit toggle_case;
-  int iq_toggles;
   int dc_enable;
   int iq_enable;
 
@@ -384,6 +397,7 @@ module tb_ingm;
     if (!$value$plusargs("DC_EN=%d", dc_enable)) dc_enable = 1;
     if (!$value$plusargs("IQ_EN=%d", iq_enable)) iq_enable = 1;
     toggle_case = $test$plusargs("TOGGLE");
+    settings_case = $test$plusargs("GAP_SETTINGS");
     bench = "ingress";
     model = ldbm_dpi_ing_new(LANES);
     cfg_ing_ctrl_dc_en = dc_enable[0];
@@ -449,6 +463,11 @@ module tb_ingm;
       $display("ingress: IQ_ADAPT cleared and set %0d times between words", iq_toggles);
       checks++;
       if (iq_toggles < 3) fail("too few IQ_ADAPT toggles");
+    end
+    if (settings_case) begin
+      $display("ingress: loop settings changed %0d times between words", settings_changes);
+      checks++;
+      if (settings_changes < 3) fail("too few settings changes");
     end
     finish_run(name);
   endtask
