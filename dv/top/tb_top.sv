@@ -308,11 +308,18 @@ module tb_top;
   task automatic reset_first_clock(input bit with_traffic);
     longint beats_before;
     int waited;
+    logic [31:0] unused;
+    logic error;
 
     if (with_traffic) begin
       adc_on = 1'b1;
       adc_gap_percent = 20;
       ready_mode = READY_DUTY;
+
+      // a commit whose token is still in flight when the reset comes
+      apb_transfer(1'b1, ADDR_COMMIT, 32'h1, 4'hF, unused, error);
+      check(error === 1'b0, "COMMIT refused before the reset");
+      apb_expect(ADDR_STATUS, 32'h1, 32'h1);
       waited = 0;
       do begin
         @(negedge clk);
@@ -385,6 +392,7 @@ module tb_top;
     run_segment(adc_cfg_int("words", 0) / 8, 20, READY_RANDOM);
     adc_on = 1'b0;
     apb_expect(ADDR_STALL_CLOCKS, 32'hFFFF, 32'hFFFF);
+    apb_expect(ADDR_STATUS, 32'h1, 32'h0);
     wait_clocks(600);
     // the timing loop is off at the reset settings, so these blocks never give an update
     dut.u_mon.odd_cycle.delete();
