@@ -316,7 +316,8 @@ module tb_top;
       adc_gap_percent = 20;
       ready_mode = READY_DUTY;
 
-      // a commit whose token is still in flight when the reset comes
+      // a commit of a new bulk value, whose token is still in flight when the reset comes
+      apb_write(ADDR_CD_DISP, 32'(LANES * 12));
       apb_transfer(1'b1, ADDR_COMMIT, 32'h1, 4'hF, unused, error);
       check(error === 1'b0, "COMMIT refused before the reset");
       apb_expect(ADDR_STATUS, 32'h1, 32'h1);
@@ -392,7 +393,7 @@ module tb_top;
     run_segment(adc_cfg_int("words", 0) / 8, 20, READY_RANDOM);
     adc_on = 1'b0;
     apb_expect(ADDR_STALL_CLOCKS, 32'hFFFF, 32'hFFFF);
-    apb_expect(ADDR_STATUS, 32'h1, 32'h0);
+    apb_expect(ADDR_STATUS, 32'h3, 32'h0);
     wait_clocks(600);
     // the timing loop is off at the reset settings, so these blocks never give an update
     dut.u_mon.odd_cycle.delete();
