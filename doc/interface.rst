@@ -194,7 +194,8 @@ read as zero and ignore writes. The access types are:
    * - SH
      - Shadow field. Written into the host shadow bank, taken into use by the
        next commit (see the design description, Commit token). Reads return
-       the shadow value. A write while COMMIT_BUSY is refused.
+       the shadow value. A write is refused while a host commit is pending
+       or in flight, and accepted during a sequencer bank update.
    * - RO
      - Read only. A write returns PSLVERR and changes nothing.
    * - WO
@@ -683,8 +684,9 @@ Bulk CD and timing
      - 11:8
      - LOG2_BLOCKS
      - RW
-     - 6
-     - Blocks accumulated per candidate, 2^LOG2_BLOCKS.
+     - 7
+     - Blocks accumulated per coarse candidate, 2^LOG2_BLOCKS. The fine
+       pass accumulates 2^(LOG2_BLOCKS + 4) blocks (scan page).
    * - 0x0244
      - SCAN_STEP
      - 15:0
@@ -708,7 +710,7 @@ Bulk CD and timing
      - Link dispersion estimate, signed, ps/nm. In automatic mode the bulk
        dispersion committed is SCAN_EST minus the sum of SEC_DISP over the
        sections being committed that are not bypassed. A scan started by
-       the host writes its winner into the host value.
+       the host writes its estimate into the host value.
    * - 0x024C
      - SCAN_COST
      - 31:0
@@ -1260,7 +1262,7 @@ PSLVERR is returned, and nothing is written, for:
 
 - an address outside the map;
 - a write to an RO field's register;
-- a shadow write while COMMIT_BUSY is set;
+- a shadow write while a host commit is pending or in flight;
 - a COMMIT while COMMIT_BUSY is set;
 - a COMMIT that changes FORMAT while CTRL_EFF.LLR_EN is set;
 - a write of 3 to FORMAT;
@@ -1275,8 +1277,11 @@ Where requests meet on one register or resource, the outcome is as follows.
      - Outcome
    * - COMMIT while COMMIT_BUSY
      - PSLVERR, the request is dropped.
-   * - Shadow write while COMMIT_BUSY
+   * - Shadow write while a host commit is pending or in flight
      - PSLVERR, the shadow is unchanged.
+   * - Shadow write during a sequencer bank update
+     - The shadow is written. The bank update and the timing correction
+       keep the active values, and the next host commit takes the edit.
    * - Bulk dispersion change while the generator runs (automatic mode, a
        new SCAN_EST)
      - The generator restarts with the new value, and the token waits for

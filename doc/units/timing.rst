@@ -42,22 +42,51 @@ generator), and c(δ) turns it back by the phase index
 
 in units of 2^−10 turn. c(δ) is the (cos, sin) pair of θ(δ) from the table.
 
-D_t is formed as ``cdc_disp`` plus the sum of ``sh_sec_disp`` over the
-sections whose ``sh_sec_ctrl_bypass`` bit is clear, that sum being saturated
-to 16 bits. Both hold the link dispersion with the sign of CD_DISP, and the
-unit multiplies D_t by −A_q. These are the values that the next commit brings into use, and
-they do not change while a commit is in flight. The unit computes the L/4
-values c(δ) from them continuously and loads them into its active copy at
-the bins of the block whose first word carries the token, or at
-``commit_now``, or at the bins that come with ``tr_swap`` (the bank swap of
-a sequencer bank update). The active copy is reset to c(δ) = (1024, 0),
-which is D_t = 0.
+Dispersion correction
+~~~~~~~~~~~~~~~~~~~~~
+
+D_t is the dispersion in effect in the data path, the active bulk
+dispersion plus the active section sum, and it changes only at the block that
+a commit or a bank swap applies to. The unit forms the next value as
+``cdc_disp`` plus a section sum S, at full width. S is the sum of
+``sh_sec_disp`` over the sections whose ``sh_sec_ctrl_bypass`` bit is clear,
+saturated to 16 bits, while ``regs_bank_busy`` is low, and ``regs_cd_secsum``
+(CD_SECSUM) while it is high. All of these hold the link dispersion with the
+sign of CD_DISP, and the unit multiplies D_t by −A_q.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Loads at
+     - D_t after the load
+   * - Host commit (manual or automatic mode)
+     - the bins of the token block, or ``commit_now``
+     - ``cdc_disp`` plus the shadow section sum being committed
+   * - Sequencer bank update with a swap
+     - the bins that come with ``tr_swap``
+     - the bank target plus CD_SECSUM
+   * - Bank update with an unchanged target, or none
+     - nothing
+     - unchanged
+
+The shadow fields and ``cdc_disp`` do not change while a host commit is in
+flight, and ``regs_bank_busy`` covers a whole bank update, so a host edit of
+the shadow section fields during a bank update does not reach the
+correction. The active copy is reset to c(δ) = (1024, 0), which is D_t = 0.
 
 The computed values follow a change of these inputs in clock t from clock
-t + 7 on. A ``commit_now`` in clock t + 7 or later, or a token block whose
-clock 0 is at ``tr_bin_valid`` in clock t + 6 or later, therefore loads the
-new values. The register block places the token far later than that after
-any change of the shadow bank or of ``cdc_disp``.
+t + 7 on. A token block whose clock 0 is at ``tr_bin_valid`` in clock t + 6
+or later therefore loads the new values, and a token reaches the detector far
+later than that after the COMMIT write is accepted. A ``commit_now`` can follow
+the last shadow write by fewer than seven clocks, so the unit loads the copy in
+the clock of ``commit_now`` and again in each of the seven clocks that follow,
+until the copy holds the values of the ``commit_now`` clock. The first
+``tr_bin_valid`` ends this early, to avoid a block that uses two corrections,
+and a stall shorter than that can then leave the copy on the values of a
+shadow change made less than seven clocks before ``commit_now``. A bank update raises ``regs_bank_busy`` and sets
+``cdc_disp`` at least the generator latency before its swap (17 clocks at
+L = 16, bulk CD page).
 
 Fixed point
 ~~~~~~~~~~~
@@ -221,6 +250,20 @@ Without the correction, or with its sign reversed, the loop does not lock at
 per bin, so a reversed sign nearly aliases onto the right one, and the sign
 is checked at 234 ps/nm.
 
+Two tests check which dispersion the correction follows. ``tr_bank_hold``
+drives the unit with random bins, host commits and bank swaps, and changes
+the shadow section fields while each bank update runs. ``seq_bank_hold`` runs
+the top level in automatic mode from a manual commit of the sections through
+the sequencer bank update, with shadow section edits written before and
+during the update and held uncommitted. Both compare every TR_ERR value and
+every ``tr_phase`` update with the bit-true detector and loop, loaded with the
+dispersion in effect that the testbench forms itself (bank target plus the
+active section sum, or the committed fields). ``seq_bank_hold`` also compares
+the active correction with c(δ) computed from CD_ACTIVE plus CD_SECSUM, and
+checks that the next host commit brings the edits into use.
+``tr_commit_now_late`` changes the settings three clocks before each
+``commit_now`` and holds the stall for ten clocks after it.
+
 Ports
 -----
 
@@ -260,6 +303,14 @@ Ports
      - in
      - 96, 6
      - Shadow section dispersions and bypass bits.
+   * - ``regs_cd_secsum``
+     - in
+     - 16
+     - Active section sum (CD_SECSUM).
+   * - ``regs_bank_busy``
+     - in
+     - 1
+     - A sequencer bank update runs.
    * - ``cfg_eff_tr_en``
      - in
      - 1
