@@ -112,12 +112,15 @@ typedef struct {
     int32_t d_cur[LDBM_ADC_LANES][LDBM_MAX_LANES];
     int token_cur;
     int clip_total_cur;
+    int frozen_cur;
     int64_t dc[LDBM_ADC_LANES];
     int64_t dc_after[LDBM_HISTORY][LDBM_ADC_LANES];
+    int64_t dc_sum[LDBM_HISTORY][LDBM_ADC_LANES];
+    int dc_clip[LDBM_HISTORY];
     int64_t gain_acc[2];
     int64_t phase_acc[2];
-    int64_t gain_after[LDBM_HISTORY][2];
-    int64_t phase_after[LDBM_HISTORY][2];
+    int64_t gain_step[LDBM_HISTORY][2];
+    int64_t phase_step[LDBM_HISTORY][2];
     long outputs;
     int window_words;
     int window_fill;
@@ -134,6 +137,7 @@ int ldbm_ingress_step(ldbm_ingress *ing, const ldbm_ing_cfg *cfg, const ldbm_ing
                       const int32_t raw[LDBM_ADC_LANES][LDBM_MAX_LANES], int token, ldbm_word *out,
                       ldbm_ing_status *status);
 void ldbm_ingress_commit_now(ldbm_ingress *ing, const ldbm_ing_shadow *shadow);
+void ldbm_ingress_idle(ldbm_ingress *ing, const ldbm_ing_cfg *cfg);
 int32_t ldbm_ingress_dc_readback(int64_t state);
 
 /* bulk cd compensator */

@@ -123,30 +123,39 @@ static int input_statistics(ldbm_ingress *ing, const ldbm_ing_cfg *cfg,
     return total;
 }
 
-/* dc removal and the dc loop */
+/* dc removal and the dc loop: the update of word m waits in the queue until word m + D_DC - 1
+   arrives, and then runs under the settings of that clock */
 static void remove_dc(ldbm_ingress *ing, const ldbm_ing_cfg *cfg,
                       const int32_t raw[LDBM_ADC_LANES][LDBM_MAX_LANES], int clip_total,
                       int32_t d[LDBM_ADC_LANES][LDBM_MAX_LANES])
 {
     long word = ing->words;
+    long from = word - (LDBM_DC_DELAY - 1);
     int lanes = ing->lanes;
     int k;
     int lane;
 
     for (k = 0; k < LDBM_ADC_LANES; k++) {
-        int64_t state = word >= LDBM_DC_DELAY ? ing->dc_after[(word - LDBM_DC_DELAY) % LDBM_HISTORY][k] : 0;
-        int32_t mean = cfg->dc_en ? ldbm_round(state, 22, 32) : 0;
+        int32_t mean = cfg->dc_en ? ldbm_round(ing->dc[k], 22, 32) : 0;
         int64_t sum = 0;
 
         for (lane = 0; lane < lanes; lane++) {
             d[k][lane] = 4 * raw[k][lane] - mean;
             sum += raw[k][lane];
         }
-        if (clip_total <= cfg->clip_freeze) {
+        ing->dc_sum[word % LDBM_HISTORY][k] = sum;
+    }
+    ing->dc_clip[word % LDBM_HISTORY] = clip_total > cfg->clip_freeze;
+
+    if (from < 0)
+        return;
+    for (k = 0; k < LDBM_ADC_LANES; k++) {
+        if (!ing->dc_clip[from % LDBM_HISTORY]) {
             int shift = cfg->dc_shift;
-            ing->dc[k] += sum * ((int64_t)1 << (24 - ing->log2_lanes - shift)) - ldbm_asr(ing->dc[k], shift);
+            ing->dc[k] += ing->dc_sum[from % LDBM_HISTORY][k] * ((int64_t)1 << (24 - ing->log2_lanes - shift)) -
+                          ldbm_asr(ing->dc[k], shift);
         }
-        ing->dc_after[word % LDBM_HISTORY][k] = ing->dc[k];
+        ing->dc_after[from % LDBM_HISTORY][k] = ing->dc[k];
     }
 }
 
@@ -177,6 +186,24 @@ static void skew_filter(const ldbm_ingress *ing, int32_t d_next[LDBM_ADC_LANES][
     }
 }
 
+/* with IQ_ADAPT clear the state is reloaded from the host registers in every clock */
+static void reload_host(ldbm_ingress *ing, const ldbm_ing_cfg *cfg)
+{
+    int pol;
+
+    if (cfg->iq_adapt)
+        return;
+    for (pol = 0; pol < 2; pol++) {
+        ing->gain_acc[pol] = (int64_t)cfg->host_gain[pol] << 16;
+        ing->phase_acc[pol] = ldbm_sext((uint64_t)cfg->host_phase[pol], 12) * 65536;
+    }
+}
+
+void ldbm_ingress_idle(ldbm_ingress *ing, const ldbm_ing_cfg *cfg)
+{
+    reload_host(ing, cfg);
+}
+
 /* gram-schmidt correction and the iq loop */
 static void correct_iq(ldbm_ingress *ing, const ldbm_ing_cfg *cfg, int32_t f[LDBM_ADC_LANES][LDBM_MAX_LANES],
                        ldbm_word *out)
@@ -185,26 +212,19 @@ static void correct_iq(ldbm_ingress *ing, const ldbm_ing_cfg *cfg, int32_t f[LDB
     int pol;
     int lane;
 
+    reload_host(ing, cfg);
     for (pol = 0; pol < 2; pol++) {
         ldbm_cplx *samples = pol ? out->y : out->x;
-        int64_t gain_state = ing->gain_acc[pol];
-        int64_t phase_state = ing->phase_acc[pol];
+        int64_t gain_state;
+        int64_t phase_state;
         int64_t gain;
         int64_t phase;
         int64_t sum_ii = 0;
         int64_t sum_qq = 0;
         int64_t sum_iq = 0;
 
-        if (cfg->iq_adapt && word >= LDBM_IQ_DELAY) {
-            gain_state = ing->gain_after[(word - LDBM_IQ_DELAY) % LDBM_HISTORY][pol];
-            phase_state = ing->phase_after[(word - LDBM_IQ_DELAY) % LDBM_HISTORY][pol];
-        } else if (cfg->iq_adapt) {
-            gain_state = (int64_t)2048 << 16;
-            phase_state = 0;
-        } else {
-            gain_state = (int64_t)cfg->host_gain[pol] << 16;
-            phase_state = ldbm_sext((uint64_t)cfg->host_phase[pol], 12) * 65536;
-        }
+        gain_state = ing->gain_acc[pol];
+        phase_state = ing->phase_acc[pol];
         gain = cfg->iq_en ? ldbm_asr(gain_state, 16) : 2048;
         phase = cfg->iq_en ? ldbm_asr(phase_state, 16) : 0;
 
@@ -220,19 +240,23 @@ static void correct_iq(ldbm_ingress *ing, const ldbm_ing_cfg *cfg, int32_t f[LDB
             sum_iq += (int64_t)samples[lane].re * samples[lane].im;
         }
 
-        if (!cfg->iq_adapt) {
-            ing->gain_acc[pol] = (int64_t)cfg->host_gain[pol] << 16;
-            ing->phase_acc[pol] = ldbm_sext((uint64_t)cfg->host_phase[pol], 12) * 65536;
-        } else if (cfg->iq_en && ing->clip_total_cur <= cfg->clip_freeze) {
+        /* every word forms a step, zero when its input word clipped too much */
+        if (!ing->frozen_cur) {
             int shift = ing->log2_lanes + cfg->iq_shift;
-            int64_t gain_step = ldbm_round((sum_ii - sum_qq) * 8192, shift, 28);
-            int64_t phase_step = ldbm_round(sum_iq * 8192, shift, 28);
-
-            ing->gain_acc[pol] = clamp64(ing->gain_acc[pol] + gain_step, 0, GAIN_MAX);
-            ing->phase_acc[pol] = clamp64(ing->phase_acc[pol] + phase_step, PHASE_MIN, PHASE_MAX);
+            ing->gain_step[word % LDBM_HISTORY][pol] = ldbm_round((sum_ii - sum_qq) * 8192, shift, 28);
+            ing->phase_step[word % LDBM_HISTORY][pol] = ldbm_round(sum_iq * 8192, shift, 28);
+        } else {
+            ing->gain_step[word % LDBM_HISTORY][pol] = 0;
+            ing->phase_step[word % LDBM_HISTORY][pol] = 0;
         }
-        ing->gain_after[word % LDBM_HISTORY][pol] = ing->gain_acc[pol];
-        ing->phase_after[word % LDBM_HISTORY][pol] = ing->phase_acc[pol];
+
+        /* the step of word n - D_IQ + 1 is applied as word n passes, under the settings of that clock */
+        if (cfg->iq_adapt && cfg->iq_en && word >= LDBM_IQ_DELAY - 1) {
+            long from = (word - (LDBM_IQ_DELAY - 1)) % LDBM_HISTORY;
+            ing->gain_acc[pol] = clamp64(ing->gain_acc[pol] + ing->gain_step[from][pol], 0, GAIN_MAX);
+            ing->phase_acc[pol] =
+                clamp64(ing->phase_acc[pol] + ing->phase_step[from][pol], PHASE_MIN, PHASE_MAX);
+        }
     }
 }
 
@@ -263,6 +287,7 @@ int ldbm_ingress_step(ldbm_ingress *ing, const ldbm_ing_cfg *cfg, const ldbm_ing
     memcpy(ing->d_cur, d_next, sizeof(d_next));
     ing->token_cur = token;
     ing->clip_total_cur = clip_total;
+    ing->frozen_cur = clip_total > cfg->clip_freeze;
     ing->words++;
     return produced;
 }

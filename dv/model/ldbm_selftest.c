@@ -276,6 +276,66 @@ static void test_ingress_identity(int lanes)
     expect(produced == 11 && good, "ingress at reset settings scales by four");
 }
 
+/* IQ_ADAPT set after some words: the steps formed while it was clear are applied D_IQ - 1 words
+   late, and clearing it reloads the host values at the next word */
+static void test_ingress_iq_switch(void)
+{
+    enum { LANES = 16, SET_AT = 40, CLEAR_AT = 70, WORDS = 90 };
+    static ldbm_ingress ing;
+    static int64_t step[WORDS];
+    int32_t raw[LDBM_ADC_LANES][LDBM_MAX_LANES];
+    ldbm_ing_cfg cfg;
+    ldbm_ing_shadow shadow;
+    ldbm_ing_status status;
+    ldbm_word out;
+    int64_t expected = (int64_t)2048 << 16;
+    int produced = 0;
+    int held = 1;
+    int applied = 1;
+    int reloaded = 1;
+    int moved = 0;
+    int lane;
+    int n;
+
+    ldbm_ingress_init(&ing, LANES);
+    ldbm_ing_cfg_reset(&cfg);
+    ldbm_ing_shadow_reset(&shadow);
+    cfg.dc_en = 0;
+    cfg.iq_shift = 6;
+    for (n = 0; n < WORDS + 1; n++) {
+        for (lane = 0; lane < LANES; lane++) {
+            raw[0][lane] = random_range(-100, 100);
+            raw[1][lane] = random_range(-60, 60);
+            raw[2][lane] = random_range(-100, 100);
+            raw[3][lane] = random_range(-100, 100);
+        }
+        cfg.iq_adapt = produced >= SET_AT && produced < CLEAR_AT;
+        if (!ldbm_ingress_step(&ing, &cfg, &shadow, (const int32_t(*)[LDBM_MAX_LANES])raw, 0, &out, &status))
+            continue;
+
+        /* the gain step of this word by the page formula, from its X outputs */
+        {
+            int64_t sum = 0;
+            for (lane = 0; lane < LANES; lane++)
+                sum += (int64_t)out.x[lane].re * out.x[lane].re - (int64_t)out.x[lane].im * out.x[lane].im;
+            step[produced] = ldbm_round(sum * 8192, 4 + cfg.iq_shift, 28);
+        }
+        if (produced < SET_AT) {
+            held &= ing.gain_acc[0] == (int64_t)2048 << 16;
+        } else if (produced < CLEAR_AT) {
+            expected += step[produced - (LDBM_IQ_DELAY - 1)];
+            applied &= ing.gain_acc[0] == expected;
+            moved |= step[produced - (LDBM_IQ_DELAY - 1)] != 0;
+        } else {
+            reloaded &= ing.gain_acc[0] == (int64_t)2048 << 16;
+        }
+        produced++;
+    }
+    expect(held, "IQ gain state holds the host value while IQ_ADAPT is clear");
+    expect(applied && moved, "steps formed before IQ_ADAPT was set are applied D_IQ - 1 words later");
+    expect(reloaded, "clearing IQ_ADAPT reloads the host value at the next word");
+}
+
 /* a commit under traffic leaves the packer once, and every boundary keeps its word delay */
 static void test_chain(int lanes)
 {
@@ -1137,6 +1197,96 @@ static void test_seq_slip_window(void)
            "the next window starts with the slips of the last word");
 }
 
+/* a DC update waits until word m + D_DC - 1 arrives and runs under the DC_SHIFT of that clock,
+   while the freeze of word m is decided by CLIP_FREEZE when it arrives */
+static void test_ingress_dc_queue(void)
+{
+    enum { LANES = 16, CHANGE_AT = 30, WORDS = 40 };
+    static ldbm_ingress ing;
+    static int64_t sums[WORDS];
+    int32_t raw[LDBM_ADC_LANES][LDBM_MAX_LANES];
+    ldbm_ing_cfg cfg;
+    ldbm_ing_shadow shadow;
+    ldbm_ing_status status;
+    ldbm_word out;
+    int good = 1;
+    int lane;
+    int n;
+
+    ldbm_ingress_init(&ing, LANES);
+    ldbm_ing_cfg_reset(&cfg);
+    ldbm_ing_shadow_reset(&shadow);
+    cfg.dc_shift = 4;
+    cfg.clip_freeze = 20;
+    for (n = 0; n < WORDS; n++) {
+        int64_t before = ing.dc[0];
+        int64_t expected;
+        long from = n - (LDBM_DC_DELAY - 1);
+
+        sums[n] = 0;
+        for (lane = 0; lane < LANES; lane++) {
+            raw[0][lane] = random_range(-20, 60);
+            raw[1][lane] = raw[2][lane] = raw[3][lane] = 0;
+            /* word CHANGE_AT - 12 clips 8 samples, under the freeze limit it arrives with */
+            if (n == CHANGE_AT - LDBM_DC_DELAY + 1 && lane < 8)
+                raw[0][lane] = 127;
+            sums[n] += raw[0][lane];
+        }
+        if (n == CHANGE_AT) {
+            cfg.dc_shift = 6;
+            cfg.clip_freeze = 2;
+        }
+        ldbm_ingress_step(&ing, &cfg, &shadow, (const int32_t(*)[LDBM_MAX_LANES])raw, 0, &out, &status);
+        if (from < 0)
+            continue;
+        expected = before + sums[from] * ((int64_t)1 << (24 - 4 - cfg.dc_shift)) - ldbm_asr(before, cfg.dc_shift);
+        good &= ing.dc[0] == expected;
+    }
+    expect(good, "DC updates run D_DC - 1 words late under that DC_SHIFT, frozen by CLIP_FREEZE at arrival");
+}
+
+/* the SNR-low input restarts the DD dwell and, in LOCKED, drops the lock */
+static void test_seq_snr_low(void)
+{
+    ldbm_seq seq;
+    ldbm_seq_cfg cfg;
+    int k;
+
+    ldbm_seq_init(&seq, 16);
+    ldbm_seq_cfg_reset(&cfg);
+    memset(&seq_in, 0, sizeof(seq_in));
+    seq_in.auto_mode = 1;
+    seq_in.adc_valid = 1;
+    for (k = 0; k < LDBM_ADC_LANES; k++)
+        seq_in.power[k] = 0x100;
+
+    expect(seq_until(&seq, &cfg, LDBM_SEQ_CD_SCAN, 200), "walk reaches CD_SCAN");
+    seq_in.scan_done = 1;
+    seq_run(&seq, &cfg, 1);
+    seq_in.scan_done = 0;
+    seq_in.bank_done = 1;
+    seq_run(&seq, &cfg, 1);
+    seq_in.bank_done = 0;
+    seq_in.bin_valid = seq_in.bin_half = 1;
+    expect(seq_until(&seq, &cfg, LDBM_SEQ_CMA, 100), "walk reaches CMA");
+    seq_in.bin_valid = seq_in.bin_half = 0;
+    expect(seq_until(&seq, &cfg, LDBM_SEQ_DD, 10000), "walk reaches DD");
+
+    seq_run(&seq, &cfg, 2000);
+    seq_in.snr_low = 1;
+    seq_run(&seq, &cfg, 1);
+    seq_in.snr_low = 0;
+    seq_run(&seq, &cfg, 2040);
+    expect(seq.out.state == LDBM_SEQ_DD, "the SNR-low input restarts the DD dwell");
+    expect(seq_until(&seq, &cfg, LDBM_SEQ_LOCKED, 20), "DD locks 2,048 words after the SNR-low input");
+
+    seq_run(&seq, &cfg, 100);
+    seq_in.snr_low = 1;
+    seq_run(&seq, &cfg, 1);
+    seq_in.snr_low = 0;
+    expect(seq.out.state == LDBM_SEQ_SIGNAL_DETECT && seq.out.ev_lock_lost && seq.out.inc_reacq,
+           "the SNR-low input in LOCKED is a loss of lock");
+}
 
 static void pmon_fill(ldbm_cplx *z, int syms, int32_t re, int32_t im)
 {
@@ -1405,6 +1555,9 @@ int ldbm_selftest(void)
     test_scan(256, 60);
     test_seq();
     test_seq_slip_window();
+    test_ingress_iq_switch();
+    test_seq_snr_low();
+    test_ingress_dc_queue();
     test_pmon();
     test_capture();
     printf("model self-test: %d checks, %d failures\n", checks, failures);

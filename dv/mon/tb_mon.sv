@@ -728,11 +728,7 @@ module tb_mon;
       default: $fatal(1, "tb_mon: no scenario %s", scenario);
     endcase
     final_checks();
-    errors += tb_acq_pkg::errors;
-    checks += tb_acq_pkg::checks;
-    if (errors != 0 || checks == 0) $fatal(1, "%s: %0d errors", name, errors);
-    $display("PASS %s checks=%0d", name, checks);
-    $finish;
+    finish_run(name);
   end
 
   bind ldb_top tb_top_mon #(
