@@ -325,9 +325,10 @@ module tb_top;
   endtask
 
   // reset, idle or in mid-traffic, with a STALL_CLOCKS write held across it and words in every
-  // clock. The release comes a quarter clock after a rising edge, so the synchronizer takes the
-  // next two edges and the third ends the first clock out of reset, in which the write must
-  // complete and the word driven at the falling edge before it is the first one accepted.
+  // clock. The release comes a quarter clock after a rising edge, so the synchronizer and its
+  // copy stage take the next three edges and the fourth ends the first clock out of reset, in
+  // which the write must complete and the word driven at the falling edge before it is the first
+  // one accepted.
   task automatic reset_first_clock(input bit with_traffic);
     longint beats_before;
     int waited;
@@ -388,7 +389,7 @@ module tb_top;
 
     #0.25;
     rst_n = 1'b1;
-    for (int c = 0; c < 2; c++) begin
+    for (int c = 0; c < 3; c++) begin
       @(posedge clk);
       checks++;
       if (pready !== 1'b0 || m_axis_tvalid !== 1'b0 || tr_valid !== 1'b0)
