@@ -9,7 +9,7 @@ LINT_LANES := 64 256
 space := $(subst ,, )
 SLANG := slang --top ldb_top -q
 
-.PHONY: all check lint cases test-cases pyselftest test elab mutants sweep dbp-gain dbp-gain-fixed accuracy jones acq vl-top clean
+.PHONY: all check lint cases test-cases pyselftest test elab mutants sweep dbp-gain dbp-gain-fixed accuracy jones acq vl-top vl-cov clean
 
 # test inputs are generated into build/cases, never kept in git
 CASE_GENERATORS := $(sort $(wildcard dv/*/gen_*.py))
@@ -107,6 +107,10 @@ VL_MEM ?= 12000000000
 
 vl-top: cases
 	@prlimit --as=$(VL_MEM) dv/vl/run_vl.sh $(BUILD)/vl $(VL_COV) $(VL_THREADS) $(VT)
+
+# merges the coverage that vl-top VL_COV=1 left for the named tests, without running them
+vl-cov:
+	@dv/vl/merge_cov.sh $(BUILD)/vl $(VT)
 
 clean:
 	rm -rf $(BUILD)

@@ -27,7 +27,7 @@ build_model() {
     return 0
   fi
   mkdir -p "$dir"
-  verilator --binary --timing --assert -j 4 --threads "$model_threads" \
+  verilator --binary --timing --assert -j "${VL_JOBS:-3}" --threads "$model_threads" \
     --top-module "$top" -GLANES="$lanes" --x-initial unique --timescale 1ns/1ps \
     -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN "${cov_flags[@]}" \
     -CFLAGS "-I$PWD/dv/model -I$PWD/dv/top" -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" \
@@ -65,6 +65,7 @@ for name in "$@"; do
     failures+=("$name")
     continue
   fi
+  rm -f "$out/coverage.dat"
   "$dir/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 \
     +verilator+coverage+file+"$out/coverage.dat" "${plusargs[@]}" >"$out/sim.log" 2>&1
   rc=$?
@@ -90,15 +91,6 @@ python3 dv/vl/top_report.py --logs "$build" "$@" | tee "$build/report.txt"
 [[ ${PIPESTATUS[0]} -eq 0 ]] || failed=$((failed + 1))
 
 if [[ $coverage == 1 ]]; then
-  mapfile -t dats < <(for name in "$@"; do [[ -f $build/$name/coverage.dat ]] && echo "$build/$name/coverage.dat"; done)
-  if [[ ${#dats[@]} -eq 0 ]]; then
-    echo "no coverage data written"
-    failed=$((failed + 1))
-  else
-    verilator_coverage --write "$build/coverage.dat" "${dats[@]}" &&
-      verilator_coverage --write-info "$build/coverage.info" "$build/coverage.dat" &&
-      python3 dv/vl/coverage_summary.py "$build/coverage.dat" rtl/ | tee "$build/coverage.txt"
-    [[ ${PIPESTATUS[0]} -eq 0 ]] || failed=$((failed + 1))
-  fi
+  dv/vl/merge_cov.sh "$build" "$@" || failed=$((failed + 1))
 fi
 [[ $failed -eq 0 ]]
