@@ -971,10 +971,6 @@ int top_model_llr_ber(void *handle, int base_beat, int first_word, int last_word
     return 0;
 }
 
-#ifdef __cplusplus
-}
-#endif
-
 /* restarts, slips on x and slips on y counted by the model */
 int top_model_count(void *handle, int which)
 {
@@ -1173,3 +1169,7 @@ int top_model_analyse_any(void *handle, int which, int first_word, int last_word
     *snr_db = noise > 0.0 ? 10.0 * log10(signal / noise) : 99.0;
     return 0;
 }
+
+#ifdef __cplusplus
+}
+#endif
