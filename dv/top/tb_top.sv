@@ -726,6 +726,26 @@ module tb_top;
       fail($sformatf("%0d locks, the case expects %0d", lock_beat_cycle.size(), locks));
   endtask
 
+  // every register of the map read once after reset, against the reset values of the specification
+  task automatic regmap_case(input string path);
+    int file;
+    int address;
+    int mask;
+    int value;
+    int count;
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "tb_top: cannot open %s", path);
+    reset_block(6);
+    wait_clocks(3);
+    count = 0;
+    while ($fscanf(file, "%h %h %h", address, mask, value) == 3) begin
+      apb_expect(16'(address), 32'(mask), 32'(value));
+      count++;
+    end
+    $fclose(file);
+    if (count == 0) fail($sformatf("no register in %s", path));
+  endtask
+
   initial begin
     int words;
     int phase_a_words;
@@ -737,6 +757,12 @@ module tb_top;
     if (!$value$plusargs("NAME=%s", name)) name = "top_qpsk";
     bench = name;
     if (!$value$plusargs("CASE=%s", case_base)) case_base = {"build/cases/top/", name};
+    if ($test$plusargs("REGMAP")) begin
+      regmap_case(case_base);
+      if (errors != 0 || checks == 0) $fatal(1, "tb_top: %0d errors", errors);
+      $display("PASS %s checks=%0d", name, checks);
+      $finish;
+    end
     if (adc_open(case_base) != 0) $fatal(1, "tb_top: cannot read the case %s", case_base);
     if (adc_cfg_int("lanes", 0) != LANES)
       $fatal(
