@@ -47,8 +47,17 @@ def addresses(cell):
     raise ValueError("no rule for the address %s" % cell)
 
 
+def write_rule(types):
+    """1 when writing the reset value back must be taken, 2 when it must be refused, 0 when the tables leave it open."""
+    if types and all(kind == "RO" for kind in types):
+        return 2
+    if types and all(kind in ("RW", "SH", "SEQ", "W1C", "CNT", "WO") for kind in types):
+        return 1
+    return 0
+
+
 def registers(lanes):
-    """(address, mask, value) of every register whose reset the tables give."""
+    """(address, mask, value, write rule) of every register whose reset the tables give."""
     text = open(os.path.join(ROOT, "doc", "interface.rst"), encoding="utf-8").read()
     out = {}
     for rows in check_regmap.list_tables(text):
@@ -69,9 +78,11 @@ def registers(lanes):
     table = []
     for address in sorted(out):
         mask, value, owners = out[address]
+        types = set()
         for current, index in owners:
             for cells in current["fields"]:
                 # counters have one field of 32 bits and reset to zero
+                types.add(cells.get("Type", "CNT"))
                 bits = cells.get("Bits", "31:0")
                 field_mask, low = check_regmap.mask_of(bits) or (None, None)
                 if field_mask is None:
@@ -83,7 +94,7 @@ def registers(lanes):
                 else:
                     value |= (reset << low) & field_mask
         if mask:
-            table.append((address, mask, value & mask))
+            table.append((address, mask, value & mask, write_rule(types) if mask == 0xFFFFFFFF else 0))
     return table
 
 
@@ -92,8 +103,8 @@ def main():
     for lanes in (16, 64, 256):
         path = os.path.join(OUT, "regmap_l%d.txt" % lanes)
         with open(path + ".tmp", "w") as handle:
-            for address, mask, value in registers(lanes):
-                handle.write("%04x %08x %08x\n" % (address, mask, value))
+            for address, mask, value, rule in registers(lanes):
+                handle.write("%04x %08x %08x %d\n" % (address, mask, value, rule))
         os.replace(path + ".tmp", path)
 
 

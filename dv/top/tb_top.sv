@@ -726,24 +726,35 @@ module tb_top;
       fail($sformatf("%0d locks, the case expects %0d", lock_beat_cycle.size(), locks));
   endtask
 
-  // every register of the map read once after reset, against the reset values of the specification
-  task automatic regmap_case(input string path);
+  // every register of the map read after reset against the reset values of the specification, then each
+  // reset value written back and the map read again
+  task automatic regmap_pass(input string path, input bit write);
     int file;
     int address;
     int mask;
     int value;
+    int rule;
     int count;
     file = $fopen(path, "r");
     if (file == 0) $fatal(1, "tb_top: cannot open %s", path);
-    reset_block(6);
-    wait_clocks(3);
     count = 0;
-    while ($fscanf(file, "%h %h %h", address, mask, value) == 3) begin
-      apb_expect(16'(address), 32'(mask), 32'(value));
+    while ($fscanf(file, "%h %h %h %d", address, mask, value, rule) == 4) begin
+      if (!write) apb_expect(16'(address), 32'(mask), 32'(value));
+      else if (rule == 1) apb_write(16'(address), 32'(value));
+      else if (rule == 2) apb_write(16'(address), 32'(value), 1'b1);
       count++;
     end
     $fclose(file);
     if (count == 0) fail($sformatf("no register in %s", path));
+  endtask
+
+  task automatic regmap_case(input string path);
+    model = top_model_new(LANES);
+    reset_block(6);
+    wait_clocks(3);
+    regmap_pass(path, 1'b0);
+    regmap_pass(path, 1'b1);
+    regmap_pass(path, 1'b0);
   endtask
 
   initial begin
