@@ -65,7 +65,6 @@ def register_plan(case, lanes):
         first.append((SEQ_TR_ERR_MAX, int(case["tr_err_max"], 0)))
     if "los_words" in case:
         first.append((ING_LOS, 0x100 | (int(case["los_words"]) << 16)))
-    first += gen_top.extra_writes(case)
 
     # a later commit: the format of the record, or one section more
     second = []

@@ -79,15 +79,6 @@ def per_section(case, key, count, kind):
     return values[:count]
 
 
-def extra_writes(case):
-    """Set-up writes of the case's own, given as writes=address:value,... ."""
-    writes = []
-    for item in (w for w in case.get("writes", "").split(",") if w.strip()):
-        address, value = item.split(":")
-        writes.append((int(address, 0), int(value, 0)))
-    return writes
-
-
 def random_case(case):
     """Fills the run-time settings of a case from its random_seed, within the ranges of the pages."""
     rng = np.random.default_rng(int(case["random_seed"]))
@@ -207,7 +198,6 @@ def register_plan(case, lanes):
               (CPR_WIN, int(case.get("cpr_win", 7))),
               (FORMAT, wf.FORMATS[case["format"]]["code"]),
               (LLR_SCALE, 256)]
-    first += extra_writes(case)
 
     # new banks for the bulk filter and every active section, same total dispersion
     swap_bulk = float(case["swap_bulk"])
