@@ -1170,6 +1170,12 @@ int top_model_analyse_any(void *handle, int which, int first_word, int last_word
     return 0;
 }
 
+/* the chain itself, for testbenches that look at more of its boundaries */
+void *top_model_chain(void *handle)
+{
+    return &((top_model *)handle)->chain;
+}
+
 #ifdef __cplusplus
 }
 #endif
