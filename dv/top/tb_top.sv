@@ -990,6 +990,37 @@ module tb_top;
       fail($sformatf("%0d locks, the case expects %0d", lock_beat_cycle.size(), locks));
   endtask
 
+  // every register of the map read after reset against the reset values of the specification, then each
+  // reset value written back and the map read again
+  task automatic regmap_pass(input string path, input bit write);
+    int file;
+    int address;
+    int mask;
+    int value;
+    int rule;
+    int count;
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "tb_top: cannot open %s", path);
+    count = 0;
+    while ($fscanf(file, "%h %h %h %d", address, mask, value, rule) == 4) begin
+      if (!write) apb_expect(16'(address), 32'(mask), 32'(value));
+      else if (rule == 1) apb_write(16'(address), 32'(value));
+      else if (rule == 2) apb_write(16'(address), 32'(value), 1'b1);
+      count++;
+    end
+    $fclose(file);
+    if (count == 0) fail($sformatf("no register in %s", path));
+  endtask
+
+  task automatic regmap_case(input string path);
+    model = top_model_new(LANES);
+    reset_block(6);
+    wait_clocks(3);
+    regmap_pass(path, 1'b0);
+    regmap_pass(path, 1'b1);
+    regmap_pass(path, 1'b0);
+  endtask
+
   initial begin
     string reference_base;
     real snr_design;
@@ -1004,6 +1035,12 @@ module tb_top;
     if (!$value$plusargs("NAME=%s", name)) name = "top_qpsk";
     bench = name;
     if (!$value$plusargs("CASE=%s", case_base)) case_base = {"build/cases/top/", name};
+    if ($test$plusargs("REGMAP")) begin
+      regmap_case(case_base);
+      if (errors != 0 || checks == 0) $fatal(1, "tb_top: %0d errors", errors);
+      $display("PASS %s checks=%0d", name, checks);
+      $finish;
+    end
     if (adc_open(case_base) != 0) $fatal(1, "tb_top: cannot read the case %s", case_base);
     if (adc_cfg_int("lanes", 0) != LANES)
       $fatal(

@@ -1119,7 +1119,6 @@ int top_model_llr_ber(void *handle, int base_beat, int first_word, int last_word
     return 0;
 }
 
-
 /* restarts, slips on x and slips on y counted by the model */
 int top_model_count(void *handle, int which)
 {

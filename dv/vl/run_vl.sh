@@ -38,7 +38,7 @@ build_model() {
   fi
   mkdir -p "$dir"
   local start=$SECONDS rc
-  /usr/bin/time -v verilator --binary --timing --assert -j "${VL_JOBS:-4}" --threads "$model_threads" \
+  /usr/bin/time -v verilator --binary --timing --assert -j "${VL_JOBS:-3}" --threads "$model_threads" \
     --top-module "$top" -GLANES="$lanes" --x-initial unique --timescale 1ns/1ps \
     -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN "${cov_flags[@]}" "${wide_flags[@]}" \
     --output-groups "$groups" dv/vl/ldb_vl.vlt \
@@ -83,6 +83,7 @@ for name in "$@"; do
     continue
   fi
   limit=()
+  rm -f "$out/coverage.dat"
   [[ -n ${VL_TIMEOUT:-} ]] && limit=(timeout "$VL_TIMEOUT")
   # Verilator stops at the first $error, where the testbench counts them and reports at the end
   "${limit[@]}" "$dir/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 +verilator+error+limit+1000 \
@@ -110,15 +111,6 @@ python3 dv/vl/top_report.py --logs "$build" "$@" | tee "$build/report.txt"
 [[ ${PIPESTATUS[0]} -eq 0 ]] || failed=$((failed + 1))
 
 if [[ $coverage == 1 ]]; then
-  mapfile -t dats < <(for name in "$@"; do [[ -f $build/$name/coverage.dat ]] && echo "$build/$name/coverage.dat"; done)
-  if [[ ${#dats[@]} -eq 0 ]]; then
-    echo "no coverage data written"
-    failed=$((failed + 1))
-  else
-    verilator_coverage --write "$build/coverage.dat" "${dats[@]}" &&
-      verilator_coverage --write-info "$build/coverage.info" "$build/coverage.dat" &&
-      python3 dv/vl/coverage_summary.py "$build/coverage.dat" rtl/ | tee "$build/coverage.txt"
-    [[ ${PIPESTATUS[0]} -eq 0 ]] || failed=$((failed + 1))
-  fi
+  dv/vl/merge_cov.sh "$build" "$@" || failed=$((failed + 1))
 fi
 [[ $failed -eq 0 ]]
