@@ -182,9 +182,12 @@ over l, with ``K = DC_SHIFT``:
 
 ``E_k ← E_k + S_k(n)·2^(24 - L2 - K) - (E_k >> K)``
 
-The product is exact because ``24 - L2 - K`` is at least 1. The update is
-skipped for a word whose clip total (below) exceeds CLIP_FREEZE, and for
-that word all four lanes hold. E stays within the 32-bit range without
+The product is exact because ``24 - L2 - K`` is at least 1. The update
+from word m runs when word m + D_DC − 1 arrives, under the DC_SHIFT in
+force in that clock. The update is skipped for a word whose clip total
+(below) exceeds CLIP_FREEZE, and for that word all four lanes hold. The
+freeze of a word is decided by the CLIP_FREEZE in force when the word
+arrives, for the DC and the IQ loop alike. E stays within the 32-bit range without
 saturation. The state runs with DC_EN clear as well, and DC_EN only selects
 whether it is subtracted. ``E_k`` is reset to 0.
 
