@@ -452,6 +452,7 @@ void ldbm_dbp_commit_now(ldbm_dbp *dbp, const ldbm_dbp_cfg *cfg);
 
 /* blind cd scan */
 #define LDBM_SCAN_SLOTS 8
+#define LDBM_SCAN_LOG2_MAX 15
 
 enum {
     LDBM_SCAN_IDLE,
@@ -474,8 +475,10 @@ typedef struct {
     int count;
     int pass;
     uint64_t accumulator[LDBM_SCAN_SLOTS];
+    uint32_t pass_cost[LDBM_SCAN_SLOTS];
     int best_valid;
     uint32_t best_cost;
+    int best_index;
     int best_disp;
     int coarse_winner;
     int estimate;
@@ -492,7 +495,8 @@ void ldbm_scan_tone_pair(int lanes, ldbm_cplx u_x, ldbm_cplx v_x, ldbm_cplx u_y,
 void ldbm_scan_tone(int lanes, const ldbm_cplx *bins_x, const ldbm_cplx *bins_y, ldbm_cplx *tone);
 int ldbm_scan_ramp_index(int lanes, int disp, int slot);
 int ldbm_scan_block(ldbm_scan *scan, const ldbm_cplx *tone);
-int ldbm_scan_length(int lanes, int log2_blocks, int coarse, int fine, int coarse_winner);
+int ldbm_scan_refine(int winner, int fine, uint32_t below, uint32_t centre, uint32_t above);
+int ldbm_scan_length(int lanes, int log2_blocks, int coarse);
 
 /* acquisition sequencer, one call per clock */
 enum {

@@ -45,11 +45,12 @@ static void setup_coarse(ldbm_scan *scan)
 static void setup_fine(ldbm_scan *scan)
 {
     int range = ldbm_scan_range(scan->lanes);
-    int low = scan->best_disp - scan->coarse;
-    int high = scan->best_disp + scan->coarse;
+    int low = scan->best_disp - 3 * scan->fine;
+    int high;
 
     if (low < -range)
         low = -range;
+    high = low + 7 * scan->fine;
     if (high > range)
         high = range;
     scan->phase = LDBM_SCAN_FINE;
@@ -58,6 +59,14 @@ static void setup_fine(ldbm_scan *scan)
     scan->count = phase_count(low, high, scan->fine);
     scan->pass = 0;
     scan->best_valid = 0;
+}
+
+/* blocks of one pass, as a power of two */
+static int pass_log2(const ldbm_scan *scan)
+{
+    if (scan->phase == LDBM_SCAN_FINE)
+        return scan->log2_blocks + 4 > LDBM_SCAN_LOG2_MAX ? LDBM_SCAN_LOG2_MAX : scan->log2_blocks + 4;
+    return scan->log2_blocks;
 }
 
 static int passes(const ldbm_scan *scan)
@@ -152,8 +161,29 @@ int ldbm_scan_ramp_index(int lanes, int disp, int slot)
     return (int)(phase >> (bits - 10));
 }
 
+/* quarter-step refinement of the fine winner by a parabola through its cost and its neighbours */
+int ldbm_scan_refine(int winner, int fine, uint32_t below, uint32_t centre, uint32_t above)
+{
+    int64_t d = 2 * (int64_t)centre - below - above;
+    int64_t e = 4 * ((int64_t)above - below);
+    int q;
+
+    if (e > 3 * d)
+        q = 2;
+    else if (e > d)
+        q = 1;
+    else if (e >= -d)
+        q = 0;
+    else if (e >= -3 * d)
+        q = -1;
+    else
+        q = -2;
+    return winner + (int)ldbm_asr((int64_t)q * (fine ? fine : 1) + 2, 2);
+}
+
 static void finish_pass(ldbm_scan *scan)
 {
+    int shift = pass_log2(scan);
     int slot;
 
     for (slot = 0; slot < LDBM_SCAN_SLOTS; slot++) {
@@ -162,14 +192,26 @@ static void finish_pass(ldbm_scan *scan)
 
         if (index >= scan->count)
             break;
-        cost = (uint32_t)(scan->accumulator[slot] >> scan->log2_blocks);
+        cost = (uint32_t)(scan->accumulator[slot] >> shift);
+        scan->pass_cost[slot] = cost;
         if (!scan->best_valid || cost > scan->best_cost) {
             scan->best_valid = 1;
             scan->best_cost = cost;
+            scan->best_index = index;
             scan->best_disp = scan->first + index * scan->step;
         }
     }
     scan->pass++;
+}
+
+static int fine_estimate(const ldbm_scan *scan)
+{
+    int index = scan->best_index;
+
+    if (index == 0 || index + 1 >= scan->count)
+        return scan->best_disp;
+    return ldbm_scan_refine(scan->best_disp, scan->fine, scan->pass_cost[index - 1], scan->pass_cost[index],
+                            scan->pass_cost[index + 1]);
 }
 
 /* one valid block; returns 1 when it was the last block of the scan */
@@ -212,7 +254,7 @@ int ldbm_scan_block(ldbm_scan *scan, const ldbm_cplx *tone)
         scan->accumulator[slot] += (uint64_t)(c_re * c_re + c_im * c_im);
     }
 
-    if (++scan->blocks < (1 << scan->log2_blocks))
+    if (++scan->blocks < (1 << pass_log2(scan)))
         return 0;
     finish_pass(scan);
     scan->blocks = 0;
@@ -226,27 +268,19 @@ int ldbm_scan_block(ldbm_scan *scan, const ldbm_cplx *tone)
         scan->wait = scan->lanes / 8 + 24;
         return 0;
     }
-    scan->estimate = scan->best_disp;
+    scan->estimate = fine_estimate(scan);
     scan->cost = scan->best_cost;
     scan->phase = LDBM_SCAN_IDLE;
     return 1;
 }
 
-/* blocks a whole scan takes */
-int ldbm_scan_length(int lanes, int log2_blocks, int coarse, int fine, int coarse_winner)
+/* blocks a whole scan takes, whatever the coarse winner */
+int ldbm_scan_length(int lanes, int log2_blocks, int coarse)
 {
     int range = ldbm_scan_range(lanes);
-    int blocks = 1 << ldbm_scan_blocks_log2(lanes, log2_blocks);
-    int low;
-    int high;
-    int coarse_count;
-    int fine_count;
+    int log2_pass = ldbm_scan_blocks_log2(lanes, log2_blocks);
+    int log2_fine = log2_pass + 4 > LDBM_SCAN_LOG2_MAX ? LDBM_SCAN_LOG2_MAX : log2_pass + 4;
+    int coarse_count = phase_count(-range, range, coarse ? coarse : 1);
 
-    coarse = coarse ? coarse : 1;
-    fine = fine ? fine : 1;
-    low = coarse_winner - coarse < -range ? -range : coarse_winner - coarse;
-    high = coarse_winner + coarse > range ? range : coarse_winner + coarse;
-    coarse_count = phase_count(-range, range, coarse);
-    fine_count = phase_count(low, high, fine);
-    return lanes / 8 + 4 + blocks * ((coarse_count + 7) / 8) + lanes / 8 + 24 + blocks * ((fine_count + 7) / 8);
+    return lanes / 8 + 4 + (1 << log2_pass) * ((coarse_count + 7) / 8) + lanes / 8 + 24 + (1 << log2_fine);
 }

@@ -786,8 +786,7 @@ static void test_scan(int lanes, int amplitude)
                  scan.estimate, blocks);
         /* only L/4 tone products are correlated, so the peak is broad at small L */
         expect(blocks > 0 && abs(scan.estimate - disp) <= range / 25, what);
-        expect(blocks == ldbm_scan_length(lanes, 0, 150 * lanes / 256 + 1, 25 * lanes / 256 + 1, scan.coarse_winner),
-               "scan length in blocks");
+        expect(blocks == ldbm_scan_length(lanes, 0, 150 * lanes / 256 + 1), "scan length in blocks");
         expect(!ldbm_scan_busy(&scan) && scan.cost > 0, "scan idle with a cost after the last block");
     }
 
@@ -810,7 +809,178 @@ static void test_scan_figures(void)
     expect(ldbm_scan_blocks_log2(16, 0) == 3 && ldbm_scan_blocks_log2(64, 3) == 4 &&
                ldbm_scan_blocks_log2(256, 6) == 6 && ldbm_scan_blocks_log2(256, 9) == 9,
            "LOG2_BLOCKS floor");
-    expect(ldbm_scan_length(256, 6, 150, 25, 5000) == 1180, "1,180 blocks at L = 256 with the reset steps");
+    expect(ldbm_scan_length(16, 6, 150) == 1120 && ldbm_scan_length(64, 6, 150) == 1324 &&
+               ldbm_scan_length(256, 6, 150) == 2076,
+           "scan length with the reset settings at L = 16, 64 and 256");
+    expect(2 * ldbm_scan_length(256, 7, 150) == 8120 && 2 * ldbm_scan_length(256, 8, 150) == 16056,
+           "scan clocks at LOG2_BLOCKS 7 and 8");
+    expect(ldbm_scan_length(256, 11, 150) == 36 + 2048 * 15 + 56 + 32768 &&
+               ldbm_scan_length(256, 12, 150) == 36 + 4096 * 15 + 56 + 32768,
+           "fine pass capped at 2^15 blocks");
+}
+
+/* fine window lo = max(W - 3 FINE, -R_s) up to min(lo + 7 FINE, R_s), seen when the fine pass starts */
+static void test_scan_fine_window(int lanes, int amplitude)
+{
+    static ldbm_cplx bins_x[LDBM_MAX_N];
+    static ldbm_cplx bins_y[LDBM_MAX_N];
+    ldbm_cplx tone[LDBM_MAX_BAND];
+    int range = ldbm_scan_range(lanes);
+    int cut_low = 0;
+    int cut_high = 0;
+    int edge_winners = 0;
+    int trial;
+
+    for (trial = 0; trial < 6; trial++) {
+        int disp = trial == 0 ? range : trial == 1 ? -range : random_range(-range, range);
+        int fine = trial < 2 ? 25 * lanes / 256 + 1 : random_range(1, 40 * lanes / 256 + 1);
+        int coarse = 150 * lanes / 256 + 1;
+        int blocks = 0;
+        int low;
+        int high;
+        int count;
+        ldbm_scan scan;
+        char what[200];
+
+        ldbm_scan_init(&scan, lanes);
+        ldbm_scan_start(&scan, 0, coarse, fine);
+        while (scan.phase != LDBM_SCAN_FINE && blocks++ < 100000) {
+            scan_tone_of(lanes, disp, amplitude, 4, bins_x, bins_y);
+            ldbm_scan_tone(lanes, bins_x, bins_y, tone);
+            ldbm_scan_block(&scan, tone);
+        }
+        low = scan.coarse_winner - 3 * fine < -range ? -range : scan.coarse_winner - 3 * fine;
+        high = low + 7 * fine > range ? range : low + 7 * fine;
+        count = (high - low) / fine + 1;
+        snprintf(what, sizeof(what), "L = %d fine window after coarse winner %d, step %d: first %d, %d candidates",
+                 lanes, scan.coarse_winner, fine, scan.first, scan.count);
+        expect(scan.phase == LDBM_SCAN_FINE && scan.first == low && scan.count == count && scan.step == fine &&
+                   count <= LDBM_SCAN_SLOTS && scan.first + (scan.count - 1) * fine <= range,
+               what);
+        cut_low += scan.coarse_winner - 3 * fine < -range;
+        cut_high += low + 7 * fine > range;
+
+        /* a winner without both neighbours is the estimate as it is */
+        while (!ldbm_scan_block(&scan, tone) && blocks++ < 200000) {
+            scan_tone_of(lanes, disp, amplitude, 4, bins_x, bins_y);
+            ldbm_scan_tone(lanes, bins_x, bins_y, tone);
+        }
+        if (scan.best_index == 0 || scan.best_index == scan.count - 1) {
+            edge_winners++;
+            expect(scan.estimate == scan.best_disp, "a fine winner at the window edge is not refined");
+        }
+    }
+    expect(cut_low > 0 && cut_high > 0, "fine windows cut at both ends of the range");
+    expect(edge_winners > 0, "a fine winner at the window edge drawn");
+}
+
+/* refinement against the vertex of the parabola rounded to the nearest quarter, ties towards zero */
+static int refine_reference(int winner, int fine, double below, double centre, double above)
+{
+    double d = 2.0 * centre - below - above;
+    double vertex = 4.0 * (above - below) / (2.0 * d);
+    double magnitude = fabs(vertex);
+    int q = magnitude > 1.5 ? 2 : magnitude > 0.5 ? 1 : 0;
+
+    if (vertex < 0)
+        q = -q;
+    return winner + (int)floor(q * fine / 4.0 + 0.5);
+}
+
+static void test_scan_refine(void)
+{
+    int bad = 0;
+    int seen[5] = {0, 0, 0, 0, 0};
+    int trial;
+
+    for (trial = 0; trial < 20000; trial++) {
+        uint32_t centre = (uint32_t)random_range(1, 0x7fffffff);
+        uint32_t below;
+        uint32_t above;
+        int fine = trial % 7 == 0 ? 1 : random_range(1, 200);
+        int winner = random_range(-8400, 8400);
+        int want;
+        int got;
+
+        if (trial % 3 == 0)
+            centre = (uint32_t)random_range(1, 64);
+        below = (uint32_t)random_range(0, (int)centre - 1);
+        above = (uint32_t)random_range(0, (int)centre);
+        want = refine_reference(winner, fine, below, centre, above);
+        got = ldbm_scan_refine(winner, fine, below, centre, above);
+        bad += got != want;
+        if (fine == 4)
+            seen[got - winner + 2]++;
+    }
+    expect(bad == 0, "scan refinement equals the rounded parabola vertex");
+    expect(seen[0] > 0 && seen[1] > 0 && seen[2] > 0 && seen[3] > 0 && seen[4] > 0, "every quarter offset drawn");
+
+    /* the thresholds themselves, as (below, centre, above) */
+    expect(ldbm_scan_refine(0, 4, 10, 20, 10) == 0, "equal neighbours give the winner");
+    expect(ldbm_scan_refine(0, 4, 10, 15, 12) == 0, "e = d gives q = 0");
+    expect(ldbm_scan_refine(0, 4, 10, 14, 12) == 1, "e above d gives q = 1");
+    expect(ldbm_scan_refine(0, 4, 10, 17, 16) == 1, "e = 3d gives q = 1");
+    expect(ldbm_scan_refine(0, 4, 10, 16, 16) == 2, "e above 3d gives q = 2");
+    expect(ldbm_scan_refine(0, 4, 12, 15, 10) == 0 && ldbm_scan_refine(0, 4, 12, 14, 10) == -1 &&
+               ldbm_scan_refine(0, 4, 16, 17, 10) == -1 && ldbm_scan_refine(0, 4, 17, 18, 10) == -2,
+           "negative thresholds mirror the positive ones");
+    expect(ldbm_scan_refine(100, 25, 10, 24, 24) == 113 && ldbm_scan_refine(100, 25, 17, 18, 10) == 88,
+           "half a step of 25 rounds up");
+    expect(ldbm_scan_refine(100, 25, 16, 23, 10) == 94 && ldbm_scan_refine(100, 25, 10, 23, 16) == 106,
+           "a quarter step of 25 rounds to the nearest");
+    expect(ldbm_scan_refine(7, 0, 10, 24, 24) == 8 && ldbm_scan_refine(7, 1, 17, 18, 10) == 7,
+           "a step of 0 is taken as 1");
+}
+
+/* identical blocks: the cost c_0 does not depend on the pass length, so the fine shift follows the fine length */
+static void test_scan_pass_shift(int lanes, int amplitude)
+{
+    static ldbm_cplx bins_x[LDBM_MAX_N];
+    static ldbm_cplx bins_y[LDBM_MAX_N];
+    ldbm_cplx tone[LDBM_MAX_BAND];
+    int results[3][3];
+    int setting;
+
+    scan_tone_of(lanes, ldbm_scan_range(lanes) / 3, amplitude, 0, bins_x, bins_y);
+    ldbm_scan_tone(lanes, bins_x, bins_y, tone);
+    for (setting = 0; setting < 3; setting++) {
+        int log2_blocks = setting == 0 ? 0 : setting == 1 ? 6 : 12;
+        ldbm_scan scan;
+        int blocks = 1;
+
+        ldbm_scan_init(&scan, lanes);
+        ldbm_scan_start(&scan, log2_blocks, 150 * lanes / 256 + 1, 25 * lanes / 256 + 1);
+        while (!ldbm_scan_block(&scan, tone) && blocks < 200000)
+            blocks++;
+        results[setting][0] = scan.estimate;
+        results[setting][1] = (int)scan.cost;
+        results[setting][2] = blocks == ldbm_scan_length(lanes, log2_blocks, 150 * lanes / 256 + 1);
+    }
+    expect(results[0][2] && results[1][2] && results[2][2], "pass lengths at LOG2_BLOCKS 0, 6 and 12");
+    expect(results[0][1] > 0 && results[0][1] == results[1][1] && results[0][1] == results[2][1] &&
+               results[0][0] == results[1][0] && results[0][0] == results[2][0],
+           "cost and estimate of identical blocks independent of the pass length");
+}
+
+/* the estimate falls between fine candidates with the refinement */
+static void test_scan_accuracy(void)
+{
+    ldbm_scan scan;
+    char what[160];
+    int off_grid = 0;
+    int trial;
+
+    for (trial = 0; trial < 6; trial++) {
+        int disp = trial == 0 ? 1234 : trial == 1 ? -5012 : random_range(-8000, 8000);
+
+        ldbm_scan_init(&scan, 256);
+        ldbm_scan_start(&scan, 6, 150, 25);
+        run_scan(&scan, disp, 60, 4, 10000);
+        snprintf(what, sizeof(what), "L = 256 scan of %d ps/nm: estimate %d", disp, scan.estimate);
+        expect(!ldbm_scan_busy(&scan) && abs(scan.estimate - disp) <= 25, what);
+        off_grid += (scan.estimate - scan.first) % 25 != 0;
+    }
+    expect(off_grid > 0, "the refinement moves some estimates off the fine grid");
 }
 
 /* sequencer, scripted at L = 16, where clip counts follow their word by five clocks */
@@ -1138,6 +1308,12 @@ int ldbm_selftest(void)
     test_scan_ramp(16);
     test_scan_ramp(256);
     test_scan_figures();
+    test_scan_refine();
+    test_scan_fine_window(16, 400);
+    test_scan_fine_window(256, 60);
+    test_scan_pass_shift(16, 400);
+    test_scan_pass_shift(64, 150);
+    test_scan_accuracy();
     test_scan(16, 400);
     test_scan(64, 150);
     test_scan(256, 60);
