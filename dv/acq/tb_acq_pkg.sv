@@ -4,7 +4,7 @@ package tb_acq_pkg;
   bit compare_on;
   longint checks;
   int errors;
-  // winner of the last scan that the scan monitor compared
+  // estimate of the last scan that the scan monitor compared
   int scan_model_estimate;
 
   function automatic void fail(input string what);

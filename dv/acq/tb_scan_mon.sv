@@ -40,7 +40,7 @@ module tb_scan_mon #(
   import "DPI-C" function int ldbm_dpi_scan_estimate(input chandle handle);
   import "DPI-C" function int ldbm_dpi_scan_cost(input chandle handle);
 
-  localparam int DONE_DELAY = $clog2(LANES) + 19;
+  localparam int DONE_DELAY = $clog2(LANES) + 25;
 
   chandle scan;
   longint cycle;
