@@ -75,10 +75,10 @@ listed in ``SYN_TREE`` in ``syn/synth.mk``.
      - ``ldb_dbp_nl``, ``ldb_dbp_fir``
      - six each
    * - ``ldb_top``
-     - the ten units of the chain
+     - the ten units of the chain and ``ldb_capture``
      - one
    * - ``ldb_regs``, ``ldb_timing``, ``ldb_foe``, ``ldb_demap``,
-       ``ldb_llr_pack``
+       ``ldb_llr_pack``, ``ldb_capture``
      - none
      - one each
 
@@ -136,6 +136,11 @@ A run is started from the repository root.
      - The list ``SYN_UNITS`` in ``syn/synth.mk``, one unit after the other.
        Every unit is run, and the target fails at the end if any unit
        failed.
+   * - ``make equiv UNIT=<module> LANES=<n>``
+     - One module synthesized flat with the inner stages of synthesis kept,
+       then its netlist proved equivalent to the RTL, with the RAM macros
+       compared at their pins. Results go into
+       ``build/syn/<module>_l<LANES>_eq/``.
 
 The design is read from ``syn/synth.f``, which includes ``rtl/ldb.f``. One
 back-propagation section is the module ``ldb_dbp_section`` (``ldb_dbp_nl``
@@ -183,6 +188,40 @@ of the netlist as written (ideal clocks, no buffers) is far more negative on
 those nets. That figure is kept in ``timing.txt`` for reference and does not
 decide a run. Hold is not timed in synthesis. The minimum delays of the SDC
 take effect in layout.
+
+Equivalence
+-----------
+
+``make equiv`` proves the netlist of one unit equal to its RTL. The RTL is
+written as a reference in which the RAM macros are black boxes, and the
+proof lets the registers of the netlist differ from those of the RTL
+(merged, copied or moved), as long as every power-up state of the netlist
+acts as one of the RTL. An unknown value of the RTL must be matched for
+either value. The run fails unless the proof is complete.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - LANES
+     - Result
+     - Time
+     - Measured by
+   * - ``ldb_capture``
+     - 16
+     - equivalent
+     - 14 s with synthesis
+     - ``make equiv UNIT=ldb_capture LANES=16``
+   * - ``ldb_capture``
+     - 64
+     - equivalent
+     - 46 s with synthesis
+     - ``make equiv UNIT=ldb_capture LANES=64``
+
+A netlist with one output inverter of ``ldb_capture`` replaced by a buffer
+was reported as not equivalent, so the check can fail. At 256 lanes the
+synthesis with its stages kept ran out of memory under a limit of 3 GB, so
+the full-width netlist has not been checked.
 
 Results of the assembled top
 ----------------------------
@@ -561,6 +600,27 @@ because synthesis trades every picosecond to spare for area.
      - ``cfg_eff_llr_en``
      - ``held[0][834]``
      - ``make synth UNIT=ldb_llr_pack LANES=256``
+   * - ``ldb_capture``
+     - 16
+     - 10,930
+     - 1,054
+     - ``u_read.keep_q[2]``
+     - ``st_cap_data[0]``
+     - ``make synth UNIT=ldb_capture LANES=16``
+   * - ``ldb_capture``
+     - 64
+     - 42,681
+     - 777
+     - ``u_llr.take_y_64qam_s1``
+     - ``u_llr.cap_row_out[1099]``
+     - ``make synth UNIT=ldb_capture LANES=64``
+   * - ``ldb_capture``
+     - 256
+     - 169,481
+     - 611
+     - ``u_llr.take_y_16qam_s1``
+     - ``u_llr.cap_row_out[3088]``
+     - ``make synth UNIT=ldb_capture LANES=256``
 
 The dispersion FIR of a section adds its 13 tap products as two partial
 sums (taps 0 to 6 and 7 to 12) and joins them in the stage that forms the
@@ -575,6 +635,19 @@ with 67,840 and 274,684 registers (``make synth UNIT=ldb_cpr LANES=16`` and
 and 4.4 GB. Its last miss, the fine-table products of the error return,
 was closed by splitting those products at bit 6 of the table value. It was
 not run at 256 lanes, where about four times the memory would be needed.
+
+The capture buffer keeps its 64 rows of ``24*LANES`` bits in columns of
+fakeram7_64x256 macros with one shared address and enable: 2 macros at 16
+lanes (128 bits of each row unused), 6 at 64 and 24 at 256, where the
+buffer is 64 × 6,144 bits. The cell areas are 4,915, 16,435 and
+65,660 µm², of which the macros take 3,035, 9,104 and 36,418 µm², with
+3,815, 14,932 and 59,388 registers. Most registers are the group rows, the
+OR-tree rows and the write row of the tap select. The run at 256 lanes took
+23 s of CPU and 1.5 GB. With the demapper word and its format taken straight
+from the port into the LLR select, the worst path was the format decode,
+which fans out to every LLR bit of the row, and its slack at 64 lanes moved
+from +457 to +25 ps between two runs that differed only in the RAM read
+enable. The LLR group now registers the word and the decoded format first.
 
 The worst path of the performance monitor is the product of an error sum
 with PMON_SNR_MIN (a 16x16 multiplier), which does not depend on LANES. At
@@ -655,4 +728,5 @@ The following has not been run, and these gaps stand as known issues.
   unit. Its tap copy is split per group of 16 output symbols for the full
   width, and the full-width blocks above time it.
 * Hold is not timed in synthesis, and the netlists have been neither
-  simulated nor checked for equivalence against the RTL.
+  simulated nor checked for equivalence against the RTL, except those of
+  ``ldb_capture`` in the table under Equivalence.
