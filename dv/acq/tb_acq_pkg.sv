@@ -6,6 +6,9 @@ package tb_acq_pkg;
   int errors;
   // estimate of the last scan that the scan monitor compared
   int scan_model_estimate;
+  // model scans whose estimate the refinement moved, and the offsets seen
+  int scan_refined;
+  bit scan_offsets[int];
 
   function automatic void fail(input string what);
     errors++;

@@ -39,6 +39,7 @@ module tb_scan_mon #(
   );
   import "DPI-C" function int ldbm_dpi_scan_estimate(input chandle handle);
   import "DPI-C" function int ldbm_dpi_scan_cost(input chandle handle);
+  import "DPI-C" function int ldbm_dpi_scan_winner(input chandle handle);
 
   localparam int DONE_DELAY = $clog2(LANES) + 25;
 
@@ -50,6 +51,7 @@ module tb_scan_mon #(
   logic [31:0] held_cost;
   logic [15:0] due_est[$];
   logic [31:0] due_cost[$];
+  int due_winner[$];
   bit block_used;
 
   initial begin
@@ -69,6 +71,7 @@ module tb_scan_mon #(
       done_due.delete();
       due_est.delete();
       due_cost.delete();
+      due_winner.delete();
       held_est = '0;
       held_cost = '0;
       block_used = 1'b0;
@@ -89,6 +92,7 @@ module tb_scan_mon #(
           done_due.push_back(cycle + DONE_DELAY);
           due_est.push_back(16'(ldbm_dpi_scan_estimate(scan)));
           due_cost.push_back(32'(ldbm_dpi_scan_cost(scan)));
+          due_winner.push_back(ldbm_dpi_scan_winner(scan));
         end
       end
       // an abandoned scan gives no done
@@ -96,6 +100,7 @@ module tb_scan_mon #(
         done_due.delete();
         due_est.delete();
         due_cost.delete();
+        due_winner.delete();
       end
       if (scan_abort) begin
         ldbm_dpi_scan_abort(scan);
@@ -114,6 +119,11 @@ module tb_scan_mon #(
         held_est  = due_est.pop_front();
         held_cost = due_cost.pop_front();
         scan_model_estimate = int'($signed(held_est));
+        if (scan_model_estimate != due_winner[0]) begin
+          scan_refined++;
+          scan_offsets[scan_model_estimate-due_winner[0]] = 1'b1;
+        end
+        void'(due_winner.pop_front());
         void'(done_due.pop_front());
         expect_equal("estimate", $signed(scan_est), $signed(held_est));
         expect_equal("cost", st_scan_cost, held_cost);

@@ -874,6 +874,12 @@ int ldbm_dpi_scan_cost(void *handle)
     return (int)((dpi_scan *)handle)->scan.cost;
 }
 
+/* fine winner before the refinement */
+int ldbm_dpi_scan_winner(void *handle)
+{
+    return ((dpi_scan *)handle)->scan.best_disp;
+}
+
 /* acquisition sequencer, one call per clock */
 
 typedef struct {

@@ -26,6 +26,7 @@ module tb_scanm;
 
   string name;
   int gap_percent;
+  bit fine_wide;
   int link;
   int amplitude;
   longint cycle;
@@ -147,6 +148,7 @@ module tb_scanm;
 
     if (!$value$plusargs("NAME=%s", name)) name = "scanm";
     if (!$value$plusargs("GAP=%d", gap_percent)) gap_percent = 20;
+    fine_wide = $test$plusargs("FINE_WIDE");
     clk = 1'b0;
     rst_n = 1'b0;
     band_x = '0;
@@ -176,6 +178,11 @@ module tb_scanm;
       // a coarse step of 0 is tested at LANES = 16 only, where its 1,051 candidates stay short
       coarse = 16'(scan == 1 && LANES == 16 ? 0 : 150 * LANES / 256 + $urandom_range(20));
       fine = 16'(scan == 1 ? 0 : 25 * LANES / 256 + $urandom_range(5));
+      // wide fine steps make every quarter-step offset of the refinement a distinct estimate
+      if (fine_wide) begin
+        fine   = 16'(scan % 2 ? 7 + $urandom_range(20) : 28 + $urandom_range(92));
+        coarse = 16'(4 * int'(fine) + $urandom_range(2 * int'(fine)));
+      end
       repeat ($urandom_range(7)) @(negedge clk);
       pulse_start();
 
@@ -204,6 +211,12 @@ module tb_scanm;
     end
 
     repeat (100) @(posedge clk);
+    $display("%0d scans refined, offsets %p", scan_refined, scan_offsets);
+    if (fine_wide) begin
+      checks++;
+      if (scan_refined < SCANS / 2 || scan_offsets.num() < 3)
+        fail($sformatf("only %0d scans refined with %0d distinct offsets", scan_refined, scan_offsets.num()));
+    end
     if (errors != 0 || checks == 0) $fatal(1, "tb_scanm: %0d errors", errors);
     $display("PASS %s checks=%0d", name, checks);
     $finish;
