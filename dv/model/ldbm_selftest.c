@@ -809,11 +809,10 @@ static void test_scan_figures(void)
     expect(ldbm_scan_blocks_log2(16, 0) == 3 && ldbm_scan_blocks_log2(64, 3) == 4 &&
                ldbm_scan_blocks_log2(256, 6) == 6 && ldbm_scan_blocks_log2(256, 9) == 9,
            "LOG2_BLOCKS floor");
-    expect(ldbm_scan_length(16, 6, 150) == 1120 && ldbm_scan_length(64, 6, 150) == 1324 &&
-               ldbm_scan_length(256, 6, 150) == 2076,
+    expect(ldbm_scan_length(16, 7, 150) == 2208 && ldbm_scan_length(64, 7, 150) == 2604 &&
+               ldbm_scan_length(256, 7, 150) == 4060,
            "scan length with the reset settings at L = 16, 64 and 256");
-    expect(2 * ldbm_scan_length(256, 7, 150) == 8120 && 2 * ldbm_scan_length(256, 8, 150) == 16056,
-           "scan clocks at LOG2_BLOCKS 7 and 8");
+    expect(2 * ldbm_scan_length(256, 8, 150) == 16056, "16,056 scan clocks at LOG2_BLOCKS 8");
     expect(ldbm_scan_length(256, 11, 150) == 36 + 2048 * 15 + 56 + 32768 &&
                ldbm_scan_length(256, 12, 150) == 36 + 4096 * 15 + 56 + 32768,
            "fine pass capped at 2^15 blocks");
