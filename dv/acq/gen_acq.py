@@ -57,7 +57,7 @@ def register_plan(case, lanes):
               (gen_top.CPR_WIN, 7),
               (gen_top.FORMAT, wf.FORMATS[case["format"]]["code"]),
               (gen_top.LLR_SCALE, 256),
-              (SCAN_CTRL, int(case.get("scan_log2_blocks", 6)) << 8),
+              (SCAN_CTRL, int(case.get("scan_log2_blocks", 7)) << 8),
               (SCAN_STEP, int(case.get("scan_coarse", 150)) | (int(case.get("scan_fine", 25)) << 16))]
     if "start_format" in case:
         first.append((gen_top.FORMAT, wf.FORMATS[case["start_format"]]["code"]))
