@@ -864,6 +864,7 @@ static void test_scan_fine_window(int lanes, int amplitude)
             scan_tone_of(lanes, disp, amplitude, 4, bins_x, bins_y);
             ldbm_scan_tone(lanes, bins_x, bins_y, tone);
         }
+        expect(scan.estimate >= -range && scan.estimate <= range, "the estimate stays in the range");
         if (scan.best_index == 0 || scan.best_index == scan.count - 1) {
             edge_winners++;
             expect(scan.estimate == scan.best_disp, "a fine winner at the window edge is not refined");
