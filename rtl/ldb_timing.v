@@ -15,6 +15,8 @@ module ldb_timing #(
     input  wire [       15:0] cdc_disp,
     input  wire [       95:0] sh_sec_disp,
     input  wire [        5:0] sh_sec_ctrl_bypass,
+    input  wire [       15:0] regs_cd_secsum,
+    input  wire               regs_bank_busy,
     input  wire               cfg_eff_tr_en,
     input  wire [        4:0] cfg_tr_gain_kp_shift,
     input  wire [        4:0] cfg_tr_gain_ki_shift,
@@ -51,6 +53,8 @@ module ldb_timing #(
       .cdc_disp          (cdc_disp),
       .sh_sec_disp       (sh_sec_disp),
       .sh_sec_ctrl_bypass(sh_sec_ctrl_bypass),
+      .regs_cd_secsum    (regs_cd_secsum),
+      .regs_bank_busy    (regs_bank_busy),
       .corr_next         (corr_next)
   );
 
@@ -74,6 +78,19 @@ module ldb_timing #(
     end
   end
 
+  // After commit_now the copy keeps loading for seven clocks, until the computed values hold the
+  // settings of the commit_now clock. The first bins end this early, so a block never mixes two.
+  localparam [2:0] FOLLOW_CLOCKS = 3'd7;
+  reg [2:0] follow_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) follow_count <= 3'd0;
+    else if (commit_now) follow_count <= FOLLOW_CLOCKS;
+    else if (tr_bin_valid) follow_count <= 3'd0;
+    else if (follow_count != 3'd0) follow_count <= follow_count - 3'd1;
+  end
+
+  wire corr_follow = (follow_count != 3'd0) && !tr_bin_valid;
   wire corr_load = (token_pipe && valid_pipe[0]) || swap_pipe;
   wire [24*OFFSETS-1:0] corr_used = corr_load ? corr_next : corr_active;
 
@@ -82,7 +99,8 @@ module ldb_timing #(
     for (d = 0; d < OFFSETS; d = d + 1) begin : gen_corr_reset
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) corr_active[24*d+:24] <= {12'd0, 12'd1024};
-        else if (corr_load || commit_now) corr_active[24*d+:24] <= corr_next[24*d+:24];
+        else if (corr_load || commit_now || corr_follow)
+          corr_active[24*d+:24] <= corr_next[24*d+:24];
       end
     end
   endgenerate
