@@ -11,6 +11,7 @@ module tb_auto_tap #(
     input logic       mark
 );
 
+  import ldb_tb_pkg::*;
   import tb_top_pkg::*;
   import tb_acq_pkg::*;
   import tb_auto_pkg::*;

@@ -27,10 +27,13 @@ dv/mon/mon_model.c
 dv/common/ldb_tb_pkg.sv
 dv/top/tb_top_pkg.sv
 dv/acq/tb_acq_pkg.sv
+dv/acq/tb_auto_pkg.sv
 dv/mon/tb_mon_pkg.sv
 dv/top/tb_top_mon.sv
 dv/acq/tb_scan_mon.sv
 dv/acq/tb_seq_mon.sv
+dv/acq/tb_auto_tap.sv
+dv/acq/tb_auto_est.sv
 dv/acq/tb_acq_bind.sv
 dv/mon/tb_pmon_mon.sv
 dv/mon/tb_cap_mon.sv
