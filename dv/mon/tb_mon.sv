@@ -731,37 +731,4 @@ module tb_mon;
     finish_run(name);
   end
 
-  bind ldb_top tb_top_mon #(
-      .LANES(LANES)
-  ) u_mon (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ing_x_out     (ing_x_out),
-      .ing_y_out     (ing_y_out),
-      .ing_valid_out (ing_valid_out),
-      .ing_token_out (ing_token_out),
-      .cdb_x_out     (cdb_x_out),
-      .cdb_y_out     (cdb_y_out),
-      .cdb_valid_out (cdb_valid_out),
-      .cdb_token_out (cdb_token_out),
-      .dbp_x_out     (dbp_x_out),
-      .dbp_y_out     (dbp_y_out),
-      .dbp_valid_out (dbp_valid_out),
-      .dbp_token_out (dbp_token_out),
-      .mimo_x_out    (mimo_x_out),
-      .mimo_y_out    (mimo_y_out),
-      .mimo_valid_out(mimo_valid_out),
-      .mimo_token_out(mimo_token_out),
-      .foe_x_out     (foe_x_out),
-      .foe_y_out     (foe_y_out),
-      .foe_valid_out (foe_valid_out),
-      .foe_token_out (foe_token_out),
-      .cpr_x_out     (cpr_x_out),
-      .cpr_y_out     (cpr_y_out),
-      .cpr_valid_out (cpr_valid_out),
-      .cpr_token_out (cpr_token_out),
-      .tr_phase      (tr_phase),
-      .tr_valid      (tr_valid)
-  );
-
 endmodule

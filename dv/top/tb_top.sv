@@ -1037,9 +1037,7 @@ module tb_top;
     if (!$value$plusargs("CASE=%s", case_base)) case_base = {"build/cases/top/", name};
     if ($test$plusargs("REGMAP")) begin
       regmap_case(case_base);
-      if (errors != 0 || checks == 0) $fatal(1, "tb_top: %0d errors", errors);
-      $display("PASS %s checks=%0d", name, checks);
-      $finish;
+      finish_run(name);
     end
     if (adc_open(case_base) != 0) $fatal(1, "tb_top: cannot read the case %s", case_base);
     if (adc_cfg_int("lanes", 0) != LANES)
@@ -1066,9 +1064,7 @@ module tb_top;
       watchdog_limit = 64'(adc_cfg_int("words", 0)) * 3 + 200000;
       run_acquisition();
       if (tb_auto_pkg::auto_model_on) acq_model_summary();
-      if (errors != 0 || checks == 0) $fatal(1, "tb_top: %0d errors", errors);
-      $display("PASS %s checks=%0d", name, checks);
-      $finish;
+      finish_run(name);
     end
     words = adc_cfg_int("words", 0);
     phase_a_words = adc_cfg_int("reset_words", 400);
@@ -1084,15 +1080,11 @@ module tb_top;
     if ($value$plusargs("REFERENCE=%s", reference_base)) begin
       watchdog_limit = 2 * watchdog_limit;
       jones_case(tr_start, reference_base);
-      if (errors != 0 || checks == 0) $fatal(1, "tb_top: %0d errors", errors);
-      $display("PASS %s checks=%0d", name, checks);
-      $finish;
+      finish_run(name);
     end
     if (adc_cfg_int("loops", 0) != 0) begin
       loops_case(tr_start, snr_design);
-      if (errors != 0 || checks == 0) $fatal(1, "tb_top: %0d errors", errors);
-      $display("PASS %s checks=%0d", name, checks);
-      $finish;
+      finish_run(name);
     end
     start_phase(tr_start);
     segment = 0;
@@ -1141,42 +1133,7 @@ module tb_top;
     run_segment(words - int'(adc_words_sent), 10, READY_RANDOM);
 
     report_and_check();
-    if (errors != 0 || checks == 0) $fatal(1, "tb_top: %0d errors", errors);
-    $display("PASS %s checks=%0d", name, checks);
-    $finish;
+    finish_run(name);
   end
-
-  bind ldb_top tb_top_mon #(
-      .LANES(LANES)
-  ) u_mon (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ing_x_out     (ing_x_out),
-      .ing_y_out     (ing_y_out),
-      .ing_valid_out (ing_valid_out),
-      .ing_token_out (ing_token_out),
-      .cdb_x_out     (cdb_x_out),
-      .cdb_y_out     (cdb_y_out),
-      .cdb_valid_out (cdb_valid_out),
-      .cdb_token_out (cdb_token_out),
-      .dbp_x_out     (dbp_x_out),
-      .dbp_y_out     (dbp_y_out),
-      .dbp_valid_out (dbp_valid_out),
-      .dbp_token_out (dbp_token_out),
-      .mimo_x_out    (mimo_x_out),
-      .mimo_y_out    (mimo_y_out),
-      .mimo_valid_out(mimo_valid_out),
-      .mimo_token_out(mimo_token_out),
-      .foe_x_out     (foe_x_out),
-      .foe_y_out     (foe_y_out),
-      .foe_valid_out (foe_valid_out),
-      .foe_token_out (foe_token_out),
-      .cpr_x_out     (cpr_x_out),
-      .cpr_y_out     (cpr_y_out),
-      .cpr_valid_out (cpr_valid_out),
-      .cpr_token_out (cpr_token_out),
-      .tr_phase      (tr_phase),
-      .tr_valid      (tr_valid)
-  );
 
 endmodule
