@@ -875,7 +875,8 @@ MIMO equalizer
      - RW
      - 4096
      - CMA singularity threshold on |det|² over the product of the row
-       energies, in units of 2^-16. 0 turns the check off.
+       energies, in units of 2^-16, applied at each of the three test
+       frequencies of the equalizer. 0 turns the check off.
    * - 0x0810
      - MIMO_TAP_SEL
      - 1:0

@@ -17,7 +17,8 @@ ring of the format, and the decision-directed error returned by the carrier
 phase recovery. Acquisition uses them in that order. Two checks run on the
 taps themselves. Tap centering shifts all four filters by one symbol when the
 tap energy drifts off centre, and the singularity check reloads the Y row
-when CMA has steered both outputs towards one polarization.
+when CMA has steered both outputs towards one polarization, at the same or at
+different delays.
 
 Two outputs are formed from the two inputs,
 
@@ -70,7 +71,7 @@ The constants of the unit are in ``rtl/include/ldb_mimo_params.vh``.
      - 82
      - Clocks allowed for the decision-directed error (see `Error port`_).
    * - ``MIMO_CHECK_DELAY``
-     - 14
+     - 16
      - Valid words from the tap snapshot of a check to its action.
    * - ``MIMO_COPY_SYMS``
      - 16
@@ -454,9 +455,9 @@ Tap checks
 Both checks work on a snapshot of the 60 stored taps (``a >>> 8``, all 15
 positions whatever the tap count) taken in the clock of every valid input
 word m, before the change of that clock. The check of snapshot m acts in the
-clock of valid input word w = m + 14. The stages between advance only on
+clock of valid input word w = m + 16. The stages between advance only on
 valid words, so gaps do not change the pairing. MIMO_SING.THRESH and
-MIMO_CENTRE.THRESH are taken in the clock of valid word m + 11.
+MIMO_CENTRE.THRESH are taken in the clock of valid word m + 13.
 
 A check acts only when, in the clock of word w, no INIT is served and no
 discard is pending, that is the count of valid words left before updates are
@@ -491,26 +492,64 @@ repeated and ``inc_mimo_repeat`` is pulsed. All four filters shift together,
 real and imaginary accumulators with their fraction bits. The counters
 CNT_MIMO_DROP and CNT_MIMO_REPEAT count the shifts.
 
-The singularity check works on the response at DC, the tap sums
-``H_f = Σ_j h_f[j]`` (20 bits, exact), and on the complex products of
-16-bit parts:
+The singularity check tests the 2x2 response of the taps at three
+frequencies: DC (bin 0) and ±1/8 of the sample rate (bins + and −), which is
+±1/4 of the symbol rate. Both outputs carry one polarization, at any relative
+delay, only when the rows are proportional across the band, so the
+determinant is small at every frequency where the signal has power. The
+three bins lie in the flat part of the band for every frequency offset up to
+±2.5 GHz. A test of DC alone cannot see a solution whose rows are
+proportional in the band but not at DC.
+
+The response of filter f at bin 0 is the tap sum ``H_f = Σ_j h_f[j]``
+(20 bits per part, exact). At bins + and − it is
+``Σ_j h_f[j]·exp(∓iπ(j − 7)/4)``, formed from two exact sums, E over the odd
+tap positions and O over the even ones, with the weights of the table below
+(complex products, exact). The weights of bin − are the conjugates of those of
+bin +. The O weights are √2 times the true weights, and the factor 1/√2 is
+applied once to the sum.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sum
+     - Taps j
+     - Weight of bin + for j
+   * - E (7 terms, 20 bits per part)
+     - 1, 3, 5, 7, 9, 11, 13
+     - −i, −1, i, 1, −i, −1, i
+   * - O (8 terms, 21 bits per part)
+     - 0, 2, 4, 6, 8, 10, 12, 14
+     - 1−i, −1−i, −1+i, 1+i, 1−i, −1−i, −1+i, 1+i
+
+Each bin then reduces to four complex values s_f of 16-bit parts:
 
 .. code-block:: text
 
-   s_f  = sat16(H_f >>> 1)                       f = xx, xy, yx, yy, per part
+   bin 0:    s_f = sat16(H_f >>> 1)
+   bin ±:    t   = ((O_f >>> 5)·23170) >>> 11       per part, O_f >>> 5 is 16 bits
+             s_f = sat16((E_f >>> 1) + t)           per part
+
+23,170 is 2^15/√2 rounded, so t is O_f/(2√2) and every bin carries half the
+response, as bin 0 does. The test of each bin uses its own s_f:
+
+.. code-block:: text
+
    det  = s_xx·s_yy − s_xy·s_yx                  exact, complex
    p_x  = |s_xx|² + |s_xy|²,  p_y = |s_yx|² + |s_yy|²    exact
    d    = sat16(det >>> 12)                      per part
    q_x  = min(p_x >> 12, 65535),  q_y = min(p_y >> 12, 65535)
    n    = d_re² + d_im²                          32 bits
    q    = (q_x·q_y) >> 16                        16 bits
-   singular when n < THRESH·q
+   bin singular when n < THRESH·q
 
-``sat16`` limits to ±32,767. This tests ``|det|² < (THRESH/2^16)·p_x·p_y``
-without a divide. The truncations cost little while every tap sum part stays
+The taps are singular when any of the three bins is singular. ``>>>`` is an
+arithmetic shift (a floor) and ``sat16`` limits to ±32,767. Each bin tests
+``|det|² < (THRESH/2^16)·p_x·p_y`` without a divide, with THRESH the same
+for all three. The truncations cost little while every response part stays
 below 65,536 (eight times the centre spike), which holds for the input
-levels of the chain. With all taps zero, q is zero and no restart is taken.
-THRESH = 0 turns the check off.
+levels of the chain. A bin whose q is zero is never singular, so with all
+taps zero no restart is taken. THRESH = 0 turns the check off.
 
 On a restart the Y row is reloaded from the X row with the taps reversed
 about the centre tap and conjugated, on the whole accumulators:
@@ -520,8 +559,8 @@ about the centre tap and conjugated, on the whole accumulators:
    a_yx[j] = −conj(a_xy[14 − j])
    a_yy[j] =  conj(a_xx[14 − j])       j = 0 .. 14
 
-The X row keeps its taps. The new response at DC has orthogonal rows, and
-CMA continues from it. ``inc_cma_restart`` is pulsed in the clock after the
+The X row keeps its taps. The new rows are orthogonal at every frequency,
+and CMA continues from them. ``inc_cma_restart`` is pulsed in the clock after the
 restart, which counts CNT_CMA_RESTART and sets IRQ_STATUS.CMA_RESTART in the
 register block.
 
