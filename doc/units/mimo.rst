@@ -12,12 +12,12 @@ the word that an update is computed from and the first word that uses it.
 ``ldb_mimo_eq`` connects the two and is the module placed in the chain.
 
 The taps adapt by one of three errors, chosen by CTRL_EFF.MIMO_MODE: the
-constant-modulus (CMA) error, the radius-directed error against the nearest
-ring of the format, and the decision-directed error returned by the carrier
-phase recovery. Acquisition uses them in that order. Two checks run on the
-taps themselves. Tap centering shifts all four filters by one symbol when the
-tap energy drifts off centre, and the singularity check reloads the Y row
-when CMA has steered both outputs towards one polarization.
+constant-modulus (CMA) error, the radius-directed error against a target
+for the nearest ring of the format, and the decision-directed error returned
+by the carrier phase recovery. Acquisition uses them in that order. Two
+checks run on the taps themselves. Tap centering shifts all four filters by
+one symbol when the tap energy drifts off centre, and the singularity check
+reloads the Y row when CMA has steered both outputs towards one polarization.
 
 Two outputs are formed from the two inputs,
 
@@ -284,8 +284,8 @@ Error
 
 The error of update symbol k is e (16 bits per part), in the units of the
 output symbols. It is e = z·(ρ − |z|²) scaled, where ρ is MIMO_CMA_R2 for
-CMA and the squared radius of the nearest ring for the radius-directed
-error, and it is the returned error â − z for the decision-directed mode.
+CMA and the target of the decided ring for the radius-directed error, and it
+is the returned error â − z for the decision-directed mode.
 
 .. list-table::
    :header-rows: 1
@@ -297,11 +297,12 @@ error, and it is the returned error â − z for the decision-directed mode.
      - ``p = z_re² + z_im²``, exact
      - 23 bits
    * - Radius
-     - ρ = R2 (MIMO_CMA_R2) for a CMA row, ρ = ``RING[i]`` for a
+     - ρ = R2 (MIMO_CMA_R2) for a CMA row, ρ = ``TARGET[i]`` for a
        radius-directed row
      - 21 bits, unsigned
    * - Radius error
-     - ``round_sat(ρ − p, 8, 16)``
+     - ``round_sat(ρ − p, 8, 16)``, or 0 for a radius-directed 64QAM row
+       with ``p ≥ CUT64``
      - d, 16 bits
    * - CMA or radius-directed error
      - ``round_sat(z_re·d, 10, 16)`` and ``round_sat(z_im·d, 10, 16)``
@@ -311,31 +312,106 @@ error, and it is the returned error â − z for the decision-directed mode.
      - e, 16 bits
 
 The rings are those of the nominal constellation of the format (see the
-design description, Word format), with squared radii in output LSB². The
-ring index i is the number of thresholds ``THR`` that p reaches
+design description, Word format), with squared radii ``RING[i]`` in output
+LSB². The ring index i is the number of thresholds ``THR`` that p reaches
 (``p ≥ THR[t]``), so p goes to the ring of nearest radius and a tie goes to
-the outer ring. QPSK has one ring, so its radius-directed error equals the
-CMA error with R2 = 524,288.
+the outer ring. ``THR[t]`` is the smallest integer at or above the square of
+the mean of the radii of rings t and t+1.
+
+For QPSK and 16QAM the target is the ring itself, ``TARGET[i] = RING[i]``.
+QPSK has one ring, so its radius-directed error equals the CMA error with
+R2 = 524,288. For 64QAM the target lies a fifth of the way from the ring
+towards the nominal CMA radius of the format, R64 = 950,272 (58·g² with the
+grid step g = 128):
+
+.. code-block:: text
+
+   TARGET[i] = floor((4·RING[i] + R64 + 2) / 5)      64QAM, i = 0 .. 8
+   CUT64     = 106·g² = 1,736,704
+
+A 64QAM sample whose power reaches CUT64 gives a zero radius error, so it
+does not move the taps. The cut applies to radius-directed rows only. A CMA
+row never uses it.
 
 .. list-table::
    :header-rows: 1
 
    * - FORMAT
      - ``RING[0..]``
+     - ``TARGET[0..]``
      - ``THR[0..]``
    * - QPSK (0)
      - 524288
+     - 524288
      - none
    * - 16QAM (1)
+     - 131072, 655360, 1179648
      - 131072, 655360, 1179648
      - 343151, 898381
    * - 64QAM (2)
      - 32768, 163840, 294912, 425984, 557056, 819200, 950272, 1212416,
        1605632
+     - 216269, 321126, 425984, 530842, 635699, 845414, 950272, 1159987,
+       1474560
      - 85788, 224596, 357445, 489326, 681829, 883521, 1077358, 1402132
 
-``THR[t]`` is the smallest integer at or above the square of the mean of the
-radii of rings t and t+1.
+The 64QAM targets and the cut are chosen for the output scale at which the
+error settles. With the rings as targets, noise moves samples across the
+thresholds and past the outer ring, and the mean error then holds the output
+below its nominal scale, the more so as the SNR falls, with further stable
+scales between 0.41 and 0.88 of nominal at 18 dB and above. The blend keeps
+the noise-free solution exact, because R64 is ``E|a|⁴ / E|a|²`` of the
+constellation, and the cut removes the pull of the noisy samples beyond the
+outer ring. The table gives the stable scales of the output gain g for
+z = g·(a + n), with n complex Gaussian at the Es/N0 of the row, that is the
+gains at which the mean of Re(e·z*) falls through zero, searched from 0.3 to
+1.5 (``make rde-scale``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0
+     - Rings as targets
+     - Blended targets with the cut
+   * - 10 dB
+     - 0.783
+     - 0.979
+   * - 12 dB
+     - 0.831
+     - 0.992
+   * - 14 dB
+     - 0.875
+     - 1.001
+   * - 16 dB
+     - 0.918
+     - 1.006
+   * - 18 dB
+     - 0.596, 0.957
+     - 1.007
+   * - 20 dB
+     - 0.588, 0.845, 0.979
+     - 1.004
+   * - 22 dB
+     - 0.587, 0.702, 0.848, 0.990
+     - 1.000
+   * - 24 dB
+     - 0.586, 0.699, 0.807, 0.856, 0.995
+     - 0.999
+   * - 26 dB
+     - 0.586, 0.698, 0.801, 0.863, 0.997
+     - 0.999
+   * - 28 dB
+     - 0.586, 0.697, 0.800, 0.869, 0.998
+     - 0.999, 1.108
+   * - 30 dB
+     - 0.418, 0.586, 0.696, 0.799, 0.873, 0.999
+     - 0.999, 1.112
+
+The blended error therefore brings the output to within 2.2 % of nominal from
+10 to 30 dB from any start between 0.3 and 1.07 of nominal. Above 1.04 of
+nominal the outer ring lies past the cut, and at 28 dB and above a start
+above 1.08 settles near 1.11. Note that CMA with R2 = R64 leaves the output
+at or below nominal, so acquisition does not start there.
 
 Every row of the delay line holds the CMA or the radius-directed error of
 its output word, never both, and a kind bit that says which. The kind, R2
@@ -668,7 +744,12 @@ taps in use are read back through ``st_mimo_tap`` at the end of each run.
    * - ``mimo_cma_reset``, ``mimo_t7_reset``
      - A reset while words and updates are in flight, then a full run.
    * - ``mimo_rde16``, ``mimo_rde64``
-     - 16QAM and 64QAM, CMA then radius-directed mode, with gaps.
+     - 16QAM and 64QAM, CMA then radius-directed mode, with gaps. Each
+       output must end within 3 % of the nominal scale.
+   * - ``mimo_rde64_low``
+     - 64QAM at an Es/N0 of 15 dB per sample, CMA with 0.72 of R64, which
+       leaves the output below 0.9 of nominal, then radius-directed mode,
+       which must bring each output to within 3 % of nominal.
    * - ``mimo_modes``
      - 16QAM through modes 1, 2, 3 and back to 1 under traffic, with the
        updates in flight at each change.
