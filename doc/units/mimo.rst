@@ -71,7 +71,7 @@ The constants of the unit are in ``rtl/include/ldb_mimo_params.vh``.
      - 82
      - Clocks allowed for the decision-directed error (see `Error port`_).
    * - ``MIMO_CHECK_DELAY``
-     - 16
+     - 14
      - Valid words from the tap snapshot of a check to its action.
    * - ``MIMO_COPY_SYMS``
      - 16
@@ -531,9 +531,14 @@ Tap checks
 Both checks work on a snapshot of the 60 stored taps (``a >>> 8``, all 15
 positions whatever the tap count) taken in the clock of every valid input
 word m, before the change of that clock. The check of snapshot m acts in the
-clock of valid input word w = m + 16. The stages between advance only on
+clock of valid input word w = m + 14. The stages between advance only on
 valid words, so gaps do not change the pairing. MIMO_SING.THRESH and
-MIMO_CENTRE.THRESH are taken in the clock of valid word m + 13.
+MIMO_CENTRE.THRESH are taken in the clock of valid word m + 11. The two
+singularity bins off DC (see below) take two stages more, so the result of
+snapshot m for those bins acts at w = m + 16, and the check that acts at w
+combines the DC bin of snapshot w − 14 with the other bins of snapshot
+w − 16. Their threshold is taken in the clock of valid word m + 13, so every
+bin that acts at w uses the THRESH of the clock of word w − 3.
 
 A check acts only when, in the clock of word w, no INIT is served and no
 discard is pending, that is the count of valid words left before updates are
@@ -619,8 +624,9 @@ response, as bin 0 does. The test of each bin uses its own s_f:
    q    = (q_x·q_y) >> 16                        16 bits
    bin singular when n < THRESH·q
 
-The taps are singular when any of the three bins is singular. ``>>>`` is an
-arithmetic shift (a floor) and ``sat16`` limits to ±32,767. Each bin tests
+The taps are singular when any of the three bins is singular, each bin
+taken from its own snapshot as given above. ``>>>`` is an arithmetic shift
+(a floor) and ``sat16`` limits to ±32,767. Each bin tests
 ``|det|² < (THRESH/2^16)·p_x·p_y`` without a divide, with THRESH the same
 for all three. The truncations cost little while every response part stays
 below 65,536 (eight times the centre spike), which holds for the input
@@ -800,3 +806,11 @@ taps in use are read back through ``st_mimo_tap`` at the end of each run.
      - A singular start with both outputs on X, at zero lag and with Y one
        symbol late. The restart is taken, counted and both polarizations
        are recovered.
+   * - ``mimo_sing2``
+     - Y one symbol late on X, with eight equal YY taps (0 to 7) that have no
+       response at ±1/8 of the sample rate. The DC bin is not singular
+       (|det|² is half of p_x·p_y), and the restart is taken from the other
+       bins.
+   * - ``mimo_sing_sep``
+     - A separating start with Y one symbol late. No restart is taken and
+       both polarizations are recovered.
