@@ -53,6 +53,8 @@ rtl/ldb_mimo_sym.v
 rtl/ldb_mimo_filter.v
 rtl/ldb_mimo_grad.v
 rtl/ldb_mimo_err.v
+rtl/ldb_mimo_bin.v
+rtl/ldb_mimo_det.v
 rtl/ldb_mimo_check.v
 rtl/ldb_mimo_update.v
 rtl/ldb_mimo_eq.v

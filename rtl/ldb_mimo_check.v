@@ -24,16 +24,12 @@ module ldb_mimo_check (
   localparam integer TOTAL_W = ENERGY_W + 1 + TREE_LEVELS;
   localparam integer MOMENT_W = WEIGHT_W + TREE_LEVELS;
   localparam integer SUM_W = MIMO_TAP_W + TREE_LEVELS;
-  localparam integer PROD_W = 2 * MIMO_TAP_W;
-  localparam integer DET_W = PROD_W + 2;
-  localparam integer POWER_W = PROD_W + 1;
   localparam integer NORM_W = 16;
+  localparam integer FILTER_W = 2 * MIMO_TAP_W * MIMO_NTAPS;
+  localparam integer BINS = 3;
 
   localparam signed [SUM_W-2:0] S_MAX = (1 << (NORM_W - 1)) - 1;
   localparam signed [SUM_W-2:0] S_MIN = -S_MAX;
-  localparam signed [DET_W-13:0] D_MAX = (1 << (NORM_W - 1)) - 1;
-  localparam signed [DET_W-13:0] D_MIN = -D_MAX;
-  localparam [POWER_W-12:0] Q_MAX = (1 << NORM_W) - 1;
 
   input wire clk;
   input wire rst_n;
@@ -43,7 +39,7 @@ module ldb_mimo_check (
   input wire [7:0] cfg_mimo_centre_thresh;
   output reg chk_late;
   output reg chk_early;
-  output reg chk_singular;
+  output wire chk_singular;
 
   // snapshot
   reg [MIMO_TAP_BUS_W-1:0] chk_snap;
@@ -200,103 +196,71 @@ module ldb_mimo_check (
   endgenerate
 
   // response at DC, halved and limited to 16 bits
-  reg signed [NORM_W-1:0] chk_dc[0:7];
+  reg [8*NORM_W-1:0] chk_dc;
   integer index;
 
   always @(posedge clk) begin
     if (advance) begin
       for (index = 0; index < 8; index = index + 1)
-      chk_dc[index] <= limit_sum(chk_sum_bus[SUM_W*index+:SUM_W]);
+      chk_dc[NORM_W*index+:NORM_W] <= limit_sum(chk_sum_bus[SUM_W*index+:SUM_W]);
     end
   end
 
-  wire signed [NORM_W-1:0] dc_xx_re = chk_dc[0];
-  wire signed [NORM_W-1:0] dc_xx_im = chk_dc[1];
-  wire signed [NORM_W-1:0] dc_xy_re = chk_dc[2];
-  wire signed [NORM_W-1:0] dc_xy_im = chk_dc[3];
-  wire signed [NORM_W-1:0] dc_yx_re = chk_dc[4];
-  wire signed [NORM_W-1:0] dc_yx_im = chk_dc[5];
-  wire signed [NORM_W-1:0] dc_yy_re = chk_dc[6];
-  wire signed [NORM_W-1:0] dc_yy_im = chk_dc[7];
+  // response at +1/8 and -1/8 of the sample rate, two valid words behind the DC bin
+  wire [8*NORM_W-1:0] chk_plus, chk_minus;
 
-  // determinant and row energies
-  reg signed [PROD_W-1:0] chk_a_rr, chk_a_ii, chk_a_ri, chk_a_ir;
-  reg signed [PROD_W-1:0] chk_b_rr, chk_b_ii, chk_b_ri, chk_b_ir;
-  reg [PROD_W-1:0] chk_sq[0:7];
-  reg signed [PROD_W:0] chk_a_re, chk_a_im, chk_b_re, chk_b_im;
-  reg [PROD_W:0] chk_p_xx, chk_p_xy, chk_p_yx, chk_p_yy;
-  reg signed [DET_W-1:0] chk_det_re, chk_det_im;
-  reg [POWER_W:0] chk_p_x, chk_p_y;
+  generate
+    for (filter = 0; filter < MIMO_FILTERS; filter = filter + 1) begin : g_bin
+      ldb_mimo_bin #(
+          .LANES(LANES),
+          .CONJ (0)
+      ) u_plus (
+          .clk     (clk),
+          .advance (advance),
+          .taps    (chk_snap[FILTER_W*filter+:FILTER_W]),
+          .bin_resp(chk_plus[2*NORM_W*filter+:2*NORM_W])
+      );
 
-  always @(posedge clk) begin
-    if (advance) begin
-      chk_a_rr <= dc_xx_re * dc_yy_re;
-      chk_a_ii <= dc_xx_im * dc_yy_im;
-      chk_a_ri <= dc_xx_re * dc_yy_im;
-      chk_a_ir <= dc_xx_im * dc_yy_re;
-      chk_b_rr <= dc_xy_re * dc_yx_re;
-      chk_b_ii <= dc_xy_im * dc_yx_im;
-      chk_b_ri <= dc_xy_re * dc_yx_im;
-      chk_b_ir <= dc_xy_im * dc_yx_re;
-      for (index = 0; index < 8; index = index + 1) chk_sq[index] <= chk_dc[index] * chk_dc[index];
-
-      chk_a_re <= {chk_a_rr[PROD_W-1], chk_a_rr} - {chk_a_ii[PROD_W-1], chk_a_ii};
-      chk_a_im <= {chk_a_ri[PROD_W-1], chk_a_ri} + {chk_a_ir[PROD_W-1], chk_a_ir};
-      chk_b_re <= {chk_b_rr[PROD_W-1], chk_b_rr} - {chk_b_ii[PROD_W-1], chk_b_ii};
-      chk_b_im <= {chk_b_ri[PROD_W-1], chk_b_ri} + {chk_b_ir[PROD_W-1], chk_b_ir};
-      chk_p_xx <= {1'b0, chk_sq[0]} + {1'b0, chk_sq[1]};
-      chk_p_xy <= {1'b0, chk_sq[2]} + {1'b0, chk_sq[3]};
-      chk_p_yx <= {1'b0, chk_sq[4]} + {1'b0, chk_sq[5]};
-      chk_p_yy <= {1'b0, chk_sq[6]} + {1'b0, chk_sq[7]};
-
-      chk_det_re <= {chk_a_re[PROD_W], chk_a_re} - {chk_b_re[PROD_W], chk_b_re};
-      chk_det_im <= {chk_a_im[PROD_W], chk_a_im} - {chk_b_im[PROD_W], chk_b_im};
-      chk_p_x <= {1'b0, chk_p_xx} + {1'b0, chk_p_xy};
-      chk_p_y <= {1'b0, chk_p_yx} + {1'b0, chk_p_yy};
+      ldb_mimo_bin #(
+          .LANES(LANES),
+          .CONJ (1)
+      ) u_minus (
+          .clk     (clk),
+          .advance (advance),
+          .taps    (chk_snap[FILTER_W*filter+:FILTER_W]),
+          .bin_resp(chk_minus[2*NORM_W*filter+:2*NORM_W])
+      );
     end
-  end
+  endgenerate
 
-  // scaled to 16 bits, then |det|^2 against the threshold times the energy product
-  reg signed [NORM_W-1:0] chk_d_re, chk_d_im;
-  reg [NORM_W-1:0] chk_q_x, chk_q_y;
-  reg [2*NORM_W-1:0] chk_n_re, chk_n_im;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [2*NORM_W-1:0] chk_q_prod;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [2*NORM_W-1:0] chk_n, chk_n_c13, chk_sing_limit;
-  reg [NORM_W-1:0] chk_q;
-  reg [15:0] chk_sing_thresh;
+  // one determinant test per bin, singular when any bin is, each on its own snapshot
+  wire [8*NORM_W*BINS-1:0] chk_resp = {chk_minus, chk_plus, chk_dc};
+  wire [BINS-1:0] chk_bin_singular;
+  genvar bin;
 
-  always @(posedge clk) begin
-    if (advance) begin
-      chk_d_re <= limit_det(chk_det_re);
-      chk_d_im <= limit_det(chk_det_im);
-      chk_q_x <= limit_power(chk_p_x);
-      chk_q_y <= limit_power(chk_p_y);
-
-      chk_n_re <= chk_d_re * chk_d_re;
-      chk_n_im <= chk_d_im * chk_d_im;
-      chk_q_prod <= chk_q_x * chk_q_y;
-
-      chk_sing_thresh <= cfg_mimo_sing;
-      chk_n <= chk_n_re + chk_n_im;
-      chk_q <= chk_q_prod[2*NORM_W-1-:NORM_W];
-
-      chk_n_c13 <= chk_n;
-      chk_sing_limit <= chk_q * chk_sing_thresh;
+  generate
+    for (bin = 0; bin < BINS; bin = bin + 1) begin : g_det
+      ldb_mimo_det u_det (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .advance      (advance),
+          .resp         (chk_resp[8*NORM_W*bin+:8*NORM_W]),
+          .cfg_mimo_sing(cfg_mimo_sing),
+          .det_singular (chk_bin_singular[bin])
+      );
     end
-  end
+  endgenerate
+
+  assign chk_singular = |chk_bin_singular;
 
   // decisions
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chk_late <= 1'b0;
+      chk_late  <= 1'b0;
       chk_early <= 1'b0;
-      chk_singular <= 1'b0;
     end else if (advance) begin
-      chk_late <= chk_moment_pos_c13 && chk_off_centre;
+      chk_late  <= chk_moment_pos_c13 && chk_off_centre;
       chk_early <= chk_moment_neg_c13 && chk_off_centre;
-      chk_singular <= chk_n_c13 < chk_sing_limit;
     end
   end
 
@@ -309,25 +273,6 @@ module ldb_mimo_check (
       if (half > S_MAX) limit_sum = S_MAX[NORM_W-1:0];
       else if (half < S_MIN) limit_sum = S_MIN[NORM_W-1:0];
       else limit_sum = half[NORM_W-1:0];
-    end
-  endfunction
-
-  function [NORM_W-1:0] limit_det;
-    input [DET_W-1:0] value;
-    reg signed [DET_W-13:0] scaled;
-    begin
-      scaled = value[DET_W-1:12];
-      if (scaled > D_MAX) limit_det = D_MAX[NORM_W-1:0];
-      else if (scaled < D_MIN) limit_det = D_MIN[NORM_W-1:0];
-      else limit_det = scaled[NORM_W-1:0];
-    end
-  endfunction
-
-  function [NORM_W-1:0] limit_power;
-    input [POWER_W:0] value;
-    begin
-      if (value[POWER_W:12] > Q_MAX) limit_power = Q_MAX[NORM_W-1:0];
-      else limit_power = value[NORM_W+11:12];
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

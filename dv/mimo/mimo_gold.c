@@ -13,6 +13,7 @@
 #define MAX_LANES 64
 #define MAX_UPD 16
 #define CHECK_DELAY 14
+#define BIN_DELAY 16
 #define WRITE_DELAY 12
 #define QUIET 16
 
@@ -26,6 +27,7 @@ static int gap_percent;
 /* settings of the newer scenarios, given before mg_setup */
 static int format, sing_thresh = 4096, centre_thresh = 16, centre_en = 1, variant;
 static int events[4];
+static int dc_misses;
 
 /* squared ring radii and thresholds per format, output LSB squared */
 static const int32_t ring_qpsk[] = {524288};
@@ -281,6 +283,13 @@ static uint8_t *late_of, *early_of, *singular_of;
 
 static int64_t sat16(int64_t value) { return value > 32767 ? 32767 : (value < -32767 ? -32767 : value); }
 
+/* weights of the bin at +1/8, RE and IM, as the MIMO page gives them (the odd sum carries sqrt(2)) */
+#define BINS 3
+static const int bin_weight[NTAPS][2] = {
+    {1, -1}, {0, -1}, {-1, -1}, {-1, 0}, {-1, 1}, {0, 1}, {1, 1}, {1, 0},
+    {1, -1}, {0, -1}, {-1, -1}, {-1, 0}, {-1, 1}, {0, 1}, {1, 1},
+};
+
 static void check_taps(int m) {
   int64_t h[FILTERS][NTAPS][2];
   for (int f = 0; f < FILTERS; f++)
@@ -298,24 +307,45 @@ static void check_taps(int m) {
   late_of[m] = 8 * moment > centre_thresh * total;
   early_of[m] = -8 * moment > centre_thresh * total;
 
-  int64_t dc[FILTERS][2];
-  for (int f = 0; f < FILTERS; f++)
-    for (int part = 0; part < 2; part++) {
-      int64_t sum = 0;
-      for (int tap = 0; tap < NTAPS; tap++) sum += h[f][tap][part];
-      dc[f][part] = sat16(floor_shift(sum, 1));
+  /* the response at DC and at +1/8 and -1/8 of the sample rate, halved, in 16-bit parts */
+  int64_t resp[BINS][FILTERS][2];
+  for (int f = 0; f < FILTERS; f++) {
+    int64_t sum[2] = {0, 0};
+    for (int tap = 0; tap < NTAPS; tap++)
+      for (int part = 0; part < 2; part++) sum[part] += h[f][tap][part];
+    for (int part = 0; part < 2; part++) resp[0][f][part] = sat16(floor_shift(sum[part], 1));
+
+    for (int bin = 1; bin < BINS; bin++) {
+      int conj = bin == 2 ? -1 : 1;
+      int64_t e_sum[2] = {0, 0}, o_sum[2] = {0, 0};
+      for (int tap = 0; tap < NTAPS; tap++) {
+        int64_t w_re = bin_weight[tap][0], w_im = conj * bin_weight[tap][1];
+        int64_t *into = (tap % 2) ? e_sum : o_sum;
+        into[0] += h[f][tap][0] * w_re - h[f][tap][1] * w_im;
+        into[1] += h[f][tap][0] * w_im + h[f][tap][1] * w_re;
+      }
+      for (int part = 0; part < 2; part++) {
+        int64_t t = floor_shift(floor_shift(o_sum[part], 5) * 23170, 11);
+        resp[bin][f][part] = sat16(floor_shift(e_sum[part], 1) + t);
+      }
     }
-  int64_t det_re = dc[0][0] * dc[3][0] - dc[0][1] * dc[3][1] - (dc[1][0] * dc[2][0] - dc[1][1] * dc[2][1]);
-  int64_t det_im = dc[0][0] * dc[3][1] + dc[0][1] * dc[3][0] - (dc[1][0] * dc[2][1] + dc[1][1] * dc[2][0]);
-  int64_t p_x = dc[0][0] * dc[0][0] + dc[0][1] * dc[0][1] + dc[1][0] * dc[1][0] + dc[1][1] * dc[1][1];
-  int64_t p_y = dc[2][0] * dc[2][0] + dc[2][1] * dc[2][1] + dc[3][0] * dc[3][0] + dc[3][1] * dc[3][1];
-  int64_t d_re = sat16(floor_shift(det_re, 12)), d_im = sat16(floor_shift(det_im, 12));
-  int64_t q_x = p_x >> 12, q_y = p_y >> 12;
-  if (q_x > 65535) q_x = 65535;
-  if (q_y > 65535) q_y = 65535;
-  int64_t n = d_re * d_re + d_im * d_im;
-  int64_t q = (q_x * q_y) >> 16;
-  singular_of[m] = n < (int64_t)sing_thresh * q;
+  }
+
+  singular_of[m] = 0;
+  for (int bin = 0; bin < BINS; bin++) {
+    int64_t(*s)[2] = resp[bin];
+    int64_t det_re = s[0][0] * s[3][0] - s[0][1] * s[3][1] - (s[1][0] * s[2][0] - s[1][1] * s[2][1]);
+    int64_t det_im = s[0][0] * s[3][1] + s[0][1] * s[3][0] - (s[1][0] * s[2][1] + s[1][1] * s[2][0]);
+    int64_t p_x = s[0][0] * s[0][0] + s[0][1] * s[0][1] + s[1][0] * s[1][0] + s[1][1] * s[1][1];
+    int64_t p_y = s[2][0] * s[2][0] + s[2][1] * s[2][1] + s[3][0] * s[3][0] + s[3][1] * s[3][1];
+    int64_t d_re = sat16(floor_shift(det_re, 12)), d_im = sat16(floor_shift(det_im, 12));
+    int64_t q_x = p_x >> 12, q_y = p_y >> 12;
+    if (q_x > 65535) q_x = 65535;
+    if (q_y > 65535) q_y = 65535;
+    int64_t n = d_re * d_re + d_im * d_im;
+    int64_t q = (q_x * q_y) >> 16;
+    if (n < (int64_t)sing_thresh * q) singular_of[m] |= 1 << bin;
+  }
 }
 
 static void restart_y_row(void) {
@@ -342,6 +372,7 @@ static void run_model(int init_image) {
   int skip = SKIP_RESET;
   memset(acc, 0, sizeof(acc));
   memset(events, 0, sizeof(events));
+  dc_misses = 0;
   acc[0][CENTRE][0] = 1 << 21;
   acc[3][CENTRE][0] = 1 << 21;
 
@@ -360,9 +391,12 @@ static void run_model(int init_image) {
       int mode = mode_at(row + MODE_DELAY);
       int checked = k - CHECK_DELAY;
       int centring = centre_en && (mode == 1 || mode == 2);
-      if (singular_of[checked] && mode == 1) {
+      int dc_singular = singular_of[checked] & 1;
+      int off_dc_singular = (singular_of[k - BIN_DELAY] & 6) != 0;
+      if ((dc_singular || off_dc_singular) && mode == 1) {
         restart_y_row();
         events[EVENT_RESTART]++;
+        if (!dc_singular) dc_misses++;
         skip = SKIP_INIT;
       } else if (centring && late_of[checked]) {
         shift_taps(2);
@@ -429,6 +463,15 @@ int mg_setup(int scen, int seed, int lanes_in, int upd_in, int words_in, int mu,
     if (scenario == SCEN_CENTRE) {
       image[0][CENTRE + 4 * variant][0] = 8192;
       image[3][CENTRE + 4 * variant][0] = 8192;
+    } else if (variant == 2) {
+      /* Y one symbol late on X, with a boxcar on YY that has no response at +-1/8 of the sample rate */
+      image[0][CENTRE][0] = 8192;
+      image[2][CENTRE + 2][0] = 8192;
+      for (int tap = 0; tap < 8; tap++) image[3][tap][0] = 1024;
+    } else if (variant == 3) {
+      /* separating, Y one symbol late */
+      image[0][CENTRE][0] = 8192;
+      image[3][CENTRE + 2][0] = 8192;
     } else {
       image[0][CENTRE][0] = 8192;
       image[2][CENTRE + 2 * variant][0] = 8192;
@@ -455,6 +498,9 @@ int mg_uses_image(void) { return scenario == SCEN_FILTER || scenario == SCEN_CEN
 int mg_quiet(int word) { return quiet_at(word); }
 
 int mg_events(int kind) { return events[kind]; }
+
+/* restarts taken on the bins at +1/8 or -1/8 while the DC bin was not singular */
+int mg_dc_misses(void) { return dc_misses; }
 
 /* mean squared distance of |z|^2 to the nearest ring over output words [first, last), in 1e-4 of R2 squared */
 int mg_ring_cost(int first, int last) {

@@ -64,6 +64,7 @@ module tb_mimo;
   import "DPI-C" function int mg_uses_image();
   import "DPI-C" function int mg_quiet(input int word);
   import "DPI-C" function int mg_events(input int kind);
+  import "DPI-C" function int mg_dc_misses();
   import "DPI-C" function int mg_ring_cost(
     input int first,
     input int last
@@ -434,8 +435,16 @@ module tb_mimo;
       if (moment > energy || -moment > energy) fail($sformatf("%s: taps not centred", name));
       checks += 2;
     end
-    if (scen == 6) begin
+    if (scen == 6 && variant == 3) begin
+      if (seen_events[0] != 0) fail($sformatf("%s: separating start restarted", name));
+      checks++;
+    end else if (scen == 6) begin
       if (seen_events[0] < 1) fail($sformatf("%s: singular start not restarted", name));
+      checks++;
+    end
+    // a start that only the bins at +1/8 and -1/8 of the sample rate find singular
+    if (scen == 6 && variant == 2) begin
+      if (mg_dc_misses() < 1) fail($sformatf("%s: no restart from the bins off DC", name));
       checks++;
     end
     if (scen == 4 || scen == 3) begin
