@@ -5,6 +5,7 @@
 
 typedef struct {
     ldbm_chain chain;
+    int mimo_point;
     int32_t raw[LDBM_ADC_LANES][LDBM_MAX_LANES];
 } acc_handle;
 
@@ -45,6 +46,8 @@ static int *field(ldbm_chain *chain, const char *name)
         {"CTRL.MIMO_MODE", &chain->direct.mimo.mode},
         {"MIMO_CTRL.MU_SHIFT", &chain->direct.mimo.mu_shift},
         {"MIMO_CTRL.INIT_SPIKE", &chain->direct.mimo.init_spike},
+        {"MIMO_SING.THRESH", &chain->direct.mimo.sing_thresh},
+        {"MIMO_CENTRE.EN", &chain->direct.mimo.centre_en},
         {"FOE_CTRL.LOG2_AVG", &chain->direct.foe.log2_avg},
         {"FOE_CTRL.GAIN_SHIFT", &chain->direct.foe.gain_shift},
         {"FOE_CTRL.ACQ", &chain->direct.foe.acq},
@@ -143,18 +146,18 @@ long acc_run(void *handle, const signed char *codes, long words, short *out, lon
                 acc->raw[k][l] = word[k * lanes + l];
         ldbm_chain_step(chain, acc->raw);
 
-        for (i = 0; i < chain->cpr_out.count; i++) {
-            const ldbm_word *recovered = &chain->cpr_out.word[i];
+        for (i = 0; i < (acc->mimo_point ? chain->mimo_out.count : chain->cpr_out.count); i++) {
+            const ldbm_word *delivered = acc->mimo_point ? &chain->mimo_out.word[i] : &chain->cpr_out.word[i];
             short *slot = out + (size_t)produced * 4 * syms;
             int s;
 
             if (produced == out_words)
                 return -1;
             for (s = 0; s < syms; s++) {
-                slot[2 * s] = (short)recovered->x[s].re;
-                slot[2 * s + 1] = (short)recovered->x[s].im;
-                slot[2 * syms + 2 * s] = (short)recovered->y[s].re;
-                slot[2 * syms + 2 * s + 1] = (short)recovered->y[s].im;
+                slot[2 * s] = (short)delivered->x[s].re;
+                slot[2 * s + 1] = (short)delivered->x[s].im;
+                slot[2 * syms + 2 * s] = (short)delivered->y[s].re;
+                slot[2 * syms + 2 * s + 1] = (short)delivered->y[s].im;
             }
             produced++;
         }
@@ -179,4 +182,24 @@ long acc_events(void *handle, int which)
     default:
         return chain->cpr.slip_total[1];
     }
+}
+
+/* stored taps (a >>> 8) of the four filters, re then im, 15 each */
+void acc_mimo_taps(void *handle, int *out)
+{
+    const ldbm_mimo *mimo = &((acc_handle *)handle)->chain.mimo;
+    int f;
+    int j;
+
+    for (f = 0; f < 4; f++)
+        for (j = 0; j < LDBM_MIMO_TAPS; j++) {
+            out[2 * (LDBM_MIMO_TAPS * f + j)] = mimo->acc_re[f][j] >> 8;
+            out[2 * (LDBM_MIMO_TAPS * f + j) + 1] = mimo->acc_im[f][j] >> 8;
+        }
+}
+
+/* acc_run delivers the equalizer output instead of the CPR output */
+void acc_mimo_point(void *handle, int on)
+{
+    ((acc_handle *)handle)->mimo_point = on;
 }
