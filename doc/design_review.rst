@@ -61,9 +61,13 @@ known-issues list in the README carries it.
        cross-correlation stays small, so a correlation test takes no
        restart.
      - high
-     - Test the determinant of the 2x2 tap-sum matrix against a fraction of
-       its row energies, which does not depend on the delay.
-     - ``mimo_sing0`` and ``mimo_sing1`` in the unit, ``mimom_sing0`` and
+     - Test the determinant of the 2x2 response against a fraction of its
+       row energies, which does not depend on the delay, at DC and at ±1/8
+       of the sample rate, so that a solution whose rows differ at DC only
+       is also found.
+     - ``mimo_sing0``, ``mimo_sing1``, ``mimo_sing2`` (singular off DC
+       only) and ``mimo_sing_sep`` (separating start, no restart) in the
+       unit, ``mimom_sing0`` and
        ``mimom_sing1`` against the model (zero-lag and one-symbol delayed
        singular starts, the restart taken and pulsed), and ``top_sing0``
        and ``top_sing1`` at the top level (restart counted, both
