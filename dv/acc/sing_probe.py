@@ -30,6 +30,8 @@ CTRL = 0x0008
 CD_DISP = 0x0200
 MIMO_CTRL = 0x0800
 MIMO_SING = 0x080C
+MIMO_TAP_SEL = 0x0810
+MIMO_TAP_DATA = 0x0814
 FOE_CTRL = 0x0900
 
 # weights of the bin at +1/8 of the sample rate, the even taps carrying sqrt(2)
@@ -142,6 +144,33 @@ def build_acq_library():
     os.replace(temporary, ACQ_LIBRARY)
 
 
+def start_taps(name):
+    """Singular starts of the unit tests: Y one symbol late on X, and the same with a boxcar on YY."""
+    taps = np.zeros((4, TAPS), dtype=complex)
+    taps[0, 7] = 8192
+    taps[2, 9] = 8192
+    if name == "sing2":
+        taps[3, :8] = 1024
+    return taps
+
+
+def load_taps(lib, model, taps):
+    """Host image written through MIMO_TAP_SEL and MIMO_TAP_DATA, then INIT from the image."""
+    for f in range(4):
+        for j in range(TAPS):
+            value = (int(taps[f, j].real) & 0xFFFF) | ((int(taps[f, j].imag) & 0xFFFF) << 16)
+            lib.top_model_write(model, MIMO_TAP_SEL, f | (j << 8))
+            lib.top_model_write(model, MIMO_TAP_DATA, value)
+
+
+def reflected(taps):
+    """The restart of the MIMO page: X row kept, Y row reversed and conjugated from it."""
+    out = taps.copy()
+    out[2] = -np.conj(taps[1][::-1])
+    out[3] = np.conj(taps[0][::-1])
+    return out
+
+
 def run_adc(args, case, lanes):
     """The top-level model with the testbench's ADC model and timing loop, settings as the sequencer gives them."""
     build_acq_library()
@@ -170,7 +199,11 @@ def run_adc(args, case, lanes):
     lib.top_model_commit_now(model)
     mu = int(case.get("mu_shift", 9))
     hold = args.sequence or 0
-    schedule = {hold: [(MIMO_CTRL, mu | (1 << 8) | (1 << 9)), (CTRL, control(1))],
+    spike = 1 << 9
+    if args.start != "spike":
+        load_taps(lib, model, start_taps(args.start))
+        spike = 0
+    schedule = {hold: [(MIMO_CTRL, mu | (1 << 8) | spike), (CTRL, control(1))],
                 hold + 4096: [(FOE_CTRL, 4 | (4 << 8) | (1 << 16)), (CTRL, control(1, foe=1))],
                 hold + 4096 + 256: [(FOE_CTRL, 4 | (4 << 8) | (args.acq_held << 16)), (CTRL, control(3, foe=1, cpr=1))]}
     phase = ctypes.c_int(0)
@@ -178,9 +211,20 @@ def run_adc(args, case, lanes):
     step = 128
     history = []
     outputs = []
+    restarted = -(1 << 30)
+    prototype_restarts = 0
     for start in range(0, args.words, step):
         for address, data in schedule.get(start, []):
             lib.top_model_write(model, address, data)
+
+        # the three-bin rule applied to the taps of the last step, while CMA runs and no discard is pending
+        in_cma = hold + 128 <= start < hold + 4096 + 256
+        if args.rule and history and in_cma and start - restarted >= 128 and any(singular_bins(history[-1])):
+            load_taps(lib, model, reflected(history[-1]))
+            lib.top_model_write(model, MIMO_CTRL, mu | (1 << 8))
+            restarted = start
+            prototype_restarts += 1
+            print("word %6d prototype restart, bins %s" % (start, singular_bins(history[-1])), flush=True)
         out = np.zeros((step + 8, 2, syms, 2), dtype=np.int16)
         produced = lib.acq_run(model, step, ctypes.byref(phase), out.ctypes.data, step + 8)
         out = out[:produced].astype(float)
@@ -190,7 +234,7 @@ def run_adc(args, case, lanes):
         raw = raw.reshape(4, TAPS, 2)
         history.append(raw[..., 0] + 1j * raw[..., 1])
         if (start + step) % args.chunk == 0:
-            report(start + step, lib.acq_restarts(model), history[-1], phase.value)
+            report(start + step, lib.acq_restarts(model) + prototype_restarts, history[-1], phase.value)
     return history, np.concatenate(outputs, axis=1)
 
 
@@ -263,6 +307,11 @@ def main():
     parser.add_argument("--adc", action="store_true", help="the testbench's ADC model and the timing loop")
     parser.add_argument("--acq-held", type=int, default=0, choices=(0, 1),
                         help="FOE_CTRL.ACQ left set after FREQ_ACQ")
+    parser.add_argument("--start", default="spike", choices=("spike", "sing1", "sing2"),
+                        help="taps loaded at CMA entry (with --adc)")
+    parser.add_argument("--rule", action="store_true",
+                        help="restarts taken by the three-bin rule of this script every 128 words (with --adc); "
+                        "set --sing 0 to leave the chain model's own check out")
     parser.add_argument("--cd-error", type=int, default=0, help="added to CD_DISP, ps/nm")
     parser.add_argument("--taps-out", default=None, help="npz file for the tap history")
     args = parser.parse_args()
