@@ -505,6 +505,13 @@ module tb_mimom;
         write_tap(2, 9, 8192);
         write_tap(3, 7, 0);
       end
+      // rows equal at a quarter of the symbol rate, where taps 5 and 9 of yy cancel, but not at dc
+      "band": begin
+        write_tap(0, 7, 8192);
+        write_tap(2, 7, 8192);
+        write_tap(3, 5, 4096);
+        write_tap(3, 9, 4096);
+      end
       default: $fatal(1, "unknown start %s", start);
     endcase
     cfg_mimo_ctrl_init_spike = 1'b0;

@@ -19,6 +19,10 @@ static const uint32_t thr_16qam[] = {343151, 898381};
 static const uint32_t ring_64qam[] = {32768, 163840, 294912, 425984, 557056, 819200, 950272, 1212416, 1605632};
 static const uint32_t thr_64qam[] = {85788, 224596, 357445, 489326, 681829, 883521, 1077358, 1402132};
 
+/* weights of bin + on the odd and on the even tap positions, the even ones scaled by sqrt(2) */
+static const int odd_weight[7][2] = {{0, -1}, {-1, 0}, {0, 1}, {1, 0}, {0, -1}, {-1, 0}, {0, 1}};
+static const int even_weight[8][2] = {{1, -1}, {-1, -1}, {-1, 1}, {1, 1}, {1, -1}, {-1, -1}, {-1, 1}, {1, 1}};
+
 int ldbm_mimo_tap_count(int taps)
 {
     int odd = taps | 1;
@@ -28,27 +32,24 @@ int ldbm_mimo_tap_count(int taps)
     return odd > LDBM_MIMO_TAPS ? LDBM_MIMO_TAPS : odd;
 }
 
-uint32_t ldbm_mimo_ring(uint32_t power, int format)
+static int ring_index(uint32_t power, int format)
 {
-    const uint32_t *ring = ring_qpsk;
-    const uint32_t *thr = NULL;
-    int count = 0;
+    const uint32_t *thr = format == 1 ? thr_16qam : thr_64qam;
+    int count = format == 1 ? 2 : format == 2 ? 8 : 0;
     int index = 0;
     int t;
 
-    if (format == 1) {
-        ring = ring_16qam;
-        thr = thr_16qam;
-        count = 2;
-    } else if (format == 2) {
-        ring = ring_64qam;
-        thr = thr_64qam;
-        count = 8;
-    }
     for (t = 0; t < count; t++)
         if (power >= thr[t])
             index++;
-    return ring[index];
+    return index;
+}
+
+uint32_t ldbm_mimo_ring(uint32_t power, int format)
+{
+    const uint32_t *ring = format == 1 ? ring_16qam : format == 2 ? ring_64qam : ring_qpsk;
+
+    return ring[ring_index(power, format)];
 }
 
 static void load_spike(ldbm_mimo *mimo)
@@ -144,11 +145,9 @@ static int64_t sat16(int64_t value)
     return ldbm_sat(value, 16);
 }
 
-/* |det|² against THRESH times the product of the row energies, on the tap sums */
-int ldbm_mimo_singular(const ldbm_mimo_snapshot *snap)
+/* |det|² against THRESH times the product of the row energies, for one bin */
+static int singular_bin(const int64_t *s_re, const int64_t *s_im, int thresh)
 {
-    int64_t s_re[4];
-    int64_t s_im[4];
     int64_t det_re;
     int64_t det_im;
     int64_t p_x;
@@ -157,20 +156,6 @@ int ldbm_mimo_singular(const ldbm_mimo_snapshot *snap)
     int64_t d_im;
     int64_t q_x;
     int64_t q_y;
-    int filter;
-    int j;
-
-    for (filter = 0; filter < 4; filter++) {
-        int64_t sum_re = 0;
-        int64_t sum_im = 0;
-
-        for (j = 0; j < LDBM_MIMO_TAPS; j++) {
-            sum_re += snap->re[filter][j];
-            sum_im += snap->im[filter][j];
-        }
-        s_re[filter] = sat16(ldbm_asr(sum_re, 1));
-        s_im[filter] = sat16(ldbm_asr(sum_im, 1));
-    }
 
     det_re = s_re[FILTER_XX] * s_re[FILTER_YY] - s_im[FILTER_XX] * s_im[FILTER_YY] -
              (s_re[FILTER_XY] * s_re[FILTER_YX] - s_im[FILTER_XY] * s_im[FILTER_YX]);
@@ -185,7 +170,67 @@ int ldbm_mimo_singular(const ldbm_mimo_snapshot *snap)
     d_im = sat16(ldbm_asr(det_im, 12));
     q_x = p_x >> 12 > 65535 ? 65535 : p_x >> 12;
     q_y = p_y >> 12 > 65535 ? 65535 : p_y >> 12;
-    return d_re * d_re + d_im * d_im < (int64_t)snap->sing_thresh * ((q_x * q_y) >> 16);
+    return d_re * d_re + d_im * d_im < (int64_t)thresh * ((q_x * q_y) >> 16);
+}
+
+/* response of every filter at bin 0 and at bins + (sign 1) and - (sign -1), half scale, 16 bits per part */
+void ldbm_mimo_bin(const ldbm_mimo_snapshot *snap, int sign, int64_t *s_re, int64_t *s_im)
+{
+    int filter;
+    int j;
+
+    for (filter = 0; filter < 4; filter++) {
+        const int32_t *re = snap->re[filter];
+        const int32_t *im = snap->im[filter];
+        int64_t e_re = 0;
+        int64_t e_im = 0;
+        int64_t o_re = 0;
+        int64_t o_im = 0;
+
+        if (sign == 0) {
+            for (j = 0; j < LDBM_MIMO_TAPS; j++) {
+                e_re += re[j];
+                e_im += im[j];
+            }
+            s_re[filter] = sat16(ldbm_asr(e_re, 1));
+            s_im[filter] = sat16(ldbm_asr(e_im, 1));
+            continue;
+        }
+
+        /* bin - takes the conjugate weights */
+        for (j = 1; j < LDBM_MIMO_TAPS; j += 2) {
+            int w_re = odd_weight[j / 2][0];
+            int w_im = sign * odd_weight[j / 2][1];
+
+            e_re += (int64_t)re[j] * w_re - (int64_t)im[j] * w_im;
+            e_im += (int64_t)re[j] * w_im + (int64_t)im[j] * w_re;
+        }
+        for (j = 0; j < LDBM_MIMO_TAPS; j += 2) {
+            int w_re = even_weight[j / 2][0];
+            int w_im = sign * even_weight[j / 2][1];
+
+            o_re += (int64_t)re[j] * w_re - (int64_t)im[j] * w_im;
+            o_im += (int64_t)re[j] * w_im + (int64_t)im[j] * w_re;
+        }
+        s_re[filter] = sat16(ldbm_asr(e_re, 1) + ldbm_asr(ldbm_asr(o_re, 5) * 23170, 11));
+        s_im[filter] = sat16(ldbm_asr(e_im, 1) + ldbm_asr(ldbm_asr(o_im, 5) * 23170, 11));
+    }
+}
+
+/* singular when any of bin 0, bin + and bin - is */
+int ldbm_mimo_singular(const ldbm_mimo_snapshot *snap)
+{
+    static const int signs[3] = {0, 1, -1};
+    int64_t s_re[4];
+    int64_t s_im[4];
+    int bin;
+
+    for (bin = 0; bin < 3; bin++) {
+        ldbm_mimo_bin(snap, signs[bin], s_re, s_im);
+        if (singular_bin(s_re, s_im, snap->sing_thresh))
+            return 1;
+    }
+    return 0;
 }
 
 /* +1 when the tap energy sits late, -1 when early, 0 when centred */
@@ -225,9 +270,9 @@ static void take_snapshot(ldbm_mimo *mimo, const ldbm_mimo_cfg *cfg)
             snap->im[filter][j] = (int32_t)ldbm_asr(mimo->acc_im[filter][j], 8);
         }
 
-    /* thresholds go with the snapshot taken eleven valid words earlier */
-    if (mimo->inputs >= 11) {
-        late = &mimo->snapshot[(mimo->inputs - 11) % LDBM_MIMO_SNAPSHOTS];
+    /* thresholds go with the snapshot taken thirteen valid words earlier */
+    if (mimo->inputs >= LDBM_MIMO_THRESH_DELAY) {
+        late = &mimo->snapshot[(mimo->inputs - LDBM_MIMO_THRESH_DELAY) % LDBM_MIMO_SNAPSHOTS];
         late->sing_thresh = cfg->sing_thresh;
         late->centre_thresh = cfg->centre_thresh;
         late->centre_en = cfg->centre_en;
@@ -269,7 +314,7 @@ static void restart_y_row(ldbm_mimo *mimo)
     }
 }
 
-/* check of the snapshot taken 14 valid words ago, in a clock whose update is not discarded */
+/* check of the snapshot taken 16 valid words ago, in a clock whose update is not discarded */
 static int tap_check(ldbm_mimo *mimo, int mode)
 {
     const ldbm_mimo_snapshot *snap =

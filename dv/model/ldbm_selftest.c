@@ -470,6 +470,8 @@ static void snapshot_spike(ldbm_mimo_snapshot *snap, int filter, int tap, int va
 static void test_mimo_checks(void)
 {
     ldbm_mimo_snapshot snap;
+    int64_t s_re[4];
+    int64_t s_im[4];
     int tap;
 
     memset(&snap, 0, sizeof(snap));
@@ -490,6 +492,36 @@ static void test_mimo_checks(void)
     expect(ldbm_mimo_singular(&snap), "both outputs on x are singular");
     snap.sing_thresh = 0;
     expect(!ldbm_mimo_singular(&snap), "THRESH 0 turns the check off");
+
+    /* both outputs on x with y one symbol late are singular in every bin */
+    memset(&snap, 0, sizeof(snap));
+    snap.sing_thresh = 4096;
+    snapshot_spike(&snap, 0, 7, 8192);
+    snapshot_spike(&snap, 2, 9, 8192);
+    expect(ldbm_mimo_singular(&snap), "both outputs on x a symbol apart are singular");
+
+    /* rows equal at bins + and - but not at DC: taps 5 and 9 of yy cancel at a quarter of the symbol rate */
+    memset(&snap, 0, sizeof(snap));
+    snap.sing_thresh = 4096;
+    snapshot_spike(&snap, 0, 7, 8192);
+    snapshot_spike(&snap, 2, 7, 8192);
+    snapshot_spike(&snap, 3, 5, 4096);
+    snapshot_spike(&snap, 3, 9, 4096);
+    ldbm_mimo_bin(&snap, 0, s_re, s_im);
+    expect(s_re[0] == 4096 && s_re[2] == 4096 && s_re[3] == 4096 && s_im[3] == 0, "bin 0 holds half the tap sums");
+    ldbm_mimo_bin(&snap, 1, s_re, s_im);
+    expect(s_re[0] == 4096 && s_re[2] == 4096 && s_re[3] == 0 && s_im[3] == 0, "bin + cancels taps 5 and 9");
+    ldbm_mimo_bin(&snap, -1, s_re, s_im);
+    expect(s_re[3] == 0 && s_im[3] == 0, "bin - cancels taps 5 and 9");
+    expect(ldbm_mimo_singular(&snap), "rows proportional at bins + and - are singular");
+
+    /* tap 6 lies at +45 degrees in bin + and -45 degrees in bin -, through the sqrt(2) weights */
+    memset(&snap, 0, sizeof(snap));
+    snap.re[1][6] = 8000;
+    ldbm_mimo_bin(&snap, 1, s_re, s_im);
+    expect(s_re[1] == 2828 && s_im[1] == 2828, "bin + of tap 6");
+    ldbm_mimo_bin(&snap, -1, s_re, s_im);
+    expect(s_re[1] == 2828 && s_im[1] == -2829, "bin - of tap 6");
 
     /* an off-diagonal pair is a polarization swap, not a singularity */
     memset(&snap, 0, sizeof(snap));
