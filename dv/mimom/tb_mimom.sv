@@ -167,6 +167,8 @@ module tb_mimom;
   string start;
   int min_restarts;
   int min_shifts;
+  int noise;
+  int r2_arg;
   int left_word;
   int row_word;
   bit starting;
@@ -218,10 +220,10 @@ module tb_mimom;
       b_re = level();
       b_im = level();
       for (int half = 0; half < 2; half++) begin
-        x[20*(2*s+half)+:10] = sample($cos(mix) * a_re - $sin(mix) * b_im + real'(uniform(20)));
-        x[20*(2*s+half)+10+:10] = sample($cos(mix) * a_im + $sin(mix) * b_re + real'(uniform(20)));
-        y[20*(2*s+half)+:10] = sample($cos(mix) * b_re - $sin(mix) * a_im + real'(uniform(20)));
-        y[20*(2*s+half)+10+:10] = sample($cos(mix) * b_im + $sin(mix) * a_re + real'(uniform(20)));
+        x[20*(2*s+half)+:10] = sample($cos(mix) * a_re - $sin(mix) * b_im + real'(uniform(noise)));
+        x[20*(2*s+half)+10+:10] = sample($cos(mix) * a_im + $sin(mix) * b_re + real'(uniform(noise)));
+        y[20*(2*s+half)+:10] = sample($cos(mix) * b_re - $sin(mix) * a_im + real'(uniform(noise)));
+        y[20*(2*s+half)+10+:10] = sample($cos(mix) * b_im + $sin(mix) * a_re + real'(uniform(noise)));
       end
     end
   endtask
@@ -438,12 +440,14 @@ module tb_mimom;
     starting = (start != "spike");
     if (!$value$plusargs("MIN_RESTARTS=%d", min_restarts)) min_restarts = 0;
     if (!$value$plusargs("MIN_SHIFTS=%d", min_shifts)) min_shifts = 0;
+    if (!$value$plusargs("NOISE=%d", noise)) noise = 20;
+    if (!$value$plusargs("R2=%d", r2_arg)) r2_arg = 524288;
     model = ldbm_dpi_mimo_new(LANES);
     sh_mimo_taps = 4'd15;
     cfg_eff_mimo_mode = 2'(mode);
     cfg_mimo_ctrl_mu_shift = 4'(mode == 3 ? 4 : 9);
     cfg_mimo_ctrl_init_spike = 1'b1;
-    cfg_mimo_cma_r2 = 20'd524288;
+    cfg_mimo_cma_r2 = 20'(r2_arg);
     sh_format = 2'(format);
     cfg_mimo_sing = 16'd4096;
     cfg_mimo_centre_thresh = 8'd16;

@@ -308,6 +308,7 @@ int32_t ldbm_cordic_angle(int64_t x, int64_t y);
 #define LDBM_MIMO_CHECK_DELAY 16
 #define LDBM_MIMO_THRESH_DELAY 13
 #define LDBM_MIMO_SNAPSHOTS 32
+#define LDBM_MIMO_CUT64 1736704
 
 typedef struct {
     int taps;
@@ -378,6 +379,7 @@ int ldbm_mimo_step(ldbm_mimo *mimo, const ldbm_mimo_cfg *cfg, const ldbm_word *i
                    ldbm_cplx *y_out, int *token_out);
 void ldbm_mimo_row_cfg(ldbm_mimo *mimo, long word, int mode, uint32_t r2);
 uint32_t ldbm_mimo_ring(uint32_t power, int format);
+uint32_t ldbm_mimo_target(uint32_t power, int format);
 void ldbm_mimo_bin(const ldbm_mimo_snapshot *snap, int sign, int64_t *s_re, int64_t *s_im);
 int ldbm_mimo_singular(const ldbm_mimo_snapshot *snap);
 int ldbm_mimo_off_centre(const ldbm_mimo_snapshot *snap);

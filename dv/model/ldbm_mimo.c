@@ -18,6 +18,7 @@ static const uint32_t ring_16qam[] = {131072, 655360, 1179648};
 static const uint32_t thr_16qam[] = {343151, 898381};
 static const uint32_t ring_64qam[] = {32768, 163840, 294912, 425984, 557056, 819200, 950272, 1212416, 1605632};
 static const uint32_t thr_64qam[] = {85788, 224596, 357445, 489326, 681829, 883521, 1077358, 1402132};
+static const uint32_t target_64qam[] = {216269, 321126, 425984, 530842, 635699, 845414, 950272, 1159987, 1474560};
 
 /* weights of bin + on the odd and on the even tap positions, the even ones scaled by sqrt(2) */
 static const int odd_weight[7][2] = {{0, -1}, {-1, 0}, {0, 1}, {1, 0}, {0, -1}, {-1, 0}, {0, 1}};
@@ -50,6 +51,14 @@ uint32_t ldbm_mimo_ring(uint32_t power, int format)
     const uint32_t *ring = format == 1 ? ring_16qam : format == 2 ? ring_64qam : ring_qpsk;
 
     return ring[ring_index(power, format)];
+}
+
+/* radius-directed target of the decided ring */
+uint32_t ldbm_mimo_target(uint32_t power, int format)
+{
+    if (format == 2)
+        return target_64qam[ring_index(power, format)];
+    return ldbm_mimo_ring(power, format);
 }
 
 static void load_spike(ldbm_mimo *mimo)
@@ -346,8 +355,11 @@ static ldbm_cplx row_error(const ldbm_mimo_row *row, int pol, int k)
 {
     ldbm_cplx z = row->z[pol][k];
     int64_t power = (int64_t)z.re * z.re + (int64_t)z.im * z.im;
-    uint32_t radius = row->radius_kind ? ldbm_mimo_ring((uint32_t)power, row->format) : row->r2;
+    uint32_t radius = row->radius_kind ? ldbm_mimo_target((uint32_t)power, row->format) : row->r2;
     int64_t distance = ldbm_round((int64_t)radius - power, 8, 16);
+
+    if (row->radius_kind && row->format == 2 && power >= LDBM_MIMO_CUT64)
+        distance = 0;
 
     return ldbm_cround(z.re * distance, z.im * distance, 10, 16);
 }
