@@ -157,12 +157,30 @@ def phase_profile(case):
     return extra
 
 
-def mimo_start_writes(start):
-    """Host taps of a start: the RRC matched filter on XX and YY, or a singular start with both outputs on X,
-    Y at zero lag or one symbol late."""
+def tap_word(value):
+    return (int(coefs.round_half_up(value.real)) & 0xFFFF) | ((int(coefs.round_half_up(value.imag)) & 0xFFFF) << 16)
+
+
+def mimo_start_writes(start, jones):
+    """Host taps of a start: the RRC matched filter on XX and YY, a singular start with both outputs on X,
+    Y at zero lag or one symbol late, or both outputs on sent X through the inverse of the case's Jones
+    matrix with Y the given number of symbols late (delay1 to delay3). The band starts (band1 to band3)
+    add half of the other polarization's row to taps 5 and 9 of the Y row, which cancel at bins + and -
+    of the singularity check, so the rows stay equal there and differ at DC."""
     if start == "matched":
         taps = [int(coefs.round_half_up(8192 * value)) & 0xFFFF for value in fc.matched_taps(15)]
         entries = [(filter_index, tap, value) for filter_index in (0, 3) for tap, value in enumerate(taps)]
+    elif start.startswith("delay") or start.startswith("band"):
+        late = 7 + 2 * int(start[-1])
+        row = 8192 * np.conj(jones[:, 0])
+        y_row = np.zeros((2, 15), dtype=complex)
+        y_row[:, late] = row
+        if start.startswith("band"):
+            y_row[:, 5] += 0.5 * 8192 * np.conj(jones[:, 1])
+            y_row[:, 9] += 0.5 * 8192 * np.conj(jones[:, 1])
+        entries = [(0, 7, tap_word(row[0])), (1, 7, tap_word(row[1]))]
+        entries += [(2 + pol, tap, tap_word(y_row[pol, tap])) for pol in range(2) for tap in range(15)
+                    if y_row[pol, tap] != 0]
     else:
         late = {"sing0": 7, "sing1": 9}[start]
         entries = [(0, 7, 8192), (2, late, 8192)]
@@ -213,7 +231,7 @@ def register_plan(case, lanes):
         for section in range(active):
             second += section_writes(section, moved, taps[section], gamma[section], False, taylor[section])
     if "mimo_start" in case:
-        first += mimo_start_writes(case["mimo_start"])
+        first += mimo_start_writes(case["mimo_start"], jones_matrix(case))
 
     # decision-directed step, written while no word is in flight
     third = []
@@ -358,7 +376,7 @@ def write_case(name, case, out=OUT, link=None):
         for key in ("ctrl", "tr_start", "reset_words", "measure_words", "mimo_init", "loops", "dd_at",
                     "ctrl_dd", "min_snr_db10", "max_ser_ppm", "expect_slips", "expect_turns",
                     "expect_restarts", "swaps", "reset_idle", "swap_gap", "converge", "ready_test",
-                    "jones_limit_cdb"):
+                    "jones_limit_cdb", "max_ser_ppm_pol", "restart_by"):
             if key in case:
                 handle.write("%s=%s\n" % (key, case[key]))
         for index, burst in enumerate(b for b in bursts.split(",") if b):

@@ -640,6 +640,14 @@ module tb_top;
     // the case's slip count covers the words after the tracking step, not the acquisition
     slips_before = top_model_count(model, 1) + top_model_count(model, 2);
     segment = 2;
+
+    // a singular start restarts at the first check, within the case's word count
+    if (adc_cfg_int("restart_by", 0) > 0) begin
+      run_segment(adc_cfg_int("restart_by", 0) - int'(adc_words_sent), 20, READY_ALWAYS);
+      apb_read(A_CNT_CMA_RESTART, data);
+      checks++;
+      if (data == 0) fail($sformatf("no CMA restart within %0d words", adc_cfg_int("restart_by", 0)));
+    end
     run_segment(words - int'(adc_words_sent), 20, READY_ALWAYS);
 
     wait_clocks(600);
@@ -681,6 +689,24 @@ module tb_top;
       fail("design and model figures differ");
     checks++;
     if (distinct[0] == 0) fail("both outputs carry the same polarization");
+
+    // each output against its own sent polarization, when the case gives a limit per output
+    for (int pol = 0; pol < 2; pol++) begin
+      $display("result %s output %s: sent polarization %s, lag %0d symbols, %0d symbol errors in %0d", name,
+               pol ? "Y" : "X", top_model_pol_figure(model, 0, pol, 2) ? "Y" : "X",
+               top_model_pol_figure(model, 0, pol, 3), top_model_pol_figure(model, 0, pol, 0),
+               top_model_pol_figure(model, 0, pol, 1));
+      if (adc_cfg_int("max_ser_ppm_pol", -1) >= 0) begin
+        checks++;
+        if (top_model_pol_figure(model, 0, pol, 1) == 0 ||
+            longint'(top_model_pol_figure(model, 0, pol, 0)) * 1000000 >
+            longint'(adc_cfg_int("max_ser_ppm_pol", -1)) * top_model_pol_figure(model, 0, pol, 1))
+          fail($sformatf("output %s has %0d symbol errors in %0d against sent polarization %s",
+                         pol ? "Y" : "X", top_model_pol_figure(model, 0, pol, 0),
+                         top_model_pol_figure(model, 0, pol, 1),
+                         top_model_pol_figure(model, 0, pol, 2) ? "Y" : "X"));
+      end
+    end
     checks++;
     if (snr[0] * 10.0 < real'(adc_cfg_int("min_snr_db10", 100)) ||
         longint'(symbol_errors[0]) * 1000000 > longint'(adc_cfg_int("max_ser_ppm", 1000)) * symbols[0])

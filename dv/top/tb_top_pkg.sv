@@ -78,6 +78,12 @@ package tb_top_pkg;
     output int turns,
     output int distinct
   );
+  import "DPI-C" function int top_model_pol_figure(
+    input chandle model,
+    input int which,
+    input int pol,
+    input int item
+  );
   import "DPI-C" function int top_model_count(
     input chandle model,
     input int which

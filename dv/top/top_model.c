@@ -118,6 +118,7 @@ typedef struct {
     long deferred_checks;
     long deferred_errors;
     long compared[BOUNDARIES + 1];
+    int pol_figure[2][2][4];
 } top_model;
 
 static void hook(void *context, int unit);
@@ -234,6 +235,12 @@ void *top_model_new(int lanes)
     model->event = (model_event *)calloc(EVENTS, sizeof(model_event));
     top_model_reset(model);
     return model;
+}
+
+/* symbol errors, symbols, sent polarization and lag of one output in the last analysis of a source */
+int top_model_pol_figure(void *handle, int which, int pol, int item)
+{
+    return ((top_model *)handle)->pol_figure[which][pol][item];
 }
 
 static int push_event(top_model *model, int kind, int address, int data);
@@ -1220,6 +1227,8 @@ int top_model_analyse_any(void *handle, int which, int first_word, int last_word
         double power = 0.0;
         double a_re;
         double a_im;
+        int pol_errors = *symbol_errors;
+        int pol_symbols = *symbols;
         int tx;
         int lag;
         long m;
@@ -1292,6 +1301,10 @@ int top_model_analyse_any(void *handle, int which, int first_word, int last_word
             *symbol_errors += decide_level(z.re / grid, levels) != a_i || decide_level(z.im / grid, levels) != a_q;
             (*symbols)++;
         }
+        model->pol_figure[which][pol][0] = *symbol_errors - pol_errors;
+        model->pol_figure[which][pol][1] = *symbols - pol_symbols;
+        model->pol_figure[which][pol][2] = best_pol;
+        model->pol_figure[which][pol][3] = best_lag;
         a_re = cr / power;
         a_im = ci / power;
         for (m = first; m < last; m++) {
