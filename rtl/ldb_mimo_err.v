@@ -50,6 +50,7 @@ module ldb_mimo_err (
       reg [POWER_W-1:0] square_re_e1, square_im_e1;
       reg [POWER_W-1:0] power_e2, power_e3;
       reg [RHO_W-1:0] rho_e3;
+      reg cut_e3;
       reg signed [ERR_W-1:0] radius_e4;
       reg signed [PROD_W-1:0] prod_re_e5, prod_im_e5;
       reg signed [ERR_W-1:0] err_re_e6, err_im_e6;
@@ -98,12 +99,14 @@ module ldb_mimo_err (
         z_re_e2 <= z_re_e1;
         z_im_e2 <= z_im_e1;
 
-        rho_e3 <= ring_e2 ? ring_radius(format_e2, power_e2) : r2_e2;
+        rho_e3 <= ring_e2 ? ring_target(format_e2, power_e2) : r2_e2;
+        // no 64qam error past the outer ring, where noise alone would pull the scale down
+        cut_e3 <= ring_e2 && (format_e2 == FMT_64QAM) && (power_e2 >= CUT64);
         power_e3 <= power_e2;
         z_re_e3 <= z_re_e2;
         z_im_e3 <= z_im_e2;
 
-        radius_e4 <= radius_next;
+        radius_e4 <= cut_e3 ? {ERR_W{1'b0}} : radius_next;
         z_re_e4 <= z_re_e3;
         z_im_e4 <= z_im_e3;
 
@@ -118,29 +121,29 @@ module ldb_mimo_err (
     end
   endgenerate
 
-  // nearest ring, ties to the outer ring
-  function [RHO_W-1:0] ring_radius;
+  // target of the nearest ring, ties to the outer ring
+  function [RHO_W-1:0] ring_target;
     input [1:0] fmt;
     input [POWER_W-1:0] power;
     begin
       case (fmt)
         FMT_16QAM: begin
-          if (power >= THR16_1) ring_radius = RING16_2;
-          else if (power >= THR16_0) ring_radius = RING16_1;
-          else ring_radius = RING16_0;
+          if (power >= THR16_1) ring_target = RING16_2;
+          else if (power >= THR16_0) ring_target = RING16_1;
+          else ring_target = RING16_0;
         end
         FMT_64QAM: begin
-          if (power >= THR64_7) ring_radius = RING64_8;
-          else if (power >= THR64_6) ring_radius = RING64_7;
-          else if (power >= THR64_5) ring_radius = RING64_6;
-          else if (power >= THR64_4) ring_radius = RING64_5;
-          else if (power >= THR64_3) ring_radius = RING64_4;
-          else if (power >= THR64_2) ring_radius = RING64_3;
-          else if (power >= THR64_1) ring_radius = RING64_2;
-          else if (power >= THR64_0) ring_radius = RING64_1;
-          else ring_radius = RING64_0;
+          if (power >= THR64_7) ring_target = TARGET64_8;
+          else if (power >= THR64_6) ring_target = TARGET64_7;
+          else if (power >= THR64_5) ring_target = TARGET64_6;
+          else if (power >= THR64_4) ring_target = TARGET64_5;
+          else if (power >= THR64_3) ring_target = TARGET64_4;
+          else if (power >= THR64_2) ring_target = TARGET64_3;
+          else if (power >= THR64_1) ring_target = TARGET64_2;
+          else if (power >= THR64_0) ring_target = TARGET64_1;
+          else ring_target = TARGET64_0;
         end
-        default: ring_radius = RING_QPSK;
+        default: ring_target = RING_QPSK;
       endcase
     end
   endfunction

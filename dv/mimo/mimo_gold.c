@@ -25,6 +25,7 @@ static int gap_percent;
 
 /* settings of the newer scenarios, given before mg_setup */
 static int format, sing_thresh = 4096, centre_thresh = 16, centre_en = 1, variant;
+static int snr_centi_db, r2_set;
 static int events[4];
 
 /* squared ring radii and thresholds per format, output LSB squared */
@@ -33,6 +34,10 @@ static const int32_t ring_16[] = {131072, 655360, 1179648};
 static const int32_t thr_16[] = {343151, 898381};
 static const int32_t ring_64[] = {32768, 163840, 294912, 425984, 557056, 819200, 950272, 1212416, 1605632};
 static const int32_t thr_64[] = {85788, 224596, 357445, 489326, 681829, 883521, 1077358, 1402132};
+
+/* 64QAM targets (4 ring + R64 + 2) / 5 and the power from which a sample gives no error */
+static const int32_t target_64[] = {216269, 321126, 425984, 530842, 635699, 845414, 950272, 1159987, 1474560};
+static const int64_t cut_64 = 1736704;
 
 static int16_t *in_s;   /* [word][pol][lane][part] */
 static int16_t *out_s;  /* [word][pol][sym][part] */
@@ -116,10 +121,11 @@ static void make_qpsk_input(void) {
   double phi_b = 2.0 * M_PI * rng_uniform();
   double a_re = cos(theta) * cos(phi_a), a_im = cos(theta) * sin(phi_a);
   double b_re = sin(theta) * cos(phi_b), b_im = sin(theta) * sin(phi_b);
-  double noise = 128.0 * pow(10.0, -25.0 / 20.0);
-
   int k_max = levels();
   double unit = 128.0 * grid() / 512.0;
+  double energy = 2.0 * (4 * k_max * k_max - 1) / 3.0;
+  double noise = 128.0 * pow(10.0, -25.0 / 20.0);
+  if (snr_centi_db > 0) noise = unit * sqrt(energy / 2.0) * pow(10.0, -snr_centi_db / 2000.0);
 
   tx_sym = (int8_t *)malloc((size_t)2 * symbols * 2);
   for (int i = 0; i < 2 * symbols * 2; i++) tx_sym[i] = (int8_t)(2 * (int)(rng_next() % (2 * k_max)) - 2 * k_max + 1);
@@ -176,22 +182,22 @@ static int quiet_at(int word) {
 /* the row of output word n holds a radius-directed error when the mode was 2 as it left */
 static int ring_row(int word) { return mode_at(word + WRITE_DELAY) == 2; }
 
-static int64_t ring_radius(int64_t power) {
-  const int32_t *ring = ring_qpsk, *thr = NULL;
-  int count = 1;
-  if (format == 1) {
-    ring = ring_16;
-    thr = thr_16;
-    count = 3;
-  } else if (format == 2) {
-    ring = ring_64;
-    thr = thr_64;
-    count = 9;
-  }
+static int ring_index(int64_t power) {
+  const int32_t *thr = format == 1 ? thr_16 : thr_64;
+  int count = format == 0 ? 1 : (format == 1 ? 3 : 9);
   int index = 0;
   for (int t = 0; t + 1 < count; t++)
     if (power >= thr[t]) index = t + 1;
-  return ring[index];
+  return index;
+}
+
+static int64_t ring_radius(int64_t power) {
+  const int32_t *ring = format == 0 ? ring_qpsk : (format == 1 ? ring_16 : ring_64);
+  return ring[ring_index(power)];
+}
+
+static int64_t ring_target(int64_t power) {
+  return format == 2 ? target_64[ring_index(power)] : ring_radius(power);
 }
 
 static void filter_word(int word, int count) {
@@ -226,7 +232,12 @@ static void error_of(int word, int mode, int ring, int pol, int k, int64_t e[2])
     return;
   }
   int64_t power = (int64_t)z[0] * z[0] + (int64_t)z[1] * z[1];
-  int64_t rho = ring ? ring_radius(power) : r2;
+  if (ring && format == 2 && power >= cut_64) {
+    e[0] = 0;
+    e[1] = 0;
+    return;
+  }
+  int64_t rho = ring ? ring_target(power) : r2;
   int64_t radius = round_sat(rho - power, 8, 16);
   e[0] = round_sat(z[0] * radius, 10, 16);
   e[1] = round_sat(z[1] * radius, 10, 16);
@@ -399,6 +410,7 @@ int mg_setup(int scen, int seed, int lanes_in, int upd_in, int words_in, int mu,
   words = words_in;
   mu_shift = mu;
   r2 = format == 0 ? 524288 : (format == 1 ? 865075 : 950272);
+  if (r2_set > 0) r2 = r2_set;
   taps_before = before;
   taps_after = after;
   token_word = token;
@@ -446,6 +458,13 @@ int mg_config(int format_in, int sing, int thresh, int enable, int variant_in) {
   centre_en = enable;
   variant = variant_in;
   return (format < 0 || format > 2) ? -1 : 0;
+}
+
+/* noise of the stimulus as Es/N0 per sample in 0.01 dB (0 keeps the fixed level) and a CMA radius (0 keeps the format's) */
+int mg_stimulus(int snr, int radius) {
+  snr_centi_db = snr;
+  r2_set = radius;
+  return (snr < 0 || radius < 0 || radius >= (1 << 20)) ? -1 : 0;
 }
 
 int mg_r2(void) { return r2; }
@@ -529,6 +548,42 @@ int mg_separation(int out, int first, int last, int *which) {
     }
   *which = best_pol;
   return (int)lround(1e4 * best);
+}
+
+/* signal gain of output out against its own sent polarization in 1e-4 of the nominal grid, with the SNR in 0.01 dB */
+int mg_scale(int out, int first, int last, int *snr) {
+  int symbols = words * syms + 64;
+  int pol;
+  double best = -1, best_gain = 0, best_snr = 0;
+  mg_separation(out, first, last, &pol);
+  if (pol < 0) return -1;
+  for (int lag = -1; lag <= 1; lag++) {
+    double c_re = 0, c_im = 0, pa = 0, pz = 0;
+    int count = 0;
+    for (int w = first; w < last; w++)
+      for (int s = 0; s < syms; s++) {
+        int m = w * syms + s + lag;
+        if (m < 0 || m >= symbols) continue;
+        const int16_t *z = out_at(w, out, s);
+        double a_re = grid() * tx_sym[(pol * symbols + m) * 2], a_im = grid() * tx_sym[(pol * symbols + m) * 2 + 1];
+        c_re += z[0] * a_re + z[1] * a_im;
+        c_im += z[1] * a_re - z[0] * a_im;
+        pa += a_re * a_re + a_im * a_im;
+        pz += (double)z[0] * z[0] + (double)z[1] * z[1];
+        count++;
+      }
+    if (count == 0 || pa == 0) continue;
+    double gain2 = (c_re * c_re + c_im * c_im) / (pa * pa);
+    double signal = gain2 * pa;
+    double error = pz - signal;
+    if (signal > best) {
+      best = signal;
+      best_gain = sqrt(gain2);
+      best_snr = error > 0 ? 10.0 * log10(signal / error) : 99.0;
+    }
+  }
+  *snr = (int)lround(100.0 * best_snr);
+  return (int)lround(1e4 * best_gain);
 }
 
 #ifdef __cplusplus
