@@ -9,7 +9,7 @@ LINT_LANES := 64 256
 space := $(subst ,, )
 SLANG := slang --top ldb_top -q
 
-.PHONY: all check lint cases test-cases pyselftest test elab mutants sweep dbp-gain dbp-gain-fixed accuracy jones jones-top acq scan-sweep vl-top vl-cov clean
+.PHONY: all check lint cases test-cases pyselftest test elab mutants sweep dbp-gain dbp-gain-fixed accuracy rde-scale jones jones-top acq scan-sweep vl-top vl-cov clean
 
 # test inputs are generated into build/cases, never kept in git
 CASE_GENERATORS := $(sort $(wildcard dv/*/gen_*.py))
@@ -92,6 +92,10 @@ scan-sweep:
 # bit-true chain against double precision; fails while a row misses 0.3 dB
 accuracy:
 	@python3 dv/acc/accuracy.py $(ACC_ARGS)
+
+# stable output scales of the 64QAM radius-directed error; fails when the ring include differs from the rule analysed
+rde-scale:
+	@python3 dv/py/rde_scale.py
 
 # bit-true chain under random Jones rotations; fails when one moves the SNR by 0.1 dB or more
 jones:

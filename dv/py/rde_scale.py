@@ -1,0 +1,131 @@
+"""Stable output scales of the 64QAM radius-directed error against SNR."""
+
+import argparse
+import os
+import re
+import sys
+
+import numpy as np
+from scipy import stats, optimize
+
+GRID = 128
+UNIT2 = GRID * GRID
+CMA_R2_64 = 58 * UNIT2
+CUT_64 = 106 * UNIT2
+STEP = 0.01
+
+
+def constellation():
+    levels = np.arange(-7, 8, 2, dtype=float)
+    points = (levels[:, None] + 1j * levels[None, :]).ravel()
+    rings, counts = np.unique(np.round(np.abs(points) ** 2), return_counts=True)
+    return rings, counts / counts.sum()
+
+
+def thresholds(rings):
+    # in grid units squared, the same compare as THR in output LSB squared
+    return np.ceil(((np.sqrt(rings[:-1]) + np.sqrt(rings[1:])) / 2) ** 2 * UNIT2) / UNIT2
+
+
+def integer_targets(rings):
+    return [(4 * int(round(r)) * UNIT2 + CMA_R2_64 + 2) // 5 for r in rings]
+
+
+def power_density(rings, weights, snr_db, power):
+    """Density of |a + n|^2 over the constellation, n complex Gaussian of Es/N0 = snr_db."""
+    noise = np.sum(weights * rings) / 10 ** (snr_db / 10)
+    half = noise / 2
+    return sum(w * stats.ncx2.pdf(power / half, 2, r / half) / half for r, w in zip(rings, weights))
+
+
+class Rule:
+    def __init__(self, name, thr, targets, cut):
+        self.name = name
+        self.thr = np.asarray(thr, dtype=float)
+        self.targets = np.asarray(targets, dtype=float)
+        self.cut = cut
+
+    def distance(self, p):
+        d = self.targets[np.searchsorted(self.thr, p, side="right")] - p
+        return np.where(p >= self.cut, 0.0, d)
+
+
+def drive(rule, density, power, gain):
+    """Mean of Re(e z*) at output gain g, positive when the taps grow."""
+    p = gain * gain * power
+    return np.sum(density * p * rule.distance(p)) * STEP
+
+
+def stable_scales(rule, density, power, low=0.3, high=1.5, points=241):
+    gains = np.linspace(low, high, points)
+    values = np.array([drive(rule, density, power, g) for g in gains])
+    found = []
+    for i in range(points - 1):
+        if values[i] > 0 and values[i + 1] <= 0:
+            found.append(optimize.brentq(lambda g: drive(rule, density, power, g), gains[i], gains[i + 1]))
+    return found
+
+
+def include_values(path):
+    text = open(path).read()
+    values = {}
+    for name, value in re.findall(r"localparam \[\d+:0\] (\w+) = \d+'d(\d+);", text):
+        values[name] = int(value)
+    return values
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--snr", type=float, nargs="+", default=list(range(10, 31, 2)))
+    parser.add_argument("--include", default="rtl/include/ldb_mimo_rings.vh")
+    parser.add_argument("--out", default="build/py/rde_scale.txt")
+    args = parser.parse_args()
+
+    rings, weights = constellation()
+    thr = thresholds(rings)
+    targets = integer_targets(rings)
+    rules = [
+        Rule("nominal rings", thr, rings, np.inf),
+        Rule("blended targets, cut", thr, np.array(targets) / UNIT2, CUT_64 / UNIT2),
+    ]
+
+    # the include file must hold the table that is analysed here
+    failures = 0
+    constants = include_values(args.include)
+    for i, value in enumerate(targets):
+        if constants.get(f"TARGET64_{i}") != value:
+            print(f"rde_scale: TARGET64_{i} is {constants.get(f'TARGET64_{i}')}, expected {value}")
+            failures += 1
+    for t, value in enumerate(thr):
+        if constants.get(f"THR64_{t}") != int(round(value * UNIT2)):
+            print(f"rde_scale: THR64_{t} is {constants.get(f'THR64_{t}')}, expected {int(round(value * UNIT2))}")
+            failures += 1
+    if constants.get("CUT64") != CUT_64:
+        print(f"rde_scale: CUT64 is {constants.get('CUT64')}, expected {CUT_64}")
+        failures += 1
+
+    power = np.arange(0.0, 330.0, STEP)
+    lines = ["SNR dB  " + "  ".join(f"{r.name:>28}" for r in rules)]
+    worst = 0.0
+    for snr in args.snr:
+        density = power_density(rings, weights, snr, power)
+        cells = []
+        for index, rule in enumerate(rules):
+            found = stable_scales(rule, density, power)
+            cells.append(" ".join(f"{g:.3f}" for g in found) or "none")
+            if index == 1:
+                near = [g for g in found if abs(g - 1) < 0.1]
+                worst = max(worst, min((abs(g - 1) for g in near), default=1.0))
+        lines.append(f"{snr:6.1f}  " + "  ".join(f"{c:>28}" for c in cells))
+    lines.append(f"largest distance of the blended rule from nominal: {worst:.4f}")
+
+    os.makedirs(os.path.dirname(args.out), exist_ok=True)
+    with open(args.out, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    print("\n".join(lines))
+    if failures:
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()
