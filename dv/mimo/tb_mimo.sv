@@ -60,6 +60,16 @@ module tb_mimo;
     input int enable,
     input int variant
   );
+  import "DPI-C" function int mg_stimulus(
+    input int snr,
+    input int radius
+  );
+  import "DPI-C" function int mg_scale(
+    input  int out,
+    input  int first,
+    input  int last,
+    output int snr
+  );
   import "DPI-C" function int mg_r2();
   import "DPI-C" function int mg_uses_image();
   import "DPI-C" function int mg_quiet(input int word);
@@ -84,6 +94,7 @@ module tb_mimo;
   integer scen, seed, words, mu, taps_before, taps_after, token_word, dd_word, gap, dd_delay;
   integer pre_reset;
   integer format_code, sing, centre_thresh, centre_en, variant;
+  integer snr_centi_db, cma_radius, start_scale_max, separation_min;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -319,9 +330,14 @@ module tb_mimo;
     if (!$value$plusargs("CTHRESH=%d", centre_thresh)) centre_thresh = 16;
     if (!$value$plusargs("CEN=%d", centre_en)) centre_en = 1;
     if (!$value$plusargs("VARIANT=%d", variant)) variant = 0;
+    if (!$value$plusargs("SNR=%d", snr_centi_db)) snr_centi_db = 0;
+    if (!$value$plusargs("R2=%d", cma_radius)) cma_radius = 0;
+    if (!$value$plusargs("START_SCALE_MAX=%d", start_scale_max)) start_scale_max = 0;
+    if (!$value$plusargs("SEP_MIN=%d", separation_min)) separation_min = 9800;
     if (words > MAX_WORDS) $fatal(1, "too many words");
     if (mg_config(format_code, sing, centre_thresh, centre_en, variant) != 0)
       $fatal(1, "model configuration refused");
+    if (mg_stimulus(snr_centi_db, cma_radius) != 0) $fatal(1, "model stimulus refused");
     if (mg_setup(
             scen, seed, LANES, UPD, words, mu, taps_before, taps_after, token_word, dd_word
         ) != 0)
@@ -418,7 +434,7 @@ module tb_mimo;
 
     // what each scenario is for, independent of the model's word-by-word results
     if (scen == 5) begin
-      if (seen_events[variant > 0 ? 1 : 2] != 2 || seen_events[variant > 0 ? 2 : 1] != 0)
+      if (seen_events[variant>0?1 : 2] != 2 || seen_events[variant>0?2 : 1] != 0)
         fail($sformatf("%s: expected two shifts towards the centre", name));
       energy = 0.0;
       moment = 0.0;
@@ -445,8 +461,35 @@ module tb_mimo;
 
     // adaptation results of the model, which the design has matched word by word
     if (scen == 3) begin
+      for (int out = 0; out < 2; out++) begin
+        int snr_start, snr_end, scale_start, scale_end;
+        scale_start = mg_scale(out, dd_word - 200, dd_word, snr_start);
+        scale_end   = mg_scale(out, words - 201, words - 1, snr_end);
+        $display(
+            "%s: output %0d scale %0d before radius-directed mode (%0.2f dB), %0d at the end (%0.2f dB)",
+            name, out, scale_start, snr_start / 100.0, scale_end, snr_end / 100.0);
+        if (scale_end < 9700 || scale_end > 10300)
+          fail($sformatf(
+               "%s: output %0d ends at scale %0d, not within 3 %% of nominal", name, out, scale_end
+               ));
+        checks++;
+        if (start_scale_max > 0) begin
+          if (scale_start > start_scale_max)
+            fail($sformatf(
+                 "%s: output %0d starts at scale %0d, above %0d",
+                 name,
+                 out,
+                 scale_start,
+                 start_scale_max
+                 ));
+          checks++;
+        end
+      end
+    end
+    // the ring cost means little at a low SNR, where the low-start case runs
+    if (scen == 3 && snr_centi_db == 0) begin
       cost_first = mg_ring_cost(dd_word - 200, dd_word);
-      cost_last = mg_ring_cost(words - 201, words - 1);
+      cost_last  = mg_ring_cost(words - 201, words - 1);
       $display("%s: ring cost %0d before radius-directed mode, %0d at the end", name, cost_first,
                cost_last);
       if (cost_last >= cost_first)
@@ -462,7 +505,7 @@ module tb_mimo;
                cost_last, sep0, which0, sep1, which1);
       if (format_code == 0 && (cost_last > 400 || cost_first < 3 * cost_last))
         fail($sformatf("%s: CMA did not converge", name));
-      if (sep0 < 9800 || sep1 < 9800 || which0 == which1)
+      if (sep0 < separation_min || sep1 < separation_min || which0 == which1)
         fail($sformatf("%s: polarizations not separated", name));
       checks += 2;
     end
