@@ -93,9 +93,10 @@ scan-sweep:
 accuracy:
 	@python3 dv/acc/accuracy.py $(ACC_ARGS)
 
-# stable output scales of the 64QAM radius-directed error; fails when the ring include differs from the rule analysed
+# stable output scales of the radius-directed error (RDE_ARGS="--format 16qam" for 16QAM); fails when the
+# 64QAM ring include differs from the rule analysed
 rde-scale:
-	@python3 dv/py/rde_scale.py
+	@python3 dv/py/rde_scale.py $(RDE_ARGS)
 
 # bit-true chain under random Jones rotations; fails when one moves the SNR by 0.1 dB or more
 jones:

@@ -1,4 +1,4 @@
-"""Stable output scales of the 64QAM radius-directed error against SNR."""
+"""Stable output scales of the radius-directed error against SNR."""
 
 import argparse
 import os
@@ -8,27 +8,27 @@ import sys
 import numpy as np
 from scipy import stats, optimize
 
-GRID = 128
-UNIT2 = GRID * GRID
-CMA_R2_64 = 58 * UNIT2
-CUT_64 = 106 * UNIT2
+UNIT2 = {"16qam": 256 * 256, "64qam": 128 * 128}
+GRID_LEVELS = {"16qam": 4, "64qam": 8}
+CMA_R2_64 = 58 * UNIT2["64qam"]
+CUT_64 = 106 * UNIT2["64qam"]
 STEP = 0.01
 
 
-def constellation():
-    levels = np.arange(-7, 8, 2, dtype=float)
+def constellation(fmt):
+    levels = np.arange(1 - GRID_LEVELS[fmt], GRID_LEVELS[fmt], 2, dtype=float)
     points = (levels[:, None] + 1j * levels[None, :]).ravel()
     rings, counts = np.unique(np.round(np.abs(points) ** 2), return_counts=True)
     return rings, counts / counts.sum()
 
 
-def thresholds(rings):
+def thresholds(rings, unit2):
     # in grid units squared, the same compare as THR in output LSB squared
-    return np.ceil(((np.sqrt(rings[:-1]) + np.sqrt(rings[1:])) / 2) ** 2 * UNIT2) / UNIT2
+    return np.ceil(((np.sqrt(rings[:-1]) + np.sqrt(rings[1:])) / 2) ** 2 * unit2) / unit2
 
 
 def integer_targets(rings):
-    return [(4 * int(round(r)) * UNIT2 + CMA_R2_64 + 2) // 5 for r in rings]
+    return [(4 * int(round(r)) * UNIT2["64qam"] + CMA_R2_64 + 2) // 5 for r in rings]
 
 
 def power_density(rings, weights, snr_db, power):
@@ -76,35 +76,23 @@ def include_values(path):
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--format", choices=sorted(UNIT2), default="64qam")
     parser.add_argument("--snr", type=float, nargs="+", default=list(range(10, 31, 2)))
     parser.add_argument("--include", default="rtl/include/ldb_mimo_rings.vh")
-    parser.add_argument("--out", default="build/py/rde_scale.txt")
+    parser.add_argument("--out", default=None)
     args = parser.parse_args()
+    out = args.out or f"build/py/rde_scale_{args.format}.txt"
 
-    rings, weights = constellation()
-    thr = thresholds(rings)
-    targets = integer_targets(rings)
-    rules = [
-        Rule("nominal rings", thr, rings, np.inf),
-        Rule("blended targets, cut", thr, np.array(targets) / UNIT2, CUT_64 / UNIT2),
-    ]
-
-    # the include file must hold the table that is analysed here
+    rings, weights = constellation(args.format)
+    unit2 = UNIT2[args.format]
+    thr = thresholds(rings, unit2)
+    rules = [Rule("nominal rings", thr, rings, np.inf)]
     failures = 0
-    constants = include_values(args.include)
-    for i, value in enumerate(targets):
-        if constants.get(f"TARGET64_{i}") != value:
-            print(f"rde_scale: TARGET64_{i} is {constants.get(f'TARGET64_{i}')}, expected {value}")
-            failures += 1
-    for t, value in enumerate(thr):
-        if constants.get(f"THR64_{t}") != int(round(value * UNIT2)):
-            print(f"rde_scale: THR64_{t} is {constants.get(f'THR64_{t}')}, expected {int(round(value * UNIT2))}")
-            failures += 1
-    if constants.get("CUT64") != CUT_64:
-        print(f"rde_scale: CUT64 is {constants.get('CUT64')}, expected {CUT_64}")
-        failures += 1
+    if args.format == "64qam":
+        failures = check_include(args.include, rings, thr)
+        rules.append(Rule("blended targets, cut", thr, np.array(integer_targets(rings)) / unit2, CUT_64 / unit2))
 
-    power = np.arange(0.0, 330.0, STEP)
+    power = np.arange(0.0, 4.0 * rings[-1], STEP)
     lines = ["SNR dB  " + "  ".join(f"{r.name:>28}" for r in rules)]
     worst = 0.0
     for snr in args.snr:
@@ -113,18 +101,37 @@ def main():
         for index, rule in enumerate(rules):
             found = stable_scales(rule, density, power)
             cells.append(" ".join(f"{g:.3f}" for g in found) or "none")
-            if index == 1:
-                near = [g for g in found if abs(g - 1) < 0.1]
-                worst = max(worst, min((abs(g - 1) for g in near), default=1.0))
+            if index == len(rules) - 1:
+                worst = max(worst, min((abs(g - 1) for g in found), default=1.0))
         lines.append(f"{snr:6.1f}  " + "  ".join(f"{c:>28}" for c in cells))
-    lines.append(f"largest distance of the blended rule from nominal: {worst:.4f}")
+    lines.append(f"largest distance of the nearest stable scale of the {rules[-1].name} rule from nominal: {worst:.4f}")
 
-    os.makedirs(os.path.dirname(args.out), exist_ok=True)
-    with open(args.out, "w") as handle:
+    os.makedirs(os.path.dirname(out), exist_ok=True)
+    with open(out, "w") as handle:
         handle.write("\n".join(lines) + "\n")
     print("\n".join(lines))
     if failures:
         sys.exit(1)
+
+
+def check_include(path, rings, thr):
+    """The include file must hold the 64QAM table that is analysed here."""
+    unit2 = UNIT2["64qam"]
+    targets = integer_targets(rings)
+    failures = 0
+    constants = include_values(path)
+    for i, value in enumerate(targets):
+        if constants.get(f"TARGET64_{i}") != value:
+            print(f"rde_scale: TARGET64_{i} is {constants.get(f'TARGET64_{i}')}, expected {value}")
+            failures += 1
+    for t, value in enumerate(thr):
+        if constants.get(f"THR64_{t}") != int(round(value * unit2)):
+            print(f"rde_scale: THR64_{t} is {constants.get(f'THR64_{t}')}, expected {int(round(value * unit2))}")
+            failures += 1
+    if constants.get("CUT64") != CUT_64:
+        print(f"rde_scale: CUT64 is {constants.get('CUT64')}, expected {CUT_64}")
+        failures += 1
+    return failures
 
 
 if __name__ == "__main__":
