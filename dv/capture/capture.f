@@ -7,4 +7,5 @@ rtl/ldb_capture_llr.v
 rtl/ldb_capture_read.v
 rtl/ldb_capture.v
 dv/checkers/ldb_capture_chk.sv
+dv/capture/tb_capture_bind.sv
 dv/capture/tb_capture.sv

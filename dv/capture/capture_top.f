@@ -7,4 +7,5 @@ dv/checkers/ldb_axis_chk.sv
 dv/checkers/ldb_capture_chk.sv
 dv/top/adc_model.c
 dv/common/ldb_tb_pkg.sv
+dv/capture/tb_capture_bind.sv
 dv/capture/tb_capture_top.sv

@@ -46,21 +46,6 @@ module tb_capture_top #(
   function automatic void register_written(input logic [15:0] address, input logic [31:0] data);
   endfunction
 
-  bind ldb_capture ldb_capture_chk #(
-      .WORDS(64)
-  ) u_capture_chk (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cap_start   (cap_start),
-      .st_cap_busy (st_cap_busy),
-      .st_cap_done (st_cap_done),
-      .st_cap_ready(st_cap_ready),
-      .st_cap_data (st_cap_data),
-      .ev_cap_done (ev_cap_done),
-      .ram_write   (write_q[CAP_LAST_STAGE]),
-      .ram_row     (row_addr_q[CAP_LAST_STAGE])
-  );
-
   string test_name;
 
   // CAP_CTRL as written over APB, seen from the clock after the write
