@@ -8,6 +8,7 @@ localparam int BEAT_W = 30 * LANES;
 // adc sources
 localparam int ADC_CASE = 0;
 localparam int ADC_RANDOM = 1;
+localparam int ADC_LEVEL = 2;
 
 // sink patterns
 localparam int READY_ALWAYS = 0;
@@ -45,6 +46,8 @@ longint watchdog_limit;
 bit adc_on;
 int adc_source;
 int adc_gap_percent;
+int adc_peak;
+logic [7:0] adc_level;
 longint adc_words_sent;
 int ready_mode;
 int ready_period;
@@ -74,6 +77,8 @@ initial begin
   adc_on = 1'b0;
   adc_source = ADC_CASE;
   adc_gap_percent = 0;
+  adc_peak = 0;
+  adc_level = '0;
   adc_words_sent = 0;
   ready_mode = READY_ALWAYS;
   ready_period = 3;
@@ -175,10 +180,13 @@ task automatic wait_clocks(input int count);
   repeat (count) @(posedge clk);
 endtask
 
-// adc driver
+// adc driver, ADC_RANDOM samples over the whole 8-bit range or within +-adc_peak
 function automatic bit [ldb_tb_pkg::ADC_BUS_MAX-1:0] random_adc_bus();
   bit [ldb_tb_pkg::ADC_BUS_MAX-1:0] bus;
-  for (int lane = 0; lane < LANES; lane++) bus[8*lane+:8] = 8'($urandom);
+  for (int lane = 0; lane < LANES; lane++) begin
+    if (adc_peak == 0) bus[8*lane+:8] = 8'($urandom);
+    else bus[8*lane+:8] = 8'($urandom_range(2 * adc_peak) - adc_peak);
+  end
   return bus;
 endfunction
 
@@ -187,6 +195,11 @@ always @(negedge clk) begin
   if (adc_on && ($urandom_range(99) >= adc_gap_percent)) begin
     if (adc_source == ADC_CASE) begin
       ldb_tb_pkg::adc_next(int'(tr_phase), xi, xq, yi, yq);
+    end else if (adc_source == ADC_LEVEL) begin
+      xi = {(ldb_tb_pkg::ADC_BUS_MAX / 8) {adc_level}};
+      xq = xi;
+      yi = xi;
+      yq = xi;
     end else begin
       xi = random_adc_bus();
       xq = random_adc_bus();
