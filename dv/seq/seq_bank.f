@@ -1,5 +1,9 @@
 -f rtl/ldb_sim.f
++incdir+dv/common
++incdir+dv/seq
+dv/checkers/ldb_apb_chk.sv
 dv/checkers/ldb_commit_chk.sv
+dv/checkers/ldb_axis_chk.sv
 dv/model/ldbm_common.c
 dv/model/ldbm_fft.c
 dv/model/ldbm_cd.c
@@ -14,4 +18,6 @@ dv/model/ldbm_scan.c
 dv/model/ldbm_seq.c
 dv/model/ldbm_timing.c
 dv/model/ldbm_dpi.c
+dv/top/adc_model.c
+dv/common/ldb_tb_pkg.sv
 dv/seq/tb_seq_bank.sv

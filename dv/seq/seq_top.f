@@ -1,3 +1,9 @@
 -f rtl/ldb_sim.f
++incdir+dv/common
++incdir+dv/seq
+dv/checkers/ldb_apb_chk.sv
 dv/checkers/ldb_commit_chk.sv
+dv/checkers/ldb_axis_chk.sv
+dv/top/adc_model.c
+dv/common/ldb_tb_pkg.sv
 dv/seq/tb_seq_top.sv

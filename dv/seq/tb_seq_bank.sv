@@ -1,15 +1,10 @@
 module tb_seq_bank;
+
+  import ldb_tb_pkg::*;
+
   parameter int LANES = 16;
 
-  `include "ldb_regmap.vh"
-
   localparam int WATCHDOG_CLOCKS = 200000;
-  localparam int VALID_PERCENT = 80;
-  localparam int STALL_CLOCKS = 200;
-  localparam int LOCK_LIMIT = 40000;
-  localparam int SEQ_SCAN = 2;
-  localparam int SEQ_TIMING = 3;
-  localparam int ST_COMMIT_BUSY = 0;
   localparam int BLOCKS_COMPARED = 400;
   localparam int BAND_W = 8 * LANES;
   localparam int OFFSETS = LANES / 4;
@@ -38,148 +33,21 @@ module tb_seq_bank;
   );
   import "DPI-C" function int ldbm_dpi_tr_phase(input chandle handle);
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
-  always #5 clk = !clk;
+  `include "ldb_tb_top.svh"
+  `include "tb_seq_host.svh"
 
   string name;
-  int errors = 0;
-  int checks = 0;
-  int cycle = 0;
 
-  task automatic check(input bit ok, input string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      $error("%s: %s", name, what);
-    end
-  endtask
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CLOCKS) $fatal(1, "%s: watchdog after %0d clocks", name, cycle);
-  end
-
-  // random samples, which the scan turns into some estimate
-  logic adc_valid = 1'b0;
-  logic [8*LANES-1:0] adc_xi, adc_xq, adc_yi, adc_yq;
-  logic psel = 1'b0;
-  logic penable = 1'b0;
-  logic pwrite = 1'b0;
-  logic [15:0] paddr = 16'd0;
-  logic [31:0] pwdata = 32'd0;
-  logic [3:0] pstrb = 4'd0;
-  wire [15:0] tr_phase;
-  wire tr_valid;
-  wire m_axis_tvalid;
-  wire [30*LANES-1:0] m_axis_tdata;
-  wire [2:0] m_axis_tuser;
-  wire [31:0] prdata;
-  wire pready;
-  wire pslverr;
-  wire irq;
-
-  ldb_top #(
-      .LANES(LANES)
-  ) dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .adc_valid    (adc_valid),
-      .adc_xi       (adc_xi),
-      .adc_xq       (adc_xq),
-      .adc_yi       (adc_yi),
-      .adc_yq       (adc_yq),
-      .tr_phase     (tr_phase),
-      .tr_valid     (tr_valid),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(1'b1),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tuser (m_axis_tuser),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .paddr        (paddr),
-      .pwdata       (pwdata),
-      .pstrb        (pstrb),
-      .pprot        (3'd0),
-      .prdata       (prdata),
-      .pready       (pready),
-      .pslverr      (pslverr),
-      .irq          (irq)
-  );
-
-  bind ldb_regs ldb_commit_chk u_commit_chk (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .adc_valid       (adc_valid),
-      .ing_token_in    (ing_token_in),
-      .commit_now      (commit_now),
-      .pk_token_out    (pk_token_out),
-      .cdc_start       (cdc_start),
-      .regs_commit_busy(regs_commit_busy),
-      .regs_stall      (regs_stall),
-      .regs_bank_done  (regs_bank_done)
-  );
-
-  function automatic logic [8*LANES-1:0] lane_word();
-    logic [8*LANES-1:0] word;
-    for (int i = 0; i < LANES; i++) word[8*i+:8] = 8'($urandom_range(200) - 100);
-    return word;
+  function automatic void adc_word_sent(
+      input bit [ADC_BUS_MAX-1:0] xi, input bit [ADC_BUS_MAX-1:0] xq,
+      input bit [ADC_BUS_MAX-1:0] yi, input bit [ADC_BUS_MAX-1:0] yq);
   endfunction
 
-  always @(negedge clk) begin
-    adc_xi <= lane_word();
-    adc_xq <= lane_word();
-    adc_yi <= lane_word();
-    adc_yq <= lane_word();
-    adc_valid <= rst_n && ($urandom_range(99) < VALID_PERCENT);
-  end
+  function automatic void beat_taken(input logic [BEAT_W-1:0] data, input logic [2:0] user);
+  endfunction
 
-  // apb master
-  task automatic apb_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
-                            output logic [31:0] rdata, output logic err);
-    @(negedge clk);
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = addr;
-    pwdata = write ? wdata : 32'd0;
-    pstrb = write ? 4'hF : 4'h0;
-    @(negedge clk);
-    penable = 1'b1;
-    #1;
-    rdata = prdata;
-    err   = pslverr;
-    @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-  endtask
-
-  task automatic write_reg(input logic [15:0] addr, input logic [31:0] wdata,
-                           input bit expect_err = 1'b0);
-    logic [31:0] rdata;
-    logic err;
-    apb_access(1'b1, addr, wdata, rdata, err);
-    check(err == expect_err, $sformatf("write of 0x%04h: PSLVERR %0b, expected %0b", addr, err,
-                                       expect_err));
-  endtask
-
-  task automatic read_reg(input logic [15:0] addr, output logic [31:0] rdata);
-    logic err;
-    apb_access(1'b0, addr, 32'd0, rdata, err);
-    check(!err, $sformatf("read of 0x%04h refused", addr));
-  endtask
-
-  task automatic wait_state(input int state, input int limit, input string what);
-    int waited = 0;
-    while (dut.st_seq_state != 4'(state)) begin
-      @(posedge clk);
-      waited++;
-      if (waited > limit) $fatal(1, "%s: %s, state %0d after %0d clocks", name, what,
-                                 dut.st_seq_state, waited);
-    end
-  endtask
+  function automatic void register_written(input logic [15:0] address, input logic [31:0] data);
+  endfunction
 
   // correction table value of phase index theta: quarter-wave cosine, half rounded up
   function automatic int cos_entry(input int r);
@@ -223,8 +91,15 @@ module tb_seq_bank;
     read_reg(ADDR_CD_SECSUM, secsum);
     link = sext16(active) + sext16(secsum);
     check(dut.u_timing.corr_active == expected_correction(link), $sformatf(
-          "%s: correction does not match CD_ACTIVE %0d plus CD_SECSUM %0d", when, sext16(active),
-          sext16(secsum)));
+          "%s: correction does not match CD_ACTIVE %0d plus CD_SECSUM %0d",
+          when,
+          sext16(
+              active
+          ),
+          sext16(
+              secsum
+          )
+          ));
   endtask
 
   // the bank target is formed from the sections of the manual commit, which stay active
@@ -242,20 +117,21 @@ module tb_seq_bank;
   chandle model;
   bit compare_on = 1'b0;
   bit swapped = 1'b0;
-  int swap_cycle = -1;
+  longint swap_cycle = -1;
   int blocks_compared = 0;
   int updates_compared = 0;
   int tr_valid_before_swap = 0;
   bit [BAND_W-1:0] band_x0;
   bit [BAND_W-1:0] band_y0;
-  int block_start;
-  int error_cycle_q[$];
+  longint block_start;
+  longint error_cycle_q[$];
   int error_value_q[$];
-  int phase_cycle_q[$];
+  longint phase_cycle_q[$];
   int phase_value_q[$];
 
+  // The clock can fall at time zero, before the reset, so the first clock is skipped.
   always @(negedge clk) begin
-    if (rst_n) begin
+    if (rst_n && cycle != 0) begin
       if (dut.regs_bank_swap && !swapped) begin
         swapped = 1'b1;
         swap_cycle = cycle;
@@ -270,8 +146,8 @@ module tb_seq_bank;
         block_start = cycle;
       end else if (dut.cdb_bin_valid && dut.cdb_bin_half && compare_on &&
                    blocks_compared < BLOCKS_COMPARED) begin
-        error_value_q.push_back(ldbm_dpi_tr_block(model, band_x0, band_y0, dut.cdb_band_x,
-                                                  dut.cdb_band_y));
+        error_value_q.push_back(ldbm_dpi_tr_block(
+                                model, band_x0, band_y0, dut.cdb_band_x, dut.cdb_band_y));
         error_cycle_q.push_back(block_start + ERROR_LATENCY);
         blocks_compared++;
       end
@@ -279,8 +155,8 @@ module tb_seq_bank;
       // the error shows, and updates the loop if TR_EN is set in that clock
       if (error_cycle_q.size() != 0 && error_cycle_q[0] == cycle) begin
         check(sext16(32'(dut.st_tr_err)) == error_value_q[0], $sformatf(
-              "TR_ERR %0d in clock %0d, model %0d", $signed(dut.st_tr_err), cycle,
-              error_value_q[0]));
+              "TR_ERR %0d in clock %0d, model %0d", $signed(dut.st_tr_err), cycle, error_value_q[0]
+              ));
         if (dut.cfg_eff_tr_en) begin
           ldbm_dpi_tr_update(model, error_value_q[0], int'(dut.cfg_tr_gain_kp_shift),
                              int'(dut.cfg_tr_gain_ki_shift));
@@ -293,8 +169,12 @@ module tb_seq_bank;
 
       if (phase_cycle_q.size() != 0 && phase_cycle_q[0] == cycle) begin
         check(tr_valid && tr_phase == 16'(phase_value_q[0]), $sformatf(
-              "clock %0d: tr_valid %0b phase %h, model %h", cycle, tr_valid, tr_phase,
-              16'(phase_value_q[0])));
+              "clock %0d: tr_valid %0b phase %h, model %h",
+              cycle,
+              tr_valid,
+              tr_phase,
+              16'(phase_value_q[0])
+              ));
         updates_compared++;
         void'(phase_cycle_q.pop_front());
         void'(phase_value_q.pop_front());
@@ -310,21 +190,11 @@ module tb_seq_bank;
     int scan_est;
     int writes_in_bank;
     if (!$value$plusargs("NAME=%s", name)) name = "seq_bank_hold";
+    bench = name;
+    watchdog_limit = WATCHDOG_CLOCKS;
     model = ldbm_dpi_tr_new(LANES);
 
-    #0.1 rst_n = 1'b0;
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
-    repeat (4) @(posedge clk);
-
-    force dut.inc_slip_x = 9'd0;
-    force dut.inc_slip_y = 9'd0;
-    write_reg(ADDR_PMON_SNR_MIN, 32'd0);
-    write_reg(ADDR_ING_PWR_WIN, 32'd2);
-    write_reg(ADDR_ING_LOS, {16'd2, 16'h0100});
-    write_reg(ADDR_STALL_CLOCKS, STALL_CLOCKS);
-    write_reg(ADDR_SCAN_CTRL, 32'h0000_0300);
-    write_reg(ADDR_SEQ_TR_ERR_MAX, 32'hFFFF);
+    start_block();
 
     // active sections 0 and 2 from a manual commit
     write_reg(ADDR_SEC_BASE, 32'h1900);
@@ -335,8 +205,8 @@ module tb_seq_bank;
     write_reg(ADDR_COMMIT, 32'd1);
     do read_reg(ADDR_STATUS, value); while (value[ST_COMMIT_BUSY]);
     read_reg(ADDR_CD_SECSUM, value);
-    check(sext16(value) == ACTIVE_SECSUM, $sformatf("CD_SECSUM %0d after the manual commit",
-                                                    sext16(value)));
+    check(sext16(value) == ACTIVE_SECSUM, $sformatf(
+          "CD_SECSUM %0d after the manual commit", sext16(value)));
     check_correction("after the manual commit", link);
     check(link == ACTIVE_SECSUM, "manual commit link dispersion");
 
@@ -393,8 +263,8 @@ module tb_seq_bank;
     write_reg(ADDR_COMMIT, 32'd1);
     do read_reg(ADDR_STATUS, value); while (value[ST_COMMIT_BUSY]);
     read_reg(ADDR_CD_SECSUM, value);
-    check(sext16(value) == 300 - 200 + 500 + 777, $sformatf("CD_SECSUM %0d after the host commit",
-                                                            sext16(value)));
+    check(sext16(value) == 300 - 200 + 500 + 777, $sformatf(
+          "CD_SECSUM %0d after the host commit", sext16(value)));
     check_correction("after the host commit", link);
     check(link == scan_est, "link dispersion after the host commit");
 
@@ -402,9 +272,7 @@ module tb_seq_bank;
     check(updates_compared > 100, $sformatf("only %0d loop updates compared", updates_compared));
     $display("%s: SCAN_EST %0d, swap in clock %0d, %0d blocks and %0d loop updates compared", name,
              scan_est, swap_cycle, blocks_compared, updates_compared);
-    if (errors != 0) $fatal(1, "%s: %0d errors", name, errors);
-    $display("PASS %s checks=%0d", name, checks);
-    $finish;
+    finish_run(name);
   end
 
 endmodule
