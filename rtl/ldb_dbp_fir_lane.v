@@ -21,14 +21,11 @@ module ldb_dbp_fir_lane (
   localparam integer PRE_W = SMP_W + 1;
   localparam integer PRODUCT_W = PRE_W + COEF_W;
   localparam integer TAP_SUM_W = PRODUCT_W + 4;
+  localparam integer TAP_EXT_W = TAP_SUM_W - PRODUCT_W;
   localparam integer OUT_SUM_W = TAP_SUM_W + 1;
   localparam integer OUT_SHIFT = 8;
   localparam integer LANE_WINDOW_W = 2 * SMP_W * (2 * REACH + 1);
   localparam integer LOW_TAPS = 7;
-
-  localparam signed [OUT_SUM_W-1:0] OUT_HALF = 1 << (OUT_SHIFT - 1);
-  localparam signed [OUT_SUM_W-1:0] SAMPLE_MAX = (1 << (SMP_W - 1)) - 1;
-  localparam signed [OUT_SUM_W-1:0] SAMPLE_MIN = -SAMPLE_MAX;
 
   input wire clk;
   input wire [COEF_BUS_W-1:0] fir_coef;
@@ -101,6 +98,16 @@ module ldb_dbp_fir_lane (
         y_ir_s3 <= coef_im * yi_s2;
       end
 
+      // products at the tap sum width
+      wire signed [TAP_SUM_W-1:0] x_rr_wide = {{TAP_EXT_W{x_rr_s3[PRODUCT_W-1]}}, x_rr_s3};
+      wire signed [TAP_SUM_W-1:0] x_ii_wide = {{TAP_EXT_W{x_ii_s3[PRODUCT_W-1]}}, x_ii_s3};
+      wire signed [TAP_SUM_W-1:0] x_ri_wide = {{TAP_EXT_W{x_ri_s3[PRODUCT_W-1]}}, x_ri_s3};
+      wire signed [TAP_SUM_W-1:0] x_ir_wide = {{TAP_EXT_W{x_ir_s3[PRODUCT_W-1]}}, x_ir_s3};
+      wire signed [TAP_SUM_W-1:0] y_rr_wide = {{TAP_EXT_W{y_rr_s3[PRODUCT_W-1]}}, y_rr_s3};
+      wire signed [TAP_SUM_W-1:0] y_ii_wide = {{TAP_EXT_W{y_ii_s3[PRODUCT_W-1]}}, y_ii_s3};
+      wire signed [TAP_SUM_W-1:0] y_ri_wide = {{TAP_EXT_W{y_ri_s3[PRODUCT_W-1]}}, y_ri_s3};
+      wire signed [TAP_SUM_W-1:0] y_ir_wide = {{TAP_EXT_W{y_ir_s3[PRODUCT_W-1]}}, y_ir_s3};
+
       // Taps from LOW_TAPS on start a second partial sum. Thirteen products in one add missed
       // the clock by 1 ps at 16 lanes, so the two halves are joined in the combine stage.
       wire restart = (tap == LOW_TAPS);
@@ -113,14 +120,14 @@ module ldb_dbp_fir_lane (
       wire signed [TAP_SUM_W-1:0] base_y_ri = restart ? {TAP_SUM_W{1'b0}} : sum_y_ri[tap];
       wire signed [TAP_SUM_W-1:0] base_y_ir = restart ? {TAP_SUM_W{1'b0}} : sum_y_ir[tap];
 
-      assign sum_rr[tap+1]   = base_rr + widen(x_rr_s3);
-      assign sum_ii[tap+1]   = base_ii + widen(x_ii_s3);
-      assign sum_ri[tap+1]   = base_ri + widen(x_ri_s3);
-      assign sum_ir[tap+1]   = base_ir + widen(x_ir_s3);
-      assign sum_y_rr[tap+1] = base_y_rr + widen(y_rr_s3);
-      assign sum_y_ii[tap+1] = base_y_ii + widen(y_ii_s3);
-      assign sum_y_ri[tap+1] = base_y_ri + widen(y_ri_s3);
-      assign sum_y_ir[tap+1] = base_y_ir + widen(y_ir_s3);
+      assign sum_rr[tap+1]   = base_rr + x_rr_wide;
+      assign sum_ii[tap+1]   = base_ii + x_ii_wide;
+      assign sum_ri[tap+1]   = base_ri + x_ri_wide;
+      assign sum_ir[tap+1]   = base_ir + x_ir_wide;
+      assign sum_y_rr[tap+1] = base_y_rr + y_rr_wide;
+      assign sum_y_ii[tap+1] = base_y_ii + y_ii_wide;
+      assign sum_y_ri[tap+1] = base_y_ri + y_ri_wide;
+      assign sum_y_ir[tap+1] = base_y_ir + y_ir_wide;
     end
   endgenerate
 
@@ -149,85 +156,41 @@ module ldb_dbp_fir_lane (
     y_ir_high_s4 <= sum_y_ir[TAP_COUNT];
   end
 
-  // complex combine and rounding
+  // complex combine
   reg signed [OUT_SUM_W-1:0] xi_s5, xq_s5, yi_s5, yq_s5;
 
   always @(posedge clk) begin
-    xi_s5 <= extend(
-        x_rr_low_s4
-    ) + extend(
-        x_rr_high_s4
-    ) - extend(
-        x_ii_low_s4
-    ) - extend(
-        x_ii_high_s4
-    ) + OUT_HALF;
-    xq_s5 <= extend(
-        x_ri_low_s4
-    ) + extend(
-        x_ri_high_s4
-    ) + extend(
-        x_ir_low_s4
-    ) + extend(
-        x_ir_high_s4
-    ) + OUT_HALF;
-    yi_s5 <= extend(
-        y_rr_low_s4
-    ) + extend(
-        y_rr_high_s4
-    ) - extend(
-        y_ii_low_s4
-    ) - extend(
-        y_ii_high_s4
-    ) + OUT_HALF;
-    yq_s5 <= extend(
-        y_ri_low_s4
-    ) + extend(
-        y_ri_high_s4
-    ) + extend(
-        y_ir_low_s4
-    ) + extend(
-        y_ir_high_s4
-    ) + OUT_HALF;
+    xi_s5 <= x_rr_low_s4 + x_rr_high_s4 - x_ii_low_s4 - x_ii_high_s4;
+    xq_s5 <= x_ri_low_s4 + x_ri_high_s4 + x_ir_low_s4 + x_ir_high_s4;
+    yi_s5 <= y_rr_low_s4 + y_rr_high_s4 - y_ii_low_s4 - y_ii_high_s4;
+    yq_s5 <= y_ri_low_s4 + y_ri_high_s4 + y_ir_low_s4 + y_ir_high_s4;
   end
 
-  // output saturation
-  reg [SMP_W-1:0] xi_s6, xq_s6, yi_s6, yq_s6;
+  // output rounding and saturation
+  wire [4*OUT_SUM_W-1:0] sum_s5 = {yq_s5, yi_s5, xq_s5, xi_s5};
+  wire [4*SMP_W-1:0] rounded_s5;
+  reg [4*SMP_W-1:0] out_s6;
+
+  genvar part;
+  generate
+    for (part = 0; part < 4; part = part + 1) begin : g_round
+      ldb_round_sat #(
+          .IN_W (OUT_SUM_W),
+          .SHIFT(OUT_SHIFT),
+          .OUT_W(SMP_W)
+      ) u_round (
+          .din (sum_s5[OUT_SUM_W*part+:OUT_SUM_W]),
+          .dout(rounded_s5[SMP_W*part+:SMP_W])
+      );
+    end
+  endgenerate
 
   always @(posedge clk) begin
-    xi_s6 <= saturate(xi_s5);
-    xq_s6 <= saturate(xq_s5);
-    yi_s6 <= saturate(yi_s5);
-    yq_s6 <= saturate(yq_s5);
+    out_s6 <= rounded_s5;
   end
 
-  assign fir_x_lane = {xq_s6, xi_s6};
-  assign fir_y_lane = {yq_s6, yi_s6};
-
-  function signed [TAP_SUM_W-1:0] widen;
-    input signed [PRODUCT_W-1:0] value;
-    begin
-      widen = {{(TAP_SUM_W - PRODUCT_W) {value[PRODUCT_W-1]}}, value};
-    end
-  endfunction
-
-  function signed [OUT_SUM_W-1:0] extend;
-    input signed [TAP_SUM_W-1:0] value;
-    begin
-      extend = {value[TAP_SUM_W-1], value};
-    end
-  endfunction
-
-  function [SMP_W-1:0] saturate;
-    input signed [OUT_SUM_W-1:0] value;
-    reg signed [OUT_SUM_W-1:0] shifted;
-    begin
-      shifted = value >>> OUT_SHIFT;
-      if (shifted > SAMPLE_MAX) saturate = SAMPLE_MAX[SMP_W-1:0];
-      else if (shifted < SAMPLE_MIN) saturate = SAMPLE_MIN[SMP_W-1:0];
-      else saturate = shifted[SMP_W-1:0];
-    end
-  endfunction
+  assign fir_x_lane = out_s6[0+:2*SMP_W];
+  assign fir_y_lane = out_s6[2*SMP_W+:2*SMP_W];
 
 endmodule
 

@@ -38,6 +38,8 @@ module ldb_dbp_nl_lane (
   localparam integer HALF_SQUARE_W = PHASE_SQUARE_W + 1 - HALF_SQUARE_SHIFT;
   localparam integer ROTATE_PRODUCT_W = SMP_W + HALF_SQUARE_W + 1;
   localparam integer ROTATE_SUM_W = ROTATE_PRODUCT_W + 2;
+  localparam integer SAMPLE_EXT_W = ROTATE_SUM_W - SMP_W - ROTATE_SHIFT;
+  localparam integer PRODUCT_EXT_W = ROTATE_SUM_W - ROTATE_PRODUCT_W;
   localparam integer SMOOTH_REACH = 2;
   localparam integer WINDOW_W = POWER_W * (2 * SMOOTH_REACH + 1);
 
@@ -45,11 +47,8 @@ module ldb_dbp_nl_lane (
   localparam [SMOOTH_SUM_W-1:0] SMOOTH_HALF = 1 << (SMOOTH_SHIFT - 1);
   localparam [GAMMA_PRODUCT_W:0] PHASE_HALF = 1 << (PHASE_SHIFT - 1);
   localparam [PHASE_SQUARE_W:0] HALF_SQUARE_HALF = 1 << (HALF_SQUARE_SHIFT - 1);
-  localparam signed [ROTATE_SUM_W-1:0] ROTATE_HALF = 1 << (ROTATE_SHIFT - 1);
   localparam [POWER_W-1:0] POWER_MAX = {POWER_W{1'b1}};
   localparam [PHASE_W-1:0] PHASE_MAX = {PHASE_W{1'b1}};
-  localparam signed [ROTATE_SUM_W-1:0] SAMPLE_MAX = (1 << (SMP_W - 1)) - 1;
-  localparam signed [ROTATE_SUM_W-1:0] SAMPLE_MIN = -SAMPLE_MAX;
 
   input wire clk;
   input wire [SMOOTH_COEF_W-1:0] nl_c0;
@@ -191,78 +190,78 @@ module ldb_dbp_nl_lane (
     yq_half_s11  <= yq_s10 * half_square_signed;
   end
 
+  // samples in units of 2^-11 and products at the sum width
+  wire signed [ROTATE_SUM_W-1:0] xi_scaled = {
+    {SAMPLE_EXT_W{xi_s11[SMP_W-1]}}, xi_s11, {ROTATE_SHIFT{1'b0}}
+  };
+  wire signed [ROTATE_SUM_W-1:0] xq_scaled = {
+    {SAMPLE_EXT_W{xq_s11[SMP_W-1]}}, xq_s11, {ROTATE_SHIFT{1'b0}}
+  };
+  wire signed [ROTATE_SUM_W-1:0] yi_scaled = {
+    {SAMPLE_EXT_W{yi_s11[SMP_W-1]}}, yi_s11, {ROTATE_SHIFT{1'b0}}
+  };
+  wire signed [ROTATE_SUM_W-1:0] yq_scaled = {
+    {SAMPLE_EXT_W{yq_s11[SMP_W-1]}}, yq_s11, {ROTATE_SHIFT{1'b0}}
+  };
+  wire signed [ROTATE_SUM_W-1:0] xi_phase_wide = {
+    {PRODUCT_EXT_W{xi_phase_s11[ROTATE_PRODUCT_W-1]}}, xi_phase_s11
+  };
+  wire signed [ROTATE_SUM_W-1:0] xq_phase_wide = {
+    {PRODUCT_EXT_W{xq_phase_s11[ROTATE_PRODUCT_W-1]}}, xq_phase_s11
+  };
+  wire signed [ROTATE_SUM_W-1:0] yi_phase_wide = {
+    {PRODUCT_EXT_W{yi_phase_s11[ROTATE_PRODUCT_W-1]}}, yi_phase_s11
+  };
+  wire signed [ROTATE_SUM_W-1:0] yq_phase_wide = {
+    {PRODUCT_EXT_W{yq_phase_s11[ROTATE_PRODUCT_W-1]}}, yq_phase_s11
+  };
+  wire signed [ROTATE_SUM_W-1:0] xi_half_wide = {
+    {PRODUCT_EXT_W{xi_half_s11[ROTATE_PRODUCT_W-1]}}, xi_half_s11
+  };
+  wire signed [ROTATE_SUM_W-1:0] xq_half_wide = {
+    {PRODUCT_EXT_W{xq_half_s11[ROTATE_PRODUCT_W-1]}}, xq_half_s11
+  };
+  wire signed [ROTATE_SUM_W-1:0] yi_half_wide = {
+    {PRODUCT_EXT_W{yi_half_s11[ROTATE_PRODUCT_W-1]}}, yi_half_s11
+  };
+  wire signed [ROTATE_SUM_W-1:0] yq_half_wide = {
+    {PRODUCT_EXT_W{yq_half_s11[ROTATE_PRODUCT_W-1]}}, yq_half_s11
+  };
+
   reg signed [ROTATE_SUM_W-1:0] xi_sum_s12, xq_sum_s12, yi_sum_s12, yq_sum_s12;
 
   always @(posedge clk) begin
-    xi_sum_s12 <= widen_sample(
-        xi_s11
-    ) - widen_product(
-        xi_half_s11
-    ) + widen_product(
-        xq_phase_s11
-    ) + ROTATE_HALF;
-    xq_sum_s12 <= widen_sample(
-        xq_s11
-    ) - widen_product(
-        xq_half_s11
-    ) - widen_product(
-        xi_phase_s11
-    ) + ROTATE_HALF;
-    yi_sum_s12 <= widen_sample(
-        yi_s11
-    ) - widen_product(
-        yi_half_s11
-    ) + widen_product(
-        yq_phase_s11
-    ) + ROTATE_HALF;
-    yq_sum_s12 <= widen_sample(
-        yq_s11
-    ) - widen_product(
-        yq_half_s11
-    ) - widen_product(
-        yi_phase_s11
-    ) + ROTATE_HALF;
+    xi_sum_s12 <= xi_scaled - xi_half_wide + xq_phase_wide;
+    xq_sum_s12 <= xq_scaled - xq_half_wide - xi_phase_wide;
+    yi_sum_s12 <= yi_scaled - yi_half_wide + yq_phase_wide;
+    yq_sum_s12 <= yq_scaled - yq_half_wide - yi_phase_wide;
   end
 
-  // output saturation
-  reg [SMP_W-1:0] xi_s13, xq_s13, yi_s13, yq_s13;
+  // output rounding and saturation
+  wire [4*ROTATE_SUM_W-1:0] sum_s12 = {yq_sum_s12, yi_sum_s12, xq_sum_s12, xi_sum_s12};
+  wire [4*SMP_W-1:0] rounded_s12;
+  reg [4*SMP_W-1:0] out_s13;
+
+  genvar part;
+  generate
+    for (part = 0; part < 4; part = part + 1) begin : g_round
+      ldb_round_sat #(
+          .IN_W (ROTATE_SUM_W),
+          .SHIFT(ROTATE_SHIFT),
+          .OUT_W(SMP_W)
+      ) u_round (
+          .din (sum_s12[ROTATE_SUM_W*part+:ROTATE_SUM_W]),
+          .dout(rounded_s12[SMP_W*part+:SMP_W])
+      );
+    end
+  endgenerate
 
   always @(posedge clk) begin
-    xi_s13 <= saturate(xi_sum_s12);
-    xq_s13 <= saturate(xq_sum_s12);
-    yi_s13 <= saturate(yi_sum_s12);
-    yq_s13 <= saturate(yq_sum_s12);
+    out_s13 <= rounded_s12;
   end
 
-  assign nl_x_lane_out = {xq_s13, xi_s13};
-  assign nl_y_lane_out = {yq_s13, yi_s13};
-
-  function signed [ROTATE_SUM_W-1:0] widen_sample;
-    input signed [SMP_W-1:0] value;
-    begin
-      widen_sample = {
-        {(ROTATE_SUM_W - SMP_W - ROTATE_SHIFT) {value[SMP_W-1]}}, value, {ROTATE_SHIFT{1'b0}}
-      };
-    end
-  endfunction
-
-  function signed [ROTATE_SUM_W-1:0] widen_product;
-    input signed [ROTATE_PRODUCT_W-1:0] value;
-    begin
-      widen_product = {{(ROTATE_SUM_W - ROTATE_PRODUCT_W) {value[ROTATE_PRODUCT_W-1]}}, value};
-    end
-  endfunction
-
-  function [SMP_W-1:0] saturate;
-    input signed [ROTATE_SUM_W-1:0] value;
-    reg signed [ROTATE_SUM_W-1:0] shifted;
-    begin
-      shifted = value >>> ROTATE_SHIFT;
-      if (shifted > SAMPLE_MAX) saturate = SAMPLE_MAX[SMP_W-1:0];
-      else if (shifted < SAMPLE_MIN) saturate = SAMPLE_MIN[SMP_W-1:0];
-      else saturate = shifted[SMP_W-1:0];
-    end
-  endfunction
+  assign nl_x_lane_out = out_s13[0+:2*SMP_W];
+  assign nl_y_lane_out = out_s13[2*SMP_W+:2*SMP_W];
 
 endmodule
 

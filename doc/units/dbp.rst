@@ -302,7 +302,9 @@ Implementation notes
 
 Every pipeline stage holds one multiplier or one carry-propagate addition
 with a carry-save reduction ahead of it. A clip or a saturation follows the
-addition in the same stage. The operator uses four 10 by 10 squares, three
+addition in the same stage. The FIR output and the rotated sample are summed
+exactly in one stage and rounded and saturated by ``ldb_round_sat`` in the
+next. The operator uses four 10 by 10 squares, three
 smoothing products of up to 17 by 10 bits, a 16 by 16 phase product, a 12
 by 12 square and eight 10 by 13 rotation products per sample. The FIR uses 52 products
 of 11 by 10 bits per sample and polarization. Its tap sum is formed as two
