@@ -222,15 +222,10 @@ module tb_capture #(
   wire model_event = ev_cap_done;
   wire [23:0] model_data = st_cap_data;
 
-  // expected entries of the boundaries, from their signals in this clock
-  function automatic logic [11:0] extend8(input logic [7:0] value);
-    return {{4{value[7]}}, value};
-  endfunction
+  wire [LLR_BUS-1:0] model_llr = llr;
+  wire [1:0] model_llr_format = llr_format;
 
-  function automatic logic [11:0] extend10(input logic [9:0] value);
-    return {{2{value[9]}}, value};
-  endfunction
-
+  // boundary buses
   function automatic logic [SMP_BUS-1:0] sample_bus(input int tap, input bit pol);
     case (tap)
       0: return pol ? ing_y : ing_x;
@@ -245,35 +240,6 @@ module tb_capture #(
       9: return pol ? foe_y : foe_x;
       default: return pol ? cpr_y : cpr_x;
     endcase
-  endfunction
-
-  function automatic logic [23:0] expected_entry(input int tap, input bit pol, input int lane);
-    logic [SMP_BUS-1:0] samples;
-    logic [SYM_BUS-1:0] symbols;
-    logic [19:0] four;
-    int per_symbol, llrs, first, index;
-
-    if (tap == TAP_ADC) begin
-      return pol ? {extend8(adc_yq[8*lane+:8]), extend8(adc_yi[8*lane+:8])} :
-          {extend8(adc_xq[8*lane+:8]), extend8(adc_xi[8*lane+:8])};
-    end else if (tap <= 7) begin
-      samples = sample_bus(tap, pol);
-      return {extend10(samples[20*lane+10+:10]), extend10(samples[20*lane+:10])};
-    end else if (tap <= 10) begin
-      symbols = symbol_bus(tap, pol);
-      return (lane < LANES / 2) ? symbols[24*lane+:24] : 24'd0;
-    end else if (tap == TAP_LLR) begin
-      per_symbol = (llr_format == 2'd0) ? 2 : (llr_format == 2'd1) ? 4 : 6;
-      llrs = per_symbol * LANES / 2;
-      first = pol ? llrs : 0;
-      four = '0;
-      for (int slot = 0; slot < 4; slot++) begin
-        index = 4 * lane + slot;
-        if (index < llrs) four[5*slot+:5] = llr[5*(first+index)+:5];
-      end
-      return {4'd0, four};
-    end
-    return 24'd0;
   endfunction
 
   function automatic bit boundary_valid(input int tap);

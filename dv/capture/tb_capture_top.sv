@@ -82,27 +82,40 @@ module tb_capture_top #(
   wire model_event = dut.ev_cap_done;
   wire [23:0] model_data = dut.st_cap_data;
 
-  // section outputs from the section instances themselves
-  function automatic logic [SMP_BUS-1:0] section_out(input int section, input bit pol);
-    case (section)
-      0:
+  wire [BEAT_W-1:0] model_llr = dut.dmp_llr_out;
+  wire [1:0] model_llr_format = dut.dmp_format_out;
+
+  // boundary buses, the section outputs from the section instances themselves
+  function automatic logic [SMP_BUS-1:0] sample_bus(input int tap, input bit pol);
+    case (tap)
+      0: return pol ? dut.ing_y_out : dut.ing_x_out;
+      1: return pol ? dut.cdb_y_out : dut.cdb_x_out;
+      2:
       return pol ? dut.u_dbp_chain.g_section[0].u_section.sec_y_out :
           dut.u_dbp_chain.g_section[0].u_section.sec_x_out;
-      1:
+      3:
       return pol ? dut.u_dbp_chain.g_section[1].u_section.sec_y_out :
           dut.u_dbp_chain.g_section[1].u_section.sec_x_out;
-      2:
+      4:
       return pol ? dut.u_dbp_chain.g_section[2].u_section.sec_y_out :
           dut.u_dbp_chain.g_section[2].u_section.sec_x_out;
-      3:
+      5:
       return pol ? dut.u_dbp_chain.g_section[3].u_section.sec_y_out :
           dut.u_dbp_chain.g_section[3].u_section.sec_x_out;
-      4:
+      6:
       return pol ? dut.u_dbp_chain.g_section[4].u_section.sec_y_out :
           dut.u_dbp_chain.g_section[4].u_section.sec_x_out;
       default:
       return pol ? dut.u_dbp_chain.g_section[5].u_section.sec_y_out :
           dut.u_dbp_chain.g_section[5].u_section.sec_x_out;
+    endcase
+  endfunction
+
+  function automatic logic [SYM_BUS-1:0] symbol_bus(input int tap, input bit pol);
+    case (tap)
+      8: return pol ? dut.mimo_y_out : dut.mimo_x_out;
+      9: return pol ? dut.foe_y_out : dut.foe_x_out;
+      default: return pol ? dut.cpr_y_out : dut.cpr_x_out;
     endcase
   endfunction
 
@@ -115,51 +128,6 @@ module tb_capture_top #(
       4: return dut.u_dbp_chain.g_section[4].u_section.sec_valid_out;
       default: return dut.u_dbp_chain.g_section[5].u_section.sec_valid_out;
     endcase
-  endfunction
-
-  function automatic logic [11:0] extend8(input logic [7:0] value);
-    return {{4{value[7]}}, value};
-  endfunction
-
-  function automatic logic [11:0] extend10(input logic [9:0] value);
-    return {{2{value[9]}}, value};
-  endfunction
-
-  function automatic logic [23:0] expected_entry(input int tap, input bit pol, input int lane);
-    logic [SMP_BUS-1:0] samples;
-    logic [SYM_BUS-1:0] symbols;
-    logic [19:0] four;
-    int per_symbol, llrs, first, index;
-
-    if (tap == TAP_ADC) begin
-      return pol ? {extend8(adc_yq[8*lane+:8]), extend8(adc_yi[8*lane+:8])} :
-          {extend8(adc_xq[8*lane+:8]), extend8(adc_xi[8*lane+:8])};
-    end else if (tap <= 7) begin
-      case (tap)
-        0: samples = pol ? dut.ing_y_out : dut.ing_x_out;
-        1: samples = pol ? dut.cdb_y_out : dut.cdb_x_out;
-        default: samples = section_out(tap - 2, pol);
-      endcase
-      return {extend10(samples[20*lane+10+:10]), extend10(samples[20*lane+:10])};
-    end else if (tap <= 10) begin
-      case (tap)
-        8: symbols = pol ? dut.mimo_y_out : dut.mimo_x_out;
-        9: symbols = pol ? dut.foe_y_out : dut.foe_x_out;
-        default: symbols = pol ? dut.cpr_y_out : dut.cpr_x_out;
-      endcase
-      return (lane < LANES / 2) ? symbols[24*lane+:24] : 24'd0;
-    end else if (tap == TAP_LLR) begin
-      per_symbol = (dut.dmp_format_out == 2'd0) ? 2 : (dut.dmp_format_out == 2'd1) ? 4 : 6;
-      llrs = per_symbol * LANES / 2;
-      first = pol ? llrs : 0;
-      four = '0;
-      for (int slot = 0; slot < 4; slot++) begin
-        index = 4 * lane + slot;
-        if (index < llrs) four[5*slot+:5] = dut.dmp_llr_out[5*(first+index)+:5];
-      end
-      return {4'd0, four};
-    end
-    return 24'd0;
   endfunction
 
   function automatic bit boundary_valid(input int tap);
