@@ -20,4 +20,5 @@ dv/model/ldbm_dpi.c
 dv/common/ldb_tb_pkg.sv
 dv/acq/tb_acq_pkg.sv
 dv/acq/tb_scan_mon.sv
+dv/acq/tb_scan_mon_bind.sv
 dv/scanm/tb_scanm.sv

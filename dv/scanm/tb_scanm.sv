@@ -55,26 +55,6 @@ module tb_scanm;
       .st_scan_cost             (cost)
   );
 
-  tb_scan_mon #(
-      .LANES(LANES)
-  ) u_mon (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .scan_band_x              (band_x),
-      .scan_band_y              (band_y),
-      .scan_bin_valid           (bin_valid),
-      .scan_bin_half            (bin_half),
-      .scan_start               (start),
-      .scan_abort               (abort),
-      .cfg_scan_ctrl_log2_blocks(log2_blocks),
-      .cfg_scan_step_coarse     (coarse),
-      .cfg_scan_step_fine       (fine),
-      .scan_busy                (busy),
-      .scan_done                (done),
-      .scan_est                 (estimate),
-      .st_scan_cost             (cost)
-  );
-
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n && done) dones++;

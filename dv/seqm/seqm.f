@@ -21,4 +21,5 @@ dv/common/ldb_tb_pkg.sv
 dv/acq/tb_acq_pkg.sv
 
 dv/acq/tb_seq_mon.sv
+dv/acq/tb_seq_mon_bind.sv
 dv/seqm/tb_seqm.sv

@@ -118,63 +118,6 @@ module tb_seqm;
       .ev_locked               (ev_locked)
   );
 
-  tb_seq_mon #(
-      .LANES(LANES)
-  ) u_mon (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .cfg_ctrl_auto           (auto_mode),
-      .adc_valid               (adc_valid),
-      .st_los                  (los),
-      .regs_stall              (stall),
-      .st_ing_power            (power),
-      .cfg_ing_los_thresh      (los_thresh),
-      .inc_clip_xi             (clip[0]),
-      .inc_clip_xq             (clip[1]),
-      .inc_clip_yi             (clip[2]),
-      .inc_clip_yq             (clip[3]),
-      .cfg_ing_ctrl_clip_freeze(clip_freeze),
-      .scan_bin_valid          (bin_valid),
-      .scan_bin_half           (bin_half),
-      .st_tr_err               (tr_err),
-      .inc_slip_x              (slip_x),
-      .inc_slip_y              (slip_y),
-      .inc_cma_restart         (cma_restart),
-      .pmon_snr_low            (snr_low),
-      .cfg_foe_ctrl_log2_avg   (log2_avg),
-      .regs_format_active      (format_active),
-      .regs_format_done        (format_done),
-      .cfg_seq_to_signal       (timeout[0]),
-      .cfg_seq_to_scan         (timeout[1]),
-      .cfg_seq_to_timing       (timeout[2]),
-      .cfg_seq_to_cma          (timeout[3]),
-      .cfg_seq_to_freq         (timeout[4]),
-      .cfg_seq_to_radius       (timeout[5]),
-      .cfg_seq_to_dd           (timeout[6]),
-      .cfg_seq_slip_max        (slip_max),
-      .cfg_seq_tr_err_max      (tr_err_max),
-      .scan_done               (scan_done),
-      .scan_est                (scan_est),
-      .host_scan_start         (host_scan_start),
-      .scan_start              (scan_start),
-      .scan_host_done          (scan_host_done),
-      .scan_abort              (scan_abort),
-      .seq_bank_req            (bank_req),
-      .regs_bank_done          (bank_done),
-      .seq_llr_en              (llr_en),
-      .seq_tr_en               (tr_en),
-      .seq_foe_en              (foe_en),
-      .seq_cpr_en              (cpr_en),
-      .seq_mimo_mode           (mimo_mode),
-      .seq_mimo_init           (mimo_init),
-      .seq_scan_est            (seq_scan_est),
-      .st_seq_state            (state),
-      .st_locked               (locked),
-      .inc_reacq               (inc_reacq),
-      .ev_lock_lost            (ev_lock_lost),
-      .ev_locked               (ev_locked)
-  );
-
   // rare events, about event_rate per million clocks each
   function automatic bit rare(input int scale = 1);
     return $urandom_range(999999) < event_rate * scale;
