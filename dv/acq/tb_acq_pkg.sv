@@ -8,4 +8,16 @@ package tb_acq_pkg;
   int scan_refined;
   bit scan_offsets[int];
 
+  // model scans completed and the cost of the last one
+  int scan_model_done;
+  longint scan_model_cost;
+
+  // sequencer model events, and the state each reacquisition left
+  int seq_model_reacq;
+  int seq_model_lost;
+  int seq_model_locked;
+  int seq_model_reacq_from[$];
+  longint seq_model_reacq_cycle;
+  int seq_model_est;
+
 endpackage

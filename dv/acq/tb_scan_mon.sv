@@ -120,6 +120,8 @@ module tb_scan_mon #(
         held_est  = due_est.pop_front();
         held_cost = due_cost.pop_front();
         scan_model_estimate = int'($signed(held_est));
+        scan_model_cost = longint'(held_cost);
+        scan_model_done++;
         if (scan_model_estimate != due_winner[0]) begin
           scan_refined++;
           scan_offsets[scan_model_estimate-due_winner[0]] = 1'b1;

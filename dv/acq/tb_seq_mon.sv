@@ -91,6 +91,7 @@ module tb_seq_mon #(
   int expected_flags;
   int expected_est;
   logic [3:0] last_state;
+  int model_state;
 
   longint trace_at;
 
@@ -114,6 +115,7 @@ module tb_seq_mon #(
     if (!rst_n) begin
       ldbm_dpi_seq_reset(seq);
       last_state = '0;
+      model_state = 0;
     end else if (compare_on) begin
       int flags;
       // four counts of log2(L) + 1 bits, 36 at L = 256
@@ -156,6 +158,15 @@ module tb_seq_mon #(
       if (trace_at >= 0 && cycle >= trace_at - 8 && cycle <= trace_at + 4)
         $display("seq trace %0d: inputs %03h est %0d tr_err %0d, outputs %05h, model %05h", cycle,
                  flags & 12'hFFF, $signed(scan_est), $signed(st_tr_err), seen_flags(), expected_flags);
+      if (expected_flags[15]) begin
+        seq_model_reacq++;
+        seq_model_reacq_from.push_back(model_state);
+        seq_model_reacq_cycle = cycle;
+      end
+      if (expected_flags[16]) seq_model_lost++;
+      if (expected_flags[17]) seq_model_locked++;
+      model_state = expected_flags & 15;
+      seq_model_est = int'($signed(16'(expected_est)));
       checks++;
       if ($isunknown(seen_flags()) || seen_flags() != expected_flags || int'(seq_scan_est) != expected_est)
         fail($sformatf(

@@ -1119,13 +1119,15 @@ int top_model_llr_ber(void *handle, int base_beat, int first_word, int last_word
     return 0;
 }
 
-/* restarts, slips on x and slips on y counted by the model */
+/* restarts, slips on x and slips on y, and partial beats dropped, counted by the model */
 int top_model_count(void *handle, int which)
 {
     ldbm_chain *chain = &((top_model *)handle)->chain;
 
     if (which == 0)
         return (int)chain->mimo.restarts;
+    if (which == 3)
+        return (int)chain->pack.partial_drops;
     return (int)chain->cpr.slip_total[which == 1 ? 0 : 1];
 }
 
