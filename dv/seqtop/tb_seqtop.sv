@@ -1,0 +1,804 @@
+module tb_seqtop;
+
+  import ldb_tb_pkg::*;
+  import tb_top_pkg::*;
+
+  parameter int LANES = 16;
+
+  // coefficient generation in clocks, cdc_start to cdc_done
+  localparam int GEN_CLOCKS = LANES == 16 ? 17 : LANES == 256 ? 53 : 0;
+
+  localparam int S_IDLE = 0;
+  localparam int S_SIGNAL = 1;
+  localparam int S_SCAN = 2;
+  localparam int S_TIMING = 3;
+  localparam int S_CMA = 4;
+  localparam int S_FREQ = 5;
+  localparam int S_RADIUS = 6;
+  localparam int S_DD = 7;
+  localparam int S_LOCKED = 8;
+
+  localparam logic [15:0] ADDR_SEC0_DISP = ADDR_SEC_BASE + 16'(SEC_OFS_DISP);
+  localparam logic [15:0] ADDR_SEC5_SMOOTH = ADDR_SEC_BASE + 5 * SEC_STRIDE + 16'(SEC_OFS_SMOOTH);
+
+  localparam logic [31:0] IRQ_ALL = (32'(1) << IRQ_BITS) - 1;
+  localparam int RST_CPR_SLIP = 32'h1C00;
+  localparam int RST_PMON_SNR_MIN = 1024;
+  localparam int RST_SEQ_TO[7] = '{512, 9000, 6000, 10000, 2000, 5000, 5000};
+
+  // clocks for the chain to empty once the input stops, within STALL_CLOCKS
+  localparam int DRAIN_CLOCKS = 600;
+  // a beat may still leave the output FIFO this long after LLR enable falls
+  localparam int FIFO_CLOCKS = 8;
+
+  `include "ldb_tb_top.svh"
+
+  string name;
+  string case_base;
+  string scenario;
+  int format;
+  int record_words;
+  longint clipped_samples;
+  longint first_word_cycle;
+  longint acq_beats;
+  longint lock_cycle[$];
+  longint lock_beat[$];
+  int lock_words[$];
+  int lock_user[$];
+  // clock in which irq rose for a lost lock, -1 while the llrs may run
+  longint lost_cycle;
+  bit irq_before;
+  // visits of LOCKED that gave no llrs
+  int locked_without_llrs;
+  // the first word of a record burst that ends the clean llrs of a lock
+  int clean_until[int];
+
+  function automatic int count_clipped(
+      input bit [ADC_BUS_MAX-1:0] xi, input bit [ADC_BUS_MAX-1:0] xq,
+      input bit [ADC_BUS_MAX-1:0] yi, input bit [ADC_BUS_MAX-1:0] yq);
+    int count = 0;
+    for (int l = 0; l < LANES; l++) begin
+      if (xi[8*l+:8] == 8'h7F || xi[8*l+:8] == 8'h80) count++;
+      if (xq[8*l+:8] == 8'h7F || xq[8*l+:8] == 8'h80) count++;
+      if (yi[8*l+:8] == 8'h7F || yi[8*l+:8] == 8'h80) count++;
+      if (yq[8*l+:8] == 8'h7F || yq[8*l+:8] == 8'h80) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic void adc_word_sent(
+      input bit [ADC_BUS_MAX-1:0] xi, input bit [ADC_BUS_MAX-1:0] xq,
+      input bit [ADC_BUS_MAX-1:0] yi, input bit [ADC_BUS_MAX-1:0] yq);
+    if (first_word_cycle < 0) first_word_cycle = cycle + 1;
+    if (!rst_n) return;
+    clipped_samples += 64'(count_clipped(xi, xq, yi, yq));
+    void'(top_model_step(model, xi, xq, yi, yq));
+  endfunction
+
+  function automatic void register_written(input logic [15:0] address, input logic [31:0] data);
+    top_model_write(model, int'(address), int'(data));
+  endfunction
+
+  // every beat goes to the model, and a beat marked first starts a lock
+  function automatic void beat_taken(input logic [BEAT_W-1:0] data, input logic [2:0] user);
+    top_model_record_beat(model, BEAT_BUS_MAX'(data));
+    tb_auto_pkg::top_model_defer_beat(model, BEAT_BUS_MAX'(data), int'(user));
+    if (user[2]) begin
+      lock_cycle.push_back(cycle + 1);
+      lock_beat.push_back(acq_beats);
+      lock_words.push_back(int'(adc_words_sent));
+      lock_user.push_back(int'(user));
+      lost_cycle = -1;
+    end else if (lock_cycle.size() == 0) begin
+      fail($sformatf("beat %0d before the first lock", acq_beats));
+    end else if (lost_cycle >= 0 && cycle > lost_cycle + FIFO_CLOCKS) begin
+      fail($sformatf(
+           "beat %0d in clock %0d, %0d clocks after the lock was lost",
+           acq_beats,
+           cycle,
+           cycle - lost_cycle
+           ));
+    end
+    acq_beats++;
+  endfunction
+
+  // only LOCK_LOST is enabled, so a rise of irq marks a lost lock
+  always @(posedge clk) begin
+    if (rst_n && irq === 1'b1 && !irq_before) lost_cycle = cycle;
+    irq_before = rst_n && irq === 1'b1;
+  end
+
+  // model commits: under traffic the token waits for PLACE, which starts in clock 2 without a bank
+  // and in the clock after cdc_done with one
+  task automatic model_commit();
+    top_model_commit(model);
+    fork
+      begin
+        repeat (2) @(posedge clk);
+        tb_auto_pkg::top_model_place(model, 0);
+        repeat (GEN_CLOCKS + 1) @(posedge clk);
+        tb_auto_pkg::top_model_place(model, 1);
+      end
+    join_none
+  endtask
+
+  task automatic commit();
+    logic [31:0] unused;
+    logic error;
+    apb_transfer(1'b1, ADDR_COMMIT, 32'h1, 4'hF, unused, error);
+    check(!error, "COMMIT refused");
+    if (!error) model_commit();
+  endtask
+
+  task automatic wait_generator();
+    logic [31:0] status;
+    wait_clocks(4);
+    do apb_read(ADDR_STATUS, status); while (status[STATUS_CD_GEN_BUSY_BIT]);
+  endtask
+
+  task automatic drain();
+    adc_on = 1'b0;
+    wait_clocks(DRAIN_CLOCKS);
+  endtask
+
+  function automatic int seq_state(input logic [31:0] status);
+    return int'(status[STATUS_SEQ_STATE_LSB+:4]);
+  endfunction
+
+  function automatic int sat16(input int value);
+    return value > 32767 ? 32767 : value < -32768 ? -32768 : value;
+  endfunction
+
+  // counters change a clock after the pulse, so a read waits for a quiet spell
+  task automatic expect_reacq(input string where);
+    logic [31:0] count;
+    while (cycle - tb_acq_pkg::seq_model_reacq_cycle < 4) @(posedge clk);
+    apb_read(ADDR_CNT_REACQ, count);
+    check(int'(count) == tb_acq_pkg::seq_model_reacq, $sformatf(
+          "%s: CNT_REACQ %0d, the model counted %0d", where, count, tb_acq_pkg::seq_model_reacq));
+  endtask
+
+  // reset, the case's settings committed in the stall before the first word, then AUTO
+  task automatic acq_setup(input bit auto_mode);
+    logic [31:0] status;
+    tb_acq_pkg::compare_on = 1'b1;
+    model = top_model_new(LANES);
+    tb_auto_pkg::top_model_defer(model);
+    tb_auto_pkg::auto_model_on = 1'b1;
+    chain_checks_on = 1'b0;
+    boundary_checks_on = 1'b1;
+    scoreboard_on = 1'b1;
+    reset_block(6);
+    wait_clocks(3);
+    apb_expect(ADDR_ID, 32'hFFFF_FFFF, RST_ID);
+    apb_expect(ADDR_STATUS, 32'hF10, 32'h0);
+    load_registers({case_base, ".regs"}, 1);
+    commit();
+    do apb_read(ADDR_STATUS, status); while (status[STATUS_COMMIT_BUSY_BIT]);
+    top_model_commit_now(model);
+    apb_write(ADDR_IRQ_ENABLE, 32'(1) << IRQ_LOCK_LOST_BIT);
+    if (auto_mode) begin
+      apb_write(ADDR_CTRL, 32'h1);
+      apb_expect(ADDR_STATUS, 32'hF10, 32'(S_SIGNAL) << STATUS_SEQ_STATE_LSB);
+    end
+    apb_expect(ADDR_CTRL_EFF, 32'h7E, 32'h0);
+  endtask
+
+  // traffic without gaps until lock number index shows
+  task automatic until_lock(input int index);
+    adc_gap_percent = 0;
+    ready_mode = READY_ALWAYS;
+    adc_on = 1'b1;
+    while (lock_cycle.size() <= index && int'(adc_words_sent) < record_words) @(negedge clk);
+  endtask
+
+  task automatic until_state(input int state);
+    logic [31:0] status;
+    adc_gap_percent = 0;
+    adc_on = 1'b1;
+    do
+      apb_read(ADDR_STATUS, status);
+    while (seq_state(
+        status
+    ) != state && int'(adc_words_sent) < record_words);
+    check(seq_state(status) == state, $sformatf(
+          "state %0d not reached within %0d words", state, adc_words_sent));
+  endtask
+
+  task automatic until_words(input int count);
+    longint target;
+    target = adc_words_sent + count;
+    adc_gap_percent = 0;
+    adc_on = 1'b1;
+    while (adc_words_sent < target && int'(adc_words_sent) < record_words) @(negedge clk);
+  endtask
+
+  task automatic check_lock(input int index);
+    logic [31:0] status;
+    logic [31:0] irq_status;
+    if (lock_cycle.size() <= index) begin
+      fail($sformatf("lock %0d not reached within %0d words", index, adc_words_sent));
+      return;
+    end
+    $display("%s: lock %0d at clock %0d, word %0d, TUSER %0d", name, index,
+             lock_cycle[index] - first_word_cycle, lock_words[index], lock_user[index]);
+    check(lock_user[index][1:0] == 2'(format), $sformatf(
+          "first beat of lock %0d has TUSER %0d for format %0d", index, lock_user[index], format));
+    apb_read(ADDR_STATUS, status);
+    check(status[STATUS_LOCKED_BIT] && seq_state(status) == S_LOCKED, $sformatf(
+          "STATUS %h at the first beat of lock %0d", status, index));
+    apb_read(ADDR_IRQ_STATUS, irq_status);
+    check(irq_status[IRQ_LOCKED_BIT], $sformatf("IRQ_STATUS %h after lock %0d", irq_status, index));
+    check(tb_acq_pkg::seq_model_locked == locked_without_llrs + index + 1, $sformatf(
+          "the model reached LOCKED %0d times by lock %0d", tb_acq_pkg::seq_model_locked, index));
+    expect_reacq($sformatf("lock %0d", index));
+  endtask
+
+  // the outcome of a loss of lock, seen at irq
+  task automatic check_loss(input int index, input string cause, input int reacq_before,
+                            output bit commit_busy);
+    logic [31:0] status;
+    logic [31:0] data;
+    longint deadline;
+    deadline = cycle + 20000;
+    while (lost_cycle < 0 && cycle < deadline) @(posedge clk);
+    check(lost_cycle >= 0, $sformatf("%s: irq did not rise within 20,000 clocks", cause));
+    apb_read(ADDR_STATUS, status);
+    commit_busy = status[STATUS_COMMIT_BUSY_BIT];
+    $display("%s: lock %0d lost by %s at clock %0d, word %0d, STATUS %h", name, index, cause,
+             lost_cycle - first_word_cycle, adc_words_sent, status);
+    check(!status[STATUS_LOCKED_BIT] && seq_state(status) == S_SIGNAL, $sformatf(
+          "%s: STATUS %h after the loss", cause, status));
+    apb_expect(ADDR_CTRL_EFF, 32'h2, 32'h0);
+    apb_read(ADDR_IRQ_STATUS, data);
+    check(data[IRQ_LOCK_LOST_BIT], $sformatf("%s: IRQ_STATUS %h after the loss", cause, data));
+    if (cause == "los") check(data[IRQ_LOS_BIT], $sformatf("LOS not flagged, IRQ_STATUS %h", data));
+    else check(!data[IRQ_LOS_BIT], $sformatf("%s: LOS flagged, IRQ_STATUS %h", cause, data));
+    check(tb_acq_pkg::seq_model_lost == index + 1, $sformatf(
+          "%s: the model lost the lock %0d times", cause, tb_acq_pkg::seq_model_lost));
+    check(tb_acq_pkg::seq_model_reacq_from[$] == S_LOCKED, $sformatf(
+          "%s: the last reacquisition left state %0d", cause, tb_acq_pkg::seq_model_reacq_from[$]));
+    expect_reacq(cause);
+    check(tb_acq_pkg::seq_model_reacq == reacq_before + 1, $sformatf(
+          "%s: %0d reacquisitions counted for one loss",
+          cause,
+          tb_acq_pkg::seq_model_reacq - reacq_before
+          ));
+    apb_write(ADDR_IRQ_STATUS, IRQ_ALL);
+    apb_expect(ADDR_IRQ_STATUS, 32'(1) << IRQ_LOCK_LOST_BIT, 32'h0);
+    check(irq === 1'b0, "irq high after IRQ_STATUS was cleared");
+  endtask
+
+  // bit errors of the llrs of one lock, up to the next lock or the last beat
+  task automatic check_bits(input int index);
+    int errors;
+    int bits;
+    int llr_words;
+    int per_word;
+    int guess;
+    longint beats;
+    real ber_max;
+    beats = (index + 1 < lock_beat.size() ? lock_beat[index+1] : acq_beats) - lock_beat[index];
+    per_word = LANES * adc_cfg_int("bits_per_symbol", 2);
+    llr_words = int'(beats * 6 * LANES / per_word);
+    if (clean_until.exists(index) && llr_words > clean_until[index] - lock_words[index])
+      llr_words = clean_until[index] - lock_words[index];
+    if (llr_words < 300) begin
+      $display("%s: lock %0d has %0d llr words, too few to count errors", name, index, llr_words);
+      return;
+    end
+    // the first llr word left the ingress about one chain latency before its beat
+    guess = (lock_words[index] - 203) * LANES / 2;
+    if (top_model_llr_ber(
+            model, int'(lock_beat[index]), 8, llr_words, guess, 2048, errors, bits
+        ) != 0)
+      fail($sformatf("bit count of lock %0d failed", index));
+    ber_max = real'(adc_cfg_int("ber_max_ppm", 1000)) * 1.0e-6;
+    check(bits >= 1000 && real'(errors) <= ber_max * real'(bits), $sformatf(
+          "lock %0d: %0d bit errors in %0d", index, errors, bits));
+    $display("result %s lock %0d: %0d errors in %0d bits", name, index, errors, bits);
+  endtask
+
+  // a record burst, a flood of slips, a timing error limit of zero or an SNR limit at its top
+  task automatic run_loss();
+    string cause;
+    int locks;
+    int hold;
+    int burst;
+    int reacq_before;
+    bit commit_busy;
+    logic [31:0] data;
+    if (!$value$plusargs("CAUSE=%s", cause)) $fatal(1, "%s: no +CAUSE", name);
+    locks = adc_cfg_int("locks", 2);
+    hold  = adc_cfg_int("hold_words", 1000);
+    burst = 0;
+    acq_setup(1'b1);
+    until_lock(0);
+    check_lock(0);
+    for (int k = 1; k < locks; k++) begin
+      reacq_before = tb_acq_pkg::seq_model_reacq;
+      case (cause)
+        "clip", "los": begin
+          int start;
+          start = adc_cfg_int($sformatf("burst%0d_start", burst), -1);
+          check(start > int'(adc_words_sent), $sformatf(
+                "burst %0d at word %0d starts before lock %0d", burst, start, k - 1));
+          clean_until[k-1] = start;
+          burst++;
+        end
+        "slip": begin
+          // CPR_SLIP is written with the chain empty, so that the model counts the slips of the
+          // same words, and the host commit follows the first slips so that the loss finds it
+          // in flight
+          until_words(hold);
+          drain();
+          apb_write(ADDR_SEQ_SLIP_MAX, 32'd64);
+          apb_write(ADDR_CPR_SLIP, 32'h0);
+          apb_write(ADDR_IRQ_STATUS, IRQ_ALL);
+          if (adc_cfg_int("add_section", 0) != 0) load_registers({case_base, ".regs"}, 2);
+          adc_on = 1'b1;
+          if (adc_cfg_int("add_section", 0) != 0) begin
+            do apb_read(ADDR_IRQ_STATUS, data); while (!data[IRQ_SLIP_BIT] && lost_cycle < 0);
+            commit();
+          end
+        end
+        "tr_err": begin
+          until_words(hold);
+          apb_write(ADDR_SEQ_TR_ERR_MAX, 32'h0);
+        end
+        "snr": begin
+          until_words(hold);
+          apb_write(ADDR_PMON_SNR_MIN, 32'hFFFF);
+        end
+        default: $fatal(1, "%s: no cause %s", name, cause);
+      endcase
+      adc_on = 1'b1;
+      check_loss(k - 1, cause, reacq_before, commit_busy);
+      if (cause == "slip") begin
+        logic [31:0] slips_x;
+        logic [31:0] slips_y;
+        apb_read(ADDR_CNT_SLIP_X, slips_x);
+        apb_read(ADDR_CNT_SLIP_Y, slips_y);
+        check(slips_x + slips_y > 64, $sformatf("%0d slips counted at the loss", slips_x + slips_y
+              ));
+      end
+
+      // the cause is removed while the sequencer reacquires
+      case (cause)
+        "slip": begin
+          if (adc_cfg_int("add_section", 0) != 0) begin
+            check(commit_busy, "the host commit completed before the lock was lost");
+            do
+            apb_read(ADDR_STATUS, data);
+            while (data[STATUS_COMMIT_BUSY_BIT] && int'(adc_words_sent) < record_words);
+            $display("%s: host commit done at word %0d in state %0d", name, adc_words_sent,
+                     seq_state(data));
+            apb_expect(ADDR_CD_SECSUM, 32'hFFFF, 32'(adc_cfg_int("new_secsum", 0)));
+          end
+          drain();
+          apb_write(ADDR_CPR_SLIP, 32'(RST_CPR_SLIP));
+          apb_write(ADDR_SEQ_SLIP_MAX, 32'd16);
+        end
+        "tr_err": apb_write(ADDR_SEQ_TR_ERR_MAX, 32'(adc_cfg_int("tr_err_max", 32'h2000)));
+        "snr": apb_write(ADDR_PMON_SNR_MIN, 32'(RST_PMON_SNR_MIN));
+        default: ;
+      endcase
+      if (cause == "clip") begin
+        logic [31:0] clip_count;
+        longint total;
+        total = 0;
+        for (int lane = 0; lane < 4; lane++) begin
+          apb_read(ADDR_CNT_CLIP_XI + 16'(4 * lane), clip_count);
+          total += longint'(clip_count);
+        end
+        check(total >= 16 * (adc_cfg_int("clip_freeze", 4) + 1), $sformatf(
+              "%0d clipped samples counted for the burst", total));
+      end
+      until_lock(k);
+      check_lock(k);
+    end
+    check_final();
+  endtask
+
+  // each state with a time-out held to a few words in turn, then a lock with the reset values
+  task automatic run_timeouts();
+    int short_words[7] = '{50, 200, 40, 300, 50, 100, 100};
+    acq_setup(1'b1);
+    for (int state = S_SIGNAL; state <= S_DD; state++) begin
+      int reacq_before;
+      logic [15:0] address;
+      logic [31:0] irq_status;
+      if (state == S_RADIUS && format == 0) continue;
+      address = ADDR_SEQ_TO_SIGNAL + 16'(4 * (state - S_SIGNAL));
+      reacq_before = tb_acq_pkg::seq_model_reacq;
+      apb_write(address, 32'(short_words[state-S_SIGNAL]));
+      adc_gap_percent = 0;
+      adc_on = 1'b1;
+      while (tb_acq_pkg::seq_model_reacq == reacq_before && int'(adc_words_sent) < record_words)
+      @(negedge clk);
+      apb_write(address, 32'(RST_SEQ_TO[state-S_SIGNAL]));
+      check(tb_acq_pkg::seq_model_reacq > reacq_before, $sformatf("no time-out in state %0d", state
+            ));
+      check(tb_acq_pkg::seq_model_reacq_from[$] == state, $sformatf(
+            "time-out %0d left state %0d, expected %0d",
+            tb_acq_pkg::seq_model_reacq,
+            tb_acq_pkg::seq_model_reacq_from[$],
+            state
+            ));
+      $display("%s: state %0d timed out at word %0d", name, state, adc_words_sent);
+      expect_reacq($sformatf("time-out of state %0d", state));
+      apb_expect(ADDR_STATUS, 32'h0F10, 32'(S_SIGNAL) << STATUS_SEQ_STATE_LSB);
+      apb_read(ADDR_IRQ_STATUS, irq_status);
+      check(!irq_status[IRQ_LOCK_LOST_BIT] && irq === 1'b0, $sformatf(
+            "time-out of state %0d: IRQ_STATUS %h, irq %b", state, irq_status, irq));
+    end
+    check(tb_acq_pkg::seq_model_lost == 0, "a time-out raised LOCK_LOST in the model");
+    until_lock(0);
+    check_lock(0);
+    check_final();
+  endtask
+
+  // a commit in the stall that ends the traffic, in every state of automatic mode, then in manual mode
+  task automatic stall_commit(input string where, input logic [15:0] address,
+                              input logic [31:0] value, input int expected_state);
+    logic [31:0] status;
+    logic [31:0] active;
+    logic [31:0] secsum;
+    longint accepted;
+    int state_at_commit;
+    adc_on = 1'b0;
+    wait_clocks(2);
+    apb_write(address, value);
+    commit();
+    accepted = cycle;
+    apb_read(ADDR_STATUS, status);
+    state_at_commit = seq_state(status);
+    do
+      apb_read(ADDR_STATUS, status);
+    while (status[STATUS_COMMIT_BUSY_BIT] && cycle < accepted + 4000);
+    top_model_commit_now(model);
+    $display("%s: stalled commit %s in state %0d ended within %0d clocks", name, where,
+             state_at_commit, cycle - accepted);
+    check(!status[STATUS_COMMIT_BUSY_BIT] && status[STATUS_STALL_BIT], $sformatf(
+          "%s: STATUS %h %0d clocks after a stalled commit", where, status, cycle - accepted));
+    check(seq_state(status) == expected_state, $sformatf(
+          "%s: state %0d after the stall, expected %0d", where, seq_state(status), expected_state));
+    apb_read(ADDR_CD_ACTIVE, active);
+    apb_read(ADDR_CD_SECSUM, secsum);
+    if (expected_state != S_IDLE)
+      check(int'($signed(active[15:0])) == sat16(
+            tb_acq_pkg::seq_model_est - int'($signed(secsum[15:0]))), $sformatf(
+            "%s: CD_ACTIVE %0d with CD_SECSUM %0d, the sequencer estimate is %0d",
+            where,
+            $signed(
+                active[15:0]
+            ),
+            $signed(
+                secsum[15:0]
+            ),
+            tb_acq_pkg::seq_model_est
+            ));
+  endtask
+
+  task automatic run_stall();
+    int states[8] = '{S_SIGNAL, S_SCAN, S_TIMING, S_CMA, S_FREQ, S_RADIUS, S_DD, S_LOCKED};
+    int section_disp;
+    logic [31:0] data;
+    section_disp = adc_cfg_int("section_disp", 50);
+    acq_setup(1'b1);
+    foreach (states[k]) begin
+      int reacq_before;
+      if (states[k] == S_RADIUS && format == 0) continue;
+      reacq_before = tb_acq_pkg::seq_model_reacq;
+      if (states[k] == S_LOCKED) begin
+        until_lock(0);
+        check_lock(0);
+        until_words(300);
+      end else begin
+        until_state(states[k]);
+      end
+      // odd steps change the section sum, which needs a new bulk bank
+      if (k % 2 == 1) begin
+        section_disp = section_disp == 50 ? 40 : 50;
+        stall_commit($sformatf("of SEC_DISP %0d", section_disp), ADDR_SEC0_DISP, 32'(section_disp),
+                     S_SIGNAL);
+      end else begin
+        stall_commit("of SEC_SMOOTH", ADDR_SEC5_SMOOTH, 32'(16 * k + 1), S_SIGNAL);
+      end
+      expect_reacq($sformatf("stall in state %0d", states[k]));
+      check(tb_acq_pkg::seq_model_reacq == reacq_before + (states[k] == S_LOCKED), $sformatf(
+            "stall in state %0d: %0d reacquisitions counted",
+            states[k],
+            tb_acq_pkg::seq_model_reacq - reacq_before
+            ));
+    end
+    check_loss(0, "stall", tb_acq_pkg::seq_model_reacq - 1, data[0]);
+
+    // manual mode
+    apb_write(ADDR_CTRL, 32'h0);
+    apb_expect(ADDR_STATUS, 32'h0F10, 32'(S_IDLE) << STATUS_SEQ_STATE_LSB);
+    until_words(600);
+    stall_commit("of SEC_SMOOTH in manual mode", ADDR_SEC5_SMOOTH, 32'h3, S_IDLE);
+    until_words(600);
+    stall_commit("of CD_DISP in manual mode", ADDR_CD_DISP, 32'h0000_FF00, S_IDLE);
+    apb_expect(ADDR_CD_ACTIVE, 32'hFFFF, 32'h0000_FF00);
+    expect_reacq("manual mode");
+
+    apb_write(ADDR_CTRL, 32'h1);
+    until_lock(1);
+    check_lock(1);
+    check_final();
+  endtask
+
+  // a format commit late in DD, so that LOCKED comes while its token travels, then a second one
+  // back to the format of the record from CMA
+  task automatic run_format();
+    logic [31:0] status;
+    logic [31:0] ctrl_eff;
+    logic [31:0] irq_status;
+    int other;
+    int entry;
+    int reacq_before;
+    int locked_seen;
+    other = format == 0 ? 1 : 0;
+    acq_setup(1'b1);
+    until_state(S_DD);
+    entry = int'(adc_words_sent);
+    until_words(adc_cfg_int("format_after", 1950));
+    adc_on = 1'b1;
+    apb_read(ADDR_STATUS, status);
+    check(seq_state(status) == S_DD, $sformatf(
+          "state %0d when the format commit starts", seq_state(status)));
+    reacq_before = tb_acq_pkg::seq_model_reacq;
+    apb_write(ADDR_FORMAT, 32'(other));
+    commit();
+    $display("%s: format commit %0d words after DD began", name, int'(adc_words_sent) - entry);
+    locked_seen = 0;
+    do begin
+      apb_read(ADDR_STATUS, status);
+      apb_read(ADDR_CTRL_EFF, ctrl_eff);
+      if (status[STATUS_COMMIT_BUSY_BIT] && status[STATUS_LOCKED_BIT]) begin
+        locked_seen++;
+        check(!ctrl_eff[CTRL_LLR_EN_BIT], $sformatf(
+              "CTRL_EFF %h in LOCKED with the format commit in flight", ctrl_eff));
+      end
+    end while (status[STATUS_COMMIT_BUSY_BIT] && int'(adc_words_sent) < record_words);
+    $display("%s: format commit done at word %0d, %0d reads in LOCKED with it in flight", name,
+             adc_words_sent, locked_seen);
+    check(locked_seen > 0, "LOCKED did not come while the format commit was in flight");
+    locked_without_llrs = tb_acq_pkg::seq_model_locked;
+    check(seq_state(status) == S_CMA, $sformatf(
+          "state %0d after the format commit", seq_state(status)));
+    check(lock_cycle.size() == 0, "llrs left while the format commit was in flight");
+    check(tb_acq_pkg::seq_model_reacq == reacq_before, "the format change counted a reacquisition");
+    apb_read(ADDR_IRQ_STATUS, irq_status);
+    check(irq_status[IRQ_LOCKED_BIT] && !irq_status[IRQ_LOCK_LOST_BIT], $sformatf(
+          "IRQ_STATUS %h after the format change in LOCKED", irq_status));
+
+    until_words(100);
+    apb_write(ADDR_FORMAT, 32'(format));
+    commit();
+    do
+      apb_read(ADDR_STATUS, status);
+    while (status[STATUS_COMMIT_BUSY_BIT] && int'(adc_words_sent) < record_words);
+    check(seq_state(status) == S_CMA, $sformatf(
+          "state %0d after the second format commit", seq_state(status)));
+    check(tb_acq_pkg::seq_model_reacq == reacq_before,
+          "the second format change counted a reacquisition");
+    until_lock(0);
+    check_lock(0);
+
+    // a format change is refused while the llrs run
+    apb_write(ADDR_FORMAT, 32'(other));
+    apb_write(ADDR_COMMIT, 32'h1, 1'b1);
+    apb_write(ADDR_FORMAT, 32'(format));
+    check_final();
+  endtask
+
+  // host scans in manual mode, the first started while a bank is written and restarted, then the
+  // sequencer's own scan over a running host scan
+  task automatic run_host_scan();
+    int blocks;
+    int done_before;
+    int host_estimate;
+    logic [31:0] status;
+    blocks = adc_cfg_int("scan_log2_blocks", 7);
+    acq_setup(1'b0);
+    adc_gap_percent = 10;
+    ready_mode = READY_ALWAYS;
+    run_words(adc_cfg_int("scan_after", 300), 10);
+
+    // bank written under traffic, scan started during the generation
+    adc_gap_percent = 10;
+    adc_on = 1'b1;
+    apb_write(ADDR_CD_DISP, 32'h0000_0064);
+    commit();
+    apb_write(ADDR_SCAN_CTRL, 32'h1 | (32'(blocks) << 8));
+    apb_read(ADDR_STATUS, status);
+    check(status[STATUS_CD_GEN_BUSY_BIT], $sformatf(
+          "STATUS %h: the scan started after the generation", status));
+    done_before = tb_acq_pkg::scan_model_done;
+    while (int'(adc_words_sent) < adc_cfg_int(
+        "scan_after", 300
+    ) + adc_cfg_int(
+        "restart_after", 1000
+    ))
+      @(negedge clk);
+    apb_expect(ADDR_SCAN_EST, 32'hFFFF, 32'h0);
+
+    // restart, with bank swaps under traffic while the new scan runs
+    apb_write(ADDR_SCAN_CTRL, 32'h1 | (32'(blocks) << 8));
+    for (int swap = 0; swap < 3; swap++) begin
+      do apb_read(ADDR_STATUS, status); while (status[STATUS_COMMIT_BUSY_BIT]);
+      wait_clocks(100);
+      apb_write(ADDR_CD_DISP, swap % 2 ? 32'h0000_0064 : 32'h0000_FF9C);
+      commit();
+    end
+    while (tb_acq_pkg::scan_model_done == done_before && int'(adc_words_sent) < record_words)
+      @(negedge clk);
+    check(tb_acq_pkg::scan_model_done == done_before + 1, "no scan done after the restart");
+    wait_clocks(4);
+    check(tb_acq_pkg::scan_model_done == done_before + 1, "two scans done for one restart");
+    host_estimate = tb_acq_pkg::scan_model_estimate;
+    $display("%s: host scan done at word %0d, estimate %0d ps/nm", name, adc_words_sent,
+             host_estimate);
+    apb_expect(ADDR_SCAN_EST, 32'hFFFF, 32'(host_estimate));
+    apb_expect(ADDR_SCAN_COST, 32'hFFFF_FFFF, 32'(tb_acq_pkg::scan_model_cost));
+    apb_expect(ADDR_PMON_SCAN_EST, 32'hFFFF, 32'(host_estimate));
+    do apb_read(ADDR_STATUS, status); while (status[STATUS_COMMIT_BUSY_BIT]);
+
+    // a host scan that automatic mode abandons, and a START that automatic mode ignores
+    apb_write(ADDR_SCAN_CTRL, 32'h1 | (32'(blocks) << 8));
+    run_words(200, 0);
+    adc_on = 1'b1;
+    done_before = tb_acq_pkg::scan_model_done;
+    apb_write(ADDR_CTRL, 32'h1);
+    until_state(S_SCAN);
+    until_words(100);
+    apb_write(ADDR_SCAN_CTRL, 32'h1 | (32'(blocks) << 8));
+    until_state(S_TIMING);
+    check(tb_acq_pkg::scan_model_done == done_before + 1, $sformatf(
+          "%0d scans done in automatic mode", tb_acq_pkg::scan_model_done - done_before));
+    apb_expect(ADDR_SCAN_EST, 32'hFFFF, 32'(host_estimate));
+    apb_expect(ADDR_PMON_SCAN_EST, 32'hFFFF, 32'(tb_acq_pkg::scan_model_estimate));
+    until_lock(0);
+    check_lock(0);
+    apb_expect(ADDR_SCAN_EST, 32'hFFFF, 32'(host_estimate));
+    check_final();
+  endtask
+
+  // the llrs of the last lock, then the counters against the model with the chain empty
+  task automatic check_final();
+    logic [31:0] data;
+    logic [31:0] active;
+    logic [31:0] secsum;
+    longint clip_total;
+    int locks;
+    int link;
+    int found;
+    int tolerance;
+    locks = adc_cfg_int("locks", 1);
+    until_words(adc_cfg_int("measure_words", 1500));
+    apb_read(ADDR_STATUS, data);
+    check(data[STATUS_LOCKED_BIT], $sformatf("STATUS %h at the end", data));
+    drain();
+    check(lock_cycle.size() == locks, $sformatf(
+          "%0d locks, the case expects %0d", lock_cycle.size(), locks));
+    for (int k = 0; k < lock_cycle.size(); k++) check_bits(k);
+
+    apb_read(ADDR_CD_ACTIVE, active);
+    apb_read(ADDR_CD_SECSUM, secsum);
+    link = adc_cfg_int("link", 0);
+    tolerance = adc_cfg_int("est_tolerance", 50);
+    found = int'($signed(active[15:0])) + int'($signed(secsum[15:0]));
+    check(found <= link + tolerance && found >= link - tolerance, $sformatf(
+          "bulk %0d plus sections %0d is %0d ps/nm, the link has %0d",
+          $signed(
+              active[15:0]
+          ),
+          $signed(
+              secsum[15:0]
+          ),
+          found,
+          link
+          ));
+    check(int'($signed(active[15:0])) == sat16(
+          tb_acq_pkg::seq_model_est - int'($signed(secsum[15:0]))), $sformatf(
+          "CD_ACTIVE %0d with CD_SECSUM %0d, the sequencer estimate is %0d",
+          $signed(
+              active[15:0]
+          ),
+          $signed(
+              secsum[15:0]
+          ),
+          tb_acq_pkg::seq_model_est
+          ));
+
+    expect_reacq("end");
+    apb_read(ADDR_CNT_PARTIAL, data);
+    check(int'(data) == top_model_count(model, 3), $sformatf(
+          "CNT_PARTIAL %0d, the model dropped %0d", data, top_model_count(model, 3)));
+    apb_read(ADDR_CNT_SLIP_X, data);
+    check(int'(data) == top_model_count(model, 1), $sformatf(
+          "CNT_SLIP_X %0d, the model counted %0d", data, top_model_count(model, 1)));
+    apb_read(ADDR_CNT_SLIP_Y, data);
+    check(int'(data) == top_model_count(model, 2), $sformatf(
+          "CNT_SLIP_Y %0d, the model counted %0d", data, top_model_count(model, 2)));
+    clip_total = 0;
+    for (int lane = 0; lane < 4; lane++) begin
+      apb_read(ADDR_CNT_CLIP_XI + 16'(4 * lane), data);
+      clip_total += longint'(data);
+    end
+    check(clip_total == clipped_samples, $sformatf(
+          "CNT_CLIP total %0d, %0d clipped samples sent", clip_total, clipped_samples));
+    $display(
+        "result %s: %0d locks, CNT_REACQ %0d, %0d losses, %0d partial beats, %0d clipped samples",
+        name, lock_cycle.size(), tb_acq_pkg::seq_model_reacq, tb_acq_pkg::seq_model_lost,
+        top_model_count(model, 3), clipped_samples);
+  endtask
+
+  task automatic model_summary();
+    int compared;
+    compared = tb_auto_pkg::top_model_deferred_count(model, 0);
+    $display(
+        "model in automatic mode %s: %0d words and beats compared, %0d differ; ing %0d, cdb %0d, dbp %0d, mimo %0d, foe %0d, cpr %0d, beats %0d",
+        name, compared, tb_auto_pkg::top_model_deferred_count(model, 1),
+        tb_auto_pkg::top_model_deferred_count(model, 10), tb_auto_pkg::top_model_deferred_count(
+        model, 11), tb_auto_pkg::top_model_deferred_count(model, 12),
+        tb_auto_pkg::top_model_deferred_count(model, 13), tb_auto_pkg::top_model_deferred_count(
+        model, 14), tb_auto_pkg::top_model_deferred_count(model, 15),
+        tb_auto_pkg::top_model_deferred_count(model, 16));
+    checks += compared;
+    check(
+        tb_auto_pkg::top_model_deferred_count(model, 1) == 0, $sformatf(
+        "%0d words or beats differ from the model", tb_auto_pkg::top_model_deferred_count(model, 1)
+        ));
+    for (int which = 10; which <= 16; which++)
+      check(tb_auto_pkg::top_model_deferred_count(model, which) != 0, $sformatf(
+            "nothing compared with the model at boundary %0d", which - 10));
+  endtask
+
+  initial begin
+    if (!$value$plusargs("NAME=%s", name)) name = "seqtop";
+    bench = name;
+    if (!$value$plusargs("CASE=%s", case_base)) case_base = {"build/cases/seqtop/", name};
+    if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "loss";
+    if (adc_open(case_base) != 0) $fatal(1, "tb_seqtop: cannot read the case %s", case_base);
+    if (adc_cfg_int("lanes", 0) != LANES)
+      $fatal(
+          1,
+          "tb_seqtop: case %s is for LANES = %0d, built with %0d",
+          case_base,
+          adc_cfg_int(
+              "lanes", 0
+          ),
+          LANES
+      );
+    if (GEN_CLOCKS == 0) $fatal(1, "tb_seqtop: no generation time known for LANES = %0d", LANES);
+    if (top_model_load_bits(case_base, adc_cfg_int("bits_per_symbol", 2)) != 0)
+      $fatal(1, "tb_seqtop: cannot read %s.bits", case_base);
+    format = adc_cfg_int("format", 0);
+    record_words = adc_cfg_int("words", 0) - 400;
+    watchdog_limit = 64'(adc_cfg_int("words", 0)) * 3 + 200000;
+    first_word_cycle = -1;
+    lost_cycle = -1;
+    irq_before = 1'b0;
+    locked_without_llrs = 0;
+    acq_beats = 0;
+    clipped_samples = 0;
+    ready_period = 3;
+    ready_high = adc_cfg_int("bits_per_symbol", 2) / 2;
+
+    case (scenario)
+      "loss": run_loss();
+      "timeouts": run_timeouts();
+      "stall": run_stall();
+      "format": run_format();
+      "host_scan": run_host_scan();
+      default: $fatal(1, "tb_seqtop: no scenario %s", scenario);
+    endcase
+    model_summary();
+    finish_run(name);
+  end
+
+endmodule
