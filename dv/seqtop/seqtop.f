@@ -25,6 +25,7 @@ dv/common/ldb_tb_pkg.sv
 dv/top/tb_top_pkg.sv
 dv/acq/tb_acq_pkg.sv
 dv/acq/tb_auto_pkg.sv
+dv/seqtop/tb_eff_pkg.sv
 dv/top/tb_top_mon.sv
 dv/top/tb_top_mon_bind.sv
 dv/acq/tb_scan_mon.sv
@@ -32,4 +33,7 @@ dv/acq/tb_seq_mon.sv
 dv/acq/tb_auto_tap.sv
 dv/acq/tb_auto_est.sv
 dv/acq/tb_acq_bind.sv
+dv/seqtop/tb_eff_mon.sv
+dv/seqtop/tb_eff_tap.sv
+dv/seqtop/tb_eff_bind.sv
 dv/seqtop/tb_seqtop.sv

@@ -753,6 +753,10 @@ module tb_seqtop;
         tb_auto_pkg::top_model_deferred_count(model, 1) == 0, $sformatf(
         "%0d words or beats differ from the model", tb_auto_pkg::top_model_deferred_count(model, 1)
         ));
+    check(tb_eff_pkg::eff_regs_checks > 0, "no clock of the effective fields compared");
+    for (int field = 0; field < tb_eff_pkg::EFF_FIELDS; field++)
+      check(tb_eff_pkg::eff_unit_checks[field] > 0, $sformatf(
+            "effective field %0d not compared at its unit", field));
     for (int which = 10; which <= 16; which++)
       check(tb_auto_pkg::top_model_deferred_count(model, which) != 0, $sformatf(
             "nothing compared with the model at boundary %0d", which - 10));

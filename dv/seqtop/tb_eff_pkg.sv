@@ -1,0 +1,18 @@
+package tb_eff_pkg;
+
+  localparam int EFF_LLR = 0;
+  localparam int EFF_TR = 1;
+  localparam int EFF_FOE = 2;
+  localparam int EFF_CPR = 3;
+  localparam int EFF_MIMO = 4;
+  localparam int EFF_ACQ = 5;
+  localparam int EFF_FIELDS = 6;
+
+  // register block outputs of the present clock, written at its falling edge
+  int eff_value[EFF_FIELDS];
+  bit eff_known;
+  // clocks compared at the register block and at the units
+  longint eff_regs_checks;
+  longint eff_unit_checks[EFF_FIELDS];
+
+endpackage
