@@ -12,12 +12,13 @@ the word that an update is computed from and the first word that uses it.
 ``ldb_mimo_eq`` connects the two and is the module placed in the chain.
 
 The taps adapt by one of three errors, chosen by CTRL_EFF.MIMO_MODE: the
-constant-modulus (CMA) error, the radius-directed error against the nearest
-ring of the format, and the decision-directed error returned by the carrier
-phase recovery. Acquisition uses them in that order. Two checks run on the
-taps themselves. Tap centering shifts all four filters by one symbol when the
-tap energy drifts off centre, and the singularity check reloads the Y row
-when CMA has steered both outputs towards one polarization.
+constant-modulus (CMA) error, the radius-directed error against a target
+for the nearest ring of the format, and the decision-directed error returned
+by the carrier phase recovery. Acquisition uses them in that order. Two
+checks run on the taps themselves. Tap centering shifts all four filters by
+one symbol when the tap energy drifts off centre, and the singularity check
+reloads the Y row when CMA has steered both outputs towards one polarization,
+at the same or at different delays.
 
 Two outputs are formed from the two inputs,
 
@@ -70,7 +71,7 @@ The constants of the unit are in ``rtl/include/ldb_mimo_params.vh``.
      - 82
      - Clocks allowed for the decision-directed error (see `Error port`_).
    * - ``MIMO_CHECK_DELAY``
-     - 14
+     - 16
      - Valid words from the tap snapshot of a check to its action.
    * - ``MIMO_COPY_SYMS``
      - 16
@@ -284,8 +285,8 @@ Error
 
 The error of update symbol k is e (16 bits per part), in the units of the
 output symbols. It is e = z·(ρ − |z|²) scaled, where ρ is MIMO_CMA_R2 for
-CMA and the squared radius of the nearest ring for the radius-directed
-error, and it is the returned error â − z for the decision-directed mode.
+CMA and the target of the decided ring for the radius-directed error, and it
+is the returned error â − z for the decision-directed mode.
 
 .. list-table::
    :header-rows: 1
@@ -297,11 +298,12 @@ error, and it is the returned error â − z for the decision-directed mode.
      - ``p = z_re² + z_im²``, exact
      - 23 bits
    * - Radius
-     - ρ = R2 (MIMO_CMA_R2) for a CMA row, ρ = ``RING[i]`` for a
+     - ρ = R2 (MIMO_CMA_R2) for a CMA row, ρ = ``TARGET[i]`` for a
        radius-directed row
      - 21 bits, unsigned
    * - Radius error
-     - ``round_sat(ρ − p, 8, 16)``
+     - ``round_sat(ρ − p, 8, 16)``, or 0 for a radius-directed 64QAM row
+       with ``p ≥ CUT64``
      - d, 16 bits
    * - CMA or radius-directed error
      - ``round_sat(z_re·d, 10, 16)`` and ``round_sat(z_im·d, 10, 16)``
@@ -311,31 +313,106 @@ error, and it is the returned error â − z for the decision-directed mode.
      - e, 16 bits
 
 The rings are those of the nominal constellation of the format (see the
-design description, Word format), with squared radii in output LSB². The
-ring index i is the number of thresholds ``THR`` that p reaches
+design description, Word format), with squared radii ``RING[i]`` in output
+LSB². The ring index i is the number of thresholds ``THR`` that p reaches
 (``p ≥ THR[t]``), so p goes to the ring of nearest radius and a tie goes to
-the outer ring. QPSK has one ring, so its radius-directed error equals the
-CMA error with R2 = 524,288.
+the outer ring. ``THR[t]`` is the smallest integer at or above the square of
+the mean of the radii of rings t and t+1.
+
+For QPSK and 16QAM the target is the ring itself, ``TARGET[i] = RING[i]``.
+QPSK has one ring, so its radius-directed error equals the CMA error with
+R2 = 524,288. For 64QAM the target lies a fifth of the way from the ring
+towards the nominal CMA radius of the format, R64 = 950,272 (58·g² with the
+grid step g = 128):
+
+.. code-block:: text
+
+   TARGET[i] = floor((4·RING[i] + R64 + 2) / 5)      64QAM, i = 0 .. 8
+   CUT64     = 106·g² = 1,736,704
+
+A 64QAM sample whose power reaches CUT64 gives a zero radius error, so it
+does not move the taps. The cut applies to radius-directed rows only. A CMA
+row never uses it.
 
 .. list-table::
    :header-rows: 1
 
    * - FORMAT
      - ``RING[0..]``
+     - ``TARGET[0..]``
      - ``THR[0..]``
    * - QPSK (0)
      - 524288
+     - 524288
      - none
    * - 16QAM (1)
+     - 131072, 655360, 1179648
      - 131072, 655360, 1179648
      - 343151, 898381
    * - 64QAM (2)
      - 32768, 163840, 294912, 425984, 557056, 819200, 950272, 1212416,
        1605632
+     - 216269, 321126, 425984, 530842, 635699, 845414, 950272, 1159987,
+       1474560
      - 85788, 224596, 357445, 489326, 681829, 883521, 1077358, 1402132
 
-``THR[t]`` is the smallest integer at or above the square of the mean of the
-radii of rings t and t+1.
+The 64QAM targets and the cut are chosen for the output scale at which the
+error settles. With the rings as targets, noise moves samples across the
+thresholds and past the outer ring, and the mean error then holds the output
+below its nominal scale, the more so as the SNR falls, with further stable
+scales between 0.41 and 0.88 of nominal at 18 dB and above. The blend keeps
+the noise-free solution exact, because R64 is ``E|a|⁴ / E|a|²`` of the
+constellation, and the cut removes the pull of the noisy samples beyond the
+outer ring. The table gives the stable scales of the output gain g for
+z = g·(a + n), with n complex Gaussian at the Es/N0 of the row, that is the
+gains at which the mean of Re(e·z*) falls through zero, searched from 0.3 to
+1.5 (``make rde-scale``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0
+     - Rings as targets
+     - Blended targets with the cut
+   * - 10 dB
+     - 0.783
+     - 0.979
+   * - 12 dB
+     - 0.831
+     - 0.992
+   * - 14 dB
+     - 0.875
+     - 1.001
+   * - 16 dB
+     - 0.918
+     - 1.006
+   * - 18 dB
+     - 0.596, 0.957
+     - 1.007
+   * - 20 dB
+     - 0.588, 0.845, 0.979
+     - 1.004
+   * - 22 dB
+     - 0.587, 0.702, 0.848, 0.990
+     - 1.000
+   * - 24 dB
+     - 0.586, 0.699, 0.807, 0.856, 0.995
+     - 0.999
+   * - 26 dB
+     - 0.586, 0.698, 0.801, 0.863, 0.997
+     - 0.999
+   * - 28 dB
+     - 0.586, 0.697, 0.800, 0.869, 0.998
+     - 0.999, 1.108
+   * - 30 dB
+     - 0.418, 0.586, 0.696, 0.799, 0.873, 0.999
+     - 0.999, 1.112
+
+The blended error therefore brings the output to within 2.2 % of nominal from
+10 to 30 dB from any start between 0.3 and 1.07 of nominal. Above 1.04 of
+nominal the outer ring lies past the cut, and at 28 dB and above a start
+above 1.08 settles near 1.11. Note that CMA with R2 = R64 leaves the output
+at or below nominal, so acquisition does not start there.
 
 Every row of the delay line holds the CMA or the radius-directed error of
 its output word, never both, and a kind bit that says which. The kind, R2
@@ -454,9 +531,9 @@ Tap checks
 Both checks work on a snapshot of the 60 stored taps (``a >>> 8``, all 15
 positions whatever the tap count) taken in the clock of every valid input
 word m, before the change of that clock. The check of snapshot m acts in the
-clock of valid input word w = m + 14. The stages between advance only on
+clock of valid input word w = m + 16. The stages between advance only on
 valid words, so gaps do not change the pairing. MIMO_SING.THRESH and
-MIMO_CENTRE.THRESH are taken in the clock of valid word m + 11.
+MIMO_CENTRE.THRESH are taken in the clock of valid word m + 13.
 
 A check acts only when, in the clock of word w, no INIT is served and no
 discard is pending, that is the count of valid words left before updates are
@@ -491,26 +568,64 @@ repeated and ``inc_mimo_repeat`` is pulsed. All four filters shift together,
 real and imaginary accumulators with their fraction bits. The counters
 CNT_MIMO_DROP and CNT_MIMO_REPEAT count the shifts.
 
-The singularity check works on the response at DC, the tap sums
-``H_f = Σ_j h_f[j]`` (20 bits, exact), and on the complex products of
-16-bit parts:
+The singularity check tests the 2x2 response of the taps at three
+frequencies: DC (bin 0) and ±1/8 of the sample rate (bins + and −), which is
+±1/4 of the symbol rate. Both outputs carry one polarization, at any relative
+delay, only when the rows are proportional across the band, so the
+determinant is small at every frequency where the signal has power. The
+three bins lie in the flat part of the band for every frequency offset up to
+±2.5 GHz. A test of DC alone cannot see a solution whose rows are
+proportional in the band but not at DC.
+
+The response of filter f at bin 0 is the tap sum ``H_f = Σ_j h_f[j]``
+(20 bits per part, exact). At bins + and − it is
+``Σ_j h_f[j]·exp(∓iπ(j − 7)/4)``, formed from two exact sums, E over the odd
+tap positions and O over the even ones, with the weights of the table below
+(complex products, exact). The weights of bin − are the conjugates of those of
+bin +. The O weights are √2 times the true weights, and the factor 1/√2 is
+applied once to the sum.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sum
+     - Taps j
+     - Weight of bin + for j
+   * - E (7 terms, 20 bits per part)
+     - 1, 3, 5, 7, 9, 11, 13
+     - −i, −1, i, 1, −i, −1, i
+   * - O (8 terms, 21 bits per part)
+     - 0, 2, 4, 6, 8, 10, 12, 14
+     - 1−i, −1−i, −1+i, 1+i, 1−i, −1−i, −1+i, 1+i
+
+Each bin then reduces to four complex values s_f of 16-bit parts:
 
 .. code-block:: text
 
-   s_f  = sat16(H_f >>> 1)                       f = xx, xy, yx, yy, per part
+   bin 0:    s_f = sat16(H_f >>> 1)
+   bin ±:    t   = ((O_f >>> 5)·23170) >>> 11       per part, O_f >>> 5 is 16 bits
+             s_f = sat16((E_f >>> 1) + t)           per part
+
+23,170 is 2^15/√2 rounded, so t is O_f/(2√2) and every bin carries half the
+response, as bin 0 does. The test of each bin uses its own s_f:
+
+.. code-block:: text
+
    det  = s_xx·s_yy − s_xy·s_yx                  exact, complex
    p_x  = |s_xx|² + |s_xy|²,  p_y = |s_yx|² + |s_yy|²    exact
    d    = sat16(det >>> 12)                      per part
    q_x  = min(p_x >> 12, 65535),  q_y = min(p_y >> 12, 65535)
    n    = d_re² + d_im²                          32 bits
    q    = (q_x·q_y) >> 16                        16 bits
-   singular when n < THRESH·q
+   bin singular when n < THRESH·q
 
-``sat16`` limits to ±32,767. This tests ``|det|² < (THRESH/2^16)·p_x·p_y``
-without a divide. The truncations cost little while every tap sum part stays
+The taps are singular when any of the three bins is singular. ``>>>`` is an
+arithmetic shift (a floor) and ``sat16`` limits to ±32,767. Each bin tests
+``|det|² < (THRESH/2^16)·p_x·p_y`` without a divide, with THRESH the same
+for all three. The truncations cost little while every response part stays
 below 65,536 (eight times the centre spike), which holds for the input
-levels of the chain. With all taps zero, q is zero and no restart is taken.
-THRESH = 0 turns the check off.
+levels of the chain. A bin whose q is zero is never singular, so with all
+taps zero no restart is taken. THRESH = 0 turns the check off.
 
 On a restart the Y row is reloaded from the X row with the taps reversed
 about the centre tap and conjugated, on the whole accumulators:
@@ -520,8 +635,8 @@ about the centre tap and conjugated, on the whole accumulators:
    a_yx[j] = −conj(a_xy[14 − j])
    a_yy[j] =  conj(a_xx[14 − j])       j = 0 .. 14
 
-The X row keeps its taps. The new response at DC has orthogonal rows, and
-CMA continues from it. ``inc_cma_restart`` is pulsed in the clock after the
+The X row keeps its taps. The new rows are orthogonal at every frequency,
+and CMA continues from them. ``inc_cma_restart`` is pulsed in the clock after the
 restart, which counts CNT_CMA_RESTART and sets IRQ_STATUS.CMA_RESTART in the
 register block.
 
@@ -668,7 +783,12 @@ taps in use are read back through ``st_mimo_tap`` at the end of each run.
    * - ``mimo_cma_reset``, ``mimo_t7_reset``
      - A reset while words and updates are in flight, then a full run.
    * - ``mimo_rde16``, ``mimo_rde64``
-     - 16QAM and 64QAM, CMA then radius-directed mode, with gaps.
+     - 16QAM and 64QAM, CMA then radius-directed mode, with gaps. Each
+       output must end within 3 % of the nominal scale.
+   * - ``mimo_rde64_low``
+     - 64QAM at an Es/N0 of 15 dB per sample, CMA with 0.72 of R64, which
+       leaves the output below 0.9 of nominal, then radius-directed mode,
+       which must bring each output to within 3 % of nominal.
    * - ``mimo_modes``
      - 16QAM through modes 1, 2, 3 and back to 1 under traffic, with the
        updates in flight at each change.
