@@ -595,6 +595,36 @@ module tb_seqtop;
     check_final();
   endtask
 
+  // limits lowered late: a CMA time-out below the words already counted, and a timing error
+  // limit of zero written in DD, whose run is complete when LOCKED begins
+  task automatic run_late_limits();
+    logic [31:0] status;
+    logic [31:0] irq_status;
+    int reacq_before;
+    bit commit_busy;
+    acq_setup(1'b1);
+    until_state(S_CMA);
+    until_words(500);
+    reacq_before = tb_acq_pkg::seq_model_reacq;
+    apb_write(ADDR_SEQ_TO_CMA, 32'd300);
+    until_state(S_FREQ);
+    apb_write(ADDR_SEQ_TO_CMA, 32'(RST_SEQ_TO[S_CMA-S_SIGNAL]));
+    check(tb_acq_pkg::seq_model_reacq == reacq_before, "CMA timed out below its count");
+    expect_reacq("CMA time-out below the count");
+
+    until_state(S_DD);
+    until_words(1000);
+    apb_write(ADDR_SEQ_TR_ERR_MAX, 32'h0);
+    check_loss(0, "tr_err", reacq_before, commit_busy);
+    apb_write(ADDR_SEQ_TR_ERR_MAX, 32'(adc_cfg_int("tr_err_max", 32'h2000)));
+    check(lock_cycle.size() == 0, "llrs left in a LOCKED state of one clock");
+    locked_without_llrs = tb_acq_pkg::seq_model_locked;
+    check(locked_without_llrs == 1, $sformatf("the model reached LOCKED %0d times", locked_without_llrs));
+    until_lock(0);
+    check_lock(0);
+    check_final();
+  endtask
+
   // host scans in manual mode, the first started while a bank is written and restarted, then the
   // sequencer's own scan over a running host scan
   task automatic run_host_scan();
@@ -799,6 +829,7 @@ module tb_seqtop;
       "stall": run_stall();
       "format": run_format();
       "host_scan": run_host_scan();
+      "late_limits": run_late_limits();
       default: $fatal(1, "tb_seqtop: no scenario %s", scenario);
     endcase
     model_summary();
