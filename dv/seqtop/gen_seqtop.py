@@ -12,7 +12,7 @@ import gen_acq  # noqa: E402
 
 # keys that only these cases use, handed to the testbench as they are
 EXTRA_KEYS = ("hold_words", "format_after", "scan_after", "restart_after", "tr_err_max", "add_section",
-              "scan_log2_blocks", "section_disp")
+              "scan_log2_blocks", "section_disp", "gap_percent", "ready_random")
 
 
 def main():

@@ -28,8 +28,10 @@ module tb_seqtop;
 
   // clocks for the chain to empty once the input stops, within STALL_CLOCKS
   localparam int DRAIN_CLOCKS = 600;
-  // a beat may still leave the output FIFO this long after LLR enable falls
+  // a beat may still leave the output FIFO this long after LLR enable falls, with the sink always
+  // ready and with TREADY high in one clock of three
   localparam int FIFO_CLOCKS = 8;
+  localparam int FIFO_CLOCKS_RANDOM = 20;
 
   `include "ldb_tb_top.svh"
 
@@ -38,6 +40,9 @@ module tb_seqtop;
   string scenario;
   int format;
   int record_words;
+  // input gaps and sink pattern of the case
+  int gap;
+  bit ready_random;
   longint clipped_samples;
   longint first_word_cycle;
   longint acq_beats;
@@ -91,7 +96,7 @@ module tb_seqtop;
       lost_cycle = -1;
     end else if (lock_cycle.size() == 0) begin
       fail($sformatf("beat %0d before the first lock", acq_beats));
-    end else if (lost_cycle >= 0 && cycle > lost_cycle + FIFO_CLOCKS) begin
+    end else if (lost_cycle >= 0 && cycle > lost_cycle + (ready_random ? FIFO_CLOCKS_RANDOM : FIFO_CLOCKS)) begin
       fail($sformatf(
            "beat %0d in clock %0d, %0d clocks after the lock was lost",
            acq_beats,
@@ -184,23 +189,20 @@ module tb_seqtop;
     apb_expect(ADDR_CTRL_EFF, 32'h7E, 32'h0);
   endtask
 
-  // traffic without gaps until lock number index shows
+  // traffic until lock number index shows
   task automatic until_lock(input int index);
-    adc_gap_percent = 0;
-    ready_mode = READY_ALWAYS;
+    adc_gap_percent = gap;
+    ready_mode = ready_random ? READY_RANDOM : READY_ALWAYS;
     adc_on = 1'b1;
     while (lock_cycle.size() <= index && int'(adc_words_sent) < record_words) @(negedge clk);
   endtask
 
   task automatic until_state(input int state);
     logic [31:0] status;
-    adc_gap_percent = 0;
+    adc_gap_percent = gap;
     adc_on = 1'b1;
-    do
-      apb_read(ADDR_STATUS, status);
-    while (seq_state(
-        status
-    ) != state && int'(adc_words_sent) < record_words);
+    do apb_read(ADDR_STATUS, status);
+    while (seq_state(status) != state && int'(adc_words_sent) < record_words);
     check(seq_state(status) == state, $sformatf(
           "state %0d not reached within %0d words", state, adc_words_sent));
   endtask
@@ -208,7 +210,7 @@ module tb_seqtop;
   task automatic until_words(input int count);
     longint target;
     target = adc_words_sent + count;
-    adc_gap_percent = 0;
+    adc_gap_percent = gap;
     adc_on = 1'b1;
     while (adc_words_sent < target && int'(adc_words_sent) < record_words) @(negedge clk);
   endtask
@@ -412,7 +414,7 @@ module tb_seqtop;
       address = ADDR_SEQ_TO_SIGNAL + 16'(4 * (state - S_SIGNAL));
       reacq_before = tb_acq_pkg::seq_model_reacq;
       apb_write(address, 32'(short_words[state-S_SIGNAL]));
-      adc_gap_percent = 0;
+      adc_gap_percent = gap;
       adc_on = 1'b1;
       while (tb_acq_pkg::seq_model_reacq == reacq_before && int'(adc_words_sent) < record_words)
       @(negedge clk);
@@ -812,6 +814,9 @@ module tb_seqtop;
     if (top_model_load_bits(case_base, adc_cfg_int("bits_per_symbol", 2)) != 0)
       $fatal(1, "tb_seqtop: cannot read %s.bits", case_base);
     format = adc_cfg_int("format", 0);
+    gap = adc_cfg_int("gap_percent", 0);
+    ready_random = adc_cfg_int("ready_random", 0) != 0;
+    ready_mode = ready_random ? READY_RANDOM : READY_ALWAYS;
     record_words = adc_cfg_int("words", 0) - 400;
     watchdog_limit = 64'(adc_cfg_int("words", 0)) * 3 + 200000;
     first_word_cycle = -1;
