@@ -627,6 +627,42 @@ module tb_seqtop;
     check_final();
   endtask
 
+  // the input stops at scan_done, so the sequencer bank update is still pending when the stall comes
+  task automatic run_bank_stall();
+    logic [31:0] status;
+    logic [31:0] active;
+    logic [31:0] secsum;
+    longint stopped;
+    int done_before;
+    bit busy_at_stop;
+    acq_setup(1'b1);
+    done_before = tb_acq_pkg::scan_model_done;
+    until_state(S_SCAN);
+    while (tb_acq_pkg::scan_model_done == done_before && int'(adc_words_sent) < record_words) @(negedge clk);
+    adc_on = 1'b0;
+    stopped = cycle;
+    wait_clocks(40);
+    apb_read(ADDR_STATUS, status);
+    busy_at_stop = status[STATUS_COMMIT_BUSY_BIT];
+    check(busy_at_stop && !status[STATUS_CD_GEN_BUSY_BIT] && seq_state(status) == S_SCAN, $sformatf(
+          "STATUS %h 40 clocks after the input stopped at scan_done", status));
+    do apb_read(ADDR_STATUS, status);
+    while (status[STATUS_COMMIT_BUSY_BIT] && cycle < stopped + 4000);
+    $display("%s: bank update ended %0d clocks after the input stopped, STATUS %h", name, cycle - stopped,
+             status);
+    check(!status[STATUS_COMMIT_BUSY_BIT] && status[STATUS_STALL_BIT] && seq_state(status) == S_SIGNAL,
+          $sformatf("STATUS %h after the stall", status));
+    apb_read(ADDR_CD_ACTIVE, active);
+    apb_read(ADDR_CD_SECSUM, secsum);
+    check(int'($signed(active[15:0])) == sat16(tb_acq_pkg::seq_model_est - int'($signed(secsum[15:0]))),
+          $sformatf("CD_ACTIVE %0d after the stalled bank update, the sequencer estimate is %0d",
+                    $signed(active[15:0]), tb_acq_pkg::seq_model_est));
+    check(tb_acq_pkg::seq_model_reacq == 0, "the stall in CD_SCAN counted a reacquisition");
+    until_lock(0);
+    check_lock(0);
+    check_final();
+  endtask
+
   // host scans in manual mode, the first started while a bank is written and restarted, then the
   // sequencer's own scan over a running host scan
   task automatic run_host_scan();
@@ -835,6 +871,7 @@ module tb_seqtop;
       "format": run_format();
       "host_scan": run_host_scan();
       "late_limits": run_late_limits();
+      "bank_stall": run_bank_stall();
       default: $fatal(1, "tb_seqtop: no scenario %s", scenario);
     endcase
     model_summary();
