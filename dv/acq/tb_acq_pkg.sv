@@ -8,9 +8,10 @@ package tb_acq_pkg;
   int scan_refined;
   bit scan_offsets[int];
 
-  // model scans completed and the cost of the last one
+  // model scans completed and the cost of the last one, and the clock the next one is due in
   int scan_model_done;
   longint scan_model_cost;
+  longint scan_model_due;
 
   // sequencer model events, and the state each reacquisition left
   int seq_model_reacq;

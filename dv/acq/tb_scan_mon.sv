@@ -91,6 +91,7 @@ module tb_scan_mon #(
                 scan, 1, (8 * MAX_LANES)'(scan_band_x), (8 * MAX_LANES)'(scan_band_y)
             ) != 0) begin
           done_due.push_back(cycle + DONE_DELAY);
+          scan_model_due = cycle + DONE_DELAY;
           due_est.push_back(16'(ldbm_dpi_scan_estimate(scan)));
           due_cost.push_back(32'(ldbm_dpi_scan_cost(scan)));
           due_winner.push_back(ldbm_dpi_scan_winner(scan));

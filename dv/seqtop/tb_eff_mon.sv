@@ -44,8 +44,12 @@ module tb_eff_mon (
   // the copies above hold nothing before the first reset
   bit reset_seen;
   int reported;
+  longint clock_index;
 
-  initial reset_seen = 1'b0;
+  initial begin
+    reset_seen = 1'b0;
+    clock_index = 0;
+  end
 
   function automatic void mismatch(input string what);
     if (reported < 10) fail(what);
@@ -54,6 +58,11 @@ module tb_eff_mon (
   endfunction
 
   always @(posedge clk) begin
+    clock_index <= clock_index + 1;
+    if (rst_n && psel && penable && pready && pwrite && !pslverr) begin
+      apb_write_clock = clock_index;
+      apb_write_address = paddr;
+    end
     llr_open = 1'b0;
     if (!rst_n) begin
       reset_seen = 1'b1;

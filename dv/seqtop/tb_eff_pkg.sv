@@ -11,6 +11,9 @@ package tb_eff_pkg;
   // register block outputs of the present clock, written at its falling edge
   int eff_value[EFF_FIELDS];
   bit eff_known;
+  // access clock and address of the last APB write completed without error
+  longint apb_write_clock;
+  logic [15:0] apb_write_address;
   // clocks compared at the register block and at the units
   longint eff_regs_checks;
   longint eff_unit_checks[EFF_FIELDS];
