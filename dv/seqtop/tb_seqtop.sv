@@ -663,6 +663,40 @@ module tb_seqtop;
     check_final();
   endtask
 
+  // singularity restarts forced in CMA by the top threshold, written with the chain empty so that
+  // the model restarts on the same words; each restart begins the CMA dwell again
+  task automatic run_cma_restart();
+    logic [31:0] count;
+    logic [31:0] irq_status;
+    longint limit;
+    acq_setup(1'b1);
+    until_state(S_CMA);
+    until_words(1000);
+    drain();
+    apb_write(ADDR_MIMO_SING, 32'hFFFF);
+    adc_gap_percent = gap;
+    adc_on = 1'b1;
+    limit = adc_words_sent + 3000;
+    do begin
+      wait_clocks(50);
+      apb_read(ADDR_CNT_CMA_RESTART, count);
+    end while (count < 3 && adc_words_sent < limit);
+    drain();
+    apb_write(ADDR_MIMO_SING, 32'd4096);
+    apb_read(ADDR_CNT_CMA_RESTART, count);
+    $display("%s: %0d restarts at word %0d", name, count, adc_words_sent);
+    check(count >= 3, $sformatf("%0d singularity restarts with the top threshold", count));
+    apb_expect(ADDR_STATUS, 32'h0F00, 32'(S_CMA) << STATUS_SEQ_STATE_LSB);
+    apb_read(ADDR_IRQ_STATUS, irq_status);
+    check(irq_status[IRQ_CMA_RESTART_BIT], $sformatf("IRQ_STATUS %h after the restarts", irq_status));
+    until_lock(0);
+    check_lock(0);
+    check_final();
+    apb_read(ADDR_CNT_CMA_RESTART, count);
+    check(int'(count) == top_model_count(model, 0), $sformatf(
+          "CNT_CMA_RESTART %0d, the model restarted %0d times", count, top_model_count(model, 0)));
+  endtask
+
   // host scans in manual mode, the first started while a bank is written and restarted, then the
   // sequencer's own scan over a running host scan
   task automatic run_host_scan();
@@ -902,6 +936,7 @@ module tb_seqtop;
       "host_scan": run_host_scan();
       "late_limits": run_late_limits();
       "bank_stall": run_bank_stall();
+      "cma_restart": run_cma_restart();
       default: $fatal(1, "tb_seqtop: no scenario %s", scenario);
     endcase
     model_summary();
