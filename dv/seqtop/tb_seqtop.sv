@@ -697,6 +697,59 @@ module tb_seqtop;
           "CNT_CMA_RESTART %0d, the model restarted %0d times", count, top_model_count(model, 0)));
   endtask
 
+  // the DD dwell begins again after an SNR-low window and after a burst of slips
+  task automatic run_dd_restart();
+    logic [31:0] status;
+    acq_setup(1'b1);
+    until_state(S_DD);
+    until_words(1000);
+    apb_write(ADDR_PMON_SNR_MIN, 32'hFFFF);
+    until_words(700);
+    apb_write(ADDR_PMON_SNR_MIN, 32'(RST_PMON_SNR_MIN));
+    until_words(1000);
+    drain();
+    apb_write(ADDR_CPR_SLIP, 32'h0);
+    until_words(20);
+    drain();
+    apb_write(ADDR_CPR_SLIP, 32'(RST_CPR_SLIP));
+    apb_read(ADDR_STATUS, status);
+    check(seq_state(status) == S_DD, $sformatf("state %0d after the slips in DD", seq_state(status)));
+    check(tb_acq_pkg::seq_model_reacq == 0, "a reacquisition in DD");
+    until_lock(0);
+    check_lock(0);
+    check_final();
+  endtask
+
+  // CTRL.AUTO cleared in CD_SCAN and in LOCKED: IDLE without a count or an event, then a new acquisition
+  task automatic run_auto_off();
+    logic [31:0] irq_status;
+    acq_setup(1'b1);
+    until_state(S_SCAN);
+    until_words(300);
+    apb_write(ADDR_CTRL, 32'h0);
+    apb_expect(ADDR_STATUS, 32'h0F10, 32'(S_IDLE) << STATUS_SEQ_STATE_LSB);
+    until_words(300);
+    apb_write(ADDR_CTRL, 32'h1);
+    until_lock(0);
+    check_lock(0);
+    until_words(500);
+    apb_write(ADDR_CTRL, 32'h0);
+    lost_cycle = cycle;
+    apb_expect(ADDR_STATUS, 32'h0F10, 32'(S_IDLE) << STATUS_SEQ_STATE_LSB);
+    apb_expect(ADDR_CTRL_EFF, 32'h7E, 32'h0);
+    until_words(300);
+    apb_read(ADDR_IRQ_STATUS, irq_status);
+    check(!irq_status[IRQ_LOCK_LOST_BIT] && irq === 1'b0, $sformatf(
+          "IRQ_STATUS %h, irq %b after AUTO was cleared in LOCKED", irq_status, irq));
+    check(tb_acq_pkg::seq_model_reacq == 0 && tb_acq_pkg::seq_model_lost == 0,
+          "clearing AUTO counted a reacquisition or a loss");
+    expect_reacq("AUTO cleared");
+    apb_write(ADDR_CTRL, 32'h1);
+    until_lock(1);
+    check_lock(1);
+    check_final();
+  endtask
+
   // host scans in manual mode, the first started while a bank is written and restarted, then the
   // sequencer's own scan over a running host scan
   task automatic run_host_scan();
@@ -937,6 +990,8 @@ module tb_seqtop;
       "late_limits": run_late_limits();
       "bank_stall": run_bank_stall();
       "cma_restart": run_cma_restart();
+      "dd_restart": run_dd_restart();
+      "auto_off": run_auto_off();
       default: $fatal(1, "tb_seqtop: no scenario %s", scenario);
     endcase
     model_summary();
