@@ -1506,6 +1506,17 @@ static void pump(top_model *model)
             model->commit_waiting = 0;
         } else {
             model->chain.scan_est = event->data;
+            /* a new estimate while a host commit waits for its bank restarts the generator with the new
+               bulk dispersion (interface specification, Access rules) */
+            if (model->commit_waiting && model->commit_bank && model->chain.auto_mode) {
+                int target = ldbm_chain_bulk_target(&model->chain);
+
+                if (target != model->chain.cd_active_disp) {
+                    ldbm_cd_gen_start(&model->chain.cd);
+                    ldbm_cd_gen_done(&model->chain.cd, target);
+                    model->chain.cd_active_disp = target;
+                }
+            }
         }
         model->event_head = (model->event_head + 1) % EVENTS;
         model->event_count--;
