@@ -750,6 +750,46 @@ module tb_seqtop;
     check_final();
   endtask
 
+  // a host commit with a new bank just before scan_done, so that the new estimate restarts the
+  // generator; the input stops at the last fine block, so the token waits for the restarted bank
+  task automatic run_gen_restart();
+    logic [31:0] status;
+    longint due;
+    longint committed;
+    longint gen_end;
+    acq_setup(1'b1);
+    until_state(S_SCAN);
+    until_words(300);
+    load_registers({case_base, ".regs"}, 2);
+    tb_acq_pkg::scan_model_due = -1;
+    while (tb_acq_pkg::scan_model_due < 0 && int'(adc_words_sent) < record_words) @(negedge clk);
+    adc_on = 1'b0;
+    due = tb_acq_pkg::scan_model_due;
+    while (cycle < due - 10) @(posedge clk);
+    commit();
+    committed = cycle;
+    wait_clocks(4);
+    do apb_read(ADDR_STATUS, status); while (status[STATUS_CD_GEN_BUSY_BIT] && cycle < committed + 400);
+    gen_end = cycle;
+    $display("%s: commit %0d clocks before scan_done, generator busy until %0d clocks after it", name,
+             due - committed, gen_end - due);
+    check(gen_end > due + GEN_CLOCKS, $sformatf(
+          "the generator ended %0d clocks after scan_done, so it did not restart", gen_end - due));
+    check(status[STATUS_COMMIT_BUSY_BIT] && seq_state(status) == S_SCAN, $sformatf(
+          "STATUS %h after the generator", status));
+    wait_clocks(200);
+    adc_gap_percent = gap;
+    adc_on = 1'b1;
+    do apb_read(ADDR_STATUS, status);
+    while (seq_state(status) == S_SCAN && int'(adc_words_sent) < record_words);
+    check(seq_state(status) == S_TIMING, $sformatf("state %0d after CD_SCAN", seq_state(status)));
+    apb_expect(ADDR_CD_SECSUM, 32'hFFFF, 32'(adc_cfg_int("new_secsum", 0)));
+    apb_expect(ADDR_CD_ACTIVE, 32'hFFFF, 32'(sat16(tb_acq_pkg::seq_model_est - adc_cfg_int("new_secsum", 0))));
+    until_lock(0);
+    check_lock(0);
+    check_final();
+  endtask
+
   // host scans in manual mode, the first started while a bank is written and restarted, then the
   // sequencer's own scan over a running host scan
   task automatic run_host_scan();
@@ -992,6 +1032,7 @@ module tb_seqtop;
       "cma_restart": run_cma_restart();
       "dd_restart": run_dd_restart();
       "auto_off": run_auto_off();
+      "gen_restart": run_gen_restart();
       default: $fatal(1, "tb_seqtop: no scenario %s", scenario);
     endcase
     model_summary();
