@@ -790,6 +790,38 @@ module tb_seqtop;
     check_final();
   endtask
 
+  // host requests during the sequencer bank update: a shadow write is taken and a COMMIT refused,
+  // and the update itself raises no COMMIT_DONE
+  task automatic run_bank_busy();
+    logic [31:0] status;
+    logic [31:0] irq_status;
+    longint due;
+    acq_setup(1'b1);
+    until_state(S_SCAN);
+    apb_write(ADDR_IRQ_STATUS, IRQ_ALL);
+    tb_acq_pkg::scan_model_due = -1;
+    while (tb_acq_pkg::scan_model_due < 0 && int'(adc_words_sent) < record_words) @(negedge clk);
+    due = tb_acq_pkg::scan_model_due;
+    while (cycle < due + 4) @(posedge clk);
+    apb_write(ADDR_SEC5_SMOOTH, 32'h5);
+    apb_write(ADDR_COMMIT, 32'h1, 1'b1);
+    apb_read(ADDR_STATUS, status);
+    $display("%s: COMMIT refused %0d clocks after scan_done, STATUS %h", name, cycle - due, status);
+    check(status[STATUS_COMMIT_BUSY_BIT] && seq_state(status) == S_SCAN, $sformatf(
+          "STATUS %h during the bank update", status));
+    do apb_read(ADDR_STATUS, status);
+    while (seq_state(status) == S_SCAN && int'(adc_words_sent) < record_words);
+    apb_read(ADDR_IRQ_STATUS, irq_status);
+    check(!irq_status[IRQ_COMMIT_DONE_BIT], $sformatf("IRQ_STATUS %h after the bank update", irq_status));
+    apb_expect(ADDR_SEC5_SMOOTH, 32'h3FFF_FFFF, 32'h5);
+    commit();
+    do apb_read(ADDR_STATUS, status); while (status[STATUS_COMMIT_BUSY_BIT]);
+    apb_expect(ADDR_IRQ_STATUS, 32'(1) << IRQ_COMMIT_DONE_BIT, 32'(1) << IRQ_COMMIT_DONE_BIT);
+    until_lock(0);
+    check_lock(0);
+    check_final();
+  endtask
+
   // host scans in manual mode, the first started while a bank is written and restarted, then the
   // sequencer's own scan over a running host scan
   task automatic run_host_scan();
@@ -1033,6 +1065,7 @@ module tb_seqtop;
       "dd_restart": run_dd_restart();
       "auto_off": run_auto_off();
       "gen_restart": run_gen_restart();
+      "bank_busy": run_bank_busy();
       default: $fatal(1, "tb_seqtop: no scenario %s", scenario);
     endcase
     model_summary();
