@@ -1126,13 +1126,15 @@ int top_model_llr_ber(void *handle, int base_beat, int first_word, int last_word
     return 0;
 }
 
-/* restarts, slips on x and slips on y counted by the model */
+/* restarts, slips on x and slips on y, and partial beats dropped, counted by the model */
 int top_model_count(void *handle, int which)
 {
     ldbm_chain *chain = &((top_model *)handle)->chain;
 
     if (which == 0)
         return (int)chain->mimo.restarts;
+    if (which == 3)
+        return (int)chain->pack.partial_drops;
     return (int)chain->cpr.slip_total[which == 1 ? 0 : 1];
 }
 
@@ -1517,6 +1519,17 @@ static void pump(top_model *model)
             model->commit_waiting = 0;
         } else {
             model->chain.scan_est = event->data;
+            /* a new estimate while a host commit waits for its bank restarts the generator with the new
+               bulk dispersion (interface specification, Access rules) */
+            if (model->commit_waiting && model->commit_bank && model->chain.auto_mode) {
+                int target = ldbm_chain_bulk_target(&model->chain);
+
+                if (target != model->chain.cd_active_disp) {
+                    ldbm_cd_gen_start(&model->chain.cd);
+                    ldbm_cd_gen_done(&model->chain.cd, target);
+                    model->chain.cd_active_disp = target;
+                }
+            }
         }
         model->event_head = (model->event_head + 1) % EVENTS;
         model->event_count--;
