@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # usage: dv/mutants/run.sh SIM_HOOK BUILD_DIR SCOPE [ID...]
 # SCOPE is ci (rows marked ci) or all; runs each mutant on a copy of the tree
+# a row may name several tests, separated by commas, and is killed by the first that fails
 set -uo pipefail
 hook=$1 build=$2 scope=$3
 shift 3
@@ -17,7 +18,7 @@ build=$(cd "$build" && pwd)
 listed() { grep -qE "^$2[[:space:]]" "$here/$1" 2>/dev/null; }
 
 run_row() {
-  local id=$1 file=$2 test=$3 old=$4 new=$5 copy=$build/$1 line flist top seed args matches status
+  local id=$1 file=$2 test=$3 old=$4 new=$5 copy=$build/$1 line flist top seed args status name rc start
   rm -rf "$copy"
   mkdir -p "$copy/build"
   cp -r rtl dv tools "$copy/"
@@ -48,24 +49,35 @@ PY
     return
   fi
 
-  line=$(awk -v t="$test" '$1 == t' dv/tests.list)
-  if [[ -z $line ]]; then
-    echo "notest" > "$copy/status"
-    return
-  fi
-  read -r _ flist top seed args <<< "$line"
-  # shellcheck disable=SC2086
-  (cd "$copy" && timeout "$limit" "$root/$hook" "$flist" "$top" "$seed" "$copy/sim" $args > "$copy/sim.log" 2>&1)
-  status=$?
-  if [[ $status -eq 124 ]]; then
-    echo "timeout" > "$copy/status"
-  elif grep -qE "^PASS $test checks=[1-9]" "$copy/sim.log" && [[ $status -eq 0 ]]; then
-    echo "survived" > "$copy/status"
-  elif [[ $status -eq 3 ]]; then
-    echo "nobuild" > "$copy/status"
-  else
-    echo "killed" > "$copy/status"
-  fi
+  # the tests of a row run in order until one of them fails
+  start=$(date +%s)
+  status=survived
+  for name in ${test//,/ }; do
+    line=$(awk -v t="$name" '$1 == t' dv/tests.list)
+    if [[ -z $line ]]; then
+      status=notest
+      break
+    fi
+    read -r _ flist top seed args <<< "$line"
+    # shellcheck disable=SC2086
+    (cd "$copy" && timeout "$limit" "$root/$hook" "$flist" "$top" "$seed" "$copy/sim_$name" $args > "$copy/sim_$name.log" 2>&1)
+    rc=$?
+    if [[ $rc -eq 124 ]]; then
+      status=timeout
+    elif [[ $rc -eq 3 ]]; then
+      status=nobuild
+    elif [[ $rc -ge 128 ]]; then
+      status=crashed
+    elif [[ $rc -eq 0 ]] && grep -qE "^PASS $name checks=[1-9]" "$copy/sim_$name.log"; then
+      continue
+    else
+      status=killed
+      echo "$name" > "$copy/killer"
+    fi
+    break
+  done
+  echo "$status" > "$copy/status"
+  echo $(($(date +%s) - start)) > "$copy/secs"
 }
 
 rows=()
@@ -112,7 +124,9 @@ for id in "${rows[@]}"; do
       fi
       ;;
   esac
-  echo "$id $status ($test on $file)"
+  secs=$(cat "$build/$id/secs" 2>/dev/null || echo 0)
+  killer=$(cat "$build/$id/killer" 2>/dev/null || true)
+  echo "$id $status${killer:+ by $killer} ($test on $file, ${secs}s)"
 done
 echo "mutants: $killed killed, $survived survived, $equivalent equivalent, $waived waived, $other not run to an end" \
   | tee "$build/summary.txt"
