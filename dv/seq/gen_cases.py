@@ -71,6 +71,8 @@ class Driver:
             error = self.rng.randrange(-(limit // 2), limit // 2 + 1)
         elif self.error_mode == "large":
             error = self.rng.choice([-1, 1]) * self.rng.randrange(limit + 1, 0x7FFF)
+        elif self.error_mode == "high":
+            error = self.rng.choice([-1, 1]) * self.rng.randrange(0x4000, limit + 1)
         else:
             error = self.rng.randrange(-0x7FFF, 0x8000)
         inp["tr_err"] = error & 0xFFFF
@@ -303,10 +305,27 @@ def case_abort():
     return drv
 
 
+def case_tr_range():
+    # with SEQ_TR_ERR_MAX above 2^14, errors of 2^14 and more in either sign keep the lock
+    drv = Driver(6)
+    drv.scan_delay = 100
+    drv.settings["tr_err_max"] = 0x6000
+    to_locked(drv)
+    drv.error_mode = "high"
+    drv.run(4000)
+    assert drv.model.state == sm.LOCKED
+    drv.error_mode = "large"
+    drv.run(100)
+    assert drv.model.state != sm.LOCKED
+    drv.error_mode = "small"
+    to_locked(drv)
+    return drv
+
+
 def main():
     os.makedirs(CASES, exist_ok=True)
     for name, build in (("walk", case_walk), ("timeouts", case_timeouts), ("loss", case_loss),
-                        ("format", case_format), ("abort", case_abort)):
+                        ("format", case_format), ("abort", case_abort), ("tr_range", case_tr_range)):
         build().write(name)
 
 

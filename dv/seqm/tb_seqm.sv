@@ -193,6 +193,7 @@ module tb_seqm;
 
   // the slip window case has no random events and places slips around the end of each first window in LOCKED
   bit slip_window_case;
+  bit slip_edge_case;
   bit snr_low_case;
   int snr_low_dd;
   int snr_low_locked;
@@ -230,7 +231,11 @@ module tb_seqm;
       stall <= stall_left > 0 && stall_left < 1000;
       for (int k = 0; k < 4; k++) clip[k] <= CLIP_W'(clip_left > 0 ? $urandom_range(3) : 0);
 
-      if (slip_window_case) begin
+      if (slip_edge_case) begin
+        // the word before the last one still counts in the old window
+        slip_x <= word_now == 60000 ? 9'd10 : 9'd0;
+        slip_y <= word_now == 65535 ? 9'd7 : 9'd0;
+      end else if (slip_window_case) begin
         slip_x <= word_now == 60000 || word_now == 65536 ? 9'd10 : 9'd0;
         slip_y <= word_now == 65537 ? 9'd7 : 9'd0;
       end else begin
@@ -276,6 +281,7 @@ module tb_seqm;
     if (!$value$plusargs("NAME=%s", name)) name = "seqm";
     if (!$value$plusargs("RATE=%d", event_rate)) event_rate = 40;
     slip_window_case = $test$plusargs("SLIP_WINDOW");
+    slip_edge_case = $test$plusargs("SLIP_EDGE");
     snr_low_case = $test$plusargs("SNR_LOW");
     if (slip_window_case) event_rate = 0;
     lock_losses = 0;
