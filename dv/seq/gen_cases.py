@@ -322,10 +322,63 @@ def case_tr_range():
     return drv
 
 
+def case_lanes():
+    # each lane alone at ING_LOS.THRESH is a signal, and one below it is none
+    drv = Driver(7)
+    drv.scan_delay = 100
+    drv.settings.update(power0=0, power1=0, power2=0, power3=0)
+    thresh = drv.settings["thresh"]
+    for lane in range(4):
+        drv.settings["auto"] = 0
+        drv.run(5)
+        drv.settings["auto"] = 1
+        drv.settings[f"power{lane}"] = thresh - 1
+        drv.run(400)
+        assert drv.model.state == sm.SIGNAL, lane
+        drv.settings[f"power{lane}"] = thresh
+        drv.run_until(sm.SCAN, limit=400)
+        drv.run(20)
+        drv.settings[f"power{lane}"] = 0
+    drv.settings.update(power0=2000, power1=1500)
+    to_locked(drv)
+    return drv
+
+
+def case_edges():
+    drv = Driver(8)
+    drv.scan_delay = 150
+
+    # a START write in the clock in which CTRL.AUTO is set starts nothing
+    drv.settings["auto"] = 0
+    drv.run(10)
+    drv.settings["auto"] = 1
+    drv.event(host_start=1)
+    drv.tick()
+    drv.run(3)
+    assert drv.seen["scan_start"] == 0
+
+    # scan_done in the clock of leaving CD_SCAN loads SCAN_EST and raises no bank request
+    for cause in ("los", "auto"):
+        drv.run_until(sm.SCAN)
+        while drv.clock != drv.scan_due:
+            drv.tick()
+        if cause == "los":
+            drv.event(los=1)
+        else:
+            drv.settings["auto"] = 0
+        drv.tick()
+        drv.settings["auto"] = 1
+        assert drv.model.state != sm.SCAN and drv.model.bank_req == 0, cause
+        drv.run(5)
+    to_locked(drv)
+    return drv
+
+
 def main():
     os.makedirs(CASES, exist_ok=True)
     for name, build in (("walk", case_walk), ("timeouts", case_timeouts), ("loss", case_loss),
-                        ("format", case_format), ("abort", case_abort), ("tr_range", case_tr_range)):
+                        ("format", case_format), ("abort", case_abort), ("tr_range", case_tr_range),
+                        ("lanes", case_lanes), ("edges", case_edges)):
         build().write(name)
 
 
