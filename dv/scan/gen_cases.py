@@ -48,6 +48,14 @@ CASE_SEGMENTS = {
     ]),
 }
 
+# A coarse step of 75 at L = 64 puts the last coarse candidate on +R_s, alone in its pass, and a band
+# of zeros gives every candidate the same cost.
+EDGE_SEGMENTS = [
+    dict(disp=2050, offset=OFFSET, log2=4, coarse=75, fine=25, exact_only=True),
+    dict(disp=0, offset=0.0, log2=4, coarse=300, fine=25, exact_only=True, zero=True),
+    dict(disp=-2080, offset=-OFFSET, log2=4, coarse=75, fine=40, exact_only=True),
+]
+
 
 def segment_blocks(lanes, seg):
     log2 = max(seg["log2"], scan_model.floor_log2_blocks(lanes))
@@ -79,6 +87,8 @@ def write_case(name, lanes, segments, seed):
         count = segment_blocks(lanes, seg)
         blocks = scan_model.band_blocks(lanes, seg["disp"], seg.get("snr", SNR_DB), seg["offset"], count,
                                         seed + index)
+        if seg.get("zero"):
+            blocks = [[[((0, 0), (0, 0)) for _ in bins] for bins in block] for block in blocks]
         true_disp = -100000 if seg.get("exact_only") else seg["disp"]
         restart = seg.get("restart", -1)
         abort = seg.get("abort", -1)
@@ -124,6 +134,7 @@ def main():
     os.makedirs(CASES, exist_ok=True)
     for seed, (name, (lanes, segments)) in enumerate(sorted(CASE_SEGMENTS.items())):
         write_case(name, lanes, segments, 100 + 10 * seed)
+    write_case("l64_edges", 64, EDGE_SEGMENTS, 300)
     write_bulk_case(64, 77)
 
 
