@@ -28,6 +28,7 @@ module tb_scanm;
   string name;
   int gap_percent;
   bit fine_wide;
+  bit late_requests;
   int link;
   int amplitude;
   longint cycle;
@@ -135,6 +136,19 @@ module tb_scanm;
     abort <= 1'b0;
   endtask
 
+  // a request in the last clock before the model's done abandons the scan, timed from the monitor
+  task automatic request_before_done(input bit is_abort);
+    longint due;
+    do @(negedge clk); while (u_mon.done_due.size() == 0);
+    due = u_mon.done_due[0];
+    while (u_mon.cycle != due - 1) @(negedge clk);
+    if (is_abort) abort <= 1'b1;
+    else start <= 1'b1;
+    @(negedge clk);
+    abort <= 1'b0;
+    start <= 1'b0;
+  endtask
+
   task automatic wait_done(input int limit);
     int seen;
     seen = dones;
@@ -151,6 +165,7 @@ module tb_scanm;
     if (!$value$plusargs("NAME=%s", name)) name = "scanm";
     if (!$value$plusargs("GAP=%d", gap_percent)) gap_percent = 20;
     fine_wide = $test$plusargs("FINE_WIDE");
+    late_requests = $test$plusargs("LATE_REQUESTS");
     clk = 1'b0;
     rst_n = 1'b0;
     band_x = '0;
@@ -210,6 +225,21 @@ module tb_scanm;
       end
       wait_done(scan == 1 ? limit * 8 : limit);
       $display("scan %0d: link %0d ps/nm, estimate %0d, cost %0d", scan, link, $signed(estimate), cost);
+    end
+
+    if (late_requests) begin
+      log2_blocks = 4'd0;
+      pulse_start();
+      request_before_done(1'b1);
+      repeat (50) @(negedge clk);
+      checks++;
+      if (dones != SCANS) fail("done after an abort in the clock before it");
+      pulse_start();
+      request_before_done(1'b0);
+      wait_done(limit);
+      checks++;
+      if (dones != SCANS + 1) fail("done of the scan restarted in the clock before it");
+      $display("late requests: estimate %0d, cost %0d", $signed(estimate), cost);
     end
 
     repeat (100) @(posedge clk);
