@@ -136,12 +136,12 @@ module tb_scanm;
     abort <= 1'b0;
   endtask
 
-  // a request in the last clock before the model's done abandons the scan, timed from the monitor
-  task automatic request_before_done(input bit is_abort);
+  // a request some clocks before the model's done abandons the scan, timed from the monitor
+  task automatic request_before_done(input bit is_abort, input int early);
     longint due;
     do @(negedge clk); while (u_mon.done_due.size() == 0);
     due = u_mon.done_due[0];
-    while (u_mon.cycle != due - 1) @(negedge clk);
+    while (u_mon.cycle != due - early) @(negedge clk);
     if (is_abort) abort <= 1'b1;
     else start <= 1'b1;
     @(negedge clk);
@@ -227,18 +227,19 @@ module tb_scanm;
       $display("scan %0d: link %0d ps/nm, estimate %0d, cost %0d", scan, link, $signed(estimate), cost);
     end
 
+    // every clock from the one after the last block to the one before done
     if (late_requests) begin
       log2_blocks = 4'd0;
       pulse_start();
-      request_before_done(1'b1);
-      repeat (50) @(negedge clk);
-      checks++;
-      if (dones != SCANS) fail("done after an abort in the clock before it");
-      pulse_start();
-      request_before_done(1'b0);
+      for (int early = 1; early < u_mon.DONE_DELAY; early++) begin
+        request_before_done(1'b0, early);
+        request_before_done(1'b1, early);
+        repeat (u_mon.DONE_DELAY + 10) @(negedge clk);
+        pulse_start();
+      end
       wait_done(limit);
       checks++;
-      if (dones != SCANS + 1) fail("done of the scan restarted in the clock before it");
+      if (dones != SCANS + 1) fail($sformatf("%0d done pulses after the late requests", dones - SCANS));
       $display("late requests: estimate %0d, cost %0d", $signed(estimate), cost);
     end
 
