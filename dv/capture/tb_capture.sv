@@ -520,8 +520,25 @@ module tb_capture #(
     check_done_latency();
     read_all(1'b0);
 
+    $display("tb_capture: loss of signal held across START at clock %0d", cycle);
+    // a loss of signal present at the START is no trigger, its next rising edge is
+    @(negedge clk);
+    st_los <= 1'b1;
+    repeat (5) @(posedge clk);
+    start(TAP_ADC, 1'b1, TRIG_LOS);
+    repeat (40) @(posedge clk);
+    check(m_state == M_ARMED && st_cap_busy, "capture fired on a loss of signal held since the START");
+    @(negedge clk);
+    st_los <= 1'b0;
+    repeat (3) @(negedge clk);
+    st_los <= 1'b1;
+    check_done_latency();
+    read_all(1'b0);
+    @(negedge clk);
+    st_los <= 1'b0;
+
     repeat (10) @(posedge clk);
-    check(completions == 45, $sformatf("%0d captures completed, 45 expected", completions));
+    check(completions == 46, $sformatf("%0d captures completed, 46 expected", completions));
     check(abandoned == 7, $sformatf("%0d captures abandoned, 7 expected", abandoned));
     if (errors == 0 && checks > 0) $display("PASS %s checks=%0d", test_name, checks);
     else $display("FAIL %s errors=%0d checks=%0d", test_name, errors, checks);
