@@ -9,7 +9,7 @@ LINT_LANES := 64 256
 space := $(subst ,, )
 SLANG := slang --top ldb_top -q
 
-.PHONY: all check lint cases test-cases pyselftest test elab mutants sweep dbp-gain dbp-gain-fixed accuracy jones jones-top acq scan-sweep vl-top vl-cov clean
+.PHONY: all check lint cases test-cases pyselftest test elab mutants sweep dbp-gain dbp-gain-fixed accuracy jones jones-top acq acq-model scan-sweep vl-top vl-cov clean
 
 # test inputs are generated into build/cases, never kept in git
 CASE_GENERATORS := $(sort $(wildcard dv/*/gen_*.py))
@@ -115,6 +115,23 @@ acq:
 	@TEST_LIST=dv/acq.list prlimit --as=$(VL_ACQ_MEM) dv/vl/run_vl.sh $(BUILD)/acq 0 $(VL_ACQ_THREADS) \
 	  $(or $(T),$(ACQ_CASES)); status=$$?; \
 	  grep -h "^acquisition \|^model in automatic mode" $(BUILD)/acq/*/sim.log; exit $$status
+
+# the same cases on the bit-true model alone, with the model's sequencer, scan and timing loop in place of the
+# design's; a few minutes a case, two at a time
+ACQ_MODEL_SRC = dv/acq/acq_model.c dv/top/top_model.c dv/top/adc_model.c \
+                $(filter-out %selftest.c,$(filter %.c,$(shell cat dv/model/model.f)))
+
+acq-model:
+	@python3 dv/acq/gen_acq.py --long
+	@mkdir -p $(BUILD)/acq_model && rm -f $(BUILD)/acq_model/*.rc
+	@$(CC) -O2 -I$(shell verilator --getenv VERILATOR_ROOT)/include/vltstd -o $(BUILD)/acq_model/acq_model \
+	  $(ACQ_MODEL_SRC) -lm
+	@echo $(or $(T),$(ACQ_CASES)) | tr ' ' '\n' | xargs -P 2 -I{} sh -c \
+	  '$(BUILD)/acq_model/acq_model {} build/cases/acq/{} > $(BUILD)/acq_model/{}.log 2>&1; echo $$? > $(BUILD)/acq_model/{}.rc'; \
+	  status=0; for c in $(or $(T),$(ACQ_CASES)); do \
+	    grep -h "^acquisition model" $(BUILD)/acq_model/$$c.log || echo "acquisition model $$c: no result"; \
+	    [ "$$(cat $(BUILD)/acq_model/$$c.rc 2>/dev/null)" = 0 ] || status=1; \
+	  done; exit $$status
 
 # top-level tests of dv/tests.list in Verilator, VL_COV=1 adds line and branch coverage of the RTL;
 # the tb_top tests share one model built with the acquisition monitors, which stay idle in manual mode
