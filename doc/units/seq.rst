@@ -97,6 +97,12 @@ value. A SEQ_TO value of zero disables that time-out. A time-out goes to
 SIGNAL_DETECT and pulses ``inc_reacq`` (CNT_REACQ), in every state that has
 one, SIGNAL_DETECT included.
 
+A time-out takes priority over the exit condition, so a dwell must be
+shorter than the time-out of its state. This matters for FREQ_ACQ, whose
+dwell grows with FOE_CTRL.LOG2_AVG. The reset SEQ_TO_FREQ of 2,000 words
+allows a LOG2_AVG of at most 6 (a dwell of 1,024 words), and a larger
+LOG2_AVG needs a larger SEQ_TO_FREQ, or FREQ_ACQ always times out.
+
 Actions on entry: CD_SCAN pulses ``scan_start`` in its first clock, CMA
 pulses ``seq_mimo_init`` in its first clock (the MIMO taps are loaded as by
 a MIMO_CTRL.INIT write), and LOCKED pulses ``ev_locked`` in its first clock.
