@@ -362,6 +362,64 @@ acquisition target (valid signal to valid LLRs within 60,000 clocks, with
      - about 17,200 plus the timing loop convergence, then the chain
        latency to the first LLR
 
+``make acq-model`` runs the full-width acquisition cases on the bit-true
+model alone, with the model's own sequencer, scan, timing loop and
+performance monitor in place of the design, in a few minutes a case. Each
+state takes its effect on every unit in the word after the change, the
+timing loop closes after 35 words and a bank update swaps 60 words after the
+request, so the run follows the sequence of the design but is not exact
+to the clock. The word of the first LLR beat plus the latency budget of 320
+clocks is compared with the target, and the bit errors of the LLRs over
+the case's measured words with its limit (1,000 ppm).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Format, link (ps/nm), offset
+     - First LLR beat (word)
+     - Bit errors (ppm)
+   * - ``acq_qpsk_pp``
+     - QPSK, +5,000, +2 GHz
+     - 14,906
+     - 0
+   * - ``acq_qpsk_mm``
+     - QPSK, −5,000, −2 GHz
+     - 14,930
+     - 0
+   * - ``acq_16qam_pm``
+     - 16QAM, +5,000, −2 GHz
+     - 16,952
+     - 48
+   * - ``acq_16qam_mp``
+     - 16QAM, −5,000, +2 GHz
+     - 16,952
+     - 44
+   * - ``acq_64qam_pp``
+     - 64QAM, +5,000, +2 GHz
+     - 17,720
+     - 308
+   * - ``acq_64qam_mm``
+     - 64QAM, −5,000, −2 GHz
+     - 17,720
+     - 251
+   * - ``acq_cd_p7500``
+     - 16QAM, +8,400 (bulk +7,500), +2 GHz
+     - 17,208
+     - 151
+   * - ``acq_cd_m7500``
+     - 16QAM, −8,400 (bulk −7,500), −2 GHz
+     - 17,208
+     - 118
+
+The 64QAM cases program the 64QAM CMA radius, MU_SHIFT 10 and a LOG2_AVG
+of 6. In the model, the QPSK radius with MU_SHIFT 9 timed out in DD, and a
+LOG2_AVG of 4 let the tracked frequency wander by about 60 MHz, which gave
+bursts of bit errors above the limit. The run does not reproduce the
+clock-level timing of the equalizer start, so it shows nothing of the
+solution with both outputs on one polarization that ``make acq`` found on
+QPSK.
+
 Ports
 -----
 
