@@ -412,6 +412,11 @@ the case's measured words with its limit (1,000 ppm).
      - 17,208
      - 118
 
+On ``acq_q64_l64`` (64QAM at L = 64) the same run gives the first beat at
+word 12,760 and 823 ppm, where the design in ``make test T=acq_q64_l64``
+gives it at clock 12,791 with 696 ppm. The states follow the design's
+within a few dozen words, and the scan estimate is the same (675 ps/nm).
+
 The 64QAM cases program the 64QAM CMA radius, MU_SHIFT 10 and a LOG2_AVG
 of 6. In the model, the QPSK radius with MU_SHIFT 9 timed out in DD, and a
 LOG2_AVG of 4 let the tracked frequency wander by about 60 MHz, which gave
