@@ -119,9 +119,9 @@ module tb_scanm;
   // a request some clocks before the model's done abandons the scan, timed from the monitor
   task automatic request_before_done(input bit is_abort, input int early);
     longint due;
-    do @(negedge clk); while (u_mon.done_due.size() == 0);
-    due = u_mon.done_due[0];
-    while (u_mon.cycle != due - early) @(negedge clk);
+    do @(negedge clk); while (dut.u_scan_mon.done_due.size() == 0);
+    due = dut.u_scan_mon.done_due[0];
+    while (dut.u_scan_mon.cycle != due - early) @(negedge clk);
     if (is_abort) abort <= 1'b1;
     else start <= 1'b1;
     @(negedge clk);
@@ -211,10 +211,10 @@ module tb_scanm;
     if (late_requests) begin
       log2_blocks = 4'd0;
       pulse_start();
-      for (int early = 1; early < u_mon.DONE_DELAY; early++) begin
+      for (int early = 1; early < dut.u_scan_mon.DONE_DELAY; early++) begin
         request_before_done(1'b0, early);
         request_before_done(1'b1, early);
-        repeat (u_mon.DONE_DELAY + 10) @(negedge clk);
+        repeat (dut.u_scan_mon.DONE_DELAY + 10) @(negedge clk);
         pulse_start();
       end
       wait_done(limit);
