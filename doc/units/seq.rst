@@ -276,6 +276,10 @@ In LOCKED each of these causes is a loss of lock:
    * - Low SNR
      - The SNR-low input ``pmon_snr_low`` is high.
 
+The clipping and timing-error runs start from zero in the first clock of
+LOCKED, so words and block samples taken before LOCKED never count towards a
+loss of lock.
+
 A loss of lock goes to SIGNAL_DETECT, pulses ``ev_lock_lost``
 (IRQ_STATUS.LOCK_LOST) and ``inc_reacq``. The performance monitor sets
 ``pmon_snr_low`` at a window end and holds it until the next one (performance
