@@ -809,8 +809,8 @@ taps in use are read back through ``st_mimo_tap`` at the end of each run.
    * - ``mimo_sing2``
      - Y one symbol late on X, with eight equal YY taps (0 to 7) that have no
        response at ±1/8 of the sample rate. The DC bin is not singular
-       (|det|² is half of p_x·p_y), and the restart is taken from the other
-       bins.
+       (``|det|²`` is half of ``p_x·p_y``), and the restart is taken from
+       the other bins.
    * - ``mimo_sing_sep``
      - A separating start with Y one symbol late. No restart is taken and
        both polarizations are recovered.
