@@ -904,6 +904,15 @@ once the gradient subtracted its ``e_re·s_im`` terms in the first sum level
 instead of negating the products. That change alone gave a worst slack of
 25 ps, before the tap checks and the radius-directed error were added.
 
+The tap checks alone, with the singularity test at three frequencies, have
+104,111 cells, 18,518 registers and a cell area of 15,139 µm² at 16 lanes,
+and meet the clock with a worst slack of 10 ps (``make synth
+UNIT=ldb_mimo_check LANES=16``). The check does not depend on LANES. Its
+worst path runs from the response of the bin at −1/8 of the sample rate into
+a 16x16 product of that bin's determinant. The equalizer as a whole was not
+synthesized again after this test was added, and ``make equiv
+UNIT=ldb_mimo_check LANES=16`` gave no answer within a memory limit of 2 GB.
+
 ``ldb_regs`` meets the clock, but its worst path is combinational from the
 APB address (``paddr``) to the read data (``prdata``) through the group
 decoders and the read mux. The APB outputs and the write pulses such as
