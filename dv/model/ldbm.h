@@ -305,8 +305,10 @@ int32_t ldbm_cordic_angle(int64_t x, int64_t y);
 #define LDBM_MIMO_DEPTH 128
 #define LDBM_MIMO_MAX_UPD 16
 
-#define LDBM_MIMO_CHECK_DELAY 16
-#define LDBM_MIMO_THRESH_DELAY 13
+#define LDBM_MIMO_CHECK_DELAY 14
+#define LDBM_MIMO_THRESH_DELAY 11
+#define LDBM_MIMO_BIN_DELAY 16
+#define LDBM_MIMO_BIN_THRESH_DELAY 13
 #define LDBM_MIMO_SNAPSHOTS 32
 #define LDBM_MIMO_CUT64 1736704
 
@@ -334,11 +336,12 @@ typedef struct {
     int mu_shift;
 } ldbm_mimo_row;
 
-/* stored taps (a >>> 8) and the thresholds of one tap check */
+/* stored taps (a >>> 8) and the thresholds of one tap check, sing_thresh for bin 0 and bin_thresh for bins + and - */
 typedef struct {
     int32_t re[4][LDBM_MIMO_TAPS];
     int32_t im[4][LDBM_MIMO_TAPS];
     int sing_thresh;
+    int bin_thresh;
     int centre_thresh;
     int centre_en;
 } ldbm_mimo_snapshot;
@@ -381,6 +384,7 @@ void ldbm_mimo_row_cfg(ldbm_mimo *mimo, long word, int mode, uint32_t r2);
 uint32_t ldbm_mimo_ring(uint32_t power, int format);
 uint32_t ldbm_mimo_target(uint32_t power, int format);
 void ldbm_mimo_bin(const ldbm_mimo_snapshot *snap, int sign, int64_t *s_re, int64_t *s_im);
+int ldbm_mimo_singular_bin(const ldbm_mimo_snapshot *snap, int sign, int thresh);
 int ldbm_mimo_singular(const ldbm_mimo_snapshot *snap);
 int ldbm_mimo_off_centre(const ldbm_mimo_snapshot *snap);
 

@@ -226,20 +226,20 @@ void ldbm_mimo_bin(const ldbm_mimo_snapshot *snap, int sign, int64_t *s_re, int6
     }
 }
 
-/* singular when any of bin 0, bin + and bin - is */
-int ldbm_mimo_singular(const ldbm_mimo_snapshot *snap)
+int ldbm_mimo_singular_bin(const ldbm_mimo_snapshot *snap, int sign, int thresh)
 {
-    static const int signs[3] = {0, 1, -1};
     int64_t s_re[4];
     int64_t s_im[4];
-    int bin;
 
-    for (bin = 0; bin < 3; bin++) {
-        ldbm_mimo_bin(snap, signs[bin], s_re, s_im);
-        if (singular_bin(s_re, s_im, snap->sing_thresh))
-            return 1;
-    }
-    return 0;
+    ldbm_mimo_bin(snap, sign, s_re, s_im);
+    return singular_bin(s_re, s_im, thresh);
+}
+
+/* all three bins of one snapshot at its own THRESH */
+int ldbm_mimo_singular(const ldbm_mimo_snapshot *snap)
+{
+    return ldbm_mimo_singular_bin(snap, 0, snap->sing_thresh) || ldbm_mimo_singular_bin(snap, 1, snap->sing_thresh) ||
+           ldbm_mimo_singular_bin(snap, -1, snap->sing_thresh);
 }
 
 /* +1 when the tap energy sits late, -1 when early, 0 when centred */
@@ -279,13 +279,15 @@ static void take_snapshot(ldbm_mimo *mimo, const ldbm_mimo_cfg *cfg)
             snap->im[filter][j] = (int32_t)ldbm_asr(mimo->acc_im[filter][j], 8);
         }
 
-    /* thresholds go with the snapshot taken thirteen valid words earlier */
+    /* thresholds go with the snapshot taken 11 valid words earlier, that of bins + and - with the one of 13 */
     if (mimo->inputs >= LDBM_MIMO_THRESH_DELAY) {
         late = &mimo->snapshot[(mimo->inputs - LDBM_MIMO_THRESH_DELAY) % LDBM_MIMO_SNAPSHOTS];
         late->sing_thresh = cfg->sing_thresh;
         late->centre_thresh = cfg->centre_thresh;
         late->centre_en = cfg->centre_en;
     }
+    if (mimo->inputs >= LDBM_MIMO_BIN_THRESH_DELAY)
+        mimo->snapshot[(mimo->inputs - LDBM_MIMO_BIN_THRESH_DELAY) % LDBM_MIMO_SNAPSHOTS].bin_thresh = cfg->sing_thresh;
 }
 
 static void shift_taps(ldbm_mimo *mimo, int step)
@@ -323,14 +325,19 @@ static void restart_y_row(ldbm_mimo *mimo)
     }
 }
 
-/* check of the snapshot taken 16 valid words ago, in a clock whose update is not discarded */
+/* check in a clock whose update is not discarded: bin 0 and centering of the snapshot taken 14 valid words ago,
+   bins + and - of the one taken 16 words ago */
 static int tap_check(ldbm_mimo *mimo, int mode)
 {
     const ldbm_mimo_snapshot *snap =
         &mimo->snapshot[(mimo->inputs - LDBM_MIMO_CHECK_DELAY) % LDBM_MIMO_SNAPSHOTS];
+    const ldbm_mimo_snapshot *early =
+        &mimo->snapshot[(mimo->inputs - LDBM_MIMO_BIN_DELAY) % LDBM_MIMO_SNAPSHOTS];
     int side;
 
-    if (mode == 1 && ldbm_mimo_singular(snap)) {
+    if (mode == 1 && (ldbm_mimo_singular_bin(snap, 0, snap->sing_thresh) ||
+                      ldbm_mimo_singular_bin(early, 1, early->bin_thresh) ||
+                      ldbm_mimo_singular_bin(early, -1, early->bin_thresh))) {
         restart_y_row(mimo);
         mimo->restarts++;
         return LDBM_MIMO_RESTART;
