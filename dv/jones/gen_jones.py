@@ -17,9 +17,11 @@ ROTATIONS = 10
 # largest SNR change of a rotation, in hundredths of a dB
 LIMIT_CDB = 10
 
+# LANES = 16 caps the phase-search window at 16 symbols, so the cases run at 64 with the programmed 64.
+# The frequency estimate averages 2^10 words (32,768 symbols), as the bit-true measurement does.
 COMMON = {
-    "lanes": "16",
-    "words": "24000",
+    "lanes": "64",
+    "words": "6000",
     "disp": "300",
     "section_disp": "100",
     "section_taps": "15",
@@ -35,11 +37,11 @@ COMMON = {
     "offset_hz": "1e9",
     "linewidth_hz": "100e3",
     "mu_shift": "10",
-    "foe_ctrl": "0x10408",
+    "foe_ctrl": "0x1020A",
     "ctrl": "0x3C",
-    "dd_at": "12000",
+    "dd_at": "3000",
     "dd_mu_shift": "12",
-    "dd_foe_ctrl": "0x408",
+    "dd_foe_ctrl": "0x20A",
     "ctrl_dd": "0x3E",
     "min_snr_db10": "130",
     "common_phase": "1",
