@@ -39,6 +39,10 @@ def run_one(job):
 
     chain = acc.BitTrueChain(args.lanes)
     acc.program_bit_true(chain, args, fmt, args.snr, plan)
+    if args.foe_log2_avg is not None:
+        chain.set(FOE_CTRL__LOG2_AVG=args.foe_log2_avg)
+    if args.foe_gain_shift is not None:
+        chain.set(FOE_CTRL__GAIN_SHIFT=args.foe_gain_shift)
     words = acc.adc_words(codes, args.lanes)
     switch = args.track_from // (args.lanes // 2)
     blind = chain.run(words[:switch])
@@ -74,6 +78,9 @@ def main():
     parser.add_argument("--cma-shift", type=int, default=10)
     parser.add_argument("--track-shift", type=int, default=12)
     parser.add_argument("--track-mode", type=int, default=1, choices=(1, 3))
+    # the estimator averages 32,768 symbols and tracks at GAIN_SHIFT 2 unless these are given
+    parser.add_argument("--foe-log2-avg", type=int, default=None)
+    parser.add_argument("--foe-gain-shift", type=int, default=None)
     parser.add_argument("--rotations", type=int, default=ROTATIONS)
     parser.add_argument("--seed", type=int, default=61)
     parser.add_argument("--jobs", type=int, default=min(4, os.cpu_count() or 1))
