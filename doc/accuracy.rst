@@ -631,7 +631,7 @@ each. The cases are written by ``dv/jones/gen_jones.py``.
    * - Parameter
      - Value
    * - LANES, record
-     - 16, 24,000 words (192,000 symbols per polarization)
+     - 64, 6,000 words (192,000 symbols per polarization)
    * - Link
      - 15 dB, 300 ps/nm with one section of 100 ps/nm (15 taps, SEC_GAMMA
        200), 1 GHz LO offset, 100 kHz linewidth
@@ -639,11 +639,12 @@ each. The cases are written by ``dv/jones/gen_jones.py``.
      - 32 codes RMS per part, no skew, DC or IQ imbalance, sampled by the
        timing loop
    * - Program
-     - CMA at MU_SHIFT 10 with the estimator in acquisition (FOE_CTRL
-       0x10408), then from word 12,000 CMA at MU_SHIFT 12 with the
-       estimator tracking (0x408)
+     - CPR_WIN 7 (64 symbols). CMA at MU_SHIFT 10 with the estimator in
+       acquisition over 2^10 words (FOE_CTRL 0x1020A), then from word 3,000
+       CMA at MU_SHIFT 12 with the estimator tracking at GAIN_SHIFT 2
+       (0x20A)
    * - Measured
-     - Words 17,968 to 23,968 of the CPR output, by the any-format analysis
+     - Words 4,468 to 5,968 of the CPR output, by the any-format analysis
        of the top-level model, which resolves the quarter turn per block of
        64 symbols
 
@@ -652,30 +653,80 @@ each. The cases are written by ``dv/jones/gen_jones.py``.
 
    * - Format
      - SNR, unrotated (dB)
-     - Largest change, rotations that pass (dB)
-     - Rotations that miss (change in dB, quarter turns rotated and unrotated)
+     - Largest change (dB)
+     - Quarter turns in the measured words
      - Result
    * - QPSK
-     - 14.659 to 14.664
-     - 0.017 (rotation 10)
-     - none
+     - 14.640 to 14.645
+     - 0.020 (rotations 6 and 7)
+     - none in any record
      - PASS
    * - 16QAM
-     - 14.381 to 14.431
-     - 0.057 (rotation 10)
-     - 3 (−0.199, 6 and 2), 4 (−0.201, 7 and 3), 5 (−0.141, 4 and 2), 6
-       (−0.154, 6 and 1), 7 (−0.331, 8 and 3)
-     - FAIL
+     - 14.560 to 14.564
+     - 0.043 (rotations 2 and 10)
+     - none in any record
+     - PASS
 
-The design equals the model in every test. In 16QAM the rotated records
-slip more often than the unrotated one, and the rotations that miss are
-those with the most quarter turns in the measured words. The float chain
-gives 14.77 to 14.92 dB on the same rotated records.
+The design equals the model in every test. The float chain gives 14.95 to
+14.96 dB (QPSK) and 14.89 to 14.90 dB (16QAM) on the same records. The
+random gaps of the input change the samples that the timing loop takes, so
+the unrotated record does not give exactly the same SNR in every test.
 
-Records of half this length, with the switch at word 6,000, were too short
-for the equalizer, and three QPSK rotations missed with them. The random
-gaps of the input change the samples that the timing loop takes, so the
-unrotated record does not give the same SNR in every test (table above).
+The cases first ran at LANES = 16 with 24,000-word records, the estimator
+over 2^8 words (FOE_CTRL 0x10408, GAIN_SHIFT 4) and the tracking step at
+word 12,000. That stimulus does not match the block in use for two reasons.
+At LANES = 16 the phase-search window is capped at 16 symbols, a quarter of
+the 64 that CPR_WIN 7 gives at the product width. An average of 2^8 words
+is only 2,048 symbols at that width, so the estimate held at the tracking
+step was noisy, the first-order loop had not removed its error by the
+measured words, and the phase search slipped on the remaining phase ramp.
+Five 16QAM rotations then missed, by −0.199 dB (rotation 3), −0.201
+dB (4), −0.141 dB (5), −0.154 dB (6) and −0.331 dB (7), with 4 to 8
+quarter turns in the measured words against 1 to 3 unrotated. The RTL and
+the model were equal in every case.
+
+The bit-true chain separates the two causes on records of the same length
+(``make jones`` with ``ACC_ARGS="--disp 300 --section-disp 100 --symbols
+196608 --track-from 98304 --measure-from 143360"`` and the options below).
+The 16QAM rows are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - LANES, window
+     - Estimator
+     - Options added
+     - Quarter turns per record
+     - Largest change (dB)
+   * - 16, 16 symbols
+     - 2^8 words, GAIN_SHIFT 4
+     - ``--lanes 16 --foe-log2-avg 8 --foe-gain-shift 4``
+     - 0 to 10
+     - 0.442 (rotation 2)
+   * - 16, 16 symbols
+     - 32,768 symbols, GAIN_SHIFT 2
+     - ``--lanes 16``
+     - 1 to 4
+     - 0.103 (rotation 4)
+   * - 64, 64 symbols
+     - 2^8 words, GAIN_SHIFT 4
+     - ``--lanes 64 --foe-log2-avg 8 --foe-gain-shift 4``
+     - 0 to 42
+     - 2.811 (rotation 6)
+   * - 64, 64 symbols
+     - 32,768 symbols, GAIN_SHIFT 2
+     - ``--lanes 64``
+     - 0, and 1 for rotation 8
+     - 1.006 (rotation 8), the others within 0.058
+
+A 16-symbol window slips on 16QAM at 15 dB even with the estimator of the
+bit-true measurement, and a 64-symbol window loses far more than the limit
+with an estimate over 2^8 words. Rotation 8 of ``make jones`` is the
+near-even power split described above, whose held estimate comes from
+mixed outputs when the tracking step is at symbol 98,304. The top-level cases step at word 3,000 (96,000
+symbols). Their rotations closest to an even split are QPSK rotations 7
+and 5 (0.441 and 0.574 of the power of each input on one output), and both
+pass.
 
 Parameter range
 ---------------
