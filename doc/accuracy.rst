@@ -720,13 +720,19 @@ The 16QAM rows are:
      - 1.006 (rotation 8), the others within 0.058
 
 A 16-symbol window slips on 16QAM at 15 dB even with the estimator of the
-bit-true measurement, and a 64-symbol window loses far more than the limit
-with an estimate over 2^8 words. Rotation 8 of ``make jones`` is the
-near-even power split described above, whose held estimate comes from
-mixed outputs when the tracking step is at symbol 98,304. The top-level cases step at word 3,000 (96,000
-symbols). Their rotations closest to an even split are QPSK rotations 7
-and 5 (0.441 and 0.574 of the power of each input on one output), and both
-pass.
+bit-true measurement. A 64-symbol window loses far more than the limit when
+the loop starts from an estimate over 2^8 words and has tracked at
+GAIN_SHIFT 4 for only 45,056 symbols before the measured ones. Given time,
+the loop settles. With estimates of 2,048 symbols (LOG2_AVG 4 at
+LANES = 256) and GAIN_SHIFT 4 on the longer record of ``make jones``, every
+16QAM rotation stays within 0.051 dB without a slip (``make jones
+ACC_ARGS="--foe-log2-avg 6 --foe-gain-shift 4"``).
+
+Rotation 8 of ``make jones`` is the near-even power split described above,
+whose held estimate comes from mixed outputs when the tracking step is at
+symbol 98,304. The top-level cases step at word 3,000 (96,000 symbols).
+Their rotations closest to an even split are QPSK rotations 7 and 5 (0.441
+and 0.574 of the power of each input on one output), and both pass.
 
 Parameter range
 ---------------
