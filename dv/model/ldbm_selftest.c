@@ -459,7 +459,16 @@ static void test_mimo_rings(void)
         }
         expect(ldbm_mimo_ring(0, format) == (uint32_t)radius[0], "zero power takes the inner ring");
         expect(ldbm_mimo_ring(4000000, format) == (uint32_t)radius[rings - 1], "a large power takes the outer ring");
+
+        /* 64QAM targets a fifth of the way from the ring to R64 = 58 g² */
+        for (t = 0; t < rings; t++) {
+            uint32_t ring = (uint32_t)radius[t];
+            uint32_t target = format == 2 ? (uint32_t)((4 * (uint64_t)ring + 58 * 128 * 128 + 2) / 5) : ring;
+
+            expect(ldbm_mimo_target(ring, format) == target, "the target of a ring");
+        }
     }
+    expect(LDBM_MIMO_CUT64 == 106 * 128 * 128, "the 64QAM cut is 106 g²");
 }
 
 static void snapshot_spike(ldbm_mimo_snapshot *snap, int filter, int tap, int value)
@@ -470,6 +479,8 @@ static void snapshot_spike(ldbm_mimo_snapshot *snap, int filter, int tap, int va
 static void test_mimo_checks(void)
 {
     ldbm_mimo_snapshot snap;
+    int64_t s_re[4];
+    int64_t s_im[4];
     int tap;
 
     memset(&snap, 0, sizeof(snap));
@@ -490,6 +501,36 @@ static void test_mimo_checks(void)
     expect(ldbm_mimo_singular(&snap), "both outputs on x are singular");
     snap.sing_thresh = 0;
     expect(!ldbm_mimo_singular(&snap), "THRESH 0 turns the check off");
+
+    /* both outputs on x with y one symbol late are singular in every bin */
+    memset(&snap, 0, sizeof(snap));
+    snap.sing_thresh = 4096;
+    snapshot_spike(&snap, 0, 7, 8192);
+    snapshot_spike(&snap, 2, 9, 8192);
+    expect(ldbm_mimo_singular(&snap), "both outputs on x a symbol apart are singular");
+
+    /* rows equal at bins + and - but not at DC: taps 5 and 9 of yy cancel at a quarter of the symbol rate */
+    memset(&snap, 0, sizeof(snap));
+    snap.sing_thresh = 4096;
+    snapshot_spike(&snap, 0, 7, 8192);
+    snapshot_spike(&snap, 2, 7, 8192);
+    snapshot_spike(&snap, 3, 5, 4096);
+    snapshot_spike(&snap, 3, 9, 4096);
+    ldbm_mimo_bin(&snap, 0, s_re, s_im);
+    expect(s_re[0] == 4096 && s_re[2] == 4096 && s_re[3] == 4096 && s_im[3] == 0, "bin 0 holds half the tap sums");
+    ldbm_mimo_bin(&snap, 1, s_re, s_im);
+    expect(s_re[0] == 4096 && s_re[2] == 4096 && s_re[3] == 0 && s_im[3] == 0, "bin + cancels taps 5 and 9");
+    ldbm_mimo_bin(&snap, -1, s_re, s_im);
+    expect(s_re[3] == 0 && s_im[3] == 0, "bin - cancels taps 5 and 9");
+    expect(ldbm_mimo_singular(&snap), "rows proportional at bins + and - are singular");
+
+    /* tap 6 lies at +45 degrees in bin + and -45 degrees in bin -, through the sqrt(2) weights */
+    memset(&snap, 0, sizeof(snap));
+    snap.re[1][6] = 8000;
+    ldbm_mimo_bin(&snap, 1, s_re, s_im);
+    expect(s_re[1] == 2828 && s_im[1] == 2828, "bin + of tap 6");
+    ldbm_mimo_bin(&snap, -1, s_re, s_im);
+    expect(s_re[1] == 2828 && s_im[1] == -2829, "bin - of tap 6");
 
     /* an off-diagonal pair is a polarization swap, not a singularity */
     memset(&snap, 0, sizeof(snap));
