@@ -9,6 +9,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import scan_model  # noqa: E402
+import channel  # noqa: E402
 
 SNR_DB = 10
 OFFSET = 2.5e9
@@ -25,6 +26,28 @@ def blocks_needed(lanes, log2_blocks):
     return gap0 + gap1 + (1 << log2_blocks) * -(-coarse // 8) + (1 << scan_model.fine_log2_blocks(log2_blocks))
 
 
+def block_bias(lanes, link, multiple, blocks=600, seed=11):
+    """Vertex of the double-precision cost around the link with FFT blocks of multiple*N samples, no noise."""
+    size = 4 * lanes * multiple
+    samples = 2 * lanes * (blocks + 2 * multiple)
+    link_model = channel.LinearChannel("qpsk", disp_psnm=link, seed=seed, chunk_symbols=max(4096, samples // 2 + 8))
+    field = link_model.record(samples // 2 + 8)[0][:, :samples]
+    turns = channel.wf.turns_per_psnm()
+    deltas = np.arange(-lanes // 8, lanes // 8)
+    candidates = np.arange(link - 100, link + 101, 5)
+    ramps = np.exp(-2j * np.pi * turns * np.outer(candidates, deltas) / (4 * lanes))
+    power = np.zeros(len(candidates))
+    for block in range(blocks):
+        bins = np.fft.fft(field[:, 2 * lanes * block:2 * lanes * block + size], axis=1)
+        low = ((-lanes + deltas) * multiple) % size
+        high = ((lanes + deltas) * multiple) % size
+        tones = np.sum(bins[:, low] * np.conj(bins[:, high]), axis=0)
+        power += np.abs(ramps @ tones) ** 2
+    best = int(np.argmax(power))
+    below, centre, above = power[best - 1], power[best], power[best + 1]
+    return candidates[best] + 5 * (below - above) / (2 * (below - 2 * centre + above))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--lanes", type=int, default=256)
@@ -32,7 +55,17 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--log2-blocks", type=int, default=LOG2_BLOCKS)
     parser.add_argument("--link", type=int, default=None, help="one link dispersion for every case, ps/nm")
+    parser.add_argument("--block-bias", action="store_true",
+                        help="peak of the noise-free double-precision cost at --link for blocks of N, 2N and 4N")
     args = parser.parse_args()
+
+    if args.block_bias:
+        link = 5000 if args.link is None else args.link
+        for multiple in (1, 2, 4):
+            vertex = block_bias(args.lanes, link, multiple)
+            print(f"lanes {args.lanes}, link {link}: blocks of {multiple}N peak at {vertex:.1f} ps/nm "
+                  f"({vertex - link:+.1f})", flush=True)
+        return 0
 
     span = scan_model.scan_range(args.lanes)
     count = blocks_needed(args.lanes, args.log2_blocks)
