@@ -402,11 +402,11 @@ the case's measured words with its limit (1,000 ppm).
    * - ``acq_64qam_pp``
      - 64QAM, +5,000, +2 GHz
      - 17,720
-     - 308
+     - 309
    * - ``acq_64qam_mm``
      - 64QAM, −5,000, −2 GHz
      - 17,720
-     - 251
+     - 261
    * - ``acq_cd_p7500``
      - 16QAM, +8,400 (bulk +7,500), +2 GHz
      - 17,208
@@ -417,14 +417,15 @@ the case's measured words with its limit (1,000 ppm).
      - 118
 
 On ``acq_q64_l64`` (64QAM at L = 64) the same run gives the first beat at
-word 12,760 and 823 ppm, where the design in ``make test T=acq_q64_l64``
-gives it at clock 12,791 with 696 ppm. The states follow the design's
+word 12,760 and 847 ppm, where the design in ``make test T=acq_q64_l64``
+gives it at clock 12,791 with 713 ppm. The states follow the design's
 within a few dozen words, and the scan estimate is the same (675 ps/nm).
 
 The 64QAM cases program the 64QAM CMA radius, MU_SHIFT 10 and a LOG2_AVG
-of 6. In the model, the QPSK radius with MU_SHIFT 9 timed out in DD, and a
-LOG2_AVG of 4 let the tracked frequency wander by about 60 MHz, which gave
-bursts of bit errors above the limit. The run does not reproduce the
+of 6, and the average is the setting that matters. With a LOG2_AVG of 4 the
+tracked frequency of 64QAM wanders by about 60 MHz, and ``acq_64qam_pp``
+stays above the limit with either the QPSK or the 64QAM radius and step. With
+a LOG2_AVG of 6 it meets the limit with either. The run does not reproduce the
 clock-level timing of the equalizer start, so it shows nothing of the
 solution with both outputs on one polarization that ``make acq`` found on
 QPSK.
