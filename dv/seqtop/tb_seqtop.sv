@@ -175,6 +175,11 @@ module tb_seqtop;
     scoreboard_on = 1'b1;
     reset_block(6);
     wait_clocks(3);
+    acq_configure(auto_mode);
+  endtask
+
+  task automatic acq_configure(input bit auto_mode);
+    logic [31:0] status;
     apb_expect(ADDR_ID, 32'hFFFF_FFFF, RST_ID);
     apb_expect(ADDR_STATUS, 32'hF10, 32'h0);
     load_registers({case_base, ".regs"}, 1);
@@ -822,6 +827,82 @@ module tb_seqtop;
     check_final();
   endtask
 
+  // a reset in traffic while locked, with an access held across the release, then a new acquisition
+  task automatic run_reset_locked();
+    logic [31:0] data;
+    int waited;
+    acq_setup(1'b1);
+    until_lock(0);
+    check_lock(0);
+    until_words(500);
+
+    // the reset comes while a beat is offered
+    ready_mode = READY_DUTY;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!m_axis_tvalid && waited < 2000);
+    check(m_axis_tvalid === 1'b1, "no beat was offered before the reset");
+    rst_n = 1'b0;
+    #0.5;
+    check(m_axis_tvalid === 1'b0 && tr_valid === 1'b0, $sformatf(
+          "half a clock after the reset asserted: TVALID %b tr_valid %b", m_axis_tvalid, tr_valid));
+    for (int c = 0; c < 6; c++) begin
+      @(posedge clk);
+      check(pready === 1'b0 && m_axis_tvalid === 1'b0 && tr_valid === 1'b0 && irq === 1'b0, $sformatf(
+            "in reset: PREADY %b TVALID %b tr_valid %b irq %b", pready, m_axis_tvalid, tr_valid, irq));
+    end
+    adc_on = 1'b0;
+    @(negedge clk);
+
+    // the old model's comparisons are summed up, then a new model and the counts of the old run forgotten
+    model_summary();
+    model = top_model_new(LANES);
+    tb_auto_pkg::top_model_defer(model);
+    tb_acq_pkg::seq_model_reacq = 0;
+    tb_acq_pkg::seq_model_lost = 0;
+    tb_acq_pkg::seq_model_locked = 0;
+    tb_acq_pkg::seq_model_reacq_from.delete();
+    lock_cycle.delete();
+    lock_beat.delete();
+    lock_words.delete();
+    lock_user.delete();
+    acq_beats = 0;
+    clipped_samples = 0;
+    lost_cycle = -1;
+
+    // a read held in its access phase across the release completes in the first clock after it
+    psel <= 1'b1;
+    paddr <= ADDR_STATUS;
+    pwrite <= 1'b0;
+    pstrb <= 4'h0;
+    @(negedge clk);
+    penable <= 1'b1;
+    rst_n = 1'b1;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!pready && waited < 8);
+    check(waited == 4 && pready === 1'b1 && pslverr === 1'b0 && prdata === 32'h0, $sformatf(
+          "first access after the release: %0d clocks, STATUS %h, PSLVERR %b", waited, prdata, pslverr));
+    @(negedge clk);
+    psel <= 1'b0;
+    penable <= 1'b0;
+    apb_expect(ADDR_CTRL, 32'h7F, 32'h0);
+    apb_expect(ADDR_CTRL_EFF, 32'h7E, 32'h0);
+    apb_expect(ADDR_SCAN_EST, 32'hFFFF, 32'h0);
+    apb_expect(ADDR_PMON_SCAN_EST, 32'hFFFF, 32'h0);
+    apb_expect(ADDR_CD_ACTIVE, 32'hFFFF, 32'h0);
+    apb_expect(ADDR_CNT_REACQ, 32'hFFFF_FFFF, 32'h0);
+    apb_expect(ADDR_IRQ_STATUS, IRQ_ALL, 32'h0);
+    acq_configure(1'b1);
+    until_lock(0);
+    check_lock(0);
+    check_final();
+  endtask
+
   // host scans in manual mode, the first started while a bank is written and restarted, then the
   // sequencer's own scan over a running host scan
   task automatic run_host_scan();
@@ -1066,6 +1147,7 @@ module tb_seqtop;
       "auto_off": run_auto_off();
       "gen_restart": run_gen_restart();
       "bank_busy": run_bank_busy();
+      "reset_locked": run_reset_locked();
       default: $fatal(1, "tb_seqtop: no scenario %s", scenario);
     endcase
     model_summary();
