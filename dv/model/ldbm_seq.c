@@ -84,6 +84,11 @@ static void enter(ldbm_seq *seq, int state)
     seq->bank_wait = 0;
     seq->slip_window = 0;
     seq->slips = 0;
+    /* the loss-of-lock runs count only what LOCKED takes */
+    if (state == LDBM_SEQ_LOCKED) {
+        seq->clip_run = 0;
+        seq->tr_err_run = 0;
+    }
 }
 
 /* decisions of one clock from the count registers; seq->out then holds the outputs of the next clock */
