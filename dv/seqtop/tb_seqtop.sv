@@ -603,7 +603,7 @@ module tb_seqtop;
   endtask
 
   // limits lowered late: a CMA time-out below the words already counted, and a timing error
-  // limit of zero written in DD, whose run is complete when LOCKED begins
+  // limit of zero written in DD, whose run starts only with LOCKED
   task automatic run_late_limits();
     logic [31:0] status;
     logic [31:0] irq_status;
@@ -622,13 +622,15 @@ module tb_seqtop;
     until_state(S_DD);
     until_words(1000);
     apb_write(ADDR_SEQ_TR_ERR_MAX, 32'h0);
-    check_loss(0, "tr_err", reacq_before, commit_busy);
-    apb_write(ADDR_SEQ_TR_ERR_MAX, 32'(adc_cfg_int("tr_err_max", 32'h2000)));
-    check(lock_cycle.size() == 0, "llrs left in a LOCKED state of one clock");
-    locked_without_llrs = tb_acq_pkg::seq_model_locked;
-    check(locked_without_llrs == 1, $sformatf("the model reached LOCKED %0d times", locked_without_llrs));
     until_lock(0);
     check_lock(0);
+    check_loss(0, "tr_err", reacq_before, commit_busy);
+    check(lost_cycle - lock_cycle[0] >= 16, $sformatf(
+          "LOCKED lost %0d clocks after its first beat, before a run of 16 block samples",
+          lost_cycle - lock_cycle[0]));
+    apb_write(ADDR_SEQ_TR_ERR_MAX, 32'(adc_cfg_int("tr_err_max", 32'h2000)));
+    until_lock(1);
+    check_lock(1);
     check_final();
   endtask
 
