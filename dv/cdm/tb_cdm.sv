@@ -169,10 +169,6 @@ module tb_cdm;
   ) band_sb;
   int band_checks;
 
-  function automatic int uniform(int limit);
-    return int'($urandom_range(2 * limit)) - limit;
-  endfunction
-
   function automatic bit [9:0] sample_value(int value);
     if (value > 511) return 10'sd511;
     if (value < -511) return -10'sd511;

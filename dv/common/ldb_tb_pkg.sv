@@ -38,6 +38,11 @@ package ldb_tb_pkg;
     if (!ok) fail(what);
   endfunction
 
+  // random integer from -limit to limit
+  function automatic int uniform(input int limit);
+    return int'($urandom_range(2 * limit)) - limit;
+  endfunction
+
   // a run passes with at least one check and no error
   function automatic void finish_run(input string name);
     if (errors != 0 || checks == 0) $fatal(1, "%s: %0d errors in %0d checks", name, errors, checks);

@@ -141,10 +141,6 @@ module tb_cprm;
       .PARTS   (2)
   ) err_sb;
 
-  function automatic int uniform(int limit);
-    return int'($urandom_range(2 * limit)) - limit;
-  endfunction
-
   function automatic bit [11:0] part(real value);
     int rounded;
     rounded = int'($floor(value + 0.5));

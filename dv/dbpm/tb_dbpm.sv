@@ -94,10 +94,6 @@ module tb_dbpm;
       .PARTS   (2)
   ) out_sb;
 
-  function automatic int uniform(int limit);
-    return int'($urandom_range(2 * limit)) - limit;
-  endfunction
-
   function automatic bit [WORD_W-1:0] random_word(int limit);
     bit [WORD_W-1:0] word;
     bit [9:0] re;

@@ -175,10 +175,6 @@ module tb_ingm;
   int dc_checks;
   int los_windows;
 
-  function automatic int uniform(int limit);
-    return int'($urandom_range(2 * limit)) - limit;
-  endfunction
-
   function automatic bit [7:0] adc(int value);
     if (value > 127) return 8'sd127;
     if (value < -128) return 8'h80;

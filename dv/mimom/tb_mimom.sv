@@ -187,10 +187,6 @@ module tb_mimom;
       .PARTS   (2)
   ) out_sb;
 
-  function automatic int uniform(int limit);
-    return int'($urandom_range(2 * limit)) - limit;
-  endfunction
-
   function automatic bit [9:0] sample(real value);
     int rounded;
     rounded = int'($floor(value + 0.5));

@@ -135,10 +135,6 @@ module tb_outm;
       .SIDE_W  (3)
   ) beat_sb;
 
-  function automatic int uniform(int limit);
-    return int'($urandom_range(2 * limit)) - limit;
-  endfunction
-
   // constellation points with noise, decision boundaries and the extreme codes
   function automatic bit [11:0] axis_value(int format);
     int levels;

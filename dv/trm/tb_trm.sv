@@ -131,10 +131,6 @@ module tb_trm;
   ) event_sb;
   int err_history[int];
 
-  function automatic int uniform(int limit);
-    return int'($urandom_range(2 * limit)) - limit;
-  endfunction
-
   function automatic bit [BAND_W-1:0] random_band();
     bit [BAND_W-1:0] value;
     int limit;
