@@ -14,6 +14,7 @@ module tb_mon;
   localparam logic [31:0] CAP_ADDRESS = 32'h0000_0507;
 
   `include "ldb_tb_top.svh"
+  `include "tb_top_commit.svh"
 
   string name;
   string case_base;
@@ -57,19 +58,6 @@ module tb_mon;
     ctrl_write_clocks.delete();
     start_write_clocks.delete();
     last_addr_write = -1;
-  endtask
-
-  task automatic commit_in_stall();
-    logic [31:0] status;
-    logic [31:0] unused;
-    logic error;
-    apb_write(ADDR_STALL_CLOCKS, 32'(RST_STALL_CLOCKS));
-    apb_transfer(1'b1, ADDR_COMMIT, 32'h1, 4'hF, unused, error);
-    checks++;
-    if (error) fail("COMMIT refused");
-    do apb_read(ADDR_STATUS, status); while (status[0]);
-    top_model_commit_now(model);
-    apb_write(ADDR_STALL_CLOCKS, 32'hFFFF);
   endtask
 
   // the input waits while the generator writes a bank, so the token lands on the model's word

@@ -1,5 +1,6 @@
 -f rtl/ldb_sim.f
 +incdir+dv/common
++incdir+dv/top
 dv/checkers/ldb_apb_chk.sv
 dv/checkers/ldb_axis_chk.sv
 dv/checkers/ldb_commit_chk.sv
