@@ -41,7 +41,7 @@ task automatic wait_state(input int state, input int limit, input string what);
   end
 endtask
 
-// random samples within the 8-bit range, so nothing clips, in VALID_PERCENT of the clocks
+// random samples below the clip level, valid in VALID_PERCENT of the clocks
 task automatic drive_random();
   adc_source = ADC_RANDOM;
   adc_peak = SAMPLE_PEAK;
