@@ -67,11 +67,11 @@ known-issues list in the README carries it.
        is also found.
      - ``mimo_sing0``, ``mimo_sing1``, ``mimo_sing2`` (singular off DC
        only) and ``mimo_sing_sep`` (separating start, no restart) in the
-       unit, ``mimom_sing0`` and
-       ``mimom_sing1`` against the model (zero-lag and one-symbol delayed
-       singular starts, the restart taken and pulsed), and ``top_sing0``
-       and ``top_sing1`` at the top level (restart counted, both
-       polarizations recovered).
+       unit, ``mimom_sing0``, ``mimom_sing1`` and ``mimom_sing_band``
+       against the model (zero-lag, one-symbol delayed and in-band singular
+       starts, the restart taken and pulsed), and ``top_sing0``,
+       ``top_sing1``, ``top_sing_delay_l16`` and ``top_sing_band_l16`` at
+       the top level (restart counted, both polarizations recovered).
    * - R5
      - The decision-directed error returned with the same rotation as the
        derotator leaves a residual of twice the phase, and LMS diverges.
@@ -81,7 +81,9 @@ known-issues list in the README carries it.
      - CPR unit test of the error return (``cpr``, ``cprm``) and the MIMO
        DD path (``mimo_dd``). Decision-directed acquisition of 16QAM at
        +2 GHz and −2 GHz at the top level (``top_dd16_p2g``,
-       ``top_dd16_m2g``).
+       ``top_dd16_m2g``). 64QAM at +2 GHz and −2 GHz (``top_dd64_p2g``,
+       ``top_dd64_m2g``) converges exact against the model but misses the
+       symbol-error limit of the cases (listed known failures).
    * - R6
      - Bulk 7,500 plus six sections of 150 gives 8,400 ps/nm, outside a
        ±7,500 scan. Enabling sections while locked left the bulk 750 ps/nm
@@ -90,19 +92,18 @@ known-issues list in the README carries it.
      - The scan covers ±8,400 ps/nm. In automatic mode the bulk value is
        the estimate minus the section sum at every commit and at every
        sequencer bank update.
-     - Scan test at ±8,400 ps/nm (``scan_l256_pos``). ``scan_l256_neg``
-       is a known failure, because it lands two fine steps from the link at
-       −300 ps/nm. The top-level sequencer test (``seq_top``) checks the bulk value
+     - Scan tests at ±8,400 ps/nm (``scan_l256_pos``, ``scan_l256_neg``).
+       The top-level sequencer test (``seq_top``) checks the bulk value
        after the bank update with no section on. ``acq_section_l16``: a
        section added while locked moves the bulk to the estimate minus the
        new section sum and the lock holds. ``acq_commit_reacq_l16``: a
        section commit during a reacquisition. ``acq_commit_scan_model_l16``:
        a section commit under traffic late in the scan, which the bank
        update waits for, exact against the model. Acquisition at a link
-       total of ±8,400 ps/nm at LANES = 256 (``make acq``): on the RTL
-       before FOE_CTRL.ACQ followed the sequencer, ``acq_cd_p7500`` finds
-       8,400 ps/nm but does not lock within its record, and
-       ``acq_cd_m7500`` has not been run.
+       total of ±8,400 ps/nm at LANES = 256 (``make acq``):
+       ``acq_cd_p7500`` and ``acq_cd_m7500`` find ±8,400 ps/nm, set the
+       bulk to ±7,500 with ±900 in the sections and lock in 17,256 clocks,
+       exact against the model.
    * - R7
      - Loop results returned after a fixed number of clocks while delay
        lines advance on valid words, so a gap paired an error with the wrong
