@@ -169,6 +169,7 @@ module tb_mimom;
   int min_shifts;
   int noise;
   int r2_arg;
+  int sing_toggle;
   int left_word;
   int row_word;
   bit starting;
@@ -253,6 +254,7 @@ module tb_mimom;
       cfg_mimo_ctrl_mu_shift = 4'(8 + $urandom_range(3));
       $display("mimo: MU_SHIFT %0d from input word %0d, cycle %0d", cfg_mimo_ctrl_mu_shift, words_in, cycle);
     end
+    if (sing_toggle != 0) cfg_mimo_sing = ($urandom_range(1) != 0) ? 16'(sing_arg) : 16'd0;
     if (random_checks != 0 && $urandom_range(99) == 0) begin
       cfg_mimo_sing = ($urandom_range(3) == 0) ? 16'd0 : 16'($urandom_range(20000));
       cfg_mimo_centre_thresh = 8'($urandom_range(40));
@@ -442,6 +444,7 @@ module tb_mimom;
     if (!$value$plusargs("MIN_SHIFTS=%d", min_shifts)) min_shifts = 0;
     if (!$value$plusargs("NOISE=%d", noise)) noise = 20;
     if (!$value$plusargs("R2=%d", r2_arg)) r2_arg = 524288;
+    if (!$value$plusargs("SING_TOGGLE=%d", sing_toggle)) sing_toggle = 0;
     model = ldbm_dpi_mimo_new(LANES);
     sh_mimo_taps = 4'd15;
     cfg_eff_mimo_mode = 2'(mode);
