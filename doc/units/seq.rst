@@ -283,8 +283,10 @@ In LOCKED each of these causes is a loss of lock:
      - The SNR-low input ``pmon_snr_low`` is high.
 
 The clipping and timing-error runs start from zero in the first clock of
-LOCKED, so words and block samples taken before LOCKED never count towards a
-loss of lock.
+LOCKED, so clip counts and block samples that arrive before LOCKED never
+count towards a loss of lock. The clip counts of a word arrive log2(L) + 1
+clocks after it, so those of the last words of DD arrive in LOCKED and
+count.
 
 A loss of lock goes to SIGNAL_DETECT, pulses ``ev_lock_lost``
 (IRQ_STATUS.LOCK_LOST) and ``inc_reacq``. The performance monitor sets
