@@ -214,7 +214,10 @@ known-issues list in the README carries it.
      - Register test: LLR enable raised while a format commit is in
        flight. ``acq_format_qpsk_l16``: a format commit in CMA keeps
        CTRL_EFF.LLR_EN low, restarts CMA and locks in the new format, and a
-       format commit while locked is refused.
+       format commit while locked is refused. ``seqtop_format_l16``: LOCKED
+       reached with a format commit in flight keeps LLR_EN low in every
+       clock, no beat leaves, and the sequencer returns to CMA without a
+       count and relocks in the new format, exact against the model.
    * - D3
      - In automatic mode, bypassing a section leaves the total dispersion
        unchanged, so no bank is written and the bulk filter keeps the old
@@ -225,6 +228,8 @@ known-issues list in the README carries it.
      - Register test: bypass change in automatic mode starts the generator
        with the new bulk value. ``acq_section_l16``: CD_ACTIVE equals the
        scan estimate minus the new section sum after the commit.
+       ``seqtop_gen_restart_l16``: a host commit waiting for its bank when a
+       new estimate arrives regenerates the bank with the new bulk value.
    * - D4
      - A COMMIT issued before the ADC starts never reaches a block boundary,
        so COMMIT_BUSY never ends.
@@ -234,7 +239,10 @@ known-issues list in the README carries it.
      - Register test: commit with no valid word after reset. The ``acq_``
        tests commit before the first word, and ``acq_stall_l16`` completes
        a commit during an input stall in SIGNAL_DETECT, CD_SCAN,
-       TIMING_LOCK, CMA, FREQ_ACQ, DD and LOCKED.
+       TIMING_LOCK, CMA, FREQ_ACQ, DD and LOCKED. ``seqtop_stall_l16`` does
+       the same on 16QAM in every automatic state including RADIUS and in
+       manual mode with and without a bank, and ``seqtop_bank_stall_l16``
+       completes a sequencer bank update at a stall.
    * - D5
      - Synthesizing units one at a time at the largest width that fits
        hides the widest fan-out paths and never times the paths between
