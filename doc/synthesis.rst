@@ -671,10 +671,10 @@ because synthesis trades every picosecond to spare for area.
      - ``make synth UNIT=ldb_dbp_section LANES=16``
    * - ``ldb_mimo_eq``
      - 16
-     - 1,344,308
-     - 6
-     - ``u_filter.g_sym[6].u_sym.g_out[0].u_tree_im.g_level[4].g_pair[0].total[0]``
-     - ``u_filter.g_sym[6].u_sym.g_out[0].u_tree_im.g_level[5].g_pair[0].total[29]``
+     - 1,388,448
+     - 11
+     - ``u_update.u_check.g_bin[1].u_minus.bin_resp[3]``
+     - ``u_update.u_check.g_det[2].u_det.det_b_rr[31]``
      - ``make synth UNIT=ldb_mimo_eq LANES=16``
    * - ``ldb_foe``
      - 16
@@ -909,8 +909,10 @@ The tap checks alone, with the singularity test at three frequencies, have
 and meet the clock with a worst slack of 10 ps (``make synth
 UNIT=ldb_mimo_check LANES=16``). The check does not depend on LANES. Its
 worst path runs from the response of the bin at −1/8 of the sample rate into
-a 16x16 product of that bin's determinant. The equalizer as a whole was not
-synthesized again after this test was added, and ``make equiv
+a 16x16 product of that bin's determinant. With the test and the 64QAM
+radius-directed targets the whole equalizer at 16 lanes has 1,388,448 cells,
+206,075 registers and 216,884 µm², and meets the clock by 11 ps on the same
+path (``make synth UNIT=ldb_mimo_eq LANES=16``). ``make equiv
 UNIT=ldb_mimo_check LANES=16`` gave no answer within a memory limit of 2 GB.
 
 ``ldb_regs`` meets the clock, but its worst path is combinational from the
