@@ -7,6 +7,20 @@ package ldb_tb_pkg;
 
   `include "ldb_regmap.vh"
 
+  // adc samples of one word at either end of the 8-bit range
+  function automatic int count_clipped(
+      input int lanes, input bit [ADC_BUS_MAX-1:0] xi, input bit [ADC_BUS_MAX-1:0] xq,
+      input bit [ADC_BUS_MAX-1:0] yi, input bit [ADC_BUS_MAX-1:0] yq);
+    int count = 0;
+    for (int l = 0; l < lanes; l++) begin
+      if (xi[8*l+:8] == 8'h7F || xi[8*l+:8] == 8'h80) count++;
+      if (xq[8*l+:8] == 8'h7F || xq[8*l+:8] == 8'h80) count++;
+      if (yi[8*l+:8] == 8'h7F || yi[8*l+:8] == 8'h80) count++;
+      if (yq[8*l+:8] == 8'h7F || yq[8*l+:8] == 8'h80) count++;
+    end
+    return count;
+  endfunction
+
   // adc model
   import "DPI-C" function int adc_open(input string base);
   import "DPI-C" function int adc_cfg_int(

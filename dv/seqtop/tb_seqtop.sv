@@ -58,25 +58,12 @@ module tb_seqtop;
   // the first word of a record burst that ends the clean llrs of a lock
   int clean_until[int];
 
-  function automatic int count_clipped(
-      input bit [ADC_BUS_MAX-1:0] xi, input bit [ADC_BUS_MAX-1:0] xq,
-      input bit [ADC_BUS_MAX-1:0] yi, input bit [ADC_BUS_MAX-1:0] yq);
-    int count = 0;
-    for (int l = 0; l < LANES; l++) begin
-      if (xi[8*l+:8] == 8'h7F || xi[8*l+:8] == 8'h80) count++;
-      if (xq[8*l+:8] == 8'h7F || xq[8*l+:8] == 8'h80) count++;
-      if (yi[8*l+:8] == 8'h7F || yi[8*l+:8] == 8'h80) count++;
-      if (yq[8*l+:8] == 8'h7F || yq[8*l+:8] == 8'h80) count++;
-    end
-    return count;
-  endfunction
-
   function automatic void adc_word_sent(
       input bit [ADC_BUS_MAX-1:0] xi, input bit [ADC_BUS_MAX-1:0] xq,
       input bit [ADC_BUS_MAX-1:0] yi, input bit [ADC_BUS_MAX-1:0] yq);
     if (first_word_cycle < 0) first_word_cycle = cycle + 1;
     if (!rst_n) return;
-    clipped_samples += 64'(count_clipped(xi, xq, yi, yq));
+    clipped_samples += 64'(count_clipped(LANES, xi, xq, yi, yq));
     void'(top_model_step(model, xi, xq, yi, yq));
   endfunction
 

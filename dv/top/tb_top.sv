@@ -63,20 +63,6 @@ module tb_top;
 
   localparam int FLOAT_MISSING = -1000000;
 
-
-  function automatic int count_clipped(
-      input bit [ADC_BUS_MAX-1:0] xi, input bit [ADC_BUS_MAX-1:0] xq,
-      input bit [ADC_BUS_MAX-1:0] yi, input bit [ADC_BUS_MAX-1:0] yq);
-    int count = 0;
-    for (int l = 0; l < LANES; l++) begin
-      if (xi[8*l+:8] == 8'h7F || xi[8*l+:8] == 8'h80) count++;
-      if (xq[8*l+:8] == 8'h7F || xq[8*l+:8] == 8'h80) count++;
-      if (yi[8*l+:8] == 8'h7F || yi[8*l+:8] == 8'h80) count++;
-      if (yq[8*l+:8] == 8'h7F || yq[8*l+:8] == 8'h80) count++;
-    end
-    return count;
-  endfunction
-
   function automatic void adc_word_sent(
       input bit [ADC_BUS_MAX-1:0] xi, input bit [ADC_BUS_MAX-1:0] xq,
       input bit [ADC_BUS_MAX-1:0] yi, input bit [ADC_BUS_MAX-1:0] yq);
@@ -84,7 +70,7 @@ module tb_top;
     if (first_word_cycle < 0) first_word_cycle = cycle + 1;
     if (segment == 2) segment_words++;
     if (!model_on || !rst_n) return;
-    clipped_samples += 64'(count_clipped(xi, xq, yi, yq));
+    clipped_samples += 64'(count_clipped(LANES, xi, xq, yi, yq));
     beats = top_model_step(model, xi, xq, yi, yq);
     for (int b = 0; b < beats; b++) begin
       accept_cycle.push_back(cycle + 1);
@@ -811,10 +797,11 @@ module tb_top;
     per_word = LANES * adc_cfg_int("bits_per_symbol", 2);
     llr_words = int'((acq_beats - lock_beat_index[lock]) * 6 * LANES / per_word);
     first = 8;
-    // the first llr word left the ingress about one chain latency before its beat
+    // The first llr word left the ingress about one chain latency before its beat. The guess
+    // can be some tens of clocks off, so the lag is searched over at least 128 words.
     guess = (lock_beat_words[lock] - (LANES == 256 ? 214 : 200) - 3) * LANES / 2;
     if (top_model_llr_ber(model, int'(lock_beat_index[lock]), first, llr_words, guess,
-                          LANES < 256 ? 2048 : 8 * LANES, errors, bits) != 0)
+                          LANES < 32 ? 2048 : 64 * LANES, errors, bits) != 0)
       fail("bit count of the llrs failed");
     ber = bits ? real'(errors) / real'(bits) : 1.0;
     ber_max = real'(adc_cfg_int("ber_max_ppm", 1000)) * 1.0e-6;

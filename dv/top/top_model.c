@@ -1051,9 +1051,7 @@ static void turn_bits(const int8_t *llr, int per_axis, int quarter, int *bits)
 /*
  * bit errors of the recorded design llrs from llr word first_word to last_word after beat base_beat, any format:
  * the sent polarization, the symbol lag (searched within span of guess) and the quarter turn
- * are found on the first 512 symbols of each output polarization; the span is at least 128 words
- * of symbols, because the guess comes from a nominal chain latency that can be some tens of clocks
- * off, and at 128 symbols a clock that leaves a narrow span on the wrong lag
+ * are found on the first 512 symbols of each output polarization
  */
 int top_model_llr_ber(void *handle, int base_beat, int first_word, int last_word, int guess, int span, int *errors,
                       int *bits)
@@ -1070,8 +1068,6 @@ int top_model_llr_ber(void *handle, int base_beat, int first_word, int last_word
 
     *errors = 0;
     *bits = 0;
-    if (span < 128 * syms)
-        span = 128 * syms;
     if ((long)base_beat * 6 * model->lanes + (long)last_word * per_word > rec->llr_count || first_word >= last_word || per_axis < 1 || per_axis > 3) {
         printf("bit count: words %d to %d asked, %ld llrs held\n", first_word, last_word, rec->llr_count);
         return -1;
