@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/ldb_rst_sync.v
+rtl/ldb_fanout.v
 rtl/ldb_round_sat.v
 rtl/ldb_cmul.v
 rtl/ldb_fifo.v
