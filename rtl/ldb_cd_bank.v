@@ -41,18 +41,51 @@ module ldb_cd_bank #(
     end
   end
 
-  // generator writes the bank not in use
+  // The slices read the banks two clocks after the select is chosen, so every write lands two
+  // clocks late, into the bank that was not in use when the generator gave it.
+  localparam integer WR_DATA_W = ENTRY_W * GEN_G;
+  localparam integer WR_DELAY = 2;
+
+  reg                 write_en    [0:WR_DELAY-1];
+  reg                 write_bank0 [0:WR_DELAY-1];
+  reg [          5:0] write_step  [0:WR_DELAY-1];
+  reg [WR_DATA_W-1:0] write_data  [0:WR_DELAY-1];
+
+  integer stage;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (stage = 0; stage < WR_DELAY; stage = stage + 1) write_en[stage] <= 1'b0;
+    end else begin
+      write_en[0] <= cdc_wr_en;
+      for (stage = 1; stage < WR_DELAY; stage = stage + 1) write_en[stage] <= write_en[stage-1];
+    end
+  end
+
+  always @(posedge clk) begin
+    write_bank0[0] <= bank_sel;
+    write_step[0]  <= cdc_wr_step;
+    write_data[0]  <= cdc_wr_data;
+    for (stage = 1; stage < WR_DELAY; stage = stage + 1) begin
+      write_bank0[stage] <= write_bank0[stage-1];
+      write_step[stage]  <= write_step[stage-1];
+      write_data[stage]  <= write_data[stage-1];
+    end
+  end
+
+  // bank entries
   genvar k;
   generate
     for (k = 0; k < BANK_SIZE; k = k + 1) begin : gen_entry
       localparam integer STEP = k / GEN_G;
       localparam integer GROUP = k % GEN_G;
 
-      wire hit = cdc_wr_en && (cdc_wr_step == STEP[5:0]);
+      wire hit = write_en[WR_DELAY-1] && (write_step[WR_DELAY-1] == STEP[5:0]);
+      wire [ENTRY_W-1:0] value = write_data[WR_DELAY-1][ENTRY_W*GROUP+:ENTRY_W];
 
       always @(posedge clk) begin
-        if (hit && bank_sel) bank0[k] <= cdc_wr_data[ENTRY_W*GROUP+:ENTRY_W];
-        if (hit && !bank_sel) bank1[k] <= cdc_wr_data[ENTRY_W*GROUP+:ENTRY_W];
+        if (hit && write_bank0[WR_DELAY-1]) bank0[k] <= value;
+        if (hit && !write_bank0[WR_DELAY-1]) bank1[k] <= value;
       end
 
       assign bank0_values[ENTRY_W*k+:ENTRY_W] = bank0[k];

@@ -58,26 +58,58 @@ module ldb_cd_mult #(
     end
   end
 
+  // Selects of the clock in which the bins arrive reach the slices after the two tree stages,
+  // so the bins wait the same two clocks inside the slice.
+  localparam integer SLICES = 2 * LANES;
+  localparam integer SLICE_BRANCH = 32;
+  localparam integer GROUPS = (SLICES + SLICE_BRANCH - 1) / SLICE_BRANCH;
+  localparam integer TREE_DEPTH = 2;
+  localparam integer SET_W = 19;
+  localparam integer SET_HALF = 18;
+  localparam integer SET_SEL = 17;
+  localparam integer SET_ALL_PASS = 16;
+  localparam integer SET_TRIM = 11;
+  localparam integer SET_EDGE = 0;
+  localparam [SET_W-1:0] SET_RESET = {1'b0, 1'b0, 1'b1, 5'd0, 11'd0};
+
+  wire [       SET_W-1:0] set_root = {mul_half_in, sel_eff, all_pass_eff, trim_eff, edge_eff};
+  wire [GROUPS*SET_W-1:0] set_leaf;
+
+  ldb_fanout #(
+      .WIDTH      (SET_W),
+      .LEAVES     (GROUPS),
+      .DEPTH      (TREE_DEPTH),
+      .BRANCH     (SLICE_BRANCH),
+      .RESET_VALUE(SET_RESET)
+  ) u_set_tree (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (set_root),
+      .dout (set_leaf)
+  );
+
   // control pipeline
-  reg [3:0] valid_pipe;
-  reg [3:0] half_pipe;
-  reg [3:0] token_pipe;
+  localparam integer PIPE = TREE_DEPTH + 4;
+
+  reg [PIPE-1:0] valid_pipe;
+  reg [PIPE-1:0] half_pipe;
+  reg [PIPE-1:0] token_pipe;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_pipe <= 4'd0;
-      half_pipe <= 4'd0;
-      token_pipe <= 4'd0;
+      valid_pipe <= {PIPE{1'b0}};
+      half_pipe <= {PIPE{1'b0}};
+      token_pipe <= {PIPE{1'b0}};
       mul_valid_out <= 1'b0;
       mul_half_out <= 1'b0;
       mul_token_out <= 1'b0;
     end else begin
-      valid_pipe <= {valid_pipe[2:0], mul_valid_in};
-      half_pipe <= {half_pipe[2:0], mul_half_in};
-      token_pipe <= {token_pipe[2:0], token_now};
-      mul_valid_out <= valid_pipe[3];
-      mul_half_out <= half_pipe[3];
-      mul_token_out <= token_pipe[3];
+      valid_pipe <= {valid_pipe[PIPE-2:0], mul_valid_in};
+      half_pipe <= {half_pipe[PIPE-2:0], mul_half_in};
+      token_pipe <= {token_pipe[PIPE-2:0], token_now};
+      mul_valid_out <= valid_pipe[PIPE-1];
+      mul_half_out <= half_pipe[PIPE-1];
+      mul_token_out <= token_pipe[PIPE-1];
     end
   end
 
@@ -102,21 +134,22 @@ module ldb_cd_mult #(
             mul_y1_in[2*BIN_W*lane+:2*BIN_W];
         wire [2*BIN_W-1:0] x_out;
         wire [2*BIN_W-1:0] y_out;
+        wire [SET_W-1:0] set = set_leaf[SET_W*((word*LANES+lane)/SLICE_BRANCH)+:SET_W];
 
         ldb_cd_mult_lane #(
             .LANES(LANES)
         ) u_lane (
             .clk           (clk),
             .mul_word      (WORD_CODE),
-            .mul_half_in   (mul_half_in),
+            .mul_half_in   (set[SET_HALF]),
             .mul_bin0      (BIN0_CODE),
             .mul_bin1      (BIN1_CODE),
             .mul_mag0      (MAG0_CODE),
             .mul_mag1      (MAG1_CODE),
-            .mul_sel       (sel_eff),
-            .mul_all_pass  (all_pass_eff),
-            .mul_trim      (trim_eff),
-            .mul_edge      (edge_eff),
+            .mul_sel       (set[SET_SEL]),
+            .mul_all_pass  (set[SET_ALL_PASS]),
+            .mul_trim      (set[SET_TRIM+:5]),
+            .mul_edge      (set[SET_EDGE+:11]),
             .mul_bank0_mag0(bank0_values[ENTRY_W*MAG0+:ENTRY_W]),
             .mul_bank0_mag1(bank0_values[ENTRY_W*MAG1+:ENTRY_W]),
             .mul_bank1_mag0(bank1_values[ENTRY_W*MAG0+:ENTRY_W]),

@@ -33,10 +33,21 @@ module ldb_cd_mult_lane #(
   localparam integer TRIM_SHIFT = 8 - LOG2_L;
   localparam [COEF_W-1:0] ONE = COEF_ONE[COEF_W-1:0];
 
-  wire [BIN_W-1:0] x0_re = mul_x_in[0+:BIN_W];
-  wire [BIN_W-1:0] x0_im = mul_x_in[BIN_W+:BIN_W];
-  wire [BIN_W-1:0] y0_re = mul_y_in[0+:BIN_W];
-  wire [BIN_W-1:0] y0_im = mul_y_in[BIN_W+:BIN_W];
+  // bins wait for the select tree
+  reg [2*BIN_W-1:0] x_wait[0:1];
+  reg [2*BIN_W-1:0] y_wait[0:1];
+
+  always @(posedge clk) begin
+    x_wait[0] <= mul_x_in;
+    y_wait[0] <= mul_y_in;
+    x_wait[1] <= x_wait[0];
+    y_wait[1] <= y_wait[0];
+  end
+
+  wire [BIN_W-1:0] x0_re = x_wait[1][0+:BIN_W];
+  wire [BIN_W-1:0] x0_im = x_wait[1][BIN_W+:BIN_W];
+  wire [BIN_W-1:0] y0_re = y_wait[1][0+:BIN_W];
+  wire [BIN_W-1:0] y0_im = y_wait[1][BIN_W+:BIN_W];
 
   // bank value and trim factor
   wire [ENTRY_W-1:0] entry_bank0 = mul_half_in ? mul_bank0_mag1 : mul_bank0_mag0;

@@ -117,6 +117,24 @@ the written flag is set, with the same flag and all-pass rules, and the
 active trim and edge keep their values. The register block raises it with
 the clock-0 bins of a block, so the whole block uses the new bank.
 
+Select fan-out
+~~~~~~~~~~~~~~
+
+The values that the bins of one clock use (bank select, all-pass flag, trim,
+edge and the clock of the block) are formed once in ``ldb_cd_mult`` and
+registered into a fan-out tree (``ldb_fanout``) of two stages. The root
+register drives one copy per group of 32 slices, and each copy drives at
+most 32 slice inputs (16 copies at L = 256, one at L = 16). The slices
+receive the bins two clocks late, so the choice still applies to the bins
+of the clock in which the token, ``commit_now`` or ``seq_swap`` arrived.
+The state that the register block reads (STATUS.CD_BANK_SEL and the written
+flag) changes in the same clock as before.
+
+Every generator write lands in its bank two clocks after the generator
+gives it, in the bank that was not in use at that time. The slices
+therefore see the bank contents of the clock in which their bins arrived,
+and a swap in the clock after ``cdc_done`` uses the complete bank.
+
 Coefficient generator
 ---------------------
 
@@ -217,14 +235,19 @@ Both values are 12 bits signed in the range −1024 to 1024.
 Latency
 -------
 
-The multiply is a pipeline of five registers: the operands (bank value,
-trim factor, band edge and the quarter turn of the bins), the bank and trim
-products, the coefficient, the bin products and the rounded bins. With the
-forward latency LF and the inverse latency LI of the FFT page, output word 2b
-leaves LF + LI + 5 clocks after the clock in which input word 2b + 1 entered,
-and output word 2b + 1 leaves in the next clock, whatever the input does in
-between. In valid words, output words 2b and 2b + 1 leave once input word
-2b + 1 has entered, so an even output word waits for one word of look-ahead.
+The bank multiply takes seven clocks. The effective bank select, all-pass
+flag, trim, edge and the clock of the block are chosen in the clock in which
+the bins arrive, as described under Banks and commit, and reach the slices
+through two register stages of a fan-out tree (below). The bins wait two
+clocks in each slice to match. The slice pipeline then holds five registers:
+the operands (bank value, trim factor, band edge and the quarter turn of the
+bins), the bank and trim products, the coefficient, the bin products and the
+rounded bins. With the forward latency LF and the inverse latency LI of the
+FFT page, output word 2b leaves LF + LI + 7 clocks after the clock in which
+input word 2b + 1 entered, and output word 2b + 1 leaves in the next clock,
+whatever the input does in between. In valid words, output words 2b and
+2b + 1 leave once input word 2b + 1 has entered, so an even output word
+waits for one word of look-ahead.
 
 .. list-table::
    :header-rows: 1
@@ -232,15 +255,15 @@ between. In valid words, output words 2b and 2b + 1 leave once input word
    * - L
      - Latency (clocks)
    * - 16
-     - 28
+     - 30
    * - 32
-     - 34
-   * - 64
      - 36
+   * - 64
+     - 38
    * - 128
-     - 42
-   * - 256
      - 44
+   * - 256
+     - 46
 
 The budget for block forming, FFT, multiply and IFFT is 76 clocks at
 L = 256.

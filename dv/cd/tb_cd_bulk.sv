@@ -3,7 +3,7 @@ module tb_cd_bulk_body #(
     parameter string NAME = "cd_bulk",
     parameter string STEM = "build/cases/cd/bulk_l16",
     parameter integer GAP_PERCENT = 40,
-    parameter integer LATENCY = 28
+    parameter integer LATENCY = 30
 ) ();
 
   localparam integer WORD_W = 20 * LANES;

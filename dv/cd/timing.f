@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/ldb_round_sat.v
+rtl/ldb_fanout.v
 rtl/ldb_fft_bfly.v
 rtl/ldb_fft_twiddle.v
 rtl/ldb_fft_engine.v

@@ -14,11 +14,11 @@ module tb_cdm;
   // input word 2b+1 to output word 2b, by lanes
   function automatic int bulk_latency(int lanes);
     case (lanes)
-      16: return 28;
-      32: return 34;
-      64: return 36;
-      128: return 42;
-      default: return 44;
+      16: return 30;
+      32: return 36;
+      64: return 38;
+      128: return 44;
+      default: return 46;
     endcase
   endfunction
 

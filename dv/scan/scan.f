@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/ldb_round_sat.v
+rtl/ldb_fanout.v
 rtl/ldb_cd_sincos.v
 rtl/ldb_tr_tree.v
 rtl/ldb_cd_scan_ramp.v
