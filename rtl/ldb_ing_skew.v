@@ -11,6 +11,8 @@ module ldb_ing_skew #(
     input  wire [4*LANES*11-1:0] skew_din,
     input  wire                  skew_valid_in,
     input  wire                  skew_token_in,
+    input  wire                  skew_valid_early,
+    input  wire                  skew_token_early,
     output wire [4*LANES*13-1:0] skew_dout,
     output reg                   skew_valid_out,
     output reg                   skew_token_out
@@ -29,12 +31,49 @@ module ldb_ing_skew #(
     {(4 * COEF_W) {1'b0}}, 12'd1024, {(3 * COEF_W) {1'b0}}
   };
 
-  // active settings
+  localparam integer BRANCH = 32;
+  localparam integer TREE_DEPTH = 2;
+  localparam integer WINDOW_GROUPS = (WIN + BRANCH - 1) / BRANCH;
+  localparam integer SAMPLE_GROUPS = (LANES + BRANCH - 1) / BRANCH;
+
+  // active settings, one clock ahead of the window
+  // The early copy runs on the valid and token of the stage before the unit, so its next value
+  // enters the fan-out trees two clocks before the window that uses it. A commit_now load
+  // reaches the window one clock later than a token load, which no word can see because
+  // commit_now follows an input stall that has emptied the unit.
   // register layout, bits 3, 7 and 11 are unused
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [14:0] delay_act;
+  reg [14:0] delay_early;
+  wire [14:0] delay_next;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [4*LANE_COEF_W-1:0] coef_act;
+  reg [4*LANE_COEF_W-1:0] coef_early;
+  reg primed_early;
+  reg look_token_early;
+
+  wire token_early = skew_valid_early && skew_token_early && !commit_now;
+  wire form_early = skew_valid_early && primed_early;
+  wire load_delay = commit_now || token_early;
+  wire load_coef = commit_now || (form_early && look_token_early);
+  assign delay_next = load_delay ? sh_ing_skew_int : delay_early;
+  wire [4*LANE_COEF_W-1:0] coef_next = load_coef ? sh_ing_skew_coef : coef_early;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delay_early <= 15'd0;
+      coef_early <= {4{LANE_COEF_RESET}};
+      primed_early <= 1'b0;
+      look_token_early <= 1'b0;
+    end else begin
+      delay_early <= delay_next;
+      coef_early <= coef_next;
+      if (skew_valid_early) begin
+        primed_early <= 1'b1;
+        look_token_early <= token_early;
+      end else if (commit_now) begin
+        look_token_early <= 1'b0;
+      end
+    end
+  end
 
   // look-ahead and history
   reg primed;
@@ -53,8 +92,6 @@ module ldb_ing_skew #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      delay_act <= 15'd0;
-      coef_act <= {4{LANE_COEF_RESET}};
       primed <= 1'b0;
       look_token <= 1'b0;
       window_valid <= 1'b0;
@@ -64,10 +101,6 @@ module ldb_ing_skew #(
       skew_valid_out <= 1'b0;
       skew_token_out <= 1'b0;
     end else begin
-      // delays switch as the token word enters the look-ahead, taps as its window is formed
-      if (commit_now || (skew_valid_in && skew_token_in)) delay_act <= sh_ing_skew_int;
-      if (commit_now || (form && look_token)) coef_act <= sh_ing_skew_coef;
-
       if (skew_valid_in) begin
         primed <= 1'b1;
         look_token <= skew_token_in && !commit_now;
@@ -106,11 +139,41 @@ module ldb_ing_skew #(
         look_word[k*LANES*DIN_W+:LANES*DIN_W],
         tail[k*TAIL*DIN_W+:TAIL*DIN_W]
       };
-      wire [2:0] delay = delay_act[4*k+:3];
-      wire [LANE_COEF_W-1:0] coef = coef_act[k*LANE_COEF_W+:LANE_COEF_W];
+
+      // fan-out of the delay and taps
+      wire [WINDOW_GROUPS*3-1:0] delay_leaf;
+      wire [SAMPLE_GROUPS*LANE_COEF_W-1:0] coef_leaf;
+
+      ldb_fanout #(
+          .WIDTH      (3),
+          .LEAVES     (WINDOW_GROUPS),
+          .DEPTH      (TREE_DEPTH),
+          .BRANCH     (BRANCH),
+          .RESET_VALUE(3'd0)
+      ) u_delay_tree (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .din  (delay_next[4*k+:3]),
+          .dout (delay_leaf)
+      );
+
+      ldb_fanout #(
+          .WIDTH      (LANE_COEF_W),
+          .LEAVES     (SAMPLE_GROUPS),
+          .DEPTH      (TREE_DEPTH),
+          .BRANCH     (BRANCH),
+          .RESET_VALUE(LANE_COEF_RESET)
+      ) u_coef_tree (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .din  (coef_next[k*LANE_COEF_W+:LANE_COEF_W]),
+          .dout (coef_leaf)
+      );
 
       // integer delay
       for (l = 0; l < WIN; l = l + 1) begin : g_window
+        wire [2:0] delay = delay_leaf[3*(l/BRANCH)+:3];
+
         always @(posedge clk) begin
           window[(k*WIN+l)*DIN_W+:DIN_W] <= cat[(l+7-{29'd0, delay})*DIN_W+:DIN_W];
         end
@@ -120,7 +183,7 @@ module ldb_ing_skew #(
       for (l = 0; l < LANES; l = l + 1) begin : g_sample
         ldb_ing_skew_sample u_sample (
             .clk        (clk),
-            .skew_coef  (coef),
+            .skew_coef  (coef_leaf[LANE_COEF_W*(l/BRANCH)+:LANE_COEF_W]),
             .skew_taps  (window[(k*WIN+l)*DIN_W+:TAPS*DIN_W]),
             .skew_sample(skew_dout[(k*LANES+l)*FIR_W+:FIR_W])
         );

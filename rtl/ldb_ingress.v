@@ -196,6 +196,8 @@ module ldb_ingress #(
       .skew_din        (dc_word_r2),
       .skew_valid_in   (valid_r2),
       .skew_token_in   (token_r2),
+      .skew_valid_early(valid_r1),
+      .skew_token_early(token_r1),
       .skew_dout       (skew_word),
       .skew_valid_out  (skew_valid),
       .skew_token_out  (skew_token)

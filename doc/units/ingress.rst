@@ -345,10 +345,22 @@ that straddles the boundary uses the settings of its output word.
 The delays are loaded when the token word enters the look-ahead register,
 and the coefficients one stage later, when the window of the token word
 reaches the tap products. The shadow inputs must not change while the token
-is in the unit. A pulse on ``commit_now`` loads both in the same clock and
-drops the token in flight, if any. Any later output word, including the one
-formed from the word waiting in the look-ahead register, uses the new
-settings.
+is in the unit. A pulse on ``commit_now`` loads both and drops the token in
+flight, if any. Any later output word, including the one formed from the
+word waiting in the look-ahead register, uses the new settings.
+
+The active delays and coefficients reach the window and the sample slices
+through fan-out trees (``ldb_fanout``) of two register stages, with one leaf
+copy per group of 32 window samples or 32 sample slices of a lane. To keep
+the loads on the words given above, the active copy that feeds the trees is
+kept one clock ahead. It is loaded from the valid and token of the DC
+removal stage, which reach the skew one clock later, and its next value
+enters the tree two clocks before the window that uses it. A ``commit_now``
+load therefore reaches the window one clock later than a token load. No
+word can tell, because ``commit_now`` comes only after an input stall longer
+than the pipeline latency (STALL_CLOCKS, interface page). The unit then
+holds no word but the look-ahead word, and the next word reaches the skew
+three clocks after the pulse at the earliest.
 
 The DC, IQ, power and loss-of-signal settings are direct registers and take
 effect in the clock after they are written.

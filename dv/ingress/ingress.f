@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/ldb_round_sat.v
+rtl/ldb_fanout.v
 rtl/ldb_ing_tree.v
 rtl/ldb_ing_queue.v
 rtl/ldb_ing_stats.v
