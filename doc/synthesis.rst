@@ -309,16 +309,49 @@ the blocks below.
      -
      - ``u_corr.front_tag[3][1]`` to ``u_corr.gen_cand[0].gen_term[29].prod_ii[26]``
 
-``ldb_cd_bulk`` timed with its units misses on the trim select
-(``mul_trim``), which one register of ``ldb_cd_mult`` drives into all 512
-multiplier slices through one select. The bank select and the all-pass flag
-have the same shape. These nets can only be buffered in layout. A register
-copy per group of slices would act one clock late, because
-``commit_now``, ``seq_swap`` and the token that choose these values arrive
-in the clock in which the slices use them. Moving the copies one stage
-earlier would need those inputs a clock sooner from ``ldb_regs`` and
-``ldb_seq``, and delaying the data to match would add one clock to the
-latency that the CD page gives.
+In that run ``ldb_cd_bulk`` timed with its units missed on the trim select
+(``mul_trim``), which one register of ``ldb_cd_mult`` drove into all 512
+multiplier slices, and ``ldb_ing_skew`` missed on the delay select that one
+register drove into the whole window of a lane. The bank select, all-pass
+flag, trim, edge and block clock of the bulk CD now reach the slices
+through a register tree of two stages with one copy per 32 slices, and the
+bins wait two clocks in each slice (bulk CD page, Select fan-out). The skew
+delays and taps reach the window and the sample slices through trees of the
+same shape (ingress page). The blocks below were then built again at full
+width with their units, by ``syn/assemble.sh`` as ``make synth`` runs it,
+with ``SYN_TREE`` cut down to the CD blocks (``ldb_fft_engine`` to
+``ldb_cd_bulk``) and to the skew blocks. The linked top has not been timed
+since.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block at LANES = 256, with the select trees
+     - Cells
+     - Slack (ps)
+     - Slack with its units (ps)
+     - Worst path with its units
+   * - ``ldb_cd_mult_lane``
+     - 6,914
+     - 45
+     -
+     -
+   * - ``ldb_cd_bulk``
+     - 98,791
+     - 4
+     - 232
+     - ``u_coef.a_twice_gg[11]`` to ``u_coef.init_v[43]``, and 462 at the
+       slice inputs
+   * - ``ldb_ing_skew_sample``
+     - 2,382
+     - 0
+     -
+     -
+   * - ``ldb_ing_skew``
+     - 115,236
+     - 227
+     - 378
+     - ``window[1124]`` to the sample slices
 
 In the earlier run at LANES = 256 every block was synthesized at full width within the 7 GB
 limit, and the linked top was timed (``make synth``). The blocks took 34
