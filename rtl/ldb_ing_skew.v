@@ -50,6 +50,7 @@ module ldb_ing_skew #(
   reg primed_early;
   reg look_token_early;
 
+  // delays load as the token word enters the look-ahead, taps as its window forms
   wire token_early = skew_valid_early && skew_token_early && !commit_now;
   wire form_early = skew_valid_early && primed_early;
   wire load_delay = commit_now || token_early;
