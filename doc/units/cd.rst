@@ -127,8 +127,9 @@ register drives one copy per group of 32 slices, and each copy drives at
 most 32 slice inputs (16 copies at L = 256, one at L = 16). The slices
 receive the bins two clocks late, so the choice still applies to the bins
 of the clock in which the token, ``commit_now`` or ``seq_swap`` arrived.
-The state that the register block reads (STATUS.CD_BANK_SEL and the written
-flag) changes in the same clock as before.
+The bank select (STATUS.CD_BANK_SEL), the written flag and the active trim
+and edge are registers ahead of the tree and change at the edge that ends
+the clock of the swap or load.
 
 Every generator write lands in its bank two clocks after the generator
 gives it, in the bank that was not in use at that time. The slices
