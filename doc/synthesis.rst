@@ -320,7 +320,7 @@ delays and taps reach the window and the sample slices through trees of the
 same shape (ingress page). The blocks below were then built again at full
 width with their units, by ``syn/assemble.sh`` as ``make synth`` runs it,
 with ``SYN_TREE`` cut down to the CD blocks (``ldb_fft_engine`` to
-``ldb_cd_bulk``) and to the skew blocks. The linked top has not been timed
+``ldb_cd_bulk``) and to the ingress blocks. The linked top has not been timed
 since.
 
 .. list-table::
@@ -352,6 +352,11 @@ since.
      - 227
      - 378
      - ``window[1124]`` to the sample slices
+   * - ``ldb_ingress``
+     - 53,239
+     - 17
+     - 65
+     -
 
 In the earlier run at LANES = 256 every block was synthesized at full width within the 7 GB
 limit, and the linked top was timed (``make synth``). The blocks took 34
