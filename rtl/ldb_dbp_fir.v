@@ -34,6 +34,8 @@ module ldb_dbp_fir (
   localparam integer LANE_WINDOW_W = 2 * SMP_W * (2 * REACH + 1);
   localparam integer EDGE_W = 2 * SMP_W * REACH;
   localparam integer PIPE_DEPTH = 6;
+  localparam integer SLICE_BRANCH = 32;
+  localparam integer COEF_COPIES = (LANES + SLICE_BRANCH - 1) / SLICE_BRANCH;
 
   localparam [COEF_BUS_W-1:0] COEF_IDENTITY = {
     {(COEF_BUS_W - COEF_W) {1'b0}}, COEF_ONE[COEF_W-1:0]
@@ -107,12 +109,17 @@ module ldb_dbp_fir (
 
   // active coefficients
   reg [COEF_BUS_W-1:0] fir_coef_active;
+  wire [COEF_COPIES*COEF_BUS_W-1:0] fir_coef_copy;
   integer tap_index;
+
+  // The copy is loaded as the token word enters stage 1, one clock before the tap products use
+  // it, because the slices see it through one more register of the fan-out tree.
+  wire fir_coef_load = fir_valid_in & fir_seen_one & fir_token_store;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fir_coef_active <= COEF_IDENTITY;
-    end else if (commit_now || (fir_valid_pipe[1] && fir_token_pipe[1])) begin
+    end else if (commit_now || fir_coef_load) begin
       if (sh_bypass) fir_coef_active <= COEF_IDENTITY;
       else
         for (tap_index = 0; tap_index < TAP_COUNT; tap_index = tap_index + 1)
@@ -120,6 +127,19 @@ module ldb_dbp_fir (
               sh_coef[COEF_PAIR_W*tap_index+:COEF_PAIR_W] : {COEF_PAIR_W{1'b0}};
     end
   end
+
+  ldb_fanout #(
+      .WIDTH      (COEF_BUS_W),
+      .LEAVES     (COEF_COPIES),
+      .DEPTH      (1),
+      .BRANCH     (SLICE_BRANCH),
+      .RESET_VALUE(COEF_IDENTITY)
+  ) u_coef_fanout (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (fir_coef_active),
+      .dout (fir_coef_copy)
+  );
 
   // sample history
   reg [SMP_BUS_W-1:0] fir_x_store, fir_y_store;
@@ -150,7 +170,7 @@ module ldb_dbp_fir (
           .LANES(LANES)
       ) u_lane (
           .clk         (clk),
-          .fir_coef    (fir_coef_active),
+          .fir_coef    (fir_coef_copy[COEF_BUS_W*(lane/SLICE_BRANCH)+:COEF_BUS_W]),
           .fir_x_window(fir_x_window[2*SMP_W*lane+:LANE_WINDOW_W]),
           .fir_y_window(fir_y_window[2*SMP_W*lane+:LANE_WINDOW_W]),
           .fir_x_lane  (fir_x_out[2*SMP_W*lane+:2*SMP_W]),

@@ -32,6 +32,11 @@ module ldb_dbp_nl (
   localparam integer POWER_EXT_W = POWER_W * (LANES + 2 * SMOOTH_REACH);
   localparam integer LANE_WINDOW_W = POWER_W * (2 * SMOOTH_REACH + 1);
   localparam integer PIPE_DEPTH = 13;
+  localparam integer SETTINGS_W = 3 * SMOOTH_COEF_W + GAMMA_W + 1;
+  localparam integer SLICE_BRANCH = 32;
+  localparam integer SETTING_COPIES = (LANES + SLICE_BRANCH - 1) / SLICE_BRANCH;
+
+  localparam [SETTINGS_W-1:0] SETTINGS_RESET = SMOOTH_ONE;
 
   input wire clk;
   input wire rst_n;
@@ -98,12 +103,18 @@ module ldb_dbp_nl (
   reg [GAMMA_W-1:0] nl_gamma_active;
   reg nl_taylor2_active;
 
+  // Each copy is loaded one clock before the stage that uses it, because the slices see it
+  // through one more register of the fan-out tree.
+  wire nl_smooth_load = nl_valid_pipe[2] & nl_seen_one & nl_token_store;
+  wire nl_gamma_load = nl_valid_pipe[4] & nl_token_pipe[4];
+  wire nl_taylor2_load = nl_valid_pipe[7] & nl_token_pipe[7];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nl_c0_active <= SMOOTH_ONE[SMOOTH_COEF_W-1:0];
       nl_c1_active <= {SMOOTH_COEF_W{1'b0}};
       nl_c2_active <= {SMOOTH_COEF_W{1'b0}};
-    end else if (commit_now || (nl_valid_pipe[3] && nl_token_pipe[3])) begin
+    end else if (commit_now || nl_smooth_load) begin
       if (sh_smooth_en) begin
         nl_c0_active <= sh_smooth[0+:SMOOTH_COEF_W];
         nl_c1_active <= sh_smooth[SMOOTH_COEF_W+:SMOOTH_COEF_W];
@@ -118,14 +129,32 @@ module ldb_dbp_nl (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) nl_gamma_active <= {GAMMA_W{1'b0}};
-    else if (commit_now || (nl_valid_pipe[5] && nl_token_pipe[5]))
-      nl_gamma_active <= sh_bypass ? {GAMMA_W{1'b0}} : sh_gamma;
+    else if (commit_now || nl_gamma_load) nl_gamma_active <= sh_bypass ? {GAMMA_W{1'b0}} : sh_gamma;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) nl_taylor2_active <= 1'b0;
-    else if (commit_now || (nl_valid_pipe[8] && nl_token_pipe[8])) nl_taylor2_active <= sh_taylor2;
+    else if (commit_now || nl_taylor2_load) nl_taylor2_active <= sh_taylor2;
   end
+
+  // settings fan-out to the slices
+  wire [SETTINGS_W-1:0] nl_settings_active = {
+    nl_taylor2_active, nl_gamma_active, nl_c2_active, nl_c1_active, nl_c0_active
+  };
+  wire [SETTING_COPIES*SETTINGS_W-1:0] nl_settings_copy;
+
+  ldb_fanout #(
+      .WIDTH      (SETTINGS_W),
+      .LEAVES     (SETTING_COPIES),
+      .DEPTH      (1),
+      .BRANCH     (SLICE_BRANCH),
+      .RESET_VALUE(SETTINGS_RESET)
+  ) u_settings_fanout (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (nl_settings_active),
+      .dout (nl_settings_copy)
+  );
 
   // sample delay line
   reg [SMP_BUS_W-1:0] nl_x_s1, nl_y_s1;
@@ -171,15 +200,17 @@ module ldb_dbp_nl (
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      wire [SETTINGS_W-1:0] settings = nl_settings_copy[SETTINGS_W*(lane/SLICE_BRANCH)+:SETTINGS_W];
+
       ldb_dbp_nl_lane #(
           .LANES(LANES)
       ) u_lane (
           .clk            (clk),
-          .nl_c0          (nl_c0_active),
-          .nl_c1          (nl_c1_active),
-          .nl_c2          (nl_c2_active),
-          .nl_gamma       (nl_gamma_active),
-          .nl_taylor2     (nl_taylor2_active),
+          .nl_c0          (settings[0+:SMOOTH_COEF_W]),
+          .nl_c1          (settings[SMOOTH_COEF_W+:SMOOTH_COEF_W]),
+          .nl_c2          (settings[2*SMOOTH_COEF_W+:SMOOTH_COEF_W]),
+          .nl_gamma       (settings[3*SMOOTH_COEF_W+:GAMMA_W]),
+          .nl_taylor2     (settings[SETTINGS_W-1]),
           .nl_x_lane      (nl_x_in[2*SMP_W*lane+:2*SMP_W]),
           .nl_y_lane      (nl_y_in[2*SMP_W*lane+:2*SMP_W]),
           .nl_power_lane  (nl_power_s2[POWER_W*lane+:POWER_W]),

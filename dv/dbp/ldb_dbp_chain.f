@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/ldb_fanout.v
 rtl/ldb_round_sat.v
 rtl/ldb_dbp_nl_lane.v
 rtl/ldb_dbp_nl.v
