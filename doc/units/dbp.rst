@@ -269,33 +269,48 @@ output word and all later ones are computed entirely with the new settings,
 and all earlier output words entirely with the old ones. A window that
 straddles the boundary therefore uses the settings of its output sample,
 in the smoothing FIR and in the dispersion FIR alike. Settings that act in
-different pipeline stages are loaded one after the other, each as the token
-word reaches the stage that uses it, so every word sees one set.
+different pipeline stages are loaded one after the other, each timed from
+the token word and the stage that uses it, so every word sees one set.
+
+The lane slices never read an active copy directly. Each unit passes its
+active copy through a registered fan-out tree (``ldb_fanout``) of one stage,
+in which every register drives at most 32 slices, so a unit holds one copy
+per 32 lanes (eight at LANES = 256). The tree adds one clock, so each active
+copy is loaded when the token word is three stages ahead of the stage that
+uses it. The copies are reset to the same values as the active copy.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Settings
+     - Active copy loaded with the token word in stage
      - Used in stage
    * - Nonlinear operator
      - C0, C1, C2, SMOOTH_EN
+     - 2
      - 5 of 13 (smoothing products)
    * - Nonlinear operator
      - G, BYPASS
+     - 4
      - 7 of 13 (phase product)
    * - Nonlinear operator
      - TAYLOR2
+     - 7
      - 10 of 13 (second-order term)
    * - Dispersion FIR
      - coefficients, TAPS, BYPASS
+     - 0 (unit input)
      - 3 of 6 (tap products)
 
 The shadow inputs must not change while a token is inside the chain. A
 pulse on ``commit_now`` loads every active copy in the same clock and drops
-any token held in the chain. It is issued only while no valid word is in
-the pipeline, and every later output word, including one formed from a
-word that waited in a look-ahead register, uses the new settings.
+any token held in the chain. The slices use the new settings from the
+second clock after the pulse, which is before any word presented with the
+pulse or later reaches a stage that uses them. The pulse is issued only
+while no valid word is in the pipeline, and every later output word,
+including one formed from a word that waited in a look-ahead register, uses
+the new settings.
 
 Implementation notes
 --------------------
