@@ -11,6 +11,7 @@ module ldb_dbp_fir (
     fir_y_in,
     fir_valid_in,
     fir_token_in,
+    fir_valid_ahead,
     fir_x_out,
     fir_y_out,
     fir_valid_out,
@@ -51,6 +52,7 @@ module ldb_dbp_fir (
   input wire [SMP_BUS_W-1:0] fir_y_in;
   input wire fir_valid_in;
   input wire fir_token_in;
+  input wire fir_valid_ahead;
   output wire [SMP_BUS_W-1:0] fir_x_out;
   output wire [SMP_BUS_W-1:0] fir_y_out;
   output wire fir_valid_out;
@@ -141,24 +143,63 @@ module ldb_dbp_fir (
       .dout (fir_coef_copy)
   );
 
+  // history enables per lane
+  wire [LANES-1:0] fir_history_enable;
+
+  ldb_fanout #(
+      .WIDTH (1),
+      .LEAVES(LANES),
+      .DEPTH (2),
+      .BRANCH(SLICE_BRANCH)
+  ) u_history_fanout (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (fir_valid_ahead),
+      .dout (fir_history_enable)
+  );
+
   // sample history
-  reg [SMP_BUS_W-1:0] fir_x_store, fir_y_store;
-  reg [SMP_BUS_W-1:0] fir_x_center, fir_y_center;
-  reg [EDGE_W-1:0] fir_x_tail, fir_y_tail;
+  wire [SMP_BUS_W-1:0] fir_x_store, fir_y_store;
+  wire [SMP_BUS_W-1:0] fir_x_center, fir_y_center;
+  wire [EDGE_W-1:0] fir_x_tail, fir_y_tail;
   wire [WINDOW_W-1:0] fir_x_window;
   wire [WINDOW_W-1:0] fir_y_window;
 
-  // the tail is zero until two words have been seen, because before that it holds data from before reset
-  always @(posedge clk) begin
-    if (fir_valid_in) begin
-      fir_x_store  <= fir_x_in;
-      fir_y_store  <= fir_y_in;
-      fir_x_center <= fir_x_store;
-      fir_y_center <= fir_y_store;
-      fir_x_tail   <= fir_seen_two ? fir_x_center[SMP_BUS_W-1-:EDGE_W] : {EDGE_W{1'b0}};
-      fir_y_tail   <= fir_seen_two ? fir_y_center[SMP_BUS_W-1-:EDGE_W] : {EDGE_W{1'b0}};
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_history
+      reg [2*SMP_W-1:0] x_store, y_store;
+      reg [2*SMP_W-1:0] x_center, y_center;
+
+      always @(posedge clk) begin
+        if (fir_history_enable[lane]) begin
+          x_store <= fir_x_in[2*SMP_W*lane+:2*SMP_W];
+          y_store <= fir_y_in[2*SMP_W*lane+:2*SMP_W];
+          x_center <= fir_x_store[2*SMP_W*lane+:2*SMP_W];
+          y_center <= fir_y_store[2*SMP_W*lane+:2*SMP_W];
+        end
+      end
+
+      assign fir_x_store[2*SMP_W*lane+:2*SMP_W] = x_store;
+      assign fir_y_store[2*SMP_W*lane+:2*SMP_W] = y_store;
+      assign fir_x_center[2*SMP_W*lane+:2*SMP_W] = x_center;
+      assign fir_y_center[2*SMP_W*lane+:2*SMP_W] = y_center;
+
+      // the tail is zero until two words have been seen, because before that it holds data from before reset
+      if (lane < REACH) begin : g_tail
+        reg [2*SMP_W-1:0] x_tail, y_tail;
+
+        always @(posedge clk) begin
+          if (fir_history_enable[lane]) begin
+            x_tail <= fir_seen_two ? fir_x_center[2*SMP_W*(LANES-REACH+lane)+:2*SMP_W] : {2 * SMP_W{1'b0}};
+            y_tail <= fir_seen_two ? fir_y_center[2*SMP_W*(LANES-REACH+lane)+:2*SMP_W] : {2 * SMP_W{1'b0}};
+          end
+        end
+
+        assign fir_x_tail[2*SMP_W*lane+:2*SMP_W] = x_tail;
+        assign fir_y_tail[2*SMP_W*lane+:2*SMP_W] = y_tail;
+      end
     end
-  end
+  endgenerate
 
   assign fir_x_window = {fir_x_store[0+:EDGE_W], fir_x_center, fir_x_tail};
   assign fir_y_window = {fir_y_store[0+:EDGE_W], fir_y_center, fir_y_tail};

@@ -16,7 +16,8 @@ module ldb_dbp_nl (
     nl_x_out,
     nl_y_out,
     nl_valid_out,
-    nl_token_out
+    nl_token_out,
+    nl_valid_ahead
 );
 
   parameter integer LANES = 256;
@@ -36,7 +37,9 @@ module ldb_dbp_nl (
   localparam integer SLICE_BRANCH = 32;
   localparam integer SETTING_COPIES = (LANES + SLICE_BRANCH - 1) / SLICE_BRANCH;
 
-  localparam [SETTINGS_W-1:0] SETTINGS_RESET = SMOOTH_ONE;
+  localparam [SETTINGS_W-1:0] SETTINGS_RESET = {
+    {(SETTINGS_W - SMOOTH_COEF_W) {1'b0}}, SMOOTH_ONE[SMOOTH_COEF_W-1:0]
+  };
 
   input wire clk;
   input wire rst_n;
@@ -54,6 +57,7 @@ module ldb_dbp_nl (
   output wire [SMP_BUS_W-1:0] nl_y_out;
   output wire nl_valid_out;
   output wire nl_token_out;
+  output wire nl_valid_ahead;
 
   // pipeline control
   reg [PIPE_DEPTH:1] nl_valid_pipe;
@@ -95,6 +99,9 @@ module ldb_dbp_nl (
 
   assign nl_valid_out = nl_valid_pipe[PIPE_DEPTH];
   assign nl_token_out = nl_token_pipe[PIPE_DEPTH];
+
+  // nl_valid_out two clocks early, from which the FIR grows its history enables
+  assign nl_valid_ahead = nl_valid_pipe[PIPE_DEPTH-2];
 
   // active settings
   reg [SMOOTH_COEF_W-1:0] nl_c0_active;
@@ -156,37 +163,71 @@ module ldb_dbp_nl (
       .dout (nl_settings_copy)
   );
 
+  // history enables per lane
+  wire [LANES-1:0] nl_history_enable;
+
+  ldb_fanout #(
+      .WIDTH (1),
+      .LEAVES(LANES),
+      .DEPTH (2),
+      .BRANCH(SLICE_BRANCH)
+  ) u_history_fanout (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (nl_valid_in),
+      .dout (nl_history_enable)
+  );
+
   // sample delay line
   reg [SMP_BUS_W-1:0] nl_x_s1, nl_y_s1;
   reg [SMP_BUS_W-1:0] nl_x_s2, nl_y_s2;
-  reg [SMP_BUS_W-1:0] nl_x_store, nl_y_store;
-  reg [SMP_BUS_W-1:0] nl_x_center, nl_y_center;
+  wire [SMP_BUS_W-1:0] nl_x_store, nl_y_store;
+  wire [SMP_BUS_W-1:0] nl_x_center, nl_y_center;
 
   always @(posedge clk) begin
     nl_x_s1 <= nl_x_in;
     nl_y_s1 <= nl_y_in;
     nl_x_s2 <= nl_x_s1;
     nl_y_s2 <= nl_y_s1;
-    if (nl_valid_pipe[2]) begin
-      nl_x_store  <= nl_x_s2;
-      nl_y_store  <= nl_y_s2;
-      nl_x_center <= nl_x_store;
-      nl_y_center <= nl_y_store;
-    end
   end
 
-  // power history
+  // power and sample history
   wire [POWER_BUS_W-1:0] nl_power_s2;
-  reg [POWER_BUS_W-1:0] nl_power_store;
-  reg [POWER_BUS_W-1:0] nl_power_center;
+  wire [POWER_BUS_W-1:0] nl_power_store;
+  wire [POWER_BUS_W-1:0] nl_power_center;
   reg [SMOOTH_REACH*POWER_W-1:0] nl_power_tail;
   wire [POWER_EXT_W-1:0] nl_power_window;
 
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_history
+      reg [2*SMP_W-1:0] x_store, y_store;
+      reg [2*SMP_W-1:0] x_center, y_center;
+      reg [POWER_W-1:0] power_store, power_center;
+
+      always @(posedge clk) begin
+        if (nl_history_enable[lane]) begin
+          x_store <= nl_x_s2[2*SMP_W*lane+:2*SMP_W];
+          y_store <= nl_y_s2[2*SMP_W*lane+:2*SMP_W];
+          x_center <= nl_x_store[2*SMP_W*lane+:2*SMP_W];
+          y_center <= nl_y_store[2*SMP_W*lane+:2*SMP_W];
+          power_store <= nl_power_s2[POWER_W*lane+:POWER_W];
+          power_center <= nl_power_store[POWER_W*lane+:POWER_W];
+        end
+      end
+
+      assign nl_x_store[2*SMP_W*lane+:2*SMP_W] = x_store;
+      assign nl_y_store[2*SMP_W*lane+:2*SMP_W] = y_store;
+      assign nl_x_center[2*SMP_W*lane+:2*SMP_W] = x_center;
+      assign nl_y_center[2*SMP_W*lane+:2*SMP_W] = y_center;
+      assign nl_power_store[POWER_W*lane+:POWER_W] = power_store;
+      assign nl_power_center[POWER_W*lane+:POWER_W] = power_center;
+    end
+  endgenerate
+
   // the tail is zero until two words have been seen, because before that it holds data from before reset
   always @(posedge clk) begin
-    if (nl_valid_pipe[2]) begin
-      nl_power_store <= nl_power_s2;
-      nl_power_center <= nl_power_store;
+    if (nl_history_enable[0]) begin
       nl_power_tail <= nl_seen_two ?
           nl_power_center[POWER_BUS_W-1-:SMOOTH_REACH*POWER_W] : {SMOOTH_REACH * POWER_W{1'b0}};
     end
@@ -197,7 +238,6 @@ module ldb_dbp_nl (
   };
 
   // one slice per lane, each reading the five powers around its own
-  genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       wire [SETTINGS_W-1:0] settings = nl_settings_copy[SETTINGS_W*(lane/SLICE_BRANCH)+:SETTINGS_W];

@@ -53,6 +53,7 @@ module ldb_dbp_section (
   wire [SMP_BUS_W-1:0] nl_y;
   wire nl_valid;
   wire nl_token;
+  wire nl_valid_ahead;
 
   ldb_dbp_nl #(
       .LANES(LANES)
@@ -72,7 +73,8 @@ module ldb_dbp_section (
       .nl_x_out(nl_x),
       .nl_y_out(nl_y),
       .nl_valid_out(nl_valid),
-      .nl_token_out(nl_token)
+      .nl_token_out(nl_token),
+      .nl_valid_ahead(nl_valid_ahead)
   );
 
   ldb_dbp_fir #(
@@ -88,6 +90,7 @@ module ldb_dbp_section (
       .fir_y_in(nl_y),
       .fir_valid_in(nl_valid),
       .fir_token_in(nl_token),
+      .fir_valid_ahead(nl_valid_ahead),
       .fir_x_out(sec_x_out),
       .fir_y_out(sec_y_out),
       .fir_valid_out(sec_valid_out),
