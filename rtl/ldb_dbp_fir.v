@@ -36,7 +36,8 @@ module ldb_dbp_fir (
   localparam integer EDGE_W = 2 * SMP_W * REACH;
   localparam integer PIPE_DEPTH = 6;
   localparam integer SLICE_BRANCH = 32;
-  localparam integer COEF_COPIES = (LANES + SLICE_BRANCH - 1) / SLICE_BRANCH;
+  localparam integer COEF_LANES = 4;
+  localparam integer COEF_COPIES = (LANES + COEF_LANES - 1) / COEF_LANES;
 
   localparam [COEF_BUS_W-1:0] COEF_IDENTITY = {
     {(COEF_BUS_W - COEF_W) {1'b0}}, COEF_ONE[COEF_W-1:0]
@@ -114,9 +115,18 @@ module ldb_dbp_fir (
   wire [COEF_COPIES*COEF_BUS_W-1:0] fir_coef_copy;
   integer tap_index;
 
-  // The copy is loaded as the token word enters stage 1, one clock before the tap products use
-  // it, because the slices see it through one more register of the fan-out tree.
-  wire fir_coef_load = fir_valid_in & fir_seen_one & fir_token_store;
+  // The copy is loaded two clocks early, because the slices see it through the two registers of
+  // the fan-out tree. The load anticipates the look-ahead state of the next clock.
+  reg fir_valid_next;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fir_valid_next <= 1'b0;
+    else fir_valid_next <= fir_valid_ahead;
+  end
+
+  wire fir_seen_one_next = fir_seen_one | fir_valid_in;
+  wire fir_token_store_next = fir_valid_in ? fir_token_in : fir_token_store;
+  wire fir_coef_load = fir_valid_next & fir_seen_one_next & fir_token_store_next;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -133,7 +143,7 @@ module ldb_dbp_fir (
   ldb_fanout #(
       .WIDTH      (COEF_BUS_W),
       .LEAVES     (COEF_COPIES),
-      .DEPTH      (1),
+      .DEPTH      (2),
       .BRANCH     (SLICE_BRANCH),
       .RESET_VALUE(COEF_IDENTITY)
   ) u_coef_fanout (
@@ -211,7 +221,7 @@ module ldb_dbp_fir (
           .LANES(LANES)
       ) u_lane (
           .clk         (clk),
-          .fir_coef    (fir_coef_copy[COEF_BUS_W*(lane/SLICE_BRANCH)+:COEF_BUS_W]),
+          .fir_coef    (fir_coef_copy[COEF_BUS_W*(lane/COEF_LANES)+:COEF_BUS_W]),
           .fir_x_window(fir_x_window[2*SMP_W*lane+:LANE_WINDOW_W]),
           .fir_y_window(fir_y_window[2*SMP_W*lane+:LANE_WINDOW_W]),
           .fir_x_lane  (fir_x_out[2*SMP_W*lane+:2*SMP_W]),

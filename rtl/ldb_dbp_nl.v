@@ -35,7 +35,6 @@ module ldb_dbp_nl (
   localparam integer PIPE_DEPTH = 13;
   localparam integer SETTINGS_W = 3 * SMOOTH_COEF_W + GAMMA_W + 1;
   localparam integer SLICE_BRANCH = 32;
-  localparam integer SETTING_COPIES = (LANES + SLICE_BRANCH - 1) / SLICE_BRANCH;
 
   localparam [SETTINGS_W-1:0] SETTINGS_RESET = {
     {(SETTINGS_W - SMOOTH_COEF_W) {1'b0}}, SMOOTH_ONE[SMOOTH_COEF_W-1:0]
@@ -110,11 +109,13 @@ module ldb_dbp_nl (
   reg [GAMMA_W-1:0] nl_gamma_active;
   reg nl_taylor2_active;
 
-  // Each copy is loaded one clock before the stage that uses it, because the slices see it
-  // through one more register of the fan-out tree.
-  wire nl_smooth_load = nl_valid_pipe[2] & nl_seen_one & nl_token_store;
-  wire nl_gamma_load = nl_valid_pipe[4] & nl_token_pipe[4];
-  wire nl_taylor2_load = nl_valid_pipe[7] & nl_token_pipe[7];
+  // Every copy is loaded two clocks early, because the slices see it through the two registers
+  // of the fan-out tree. The smoothing load anticipates the look-ahead state of the next clock.
+  wire nl_seen_one_next = nl_seen_one | nl_valid_pipe[2];
+  wire nl_token_store_next = nl_valid_pipe[2] ? nl_token_pipe[2] : nl_token_store;
+  wire nl_smooth_load = nl_valid_pipe[1] & nl_seen_one_next & nl_token_store_next;
+  wire nl_gamma_load = nl_valid_pipe[3] & nl_token_pipe[3];
+  wire nl_taylor2_load = nl_valid_pipe[6] & nl_token_pipe[6];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,12 +149,12 @@ module ldb_dbp_nl (
   wire [SETTINGS_W-1:0] nl_settings_active = {
     nl_taylor2_active, nl_gamma_active, nl_c2_active, nl_c1_active, nl_c0_active
   };
-  wire [SETTING_COPIES*SETTINGS_W-1:0] nl_settings_copy;
+  wire [LANES*SETTINGS_W-1:0] nl_settings_copy;
 
   ldb_fanout #(
       .WIDTH      (SETTINGS_W),
-      .LEAVES     (SETTING_COPIES),
-      .DEPTH      (1),
+      .LEAVES     (LANES),
+      .DEPTH      (2),
       .BRANCH     (SLICE_BRANCH),
       .RESET_VALUE(SETTINGS_RESET)
   ) u_settings_fanout (
@@ -240,7 +241,7 @@ module ldb_dbp_nl (
   // one slice per lane, each reading the five powers around its own
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire [SETTINGS_W-1:0] settings = nl_settings_copy[SETTINGS_W*(lane/SLICE_BRANCH)+:SETTINGS_W];
+      wire [SETTINGS_W-1:0] settings = nl_settings_copy[SETTINGS_W*lane+:SETTINGS_W];
 
       ldb_dbp_nl_lane #(
           .LANES(LANES)

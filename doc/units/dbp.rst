@@ -100,6 +100,8 @@ layout with W = 10, so ``SMP_BUS_W`` is ``20*LANES``.
 ``ldb_dbp_nl`` and ``ldb_dbp_fir`` take the same clock, reset and
 ``commit_now``, the settings of one section and a word boundary of their own
 prefix (``nl_`` and ``fir_``, for example ``nl_x_in`` and ``fir_token_out``).
+The operator also drives ``nl_valid_ahead``, which is ``nl_valid_out`` two
+clocks early, into ``fir_valid_ahead`` of the FIR.
 
 .. list-table::
    :header-rows: 1
@@ -227,6 +229,12 @@ valid word after reset are taken as zero, and the first valid word after
 reset produces no output word. The history advances only on valid words,
 so a gap in ``dbp_valid_in`` changes the output timing but not the values.
 
+The history registers of each lane are enabled by their own copy of the
+valid bit. The copies come from a registered tree of two stages
+(``ldb_fanout``) with at most 32 copies per register. The operator grows
+them from ``nl_valid_in``, in step with its own stage 2. The FIR grows them
+from ``fir_valid_ahead``, so they equal ``fir_valid_in`` in every clock.
+
 Latency
 -------
 
@@ -336,6 +344,11 @@ word with a word-level C model written from this page
 (``dv/dbp/dbp_golden.c``). Settings change by commits under traffic, each
 placed on a random word, and by ``commit_now`` after an input stall. Every
 test also checks that its cases were reached.
+
+Two checkers are bound in every section (``dv/dbp/tb_dbp_bind.sv``).
+``ldb_dbp_nl_chk`` and ``ldb_dbp_fir_chk`` require every history enable to
+equal the valid bit that it replaces, and every settings or coefficient copy
+to equal the active copy of the previous clock.
 
 .. list-table::
    :header-rows: 1
