@@ -281,11 +281,13 @@ different pipeline stages are loaded one after the other, each timed from
 the token word and the stage that uses it, so every word sees one set.
 
 The lane slices never read an active copy directly. Each unit passes its
-active copy through a registered fan-out tree (``ldb_fanout``) of one stage,
-in which every register drives at most 32 slices, so a unit holds one copy
-per 32 lanes (eight at LANES = 256). The tree adds one clock, so each active
-copy is loaded when the token word is three stages ahead of the stage that
-uses it. The copies are reset to the same values as the active copy.
+active copy through a registered fan-out tree (``ldb_fanout``) of two
+stages, in which no register drives more than 32 copies or slices. The
+operator holds one copy of its settings per lane, and the FIR one copy of
+its coefficients per four lanes, because every coefficient bit reaches 44
+multiplier inputs of a slice. The tree adds two clocks, so each active copy
+is loaded when the token word is four stages ahead of the stage that uses
+it. The copies are reset to the same values as the active copy.
 
 .. list-table::
    :header-rows: 1
@@ -296,25 +298,30 @@ uses it. The copies are reset to the same values as the active copy.
      - Used in stage
    * - Nonlinear operator
      - C0, C1, C2, SMOOTH_EN
-     - 2
+     - 1
      - 5 of 13 (smoothing products)
    * - Nonlinear operator
      - G, BYPASS
-     - 4
+     - 3
      - 7 of 13 (phase product)
    * - Nonlinear operator
      - TAYLOR2
-     - 7
+     - 6
      - 10 of 13 (second-order term)
    * - Dispersion FIR
      - coefficients, TAPS, BYPASS
-     - 0 (unit input)
+     - one clock before the unit input
      - 3 of 6 (tap products)
+
+The FIR loads its copy in the clock before the input word that completes
+the window of the token word. It takes the valid bit of that word from
+``fir_valid_ahead`` and the token from the state that its look-ahead
+registers will hold.
 
 The shadow inputs must not change while a token is inside the chain. A
 pulse on ``commit_now`` loads every active copy in the same clock and drops
 any token held in the chain. The slices use the new settings from the
-second clock after the pulse, which is before any word presented with the
+third clock after the pulse, which is before any word presented with the
 pulse or later reaches a stage that uses them. The pulse is issued only
 while no valid word is in the pipeline, and every later output word,
 including one formed from a word that waited in a look-ahead register, uses
@@ -348,7 +355,7 @@ test also checks that its cases were reached.
 Two checkers are bound in every section (``dv/dbp/tb_dbp_bind.sv``).
 ``ldb_dbp_nl_chk`` and ``ldb_dbp_fir_chk`` require every history enable to
 equal the valid bit that it replaces, and every settings or coefficient copy
-to equal the active copy of the previous clock.
+to equal the active copy of two clocks before.
 
 .. list-table::
    :header-rows: 1
@@ -389,21 +396,54 @@ synth UNIT=ldb_dbp_section LANES=16``.
    * - Result
      - Value
    * - Cells
-     - 525,306
+     - 553,623
    * - Registers
-     - 71,439
+     - 73,764
    * - Area
-     - 80,028 um²
+     - 82,903 um²
    * - Worst slack
-     - +7 ps (with estimated wires, clock tree and port buffers)
+     - +38 ps (with estimated wires, clock tree and port buffers)
    * - Worst path
-     - Active FIR coefficient to a tap product (``u_fir.fir_coef_active``
-       to ``y_ii_s3`` of tap 12)
+     - FIR coefficient copy to a tap product
+       (``u_fir.u_coef_fanout`` copy 3 to ``y_ri_s3`` of tap 1 in lane 12)
 
-The slack is what remains after area recovery. The active coefficients and
-the active G drive the multipliers of every lane, so their fan-out at
-LANES = 256 is 16 times larger than in this run. About 81 % of the cells
-are in the FIR, so a section at LANES = 256 is roughly 8 million cells.
+The slack is what remains after area recovery. About 81 % of the cells are
+in the FIR, so a section at LANES = 256 is roughly 8 million cells.
+
+At LANES = 256 each unit is built as a block of the top, with its slices as
+black boxes timed from their own models, by ``make synth UNIT=ldb_top
+LANES=256`` restricted to the four blocks below (``SYN_TREE="ldb_dbp_fir_lane
+ldb_dbp_fir:ldb_dbp_fir_lane ldb_dbp_nl_lane ldb_dbp_nl:ldb_dbp_nl_lane"``).
+The target then stops at the link of the top, which is not in the list. The
+slack with the slices is that of the block netlist linked with the slice
+models, with ideal clocks and no buffering.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block at LANES = 256
+     - Cells
+     - Slack (ps)
+     - Slack with its slices (ps)
+   * - ``ldb_dbp_fir_lane``
+     - 30,006
+     - +85
+     -
+   * - ``ldb_dbp_fir``
+     - 99,087
+     - +687
+     - +722
+   * - ``ldb_dbp_nl_lane``
+     - 5,816
+     - +11
+     -
+   * - ``ldb_dbp_nl``
+     - 153,077
+     - +357
+     - +386
+
+Every last-stage copy drives at most four slices, so the paths from the
+copies into the slices are the same at every width.
 
 Linear invariant
 ----------------
