@@ -36,6 +36,7 @@ module ldb_dbp_fir (
   localparam integer EDGE_W = 2 * SMP_W * REACH;
   localparam integer PIPE_DEPTH = 6;
   localparam integer SLICE_BRANCH = 32;
+  // one coefficient copy per four slices, because every coefficient bit feeds 44 multiplier inputs
   localparam integer COEF_LANES = 4;
   localparam integer COEF_COPIES = (LANES + COEF_LANES - 1) / COEF_LANES;
 
@@ -194,14 +195,17 @@ module ldb_dbp_fir (
       assign fir_x_center[2*SMP_W*lane+:2*SMP_W] = x_center;
       assign fir_y_center[2*SMP_W*lane+:2*SMP_W] = y_center;
 
-      // the tail is zero until two words have been seen, because before that it holds data from before reset
+      // The tail is zero until two words have been seen, because before that it holds data from
+      // before reset.
       if (lane < REACH) begin : g_tail
         reg [2*SMP_W-1:0] x_tail, y_tail;
 
         always @(posedge clk) begin
           if (fir_history_enable[lane]) begin
-            x_tail <= fir_seen_two ? fir_x_center[2*SMP_W*(LANES-REACH+lane)+:2*SMP_W] : {2 * SMP_W{1'b0}};
-            y_tail <= fir_seen_two ? fir_y_center[2*SMP_W*(LANES-REACH+lane)+:2*SMP_W] : {2 * SMP_W{1'b0}};
+            x_tail <= fir_seen_two ?
+                fir_x_center[2*SMP_W*(LANES-REACH+lane)+:2*SMP_W] : {2 * SMP_W{1'b0}};
+            y_tail <= fir_seen_two ?
+                fir_y_center[2*SMP_W*(LANES-REACH+lane)+:2*SMP_W] : {2 * SMP_W{1'b0}};
           end
         end
 

@@ -99,7 +99,7 @@ module ldb_dbp_nl (
   assign nl_valid_out = nl_valid_pipe[PIPE_DEPTH];
   assign nl_token_out = nl_token_pipe[PIPE_DEPTH];
 
-  // nl_valid_out two clocks early, from which the FIR grows its history enables
+  // nl_valid_out two clocks early, for the history enables and coefficient load of the FIR
   assign nl_valid_ahead = nl_valid_pipe[PIPE_DEPTH-2];
 
   // active settings
