@@ -352,7 +352,8 @@ word with a word-level C model written from this page
 placed on a random word, and by ``commit_now`` after an input stall. Every
 test also checks that its cases were reached.
 
-Two checkers are bound in every section (``dv/dbp/tb_dbp_bind.sv``).
+The testbench binds two checkers into every section
+(``dv/dbp/tb_dbp_bind.sv``).
 ``ldb_dbp_nl_chk`` and ``ldb_dbp_fir_chk`` require every history enable to
 equal the valid bit that it replaces, and every settings or coefficient copy
 to equal the active copy of two clocks before.
