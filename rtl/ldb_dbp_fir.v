@@ -11,6 +11,7 @@ module ldb_dbp_fir (
     fir_y_in,
     fir_valid_in,
     fir_token_in,
+    fir_valid_ahead,
     fir_x_out,
     fir_y_out,
     fir_valid_out,
@@ -34,6 +35,10 @@ module ldb_dbp_fir (
   localparam integer LANE_WINDOW_W = 2 * SMP_W * (2 * REACH + 1);
   localparam integer EDGE_W = 2 * SMP_W * REACH;
   localparam integer PIPE_DEPTH = 6;
+  localparam integer SLICE_BRANCH = 32;
+  // one coefficient copy per four slices, because every coefficient bit feeds 44 multiplier inputs
+  localparam integer COEF_LANES = 4;
+  localparam integer COEF_COPIES = (LANES + COEF_LANES - 1) / COEF_LANES;
 
   localparam [COEF_BUS_W-1:0] COEF_IDENTITY = {
     {(COEF_BUS_W - COEF_W) {1'b0}}, COEF_ONE[COEF_W-1:0]
@@ -49,6 +54,7 @@ module ldb_dbp_fir (
   input wire [SMP_BUS_W-1:0] fir_y_in;
   input wire fir_valid_in;
   input wire fir_token_in;
+  input wire fir_valid_ahead;
   output wire [SMP_BUS_W-1:0] fir_x_out;
   output wire [SMP_BUS_W-1:0] fir_y_out;
   output wire fir_valid_out;
@@ -107,12 +113,26 @@ module ldb_dbp_fir (
 
   // active coefficients
   reg [COEF_BUS_W-1:0] fir_coef_active;
+  wire [COEF_COPIES*COEF_BUS_W-1:0] fir_coef_copy;
   integer tap_index;
+
+  // The copy is loaded two clocks early, because the slices see it through the two registers of
+  // the fan-out tree. The load anticipates the look-ahead state of the next clock.
+  reg fir_valid_next;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fir_valid_next <= 1'b0;
+    else fir_valid_next <= fir_valid_ahead;
+  end
+
+  wire fir_seen_one_next = fir_seen_one | fir_valid_in;
+  wire fir_token_store_next = fir_valid_in ? fir_token_in : fir_token_store;
+  wire fir_coef_load = fir_valid_next & fir_seen_one_next & fir_token_store_next;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fir_coef_active <= COEF_IDENTITY;
-    end else if (commit_now || (fir_valid_pipe[1] && fir_token_pipe[1])) begin
+    end else if (commit_now || fir_coef_load) begin
       if (sh_bypass) fir_coef_active <= COEF_IDENTITY;
       else
         for (tap_index = 0; tap_index < TAP_COUNT; tap_index = tap_index + 1)
@@ -121,24 +141,79 @@ module ldb_dbp_fir (
     end
   end
 
+  ldb_fanout #(
+      .WIDTH      (COEF_BUS_W),
+      .LEAVES     (COEF_COPIES),
+      .DEPTH      (2),
+      .BRANCH     (SLICE_BRANCH),
+      .RESET_VALUE(COEF_IDENTITY)
+  ) u_coef_fanout (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (fir_coef_active),
+      .dout (fir_coef_copy)
+  );
+
+  // history enables per lane
+  wire [LANES-1:0] fir_history_enable;
+
+  ldb_fanout #(
+      .WIDTH (1),
+      .LEAVES(LANES),
+      .DEPTH (2),
+      .BRANCH(SLICE_BRANCH)
+  ) u_history_fanout (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (fir_valid_ahead),
+      .dout (fir_history_enable)
+  );
+
   // sample history
-  reg [SMP_BUS_W-1:0] fir_x_store, fir_y_store;
-  reg [SMP_BUS_W-1:0] fir_x_center, fir_y_center;
-  reg [EDGE_W-1:0] fir_x_tail, fir_y_tail;
+  wire [SMP_BUS_W-1:0] fir_x_store, fir_y_store;
+  wire [SMP_BUS_W-1:0] fir_x_center, fir_y_center;
+  wire [EDGE_W-1:0] fir_x_tail, fir_y_tail;
   wire [WINDOW_W-1:0] fir_x_window;
   wire [WINDOW_W-1:0] fir_y_window;
 
-  // the tail is zero until two words have been seen, because before that it holds data from before reset
-  always @(posedge clk) begin
-    if (fir_valid_in) begin
-      fir_x_store  <= fir_x_in;
-      fir_y_store  <= fir_y_in;
-      fir_x_center <= fir_x_store;
-      fir_y_center <= fir_y_store;
-      fir_x_tail   <= fir_seen_two ? fir_x_center[SMP_BUS_W-1-:EDGE_W] : {EDGE_W{1'b0}};
-      fir_y_tail   <= fir_seen_two ? fir_y_center[SMP_BUS_W-1-:EDGE_W] : {EDGE_W{1'b0}};
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_history
+      reg [2*SMP_W-1:0] x_store, y_store;
+      reg [2*SMP_W-1:0] x_center, y_center;
+
+      always @(posedge clk) begin
+        if (fir_history_enable[lane]) begin
+          x_store <= fir_x_in[2*SMP_W*lane+:2*SMP_W];
+          y_store <= fir_y_in[2*SMP_W*lane+:2*SMP_W];
+          x_center <= fir_x_store[2*SMP_W*lane+:2*SMP_W];
+          y_center <= fir_y_store[2*SMP_W*lane+:2*SMP_W];
+        end
+      end
+
+      assign fir_x_store[2*SMP_W*lane+:2*SMP_W] = x_store;
+      assign fir_y_store[2*SMP_W*lane+:2*SMP_W] = y_store;
+      assign fir_x_center[2*SMP_W*lane+:2*SMP_W] = x_center;
+      assign fir_y_center[2*SMP_W*lane+:2*SMP_W] = y_center;
+
+      // The tail is zero until two words have been seen, because before that it holds data from
+      // before reset.
+      if (lane < REACH) begin : g_tail
+        reg [2*SMP_W-1:0] x_tail, y_tail;
+
+        always @(posedge clk) begin
+          if (fir_history_enable[lane]) begin
+            x_tail <= fir_seen_two ?
+                fir_x_center[2*SMP_W*(LANES-REACH+lane)+:2*SMP_W] : {2 * SMP_W{1'b0}};
+            y_tail <= fir_seen_two ?
+                fir_y_center[2*SMP_W*(LANES-REACH+lane)+:2*SMP_W] : {2 * SMP_W{1'b0}};
+          end
+        end
+
+        assign fir_x_tail[2*SMP_W*lane+:2*SMP_W] = x_tail;
+        assign fir_y_tail[2*SMP_W*lane+:2*SMP_W] = y_tail;
+      end
     end
-  end
+  endgenerate
 
   assign fir_x_window = {fir_x_store[0+:EDGE_W], fir_x_center, fir_x_tail};
   assign fir_y_window = {fir_y_store[0+:EDGE_W], fir_y_center, fir_y_tail};
@@ -150,7 +225,7 @@ module ldb_dbp_fir (
           .LANES(LANES)
       ) u_lane (
           .clk         (clk),
-          .fir_coef    (fir_coef_active),
+          .fir_coef    (fir_coef_copy[COEF_BUS_W*(lane/COEF_LANES)+:COEF_BUS_W]),
           .fir_x_window(fir_x_window[2*SMP_W*lane+:LANE_WINDOW_W]),
           .fir_y_window(fir_y_window[2*SMP_W*lane+:LANE_WINDOW_W]),
           .fir_x_lane  (fir_x_out[2*SMP_W*lane+:2*SMP_W]),

@@ -16,7 +16,8 @@ module ldb_dbp_nl (
     nl_x_out,
     nl_y_out,
     nl_valid_out,
-    nl_token_out
+    nl_token_out,
+    nl_valid_ahead
 );
 
   parameter integer LANES = 256;
@@ -32,6 +33,12 @@ module ldb_dbp_nl (
   localparam integer POWER_EXT_W = POWER_W * (LANES + 2 * SMOOTH_REACH);
   localparam integer LANE_WINDOW_W = POWER_W * (2 * SMOOTH_REACH + 1);
   localparam integer PIPE_DEPTH = 13;
+  localparam integer SETTINGS_W = 3 * SMOOTH_COEF_W + GAMMA_W + 1;
+  localparam integer SLICE_BRANCH = 32;
+
+  localparam [SETTINGS_W-1:0] SETTINGS_RESET = {
+    {(SETTINGS_W - SMOOTH_COEF_W) {1'b0}}, SMOOTH_ONE[SMOOTH_COEF_W-1:0]
+  };
 
   input wire clk;
   input wire rst_n;
@@ -49,6 +56,7 @@ module ldb_dbp_nl (
   output wire [SMP_BUS_W-1:0] nl_y_out;
   output wire nl_valid_out;
   output wire nl_token_out;
+  output wire nl_valid_ahead;
 
   // pipeline control
   reg [PIPE_DEPTH:1] nl_valid_pipe;
@@ -91,6 +99,9 @@ module ldb_dbp_nl (
   assign nl_valid_out = nl_valid_pipe[PIPE_DEPTH];
   assign nl_token_out = nl_token_pipe[PIPE_DEPTH];
 
+  // nl_valid_out two clocks early, for the history enables and coefficient load of the FIR
+  assign nl_valid_ahead = nl_valid_pipe[PIPE_DEPTH-2];
+
   // active settings
   reg [SMOOTH_COEF_W-1:0] nl_c0_active;
   reg [SMOOTH_COEF_W-1:0] nl_c1_active;
@@ -98,12 +109,20 @@ module ldb_dbp_nl (
   reg [GAMMA_W-1:0] nl_gamma_active;
   reg nl_taylor2_active;
 
+  // Every copy is loaded two clocks early, because the slices see it through the two registers
+  // of the fan-out tree. The smoothing load anticipates the look-ahead state of the next clock.
+  wire nl_seen_one_next = nl_seen_one | nl_valid_pipe[2];
+  wire nl_token_store_next = nl_valid_pipe[2] ? nl_token_pipe[2] : nl_token_store;
+  wire nl_smooth_load = nl_valid_pipe[1] & nl_seen_one_next & nl_token_store_next;
+  wire nl_gamma_load = nl_valid_pipe[3] & nl_token_pipe[3];
+  wire nl_taylor2_load = nl_valid_pipe[6] & nl_token_pipe[6];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nl_c0_active <= SMOOTH_ONE[SMOOTH_COEF_W-1:0];
       nl_c1_active <= {SMOOTH_COEF_W{1'b0}};
       nl_c2_active <= {SMOOTH_COEF_W{1'b0}};
-    end else if (commit_now || (nl_valid_pipe[3] && nl_token_pipe[3])) begin
+    end else if (commit_now || nl_smooth_load) begin
       if (sh_smooth_en) begin
         nl_c0_active <= sh_smooth[0+:SMOOTH_COEF_W];
         nl_c1_active <= sh_smooth[SMOOTH_COEF_W+:SMOOTH_COEF_W];
@@ -118,46 +137,98 @@ module ldb_dbp_nl (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) nl_gamma_active <= {GAMMA_W{1'b0}};
-    else if (commit_now || (nl_valid_pipe[5] && nl_token_pipe[5]))
-      nl_gamma_active <= sh_bypass ? {GAMMA_W{1'b0}} : sh_gamma;
+    else if (commit_now || nl_gamma_load) nl_gamma_active <= sh_bypass ? {GAMMA_W{1'b0}} : sh_gamma;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) nl_taylor2_active <= 1'b0;
-    else if (commit_now || (nl_valid_pipe[8] && nl_token_pipe[8])) nl_taylor2_active <= sh_taylor2;
+    else if (commit_now || nl_taylor2_load) nl_taylor2_active <= sh_taylor2;
   end
+
+  // settings fan-out to the slices
+  wire [SETTINGS_W-1:0] nl_settings_active = {
+    nl_taylor2_active, nl_gamma_active, nl_c2_active, nl_c1_active, nl_c0_active
+  };
+  wire [LANES*SETTINGS_W-1:0] nl_settings_copy;
+
+  ldb_fanout #(
+      .WIDTH      (SETTINGS_W),
+      .LEAVES     (LANES),
+      .DEPTH      (2),
+      .BRANCH     (SLICE_BRANCH),
+      .RESET_VALUE(SETTINGS_RESET)
+  ) u_settings_fanout (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (nl_settings_active),
+      .dout (nl_settings_copy)
+  );
+
+  // history enables per lane
+  wire [LANES-1:0] nl_history_enable;
+
+  ldb_fanout #(
+      .WIDTH (1),
+      .LEAVES(LANES),
+      .DEPTH (2),
+      .BRANCH(SLICE_BRANCH)
+  ) u_history_fanout (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (nl_valid_in),
+      .dout (nl_history_enable)
+  );
 
   // sample delay line
   reg [SMP_BUS_W-1:0] nl_x_s1, nl_y_s1;
   reg [SMP_BUS_W-1:0] nl_x_s2, nl_y_s2;
-  reg [SMP_BUS_W-1:0] nl_x_store, nl_y_store;
-  reg [SMP_BUS_W-1:0] nl_x_center, nl_y_center;
+  wire [SMP_BUS_W-1:0] nl_x_store, nl_y_store;
+  wire [SMP_BUS_W-1:0] nl_x_center, nl_y_center;
 
   always @(posedge clk) begin
     nl_x_s1 <= nl_x_in;
     nl_y_s1 <= nl_y_in;
     nl_x_s2 <= nl_x_s1;
     nl_y_s2 <= nl_y_s1;
-    if (nl_valid_pipe[2]) begin
-      nl_x_store  <= nl_x_s2;
-      nl_y_store  <= nl_y_s2;
-      nl_x_center <= nl_x_store;
-      nl_y_center <= nl_y_store;
-    end
   end
 
-  // power history
+  // power and sample history
   wire [POWER_BUS_W-1:0] nl_power_s2;
-  reg [POWER_BUS_W-1:0] nl_power_store;
-  reg [POWER_BUS_W-1:0] nl_power_center;
+  wire [POWER_BUS_W-1:0] nl_power_store;
+  wire [POWER_BUS_W-1:0] nl_power_center;
   reg [SMOOTH_REACH*POWER_W-1:0] nl_power_tail;
   wire [POWER_EXT_W-1:0] nl_power_window;
 
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_history
+      reg [2*SMP_W-1:0] x_store, y_store;
+      reg [2*SMP_W-1:0] x_center, y_center;
+      reg [POWER_W-1:0] power_store, power_center;
+
+      always @(posedge clk) begin
+        if (nl_history_enable[lane]) begin
+          x_store <= nl_x_s2[2*SMP_W*lane+:2*SMP_W];
+          y_store <= nl_y_s2[2*SMP_W*lane+:2*SMP_W];
+          x_center <= nl_x_store[2*SMP_W*lane+:2*SMP_W];
+          y_center <= nl_y_store[2*SMP_W*lane+:2*SMP_W];
+          power_store <= nl_power_s2[POWER_W*lane+:POWER_W];
+          power_center <= nl_power_store[POWER_W*lane+:POWER_W];
+        end
+      end
+
+      assign nl_x_store[2*SMP_W*lane+:2*SMP_W] = x_store;
+      assign nl_y_store[2*SMP_W*lane+:2*SMP_W] = y_store;
+      assign nl_x_center[2*SMP_W*lane+:2*SMP_W] = x_center;
+      assign nl_y_center[2*SMP_W*lane+:2*SMP_W] = y_center;
+      assign nl_power_store[POWER_W*lane+:POWER_W] = power_store;
+      assign nl_power_center[POWER_W*lane+:POWER_W] = power_center;
+    end
+  endgenerate
+
   // the tail is zero until two words have been seen, because before that it holds data from before reset
   always @(posedge clk) begin
-    if (nl_valid_pipe[2]) begin
-      nl_power_store <= nl_power_s2;
-      nl_power_center <= nl_power_store;
+    if (nl_history_enable[0]) begin
       nl_power_tail <= nl_seen_two ?
           nl_power_center[POWER_BUS_W-1-:SMOOTH_REACH*POWER_W] : {SMOOTH_REACH * POWER_W{1'b0}};
     end
@@ -168,18 +239,19 @@ module ldb_dbp_nl (
   };
 
   // one slice per lane, each reading the five powers around its own
-  genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      wire [SETTINGS_W-1:0] settings = nl_settings_copy[SETTINGS_W*lane+:SETTINGS_W];
+
       ldb_dbp_nl_lane #(
           .LANES(LANES)
       ) u_lane (
           .clk            (clk),
-          .nl_c0          (nl_c0_active),
-          .nl_c1          (nl_c1_active),
-          .nl_c2          (nl_c2_active),
-          .nl_gamma       (nl_gamma_active),
-          .nl_taylor2     (nl_taylor2_active),
+          .nl_c0          (settings[0+:SMOOTH_COEF_W]),
+          .nl_c1          (settings[SMOOTH_COEF_W+:SMOOTH_COEF_W]),
+          .nl_c2          (settings[2*SMOOTH_COEF_W+:SMOOTH_COEF_W]),
+          .nl_gamma       (settings[3*SMOOTH_COEF_W+:GAMMA_W]),
+          .nl_taylor2     (settings[SETTINGS_W-1]),
           .nl_x_lane      (nl_x_in[2*SMP_W*lane+:2*SMP_W]),
           .nl_y_lane      (nl_y_in[2*SMP_W*lane+:2*SMP_W]),
           .nl_power_lane  (nl_power_s2[POWER_W*lane+:POWER_W]),
