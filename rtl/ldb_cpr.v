@@ -44,6 +44,10 @@ module ldb_cpr #(
   localparam integer ADDR_W = 6;
   localparam integer ANGLE_W = 28;
   localparam integer UPD_GROUPS = (UPD + 7) / 8;
+  localparam integer PART_SYMS = (SYMS < 32) ? SYMS : 32;
+  localparam integer PARTS = SYMS / PART_SYMS;
+  localparam integer PART_W = 24 * PART_SYMS;
+  localparam integer FORMAT_COPIES = PARTS;
 
   // stage numbers of the tag pipeline
   localparam integer ST_GROUP = 6;
@@ -80,25 +84,67 @@ module ldb_cpr #(
     rot_s0 <= cpr_rot_in;
   end
 
-  // input side format and delay-line address
+  // window terms of a setting, offsets -3 to 4 around each group
+  function [7:0] window_terms;
+    input [2:0] m1;
+    integer m;
+    integer lo;
+    integer t;
+    begin
+      m = {29'd0, m1} + 1;
+      if (m > WINDOW_MAX) m = WINDOW_MAX;
+      lo = -((m - 1) >>> 1);
+      for (t = 0; t < 8; t = t + 1) begin
+        window_terms[t] = (t - 3 >= lo) && (t - 3 <= lo + m - 1);
+      end
+    end
+  endfunction
+
+  // shadow window, decoded
+  // Not reset, so that a token in the first clocks after reset sees the shadow as it is.
+  reg [7:0] term_shadow;
+
+  always @(posedge clk) begin
+    term_shadow <= window_terms(sh_cpr_win);
+  end
+
+  // input side settings and delay-line address
   reg [1:0] format_active;
+  reg [7:0] term_active;
   reg [ADDR_W-1:0] write_addr;
+  reg [1:0] format_last;
+  reg last_present;
   wire [1:0] format_in = token_s0 ? sh_format : format_active;
+  wire [7:0] term_in = token_s0 ? term_shadow : term_active;
+  wire same_in = last_present && (format_in == format_last);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       format_active <= FMT_QPSK;
+      term_active <= window_terms(3'd7);
       write_addr <= {ADDR_W{1'b0}};
+      format_last <= FMT_QPSK;
+      last_present <= 1'b0;
     end else begin
-      if (commit_now || (valid_s0 && token_s0)) format_active <= sh_format;
-      if (valid_s0) write_addr <= write_addr + 1'b1;
+      if (commit_now || (valid_s0 && token_s0)) begin
+        format_active <= sh_format;
+        term_active <= term_shadow;
+      end
+      if (valid_s0) begin
+        write_addr <= write_addr + 1'b1;
+        format_last <= format_in;
+        last_present <= 1'b1;
+      end
     end
   end
 
   // tags of the input word, stages 1 to 6
+  // commit_now gives every word still ahead of the window stage the new window at once.
   reg [ST_GROUP:1] in_valid;
   reg [ST_GROUP:1] in_token;
+  reg [ST_GROUP:1] in_same;
   reg [1:0] in_format[1:ST_GROUP];
+  reg [7:0] in_term_en[1:ST_GROUP];
   reg [ADDR_W-1:0] in_addr[1:ST_GROUP];
   integer i;
 
@@ -106,78 +152,63 @@ module ldb_cpr #(
     if (!rst_n) begin
       in_valid <= {ST_GROUP{1'b0}};
       in_token <= {ST_GROUP{1'b0}};
+      in_same  <= {ST_GROUP{1'b0}};
       for (i = 1; i <= ST_GROUP; i = i + 1) begin
-        in_format[i] <= FMT_QPSK;
-        in_addr[i]   <= {ADDR_W{1'b0}};
+        in_format[i]  <= FMT_QPSK;
+        in_term_en[i] <= 8'd0;
+        in_addr[i]    <= {ADDR_W{1'b0}};
       end
     end else begin
-      in_valid[1]  <= valid_s0;
-      in_token[1]  <= valid_s0 && token_s0 && !commit_now;
-      in_format[1] <= format_in;
-      in_addr[1]   <= write_addr;
+      in_valid[1]   <= valid_s0;
+      in_token[1]   <= valid_s0 && token_s0 && !commit_now;
+      in_same[1]    <= same_in;
+      in_format[1]  <= format_in;
+      in_term_en[1] <= commit_now ? term_shadow : term_in;
+      in_addr[1]    <= write_addr;
       for (i = 2; i <= ST_GROUP; i = i + 1) begin
-        in_valid[i]  <= in_valid[i-1];
-        in_token[i]  <= in_token[i-1] && !commit_now;
-        in_format[i] <= in_format[i-1];
-        in_addr[i]   <= in_addr[i-1];
+        in_valid[i]   <= in_valid[i-1];
+        in_token[i]   <= in_token[i-1] && !commit_now;
+        in_same[i]    <= in_same[i-1];
+        in_format[i]  <= in_format[i-1];
+        in_term_en[i] <= commit_now ? term_shadow : in_term_en[i-1];
+        in_addr[i]    <= in_addr[i-1];
       end
     end
   end
 
-  // word history at the group stage
+  // word held for look-ahead at the group stage
   reg held_present;
   reg held_token;
+  reg held_same;
   reg [1:0] held_format;
+  reg [7:0] held_term_en;
   reg [ADDR_W-1:0] held_addr;
-  reg prev_present;
-  reg [1:0] prev_format;
-  reg [2:0] window_active;
 
   wire group_valid = in_valid[ST_GROUP];
-  wire [2:0] window_m1 = held_token ? sh_cpr_win : window_active;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_present <= 1'b0;
       held_token <= 1'b0;
+      held_same <= 1'b0;
       held_format <= FMT_QPSK;
+      held_term_en <= 8'd0;
       held_addr <= {ADDR_W{1'b0}};
-      prev_present <= 1'b0;
-      prev_format <= FMT_QPSK;
-      window_active <= 3'd7;
     end else begin
       if (group_valid) begin
-        prev_present <= held_present;
-        prev_format <= held_format;
         held_present <= 1'b1;
         held_token <= in_token[ST_GROUP] && !commit_now;
+        held_same <= in_same[ST_GROUP];
         held_format <= in_format[ST_GROUP];
         held_addr <= in_addr[ST_GROUP];
       end else if (commit_now) begin
         held_token <= 1'b0;
       end
 
-      if (commit_now || (group_valid && held_present && held_token)) window_active <= sh_cpr_win;
+      if (commit_now) held_term_en <= term_shadow;
+      else if (group_valid) held_term_en <= in_term_en[ST_GROUP];
     end
   end
-
-  // window terms at offsets -3 to 4 around each group
-  integer window_m;
-  integer window_lo;
-  integer t;
-  reg [7:0] term_en;
-
-  always @(*) begin
-    window_m = {29'd0, window_m1} + 1;
-    if (window_m > WINDOW_MAX) window_m = WINDOW_MAX;
-    window_lo = -((window_m - 1) >>> 1);
-    for (t = 0; t < 8; t = t + 1) begin
-      term_en[t] = (t - 3 >= window_lo) && (t - 3 <= window_lo + window_m - 1);
-    end
-  end
-
-  wire prev_en = prev_present && (prev_format == held_format);
-  wire next_en = (in_format[ST_GROUP] == held_format);
 
   // tags of the output word, stages 7 to 54
   reg [ST_ERR:ST_GROUP+1] out_valid;
@@ -200,8 +231,8 @@ module ldb_cpr #(
       out_token[ST_GROUP+1]   <= group_valid && held_present && held_token && !commit_now;
       out_format[ST_GROUP+1]  <= held_format;
       out_addr[ST_GROUP+1]    <= held_addr;
-      out_term_en[ST_GROUP+1] <= term_en;
-      out_prev_en[ST_GROUP+1] <= prev_en;
+      out_term_en[ST_GROUP+1] <= held_term_en;
+      out_prev_en[ST_GROUP+1] <= held_same;
       for (i = ST_GROUP + 2; i <= ST_ERR; i = i + 1) begin
         out_valid[i]  <= out_valid[i-1];
         out_token[i]  <= out_token[i-1] && !commit_now;
@@ -215,6 +246,22 @@ module ldb_cpr #(
     end
   end
 
+  // format copies for the estimator slices
+  wire [2*FORMAT_COPIES-1:0] format_copies_x;
+  wire [2*FORMAT_COPIES-1:0] format_copies_y;
+
+  ldb_fanout #(
+      .WIDTH      (2),
+      .LEAVES     (2 * FORMAT_COPIES),
+      .DEPTH      (1),
+      .RESET_VALUE(FMT_QPSK)
+  ) u_format_tree (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (format_in),
+      .dout ({format_copies_y, format_copies_x})
+  );
+
   // phase estimates and slips
   wire [16*GROUPS-1:0] theta_x;
   wire [16*GROUPS-1:0] theta_y;
@@ -227,11 +274,12 @@ module ldb_cpr #(
       .clk           (clk),
       .rst_n         (rst_n),
       .sym_in        (cpr_x_in),
-      .format_s1     (in_format[1]),
-      .valid_s6      (group_valid),
-      .term_en_s6    (term_en),
-      .prev_en_s6    (prev_en),
-      .next_en_s6    (next_en),
+      .format_s1     (format_copies_x),
+      .commit_now    (commit_now),
+      .term_shadow   (term_shadow),
+      .valid_s5      (in_valid[ST_GROUP-1]),
+      .same_s5       (in_same[ST_GROUP-1]),
+      .term_en_s5    (in_term_en[ST_GROUP-1]),
       .valid_s13     (out_valid[ST_INDEX]),
       .valid_s18     (out_valid[ST_PREFIX]),
       .slip_thresh   (cfg_cpr_slip),
@@ -246,11 +294,12 @@ module ldb_cpr #(
       .clk           (clk),
       .rst_n         (rst_n),
       .sym_in        (cpr_y_in),
-      .format_s1     (in_format[1]),
-      .valid_s6      (group_valid),
-      .term_en_s6    (term_en),
-      .prev_en_s6    (prev_en),
-      .next_en_s6    (next_en),
+      .format_s1     (format_copies_y),
+      .commit_now    (commit_now),
+      .term_shadow   (term_shadow),
+      .valid_s5      (in_valid[ST_GROUP-1]),
+      .same_s5       (in_same[ST_GROUP-1]),
+      .term_en_s5    (in_term_en[ST_GROUP-1]),
       .valid_s13     (out_valid[ST_INDEX]),
       .valid_s18     (out_valid[ST_PREFIX]),
       .slip_thresh   (cfg_cpr_slip),
@@ -270,33 +319,107 @@ module ldb_cpr #(
   assign inc_slip_y = out_valid[ST_OUT] ? {4'd0, slips[ST_OUT][9:5]} : 9'd0;
 
   // symbol delay lines, one for the first pass and one for the output
+  // Each line is cut into parts of at most 32 symbols of one polarization, and every part has
+  // its own copy of the enables and addresses. One address register for a whole line drove the
+  // row select of 128 symbols and missed the clock by 8 ns in the linked timing at 256 lanes.
+  localparam integer FIRST_PARTS = 2 * PARTS;
+  localparam integer LINE_PARTS = 2 * PARTS + 1;
+  localparam integer WRITE_PARTS = FIRST_PARTS + LINE_PARTS;
+
+  wire [ADDR_W-1:0] write_addr_next = write_addr + {{(ADDR_W - 1) {1'b0}}, valid_s0};
+  wire [(ADDR_W+1)*WRITE_PARTS-1:0] write_copies;
+  wire [(FIRST_ADDR_W+1)*FIRST_PARTS-1:0] first_read_copies;
+  wire [(ADDR_W+1)*LINE_PARTS-1:0] line_read_copies;
+
+  ldb_fanout #(
+      .WIDTH (ADDR_W + 1),
+      .LEAVES(WRITE_PARTS),
+      .DEPTH (1)
+  ) u_write_tree (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  ({cpr_valid_in, write_addr_next}),
+      .dout (write_copies)
+  );
+
+  ldb_fanout #(
+      .WIDTH (FIRST_ADDR_W + 1),
+      .LEAVES(FIRST_PARTS),
+      .DEPTH (1)
+  ) u_first_read_tree (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  ({out_valid[ST_READ-1], out_addr[ST_READ-1][FIRST_ADDR_W-1:0]}),
+      .dout (first_read_copies)
+  );
+
+  ldb_fanout #(
+      .WIDTH (ADDR_W + 1),
+      .LEAVES(LINE_PARTS),
+      .DEPTH (1)
+  ) u_line_read_tree (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  ({out_valid[ST_READ_OUT-1], out_addr[ST_READ_OUT-1]}),
+      .dout (line_read_copies)
+  );
+
   wire [FIRST_LINE_W-1:0] first_read;
   wire [LINE_W-1:0] line_read;
+  wire [2*SYM_BUS_W-1:0] line_words = {y_s0, x_s0};
 
-  ldb_ram_1r1w #(
-      .DEPTH(FIRST_LINE_DEPTH),
-      .WIDTH(FIRST_LINE_W)
-  ) u_first_line (
-      .clk  (clk),
-      .we   (valid_s0),
-      .waddr(write_addr[FIRST_ADDR_W-1:0]),
-      .wdata({y_s0, x_s0}),
-      .re   (out_valid[ST_READ]),
-      .raddr(out_addr[ST_READ][FIRST_ADDR_W-1:0]),
-      .rdata(first_read)
-  );
+  genvar part;
+  generate
+    for (part = 0; part < 2 * PARTS; part = part + 1) begin : g_part
+      localparam integer LINE_LEAF = FIRST_PARTS + part;
+      wire [ADDR_W:0] first_write = write_copies[(ADDR_W+1)*part+:ADDR_W+1];
+      wire [ADDR_W:0] line_write = write_copies[(ADDR_W+1)*LINE_LEAF+:ADDR_W+1];
+      wire [FIRST_ADDR_W:0] first_read_leaf = first_read_copies[(FIRST_ADDR_W+1)*part+:FIRST_ADDR_W+1];
+      wire [ADDR_W:0] line_read_leaf = line_read_copies[(ADDR_W+1)*part+:ADDR_W+1];
+
+      ldb_ram_1r1w #(
+          .DEPTH(FIRST_LINE_DEPTH),
+          .WIDTH(PART_W)
+      ) u_first_line (
+          .clk  (clk),
+          .we   (first_write[ADDR_W]),
+          .waddr(first_write[FIRST_ADDR_W-1:0]),
+          .wdata(line_words[PART_W*part+:PART_W]),
+          .re   (first_read_leaf[FIRST_ADDR_W]),
+          .raddr(first_read_leaf[FIRST_ADDR_W-1:0]),
+          .rdata(first_read[PART_W*part+:PART_W])
+      );
+
+      ldb_ram_1r1w #(
+          .DEPTH(LINE_DEPTH),
+          .WIDTH(PART_W)
+      ) u_line (
+          .clk  (clk),
+          .we   (line_write[ADDR_W]),
+          .waddr(line_write[ADDR_W-1:0]),
+          .wdata(line_words[PART_W*part+:PART_W]),
+          .re   (line_read_leaf[ADDR_W]),
+          .raddr(line_read_leaf[ADDR_W-1:0]),
+          .rdata(line_read[PART_W*part+:PART_W])
+      );
+    end
+  endgenerate
+
+  // rotation values of the error return
+  wire [ADDR_W:0] rot_write = write_copies[(ADDR_W+1)*(WRITE_PARTS-1)+:ADDR_W+1];
+  wire [ADDR_W:0] rot_read = line_read_copies[(ADDR_W+1)*(LINE_PARTS-1)+:ADDR_W+1];
 
   ldb_ram_1r1w #(
       .DEPTH(LINE_DEPTH),
-      .WIDTH(LINE_W)
-  ) u_line (
+      .WIDTH(ROT_BUS_W)
+  ) u_rot_line (
       .clk  (clk),
-      .we   (valid_s0),
-      .waddr(write_addr),
-      .wdata({rot_s0, y_s0, x_s0}),
-      .re   (out_valid[ST_READ_OUT]),
-      .raddr(out_addr[ST_READ_OUT]),
-      .rdata(line_read)
+      .we   (rot_write[ADDR_W]),
+      .waddr(rot_write[ADDR_W-1:0]),
+      .wdata(rot_s0),
+      .re   (rot_read[ADDR_W]),
+      .raddr(rot_read[ADDR_W-1:0]),
+      .rdata(line_read[2*SYM_BUS_W+:ROT_BUS_W])
   );
 
   // first-pass derotation for the 64QAM decisions, whatever CPR_EN

@@ -6,11 +6,12 @@ module ldb_cpr_est #(
     input  wire                     clk,
     input  wire                     rst_n,
     input  wire [ 24*(LANES/2)-1:0] sym_in,
-    input  wire [              1:0] format_s1,
-    input  wire                     valid_s6,
-    input  wire [              7:0] term_en_s6,
-    input  wire                     prev_en_s6,
-    input  wire                     next_en_s6,
+    input  wire [2*((LANES+63)/64)-1:0] format_s1,
+    input  wire                     commit_now,
+    input  wire [              7:0] term_shadow,
+    input  wire                     valid_s5,
+    input  wire                     same_s5,
+    input  wire [              7:0] term_en_s5,
     input  wire                     valid_s13,
     input  wire                     valid_s18,
     input  wire [             15:0] slip_thresh,
@@ -31,14 +32,19 @@ module ldb_cpr_est #(
   localparam integer PREFIX_LEVELS = 4;
 
   // format select, one copy per symbol
-  reg [2*SYMS-1:0] format_s2;
-
   // A single format register for all slicers missed the clock at 256 lanes on its fan-out
   // alone. The keep stops synthesis from joining the copies again.
-  (* keep *)
+  localparam integer FORMAT_SYMS = (SYMS < 32) ? SYMS : 32;
+
+  (* keep *) reg [2*SYMS-1:0] format_s2;
+  integer f;
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) format_s2 <= {SYMS{FMT_QPSK}};
-    else format_s2 <= {SYMS{format_s1}};
+    if (!rst_n) begin
+      format_s2 <= {SYMS{FMT_QPSK}};
+    end else begin
+      for (f = 0; f < SYMS; f = f + 1) format_s2[2*f+:2] <= format_s1[2*(f/FORMAT_SYMS)+:2];
+    end
   end
 
   // distances, stage 4
@@ -47,7 +53,6 @@ module ldb_cpr_est #(
   // missed the clock at 256 lanes.
   wire [PHASES*DIST_W-1:0] dist_s4[0:SYMS-1];
 
-  genvar s, k, b, t, l;
   generate
     for (s = 0; s < SYMS; s = s + 1) begin : g_sym
       ldb_cpr_dist u_dist (
@@ -57,6 +62,59 @@ module ldb_cpr_est #(
           .format_s2(format_s2[2*s+:2]),
           .dist_s4  (dist_s4[s])
       );
+    end
+  endgenerate
+
+  // window settings, one copy per group
+  // Each group keeps its own copy of the tags of the word held for look-ahead, loaded from
+  // the stage 6 copies of the arriving word. commit_now reaches the copies one clock after the
+  // tags, which is safe because it comes only while the unit holds no other valid word.
+  localparam integer SETTING_W = 11;
+
+  wire [SETTING_W*GROUPS-1:0] setting_s6;
+  wire [7:0] term_next_s5 = commit_now ? term_shadow : term_en_s5;
+
+  ldb_fanout #(
+      .WIDTH (SETTING_W),
+      .LEAVES(GROUPS),
+      .DEPTH (1)
+  ) u_setting_tree (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  ({commit_now, same_s5, valid_s5, term_next_s5}),
+      .dout (setting_s6)
+  );
+
+  wire [GROUPS-1:0] valid_s6;
+  wire [GROUPS-1:0] next_en_s6;
+  wire [GROUPS-1:0] commit_s6;
+  wire [7:0] arriving_term_en_s6[0:GROUPS-1];
+
+  // the middle groups reach neither the previous nor the next word
+  wire unused_next_en = &next_en_s6;
+  reg [7:0] term_en_s6[0:GROUPS-1];
+
+  // only groups 0 to 2 reach back into the previous word
+  localparam integer PREV_GROUPS = (GROUPS < 3) ? GROUPS : 3;
+  reg [PREV_GROUPS-1:0] prev_en_s6;
+
+  genvar s, k, b, t, l;
+  generate
+    for (k = 0; k < GROUPS; k = k + 1) begin : g_setting
+      assign {commit_s6[k], next_en_s6[k], valid_s6[k], arriving_term_en_s6[k]} =
+          setting_s6[SETTING_W*k+:SETTING_W];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) term_en_s6[k] <= 8'd0;
+        else if (valid_s6[k] || commit_s6[k]) term_en_s6[k] <= arriving_term_en_s6[k];
+      end
+
+      if (k < PREV_GROUPS) begin : g_prev
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) prev_en_s6[k] <= 1'b0;
+          else if (valid_s6[k]) prev_en_s6[k] <= next_en_s6[k];
+        end
+      end
     end
   endgenerate
 
@@ -84,7 +142,7 @@ module ldb_cpr_est #(
         end
 
         always @(posedge clk) begin
-          if (valid_s6) begin
+          if (valid_s6[k]) begin
             hist1[k][b] <= hist0[k][b];
             hist0[k][b] <= group_s6[k][b];
           end
@@ -104,11 +162,11 @@ module ldb_cpr_est #(
         for (t = 0; t < 8; t = t + 1) begin : g_term
           localparam integer J = k + t - 3;
           if (J < 0 && J + GROUPS >= 0) begin : g_prev
-            assign term[t] = (term_en_s6[t] && prev_en_s6) ? hist1[J+GROUPS][b] : {GROUP_W{1'b0}};
+            assign term[t] = (term_en_s6[k][t] && prev_en_s6[k]) ? hist1[J+GROUPS][b] : {GROUP_W{1'b0}};
           end else if (J >= 0 && J < GROUPS) begin : g_this
-            assign term[t] = term_en_s6[t] ? hist0[J][b] : {GROUP_W{1'b0}};
+            assign term[t] = term_en_s6[k][t] ? hist0[J][b] : {GROUP_W{1'b0}};
           end else if (J >= GROUPS && J < 2 * GROUPS) begin : g_next
-            assign term[t] = (term_en_s6[t] && next_en_s6) ? group_s6[J-GROUPS][b] : {GROUP_W{1'b0}};
+            assign term[t] = (term_en_s6[k][t] && next_en_s6[k]) ? group_s6[J-GROUPS][b] : {GROUP_W{1'b0}};
           end else begin : g_none
             assign term[t] = {GROUP_W{1'b0}};
           end
