@@ -23,6 +23,19 @@ module ldb_demap #(
   localparam integer AXES = 2 * LANES;
   localparam integer METRIC_W = 14;
   localparam integer PROD_W = 27;
+  localparam integer AXIS_COPIES = (AXES + 31) / 32;
+  localparam integer PLACE_COPIES = (LLR_BEAT + 31) / 32;
+
+  function [3:0] llr_shift;
+    input [1:0] format;
+    begin
+      case (format)
+        2'd1: llr_shift = 4'd14;
+        2'd2: llr_shift = 4'd13;
+        default: llr_shift = 4'd15;
+      endcase
+    end
+  endfunction
 
   // active copies, taken with the token at the input
   reg  [ 1:0] format_active;
@@ -47,7 +60,6 @@ module ldb_demap #(
   reg [ 1:0] format_s2;
   reg [ 1:0] format_s3;
   reg [11:0] scale_s1;
-  reg [11:0] scale_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -57,7 +69,6 @@ module ldb_demap #(
       format_s2 <= FMT_QPSK;
       format_s3 <= FMT_QPSK;
       scale_s1 <= 12'd0;
-      scale_s2 <= 12'd0;
       dmp_valid_out <= 1'b0;
       dmp_token_out <= 1'b0;
       dmp_format_out <= FMT_QPSK;
@@ -69,7 +80,6 @@ module ldb_demap #(
       valid_tag[2] <= valid_tag[1];
       token_tag[2] <= token_tag[1] && !commit_now;
       format_s2 <= format_s1;
-      scale_s2 <= scale_s1;
       valid_tag[3] <= valid_tag[2];
       token_tag[3] <= token_tag[2] && !commit_now;
       format_s3 <= format_s2;
@@ -78,6 +88,46 @@ module ldb_demap #(
       dmp_format_out <= format_s3;
     end
   end
+
+  // format and scale copies, one for every 32 axes or 32 output LLRs
+  wire [2*AXIS_COPIES-1:0] axis_format_s1;
+  wire [12*AXIS_COPIES-1:0] scale_copies_s2;
+  wire [2*(AXIS_COPIES+PLACE_COPIES)-1:0] format_copies_s3;
+
+  ldb_fanout #(
+      .WIDTH      (2),
+      .LEAVES     (AXIS_COPIES),
+      .DEPTH      (1),
+      .RESET_VALUE(FMT_QPSK)
+  ) u_axis_format_tree (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (format_s0),
+      .dout (axis_format_s1)
+  );
+
+  ldb_fanout #(
+      .WIDTH (12),
+      .LEAVES(AXIS_COPIES),
+      .DEPTH (1)
+  ) u_scale_tree (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (scale_s1),
+      .dout (scale_copies_s2)
+  );
+
+  ldb_fanout #(
+      .WIDTH      (2),
+      .LEAVES     (AXIS_COPIES + PLACE_COPIES),
+      .DEPTH      (2),
+      .RESET_VALUE(FMT_QPSK)
+  ) u_output_format_tree (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (format_s1),
+      .dout (format_copies_s3)
+  );
 
   // metrics, then scaled metrics of every axis
   wire [AXES*3*PROD_W-1:0] scaled_s3;
@@ -90,7 +140,7 @@ module ldb_demap #(
 
       ldb_dmp_axis u_axis (
           .clk       (clk),
-          .format_s1 (format_s1),
+          .format_s1 (axis_format_s1[2*(a/32)+:2]),
           .value     (axis_in[12*a+:12]),
           .metric0_s2(metric[0]),
           .metric1_s2(metric[1]),
@@ -99,29 +149,21 @@ module ldb_demap #(
 
       for (p = 0; p < 3; p = p + 1) begin : g_bit
         reg signed [PROD_W-1:0] product;
-        always @(posedge clk) product <= metric[p] * $signed({1'b0, scale_s2});
+        always @(posedge clk) product <= metric[p] * $signed({1'b0, scale_copies_s2[12*(a/32)+:12]});
         assign scaled_s3[PROD_W*(3*a+p)+:PROD_W] = product;
       end
     end
   endgenerate
 
   // round, saturate and place densely
-  reg [3:0] llr_shift;
-  always @(*) begin
-    case (format_s3)
-      2'd1: llr_shift = 4'd14;
-      2'd2: llr_shift = 4'd13;
-      default: llr_shift = 4'd15;
-    endcase
-  end
-
   wire [AXES*3*LLR_W-1:0] llr_s3;
 
   generate
     for (a = 0; a < 3 * AXES; a = a + 1) begin : g_llr
-      wire signed [PROD_W:0] half = $signed({{PROD_W{1'b0}}, 1'b1} << (llr_shift - 4'd1));
+      wire [3:0] shift = llr_shift(format_copies_s3[2*(a/96)+:2]);
+      wire signed [PROD_W:0] half = $signed({{PROD_W{1'b0}}, 1'b1} << (shift - 4'd1));
       wire signed [PROD_W:0] rounded = $signed(scaled_s3[PROD_W*a+:PROD_W]) + half;
-      wire signed [PROD_W:0] shifted = rounded >>> llr_shift;
+      wire signed [PROD_W:0] shifted = rounded >>> shift;
       assign llr_s3[LLR_W*a+:LLR_W] = (shifted > 15) ? 5'sd15 :
           (shifted < -15) ? -5'sd15 : shifted[LLR_W-1:0];
     end
@@ -149,9 +191,10 @@ module ldb_demap #(
       end
 
       reg [LLR_W-1:0] llr_out;
+      wire [1:0] place_format = format_copies_s3[2*(AXIS_COPIES+p/32)+:2];
 
       always @(posedge clk) begin
-        case (format_s3)
+        case (place_format)
           2'd1: llr_out <= qam16;
           2'd2: llr_out <= qam64;
           default: llr_out <= qpsk;

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/ldb_fifo.v
+rtl/ldb_fanout.v
 rtl/ldb_dmp_axis.v
 rtl/ldb_demap.v
 rtl/ldb_llr_pack.v
