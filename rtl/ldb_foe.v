@@ -141,9 +141,11 @@ module ldb_foe (
   // derotator, stage 0 takes the word with its phase and frequency
   reg [PIPE_DEPTH:0] foe_valid_pipe;
   reg [PIPE_DEPTH:0] foe_token_pipe;
-  reg [FREQ_W-1:0] foe_phase_word, foe_freq_word;
-  reg foe_enable_word;
+  localparam integer WORD_W = 2 * FREQ_W + 1;
+  localparam integer WORD_COPIES = (SYMS + 31) / 32;
+
   reg [SYM_BUS_W-1:0] foe_x_word, foe_y_word;
+  wire [WORD_W*WORD_COPIES-1:0] foe_word_copies;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -157,12 +159,21 @@ module ldb_foe (
   end
 
   always @(posedge clk) begin
-    foe_phase_word <= foe_phase;
-    foe_freq_word <= foe_freq;
-    foe_enable_word <= cfg_eff_foe_en;
     foe_x_word <= foe_x_in;
     foe_y_word <= foe_y_in;
   end
+
+  // phase, frequency and enable of the word, one copy for every 32 lanes
+  ldb_fanout #(
+      .WIDTH (WORD_W),
+      .LEAVES(WORD_COPIES),
+      .DEPTH (1)
+  ) u_word_tree (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  ({cfg_eff_foe_en, foe_freq, foe_phase}),
+      .dout (foe_word_copies)
+  );
 
   assign foe_valid_out = foe_valid_pipe[PIPE_DEPTH];
   assign foe_token_out = foe_token_pipe[PIPE_DEPTH];
@@ -175,14 +186,15 @@ module ldb_foe (
       /* verilator lint_off UNUSEDSIGNAL */
       wire [2*ROT_W-1:0] rot_value;
       /* verilator lint_on UNUSEDSIGNAL */
+      wire [WORD_W-1:0] word = foe_word_copies[WORD_W*(lane/32)+:WORD_W];
 
       ldb_foe_rotate #(
           .LANE(lane)
       ) u_rotate (
           .clk      (clk),
-          .phase    (foe_phase_word),
-          .freq     (foe_freq_word),
-          .enable   (foe_enable_word),
+          .phase    (word[0+:FREQ_W]),
+          .freq     (word[FREQ_W+:FREQ_W]),
+          .enable   (word[2*FREQ_W]),
           .sym_x    (foe_x_word[2*SYM_W*lane+:2*SYM_W]),
           .sym_y    (foe_y_word[2*SYM_W*lane+:2*SYM_W]),
           .rot_x    (foe_x_out[2*SYM_W*lane+:2*SYM_W]),

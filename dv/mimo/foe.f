@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/ldb_round_sat.v
+rtl/ldb_fanout.v
 rtl/ldb_foe_power.v
 rtl/ldb_foe_cordic.v
 rtl/ldb_foe_est.v
