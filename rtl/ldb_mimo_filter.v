@@ -108,32 +108,85 @@ module ldb_mimo_filter (
     end
   endgenerate
 
+  // The window and the mask are loaded in every clock, because only the clocks of mimo_form
+  // reach the output valid.
   reg [MIMO_NTAPS-1:0] mimo_mask_form;
 
   always @(posedge clk) begin
-    if (mimo_form) mimo_mask_form <= mimo_tap_mask;
+    mimo_mask_form <= mimo_tap_mask;
   end
 
-  // samples before the first valid word are zero
+  // word history, one clock behind the input
+  // The input word is registered, and the history loads from that register with a copy of the
+  // valid for every 32 symbols. The window takes the registered word itself when it was valid,
+  // so the history is the same as if it had loaded in the clock of the word.
+  localparam integer PART_SYMS = (SYMS < 32) ? SYMS : 32;
+  localparam integer PARTS = SYMS / PART_SYMS;
+  localparam integer PART_W = 4 * SMP_W * PART_SYMS;
+
+  reg [SMP_BUS_W-1:0] mimo_x_last, mimo_y_last;
   reg [SMP_BUS_W-1:0] mimo_x_hist, mimo_y_hist;
   reg [TAIL_W-1:0] mimo_x_tail, mimo_y_tail;
   reg [WINDOW_W-1:0] mimo_x_window, mimo_y_window;
+  wire [PARTS-1:0] mimo_last_valid;
+  wire [SMP_BUS_W-1:0] mimo_x_prev, mimo_y_prev;
 
   always @(posedge clk) begin
-    if (mimo_valid_in) begin
-      mimo_x_hist <= mimo_x_in;
-      mimo_y_hist <= mimo_y_in;
+    mimo_x_last <= mimo_x_in;
+    mimo_y_last <= mimo_y_in;
+  end
+
+  ldb_fanout #(
+      .WIDTH (1),
+      .LEAVES(PARTS),
+      .DEPTH (1)
+  ) u_valid_tree (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (mimo_valid_in),
+      .dout (mimo_last_valid)
+  );
+
+  genvar part;
+
+  generate
+    for (part = 0; part < PARTS; part = part + 1) begin : g_hist
+      always @(posedge clk) begin
+        if (mimo_last_valid[part]) begin
+          mimo_x_hist[PART_W*part+:PART_W] <= mimo_x_last[PART_W*part+:PART_W];
+          mimo_y_hist[PART_W*part+:PART_W] <= mimo_y_last[PART_W*part+:PART_W];
+        end
+      end
+
+      assign mimo_x_prev[PART_W*part+:PART_W] = mimo_last_valid[part] ?
+          mimo_x_last[PART_W*part+:PART_W] : mimo_x_hist[PART_W*part+:PART_W];
+      assign mimo_y_prev[PART_W*part+:PART_W] = mimo_last_valid[part] ?
+          mimo_y_last[PART_W*part+:PART_W] : mimo_y_hist[PART_W*part+:PART_W];
+    end
+  endgenerate
+
+  // the tail comes from the top samples, which lie in the last part
+  wire mimo_tail_valid = mimo_last_valid[PARTS-1];
+  wire [TAIL_W-1:0] mimo_x_tail_prev =
+      mimo_tail_valid ? mimo_x_hist[SMP_BUS_W-1-:TAIL_W] : mimo_x_tail;
+  wire [TAIL_W-1:0] mimo_y_tail_prev =
+      mimo_tail_valid ? mimo_y_hist[SMP_BUS_W-1-:TAIL_W] : mimo_y_tail;
+
+  always @(posedge clk) begin
+    if (mimo_tail_valid) begin
       mimo_x_tail <= mimo_x_hist[SMP_BUS_W-1-:TAIL_W];
       mimo_y_tail <= mimo_y_hist[SMP_BUS_W-1-:TAIL_W];
     end
-    if (mimo_form) begin
-      mimo_x_window <= {
-        mimo_x_in[0+:AHEAD_W], mimo_x_hist, mimo_tail_live ? mimo_x_tail : {TAIL_W{1'b0}}
-      };
-      mimo_y_window <= {
-        mimo_y_in[0+:AHEAD_W], mimo_y_hist, mimo_tail_live ? mimo_y_tail : {TAIL_W{1'b0}}
-      };
-    end
+  end
+
+  // samples before the first valid word are zero
+  always @(posedge clk) begin
+    mimo_x_window <= {
+      mimo_x_in[0+:AHEAD_W], mimo_x_prev, mimo_tail_live ? mimo_x_tail_prev : {TAIL_W{1'b0}}
+    };
+    mimo_y_window <= {
+      mimo_y_in[0+:AHEAD_W], mimo_y_prev, mimo_tail_live ? mimo_y_tail_prev : {TAIL_W{1'b0}}
+    };
   end
 
   // taps are copied one clock after the window is formed, when the update of that clock has landed
