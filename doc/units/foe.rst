@@ -248,7 +248,8 @@ Derotator pipeline
    * - Stage
      - Work
    * - 0
-     - P_n, F_n and FOE_EN taken with the input word, P and F advanced.
+     - P_n, F_n and FOE_EN taken with the input word into one copy for
+       every 32 lanes, P and F advanced.
    * - 1
      - Symbol phases and table indices.
    * - 2
@@ -267,8 +268,9 @@ token of every word inside the unit.
 Reset
 -----
 
-P, F, E, the block counter, the write request and the valid and token bits of
-every stage are reset to zero. Symbol, product and sum registers are not
+P, F, E, the block counter, the write request, the stage 0 copies of P_n,
+F_n and FOE_EN, and the valid and token bits of every stage are reset to
+zero. Symbol, product and sum registers are not
 reset, and the block sum is cleared by the first word of each block.
 
 Unit tests

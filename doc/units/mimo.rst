@@ -256,6 +256,16 @@ Filter pipeline
    * - 9
      - Shift and saturation into the output register.
 
+The input word is registered in every clock, and the history of the last
+valid word loads from that register one clock later, with its own copy of
+the input valid for every 32 output symbols. When the registered word is
+valid, the window takes it in place of the history, so the window is the
+same as if the history had loaded in the clock of the word. The window,
+the tap mask and the tap copies load in every clock, because only the
+clocks in which a window is formed reach the output valid. No register of
+the filter drives the enables or selects of more than 32 symbols, and the
+tap copies are loaded from the masked taps of the update, one level deep.
+
 Output word n leaves 10 clocks after input word n+1 was at the input, so the
 latency is 10 clocks and the delay is one valid word. Every level of the sum
 is a single carry-propagate add, because adds of four terms missed the clock

@@ -96,6 +96,14 @@ later word, uses the new values. ``commit_now`` loads both at once. The
 demapper takes 4 clocks: the magnitude t, the metrics L, the product with
 SCALE, and the rounding with the dense placement.
 
+The format and the scale of each stage reach the axis and LLR slices
+through registered fan-out trees (``ldb_fanout``), each copy loaded in the
+clock of the register it stands for, so the timing of the words does not
+change. There is one copy of the stage 1 format and one of the stage 2
+scale for every 32 axes, and one copy of the stage 3 format for every 32
+axes (rounding) and every 32 output LLRs (placement), the last through two
+levels. No register drives more than 32 of these slices.
+
 .. list-table::
    :header-rows: 1
 
