@@ -58,6 +58,7 @@ module ldb_cpr #(
   localparam integer ST_HISTORY = 28;
   localparam integer ST_CHOICE = 43;
   localparam integer ST_READ_OUT = 44;
+  localparam integer ST_ADDR = ST_READ_OUT - 2;
   localparam integer ST_OUT = 48;
   localparam integer ST_ERR = 54;
 
@@ -214,7 +215,7 @@ module ldb_cpr #(
   reg [ST_ERR:ST_GROUP+1] out_valid;
   reg [ST_ERR:ST_GROUP+1] out_token;
   reg [1:0] out_format[ST_GROUP+1:ST_ERR];
-  reg [ADDR_W-1:0] out_addr[ST_GROUP+1:ST_READ_OUT];
+  reg [ADDR_W-1:0] out_addr[ST_GROUP+1:ST_ADDR];
   reg [7:0] out_term_en[ST_GROUP+1:ST_HISTORY];
   reg [ST_HISTORY:ST_GROUP+1] out_prev_en;
 
@@ -224,7 +225,7 @@ module ldb_cpr #(
       out_token   <= {(ST_ERR - ST_GROUP) {1'b0}};
       out_prev_en <= {(ST_HISTORY - ST_GROUP) {1'b0}};
       for (i = ST_GROUP + 1; i <= ST_ERR; i = i + 1) out_format[i] <= FMT_QPSK;
-      for (i = ST_GROUP + 1; i <= ST_READ_OUT; i = i + 1) out_addr[i] <= {ADDR_W{1'b0}};
+      for (i = ST_GROUP + 1; i <= ST_ADDR; i = i + 1) out_addr[i] <= {ADDR_W{1'b0}};
       for (i = ST_GROUP + 1; i <= ST_HISTORY; i = i + 1) out_term_en[i] <= 8'd0;
     end else begin
       out_valid[ST_GROUP+1]   <= group_valid && held_present;
@@ -238,7 +239,7 @@ module ldb_cpr #(
         out_token[i]  <= out_token[i-1] && !commit_now;
         out_format[i] <= out_format[i-1];
       end
-      for (i = ST_GROUP + 2; i <= ST_READ_OUT; i = i + 1) out_addr[i] <= out_addr[i-1];
+      for (i = ST_GROUP + 2; i <= ST_ADDR; i = i + 1) out_addr[i] <= out_addr[i-1];
       for (i = ST_GROUP + 2; i <= ST_HISTORY; i = i + 1) begin
         out_term_en[i] <= out_term_en[i-1];
         out_prev_en[i] <= out_prev_en[i-1];
@@ -320,8 +321,10 @@ module ldb_cpr #(
 
   // symbol delay lines, one for the first pass and one for the output
   // Each line is cut into parts of at most 32 symbols of one polarization, and every part has
-  // its own copy of the enables and addresses. One address register for a whole line drove the
-  // row select of 128 symbols and missed the clock by 8 ns in the linked timing at 256 lanes.
+  // its own copy of the enables and addresses. The lines are read one clock early and the data
+  // registered, so the row select of the RAM wrapper does not lead into the derotation
+  // products. One row select for a whole line missed the clock by 8 ns in the linked timing at
+  // 256 lanes.
   localparam integer FIRST_PARTS = 2 * PARTS;
   localparam integer LINE_PARTS = 2 * PARTS + 1;
   localparam integer WRITE_PARTS = FIRST_PARTS + LINE_PARTS;
@@ -349,7 +352,7 @@ module ldb_cpr #(
   ) u_first_read_tree (
       .clk  (clk),
       .rst_n(rst_n),
-      .din  ({out_valid[ST_READ-1], out_addr[ST_READ-1][FIRST_ADDR_W-1:0]}),
+      .din  ({out_valid[ST_READ-2], out_addr[ST_READ-2][FIRST_ADDR_W-1:0]}),
       .dout (first_read_copies)
   );
 
@@ -360,12 +363,19 @@ module ldb_cpr #(
   ) u_line_read_tree (
       .clk  (clk),
       .rst_n(rst_n),
-      .din  ({out_valid[ST_READ_OUT-1], out_addr[ST_READ_OUT-1]}),
+      .din  ({out_valid[ST_READ_OUT-2], out_addr[ST_READ_OUT-2]}),
       .dout (line_read_copies)
   );
 
-  wire [FIRST_LINE_W-1:0] first_read;
-  wire [LINE_W-1:0] line_read;
+  wire [FIRST_LINE_W-1:0] first_line_data;
+  wire [LINE_W-1:0] line_data;
+  reg [FIRST_LINE_W-1:0] first_read;
+  reg [LINE_W-1:0] line_read;
+
+  always @(posedge clk) begin
+    first_read <= first_line_data;
+    line_read <= line_data;
+  end
   wire [2*SYM_BUS_W-1:0] line_words = {y_s0, x_s0};
 
   genvar part;
@@ -387,7 +397,7 @@ module ldb_cpr #(
           .wdata(line_words[PART_W*part+:PART_W]),
           .re   (first_read_leaf[FIRST_ADDR_W]),
           .raddr(first_read_leaf[FIRST_ADDR_W-1:0]),
-          .rdata(first_read[PART_W*part+:PART_W])
+          .rdata(first_line_data[PART_W*part+:PART_W])
       );
 
       ldb_ram_1r1w #(
@@ -400,7 +410,7 @@ module ldb_cpr #(
           .wdata(line_words[PART_W*part+:PART_W]),
           .re   (line_read_leaf[ADDR_W]),
           .raddr(line_read_leaf[ADDR_W-1:0]),
-          .rdata(line_read[PART_W*part+:PART_W])
+          .rdata(line_data[PART_W*part+:PART_W])
       );
     end
   endgenerate
@@ -419,7 +429,7 @@ module ldb_cpr #(
       .wdata(rot_s0),
       .re   (rot_read[ADDR_W]),
       .raddr(rot_read[ADDR_W-1:0]),
-      .rdata(line_read[2*SYM_BUS_W+:ROT_BUS_W])
+      .rdata(line_data[2*SYM_BUS_W+:ROT_BUS_W])
   );
 
   // first-pass derotation for the 64QAM decisions, whatever CPR_EN

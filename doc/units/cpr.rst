@@ -502,30 +502,42 @@ the identity (q = 0, C = 2048, S = 0), so only the FOE rotation is undone.
 Commit token
 ------------
 
-FORMAT is taken at the input. A word that carries the token, and every
-later word, is sliced with the new format, and each word keeps its format
-through the unit. Because a window never mixes formats (see `Phase
-search`_), the output word that carries the token, and every later one, is
-computed entirely with the new format. CPR_WIN acts only on the window sums
-and is taken when the word that carries the token reaches the window stage,
-so that word's window and every later one use the new m. The refinement of
-an output word uses the m of its own first-pass window.
+FORMAT and CPR_WIN are taken at the input with the word that carries the
+token. CPR_WIN is sampled in the clock in which that word is on
+``cpr_x_in``, and FORMAT one clock later. The word that carries the token,
+and every later word, is sliced with the new format and its window uses the
+new m, and each word keeps both through the unit. Because a window never
+mixes formats (see `Phase search`_), the output word that carries the
+token, and every later one, is computed entirely with the new format. The
+refinement of an output word uses the m of its own first-pass window.
 
-``commit_now`` loads both active copies at once and clears the token of any
-word inside the unit. A word held for look-ahead keeps the format it was
-sliced with.
+``commit_now`` loads both active copies at once, gives every word inside
+the unit the new m, and clears the token of any word inside the unit. A
+word held for look-ahead keeps the format it was sliced with. The window
+copies of the estimator groups (see `Fan-out`_) take the new m one clock
+after ``commit_now``. This is exact because the register block issues
+``commit_now`` only while the input is stalled, when the unit holds no
+valid word but the one held for look-ahead, and the next word reaches the
+window stage at least 7 clocks later.
 
 Delay line and latency
 ----------------------
 
-The symbols of each valid input word are written into two 1R1W RAMs
-(``ldb_ram_1r1w``) at the next address of a 6-bit counter. The first holds
-32 words of ``48*SYMS`` bits at the low five bits of the address and is read
-for the first-pass derotation, at most 20 words after the write. The second
-holds 64 words of ``48*SYMS + 2*ROT_W*UPD`` bits, the FOE rotation values
+The symbols of each valid input word are written into two delay lines at
+the next address of a 6-bit counter. The first holds 32 words of
+``48*SYMS`` bits at the low five bits of the address and is read for the
+first-pass derotation, at most 20 words after the write. The second holds
+64 words of ``48*SYMS + 2*ROT_W*UPD`` bits, the FOE rotation values
 included, and is read for the output derotation, at most 45 words after the
 write. Neither wraps. The address counter is reset to 0 and advances on
 valid words.
+
+Each line is built from 1R1W RAMs (``ldb_ram_1r1w``) of at most 32 symbols
+of one polarization, and the second line has one more RAM for the rotation
+values. Each RAM has its own registered copy of the write enable, write
+address, read enable and read address. The read takes place one clock
+before the data is used, and the read data is registered, so the row select
+inside the RAM wrapper does not lead into the derotation products.
 
 .. list-table::
    :header-rows: 1
@@ -556,9 +568,10 @@ valid words.
    * - 15
      - Prefix level 1, slips of the word counted.
    * - 16 to 18
-     - Prefix levels 2 to 4.
+     - Prefix levels 2 to 4. First delay-line read in stage 18.
    * - 19
-     - Group phases theta and the carried phase. First delay-line read.
+     - Group phases theta and the carried phase. First delay-line data
+       registered.
    * - 20 to 23
      - First-pass derotation by theta (table, products, rounding, quadrant).
    * - 24
@@ -574,10 +587,11 @@ valid words.
    * - 31
      - CORDIC half turn.
    * - 32 to 43
-     - CORDIC iterations 0 to 11, which give the difference d.
+     - CORDIC iterations 0 to 11, which give the difference d. Second
+       delay-line read in stage 43.
    * - 44
      - Refined phase phi and the choice of the applied phase. Second
-       delay-line read.
+       delay-line data registered.
    * - 45
      - Applied angle and table look-up.
    * - 46
@@ -600,6 +614,41 @@ valid and token tags, the word history, the active copies (QPSK and M1 = 7),
 the delay-line address, ``theta_c``, ``b_(−1)`` and the mark of the first
 step.
 
+Fan-out
+-------
+
+Settings and selects reach the symbol and group slices through registered
+fan-out trees (``ldb_fanout``), in which no register drives more than 32
+slices. Each copy is loaded in the same clock as the register it replaces,
+from the tag of the stage before, so the latency and every word's settings
+are unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Copies per polarization at LANES = 256
+     - Slices per copy
+   * - FORMAT of the word, stage 1, to the distance slices
+     - 4
+     - 32 symbols
+   * - Valid, window terms and format match of the arriving word, stage 6,
+       with ``commit_now``
+     - 16
+     - one group of 32 test phases
+   * - Write enable and address of the delay lines, stage 0
+     - 8 (and 1 for the rotation values)
+     - 32 symbols
+   * - Read enable and address of each delay line
+     - 4 per line (and 1 for the rotation values)
+     - 32 symbols
+
+Each estimator group keeps its own copy of the window terms and the format
+match of the word held for look-ahead, loaded when its copy of the stage 6
+valid is set. The refinement, the output derotation and the
+decision-directed error have at most 16 groups or 16 update symbols per
+polarization, so they take their settings straight from the tag registers.
+
 Synthesis
 ---------
 
@@ -618,11 +667,11 @@ synthesis estimate of the layout, not a routed result.
      - Longest path
      - Measured by
    * - 16
-     - 391,264
-     - 67,840
-     - 59,109
-     - +27
-     - Input register to the test-rotation products
+     - 392,194
+     - 70,068
+     - 59,942
+     - +1
+     - Format copy of a symbol to the slicer of a test phase
      - ``make synth UNIT=ldb_cpr LANES=16``
    * - 64
      - 1,615,515
@@ -636,7 +685,12 @@ The products of the conjugate fine rotation in the error return are split
 at bit 6 of the table value and joined with the rounding in the next stage,
 as the FOE products are. Without the split, one table word drives the
 products of eight lanes and the path missed the clock by 34 ps at 64
-lanes. Full width was not run.
+lanes. Full width was not run. The row at 64 lanes was measured before the
+fan-out trees and the registered delay-line reads. At 16 lanes, with the
+trees and with the delay lines read straight into the derotation, the
+worst path ran from the row select of a RAM wrapper to the derotation
+products with 7 ps to spare. The row at 16 lanes is with the registered
+reads.
 
 Tests
 -----
