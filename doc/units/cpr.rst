@@ -692,6 +692,47 @@ worst path ran from the row select of a RAM wrapper to the derotation
 products with 7 ps to spare. The row at 16 lanes is with the registered
 reads.
 
+At 256 lanes the unit was built from its blocks as in the full-width
+synthesis, with the estimator and the refinement timed from their models
+(``make synth LANES=256 SYN_TREE="ldb_cpr_dist ldb_cpr_est:ldb_cpr_dist
+ldb_cpr_refine ldb_cpr:ldb_cpr_est,ldb_cpr_refine"``). The run builds and
+times every block of that tree and then stops at the link, which needs
+``ldb_top``. The slack with the units is that of the netlist linked with the
+models of its units, with ideal clocks and no buffering.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block at LANES = 256
+     - Cells
+     - Slack (ps)
+     - Slack with its units (ps)
+     - Worst path
+   * - ``ldb_cpr_dist``
+     - 15,071
+     - +9
+     -
+     - ``format_s2`` to the error of a test phase
+   * - ``ldb_cpr_est``
+     - 437,142
+     - +83
+     - +527
+     - A group copy of the window settings to the window sums
+   * - ``ldb_cpr_refine``
+     - 167,924
+     - +22
+     -
+     - ``term_en_s28`` to the refinement sums
+   * - ``ldb_cpr``
+     - 928,827
+     - +30
+     - +219
+     - Table value of a derotation group to the products of its symbols
+
+Before the fan-out trees, the same slack of ``ldb_cpr`` with its units was
+−8,059 ps, from the row select of the first delay line to the first-pass
+derotation products.
+
 Tests
 -----
 
