@@ -53,6 +53,7 @@ module ldb_cpr_est #(
   // missed the clock at 256 lanes.
   wire [PHASES*DIST_W-1:0] dist_s4[0:SYMS-1];
 
+  genvar s, k, b, t, l;
   generate
     for (s = 0; s < SYMS; s = s + 1) begin : g_sym
       ldb_cpr_dist u_dist (
@@ -98,7 +99,6 @@ module ldb_cpr_est #(
   localparam integer PREV_GROUPS = (GROUPS < 3) ? GROUPS : 3;
   reg [PREV_GROUPS-1:0] prev_en_s6;
 
-  genvar s, k, b, t, l;
   generate
     for (k = 0; k < GROUPS; k = k + 1) begin : g_setting
       assign {commit_s6[k], next_en_s6[k], valid_s6[k], arriving_term_en_s6[k]} =
