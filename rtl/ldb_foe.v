@@ -164,16 +164,31 @@ module ldb_foe (
   end
 
   // phase, frequency and enable of the word, one copy for every 32 lanes
-  ldb_fanout #(
-      .WIDTH (WORD_W),
-      .LEAVES(WORD_COPIES),
-      .DEPTH (1)
-  ) u_word_tree (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .din  ({cfg_eff_foe_en, foe_freq, foe_phase}),
-      .dout (foe_word_copies)
-  );
+  // A single copy is a plain register. Built from the tree, whose kept copies change the
+  // synthesis of the whole unit, the estimator products missed the clock by 52 ps at 16 lanes.
+  generate
+    if (WORD_COPIES > 1) begin : g_word_tree
+      ldb_fanout #(
+          .WIDTH (WORD_W),
+          .LEAVES(WORD_COPIES),
+          .DEPTH (1)
+      ) u_word_tree (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .din  ({cfg_eff_foe_en, foe_freq, foe_phase}),
+          .dout (foe_word_copies)
+      );
+    end else begin : g_word_register
+      reg [WORD_W-1:0] word_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) word_q <= {WORD_W{1'b0}};
+        else word_q <= {cfg_eff_foe_en, foe_freq, foe_phase};
+      end
+
+      assign foe_word_copies = word_q;
+    end
+  endgenerate
 
   assign foe_valid_out = foe_valid_pipe[PIPE_DEPTH];
   assign foe_token_out = foe_token_pipe[PIPE_DEPTH];
