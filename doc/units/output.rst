@@ -264,9 +264,9 @@ delay. The slack is the synthesis estimate of the layout.
      - Longest path
    * - ``ldb_demap``
      - 256
-     - 732,000
-     - +7
-     - LLR_SCALE copy to the products
+     - 692,123
+     - +44
+     - LLR_SCALE copy of 32 axes to their products
    * - ``ldb_llr_pack``
      - 256
      - 132,000
