@@ -158,7 +158,8 @@ module ldb_mimo_update (
   // delay line and error queue, both at address word mod depth
   reg [ADDR_W-1:0] mup_row_addr;
   reg [ADDR_W-1:0] mup_dd_addr;
-  reg [ADDR_W-1:0] mup_read_addr;
+  (* keep *) reg [ADDR_W-1:0] mup_read_addr;
+  wire [ADDR_W-1:0] mup_read_next = mup_read_addr + {{(ADDR_W - 1) {1'b0}}, mup_in_valid};
   wire [ROW_W-1:0] mup_row_read;
   wire [DD_BUS_W*2-1:0] mup_dd_read;
 
@@ -170,9 +171,27 @@ module ldb_mimo_update (
     end else begin
       if (mup_cma_valid[ERR_STAGES]) mup_row_addr <= mup_row_addr + 1'b1;
       if (mup_dd_valid) mup_dd_addr <= mup_dd_addr + 1'b1;
-      if (mup_in_valid) mup_read_addr <= mup_read_addr + 1'b1;
+      mup_read_addr <= mup_read_next;
     end
   end
+
+  // read address copies, one for each memory
+  // Each copy is loaded from the next value of the counter, so it holds the same address in the
+  // same clock. The counter alone drove every macro of both memories and missed the clock
+  // through its own increment at 256 lanes.
+  wire [2*ADDR_W-1:0] mup_read_copies;
+
+  ldb_fanout #(
+      .WIDTH      (ADDR_W),
+      .LEAVES     (2),
+      .DEPTH      (1),
+      .RESET_VALUE(READ_OFFSET)
+  ) u_read_tree (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (mup_read_next),
+      .dout (mup_read_copies)
+  );
 
   ldb_ram_1r1w #(
       .DEPTH(MIMO_DEPTH),
@@ -189,7 +208,7 @@ module ldb_mimo_update (
         mup_x_win_pipe[ERR_STAGES]
       }),
       .re(mup_in_valid),
-      .raddr(mup_read_addr),
+      .raddr(mup_read_copies[0+:ADDR_W]),
       .rdata(mup_row_read)
   );
 
@@ -202,7 +221,7 @@ module ldb_mimo_update (
       .waddr(mup_dd_addr),
       .wdata({mup_dd_err_y, mup_dd_err_x}),
       .re   (mup_in_valid),
-      .raddr(mup_read_addr),
+      .raddr(mup_read_copies[ADDR_W+:ADDR_W]),
       .rdata(mup_dd_read)
   );
 
