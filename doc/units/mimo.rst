@@ -769,32 +769,24 @@ Latency
 Timing at full width
 --------------------
 
+Each memory of the update reads from its own registered copy of the read
+address, loaded from the next value of the counter, so it holds the same
+address in the same clock. The counter itself then drives only the copies
+and its own increment.
+
 Built from its blocks at 256 lanes (``make synth LANES=256
 SYN_TREE="ldb_mimo_sym ldb_mimo_grad ldb_mimo_eq:ldb_mimo_sym,ldb_mimo_grad"``,
 which stops at the link because the tree has no ``ldb_top``), the unit has
-372,838 cells and meets the clock by 14 ps in synthesis. Timed with the
+368,726 cells and meets the clock by 11 ps in synthesis. Timed with the
 models of its symbol and gradient slices, with ideal clocks and no
-buffering, it misses by 448 ps. The filter has no failing path. The misses
-are in the update and have two causes.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Path
-     - Slack (ps)
-     - Cause
-   * - ``mup_read_addr`` through its increment to itself
-     - −448
-     - The read address drives every macro of the delay line and the error
-       queue, and advances with ``mimo_valid_in``.
-   * - ``mimo_valid_in`` to the ``advance`` input of the 60 gradient slices
-     - −397
-     - The gradients advance one stage per valid word, so the input valid
-       is needed in its own clock and cannot come from a registered copy.
-
-Both need the input valid one clock early, from the unit ahead of the
-equalizer, or a copy of the read address for every group of macros loaded
-from its next value.
+buffering, it meets the clock by 26 ps, on the step size of the update
+(``mup_mu_pipe``) into the 60 gradient slices. With one read address for
+both memories the same timing missed by 448 ps, through the increment of the
+address. In that run the path from ``mimo_valid_in`` to the ``advance``
+input of the 60 gradient slices missed by 397 ps, and it meets now only
+because synthesis built that net differently. It still has no registered
+copies, because the gradients advance one stage per valid word and need the
+input valid in its own clock.
 
 Unit tests
 ----------
