@@ -256,6 +256,16 @@ Filter pipeline
    * - 9
      - Shift and saturation into the output register.
 
+The input word is registered in every clock, and the history of the last
+valid word loads from that register one clock later, with its own copy of
+the input valid for every 32 output symbols. When the registered word is
+valid, the window takes it in place of the history, so the window is the
+same as if the history had loaded in the clock of the word. The window,
+the tap mask and the tap copies load in every clock, because only the
+clocks in which a window is formed reach the output valid. No register of
+the filter drives the enables or selects of more than 32 symbols, and the
+tap copies are loaded from the masked taps of the update, one level deep.
+
 Output word n leaves 10 clocks after input word n+1 was at the input, so the
 latency is 10 clocks and the delay is one valid word. Every level of the sum
 is a single carry-propagate add, because adds of four terms missed the clock
@@ -755,6 +765,28 @@ Latency
    * - Update from output word n to its first use
      - at least 103
      - 103
+
+Timing at full width
+--------------------
+
+Each memory of the update reads from its own registered copy of the read
+address, loaded from the next value of the counter, so it holds the same
+address in the same clock. The counter itself then drives only the copies
+and its own increment.
+
+Built from its blocks at 256 lanes (``make synth LANES=256
+SYN_TREE="ldb_mimo_sym ldb_mimo_grad ldb_mimo_eq:ldb_mimo_sym,ldb_mimo_grad"``,
+which stops at the link because the tree has no ``ldb_top``), the unit has
+368,726 cells and meets the clock by 11 ps in synthesis. Timed with the
+models of its symbol and gradient slices, with ideal clocks and no
+buffering, it meets the clock by 26 ps, on the step size of the update
+(``mup_mu_pipe``) into the 60 gradient slices. With one read address for
+both memories the same timing missed by 448 ps, through the increment of the
+address. In that run the path from ``mimo_valid_in`` to the ``advance``
+input of the 60 gradient slices missed by 397 ps, and it meets now only
+because synthesis built that net differently. It still has no registered
+copies, because the gradients advance one stage per valid word and need the
+input valid in its own clock.
 
 Unit tests
 ----------
