@@ -39,6 +39,7 @@ module tb_mimom;
     input chandle handle,
     input int which
   );
+  import "DPI-C" function void ldbm_dpi_mimo_clock(input chandle handle);
   import "DPI-C" function void ldbm_dpi_mimo_host_write(
     input chandle handle,
     input int filter,
@@ -179,10 +180,6 @@ module tb_mimom;
   int event_checks;
   int events_seen[3];
 
-  int event_q[$];
-  int event_cycle_q[$];
-  int pulse_q[$];
-  int pulse_cycle_q[$];
 
   word_scoreboard #(
       .SAMPLES (SYMS),
@@ -277,14 +274,8 @@ module tb_mimom;
     mimo_valid_in <= 1'b1;
     mimo_token_in <= token[0];
     push_cfg();
-    if (ldbm_dpi_mimo_step(model, x, y, token, x_out, y_out, token_out) != 0) begin
-      for (int e = 0; e < 3; e++)
-        if (ldbm_dpi_mimo_events(model, 0) & (1 << e)) begin
-          event_q.push_back(e);
-          event_cycle_q.push_back(cycle);
-        end
+    if (ldbm_dpi_mimo_step(model, x, y, token, x_out, y_out, token_out) != 0)
       out_sb.push({y_out, x_out}, token_out[0], cycle + LATENCY);
-    end
     words_in++;
     last_valid_cycle = cycle;
   endtask
@@ -299,31 +290,22 @@ module tb_mimom;
     dd_due = 1'b1;
   endtask
 
-  // restart, drop and repeat pulses against the model's actions in order, each within three clocks of
-  // the drive of its input word
+  // restart, drop and repeat pulses and the counts they make, against the model in every clock
   task automatic check_events();
     logic [2:0] pulses;
+    logic [2:0] expected;
     pulses = {inc_mimo_repeat, inc_mimo_drop, inc_cma_restart};
-    if (pulses !== 3'b000) begin
-      for (int e = 0; e < 3; e++) if (pulses[e] === 1'b1) events_seen[e]++;
-      if ($countones(pulses) != 1) fail($sformatf("check pulses %b together in cycle %0d", pulses, cycle));
-      for (int e = 0; e < 3; e++)
-        if (pulses[e] === 1'b1) begin
-          pulse_q.push_back(e);
-          pulse_cycle_q.push_back(cycle);
-        end
-    end
-    while (pulse_q.size() != 0 && event_q.size() != 0) begin
-      event_checks++;
-      checks++;
-      if (pulse_q[0] != event_q[0] || pulse_cycle_q[0] < event_cycle_q[0] - 3 ||
-          pulse_cycle_q[0] > event_cycle_q[0] + 3)
-        fail($sformatf("check pulse %0d in cycle %0d, the model acts with %0d at the word driven in cycle %0d",
-                       pulse_q[0], pulse_cycle_q[0], event_q[0], event_cycle_q[0]));
-      void'(pulse_q.pop_front());
-      void'(pulse_cycle_q.pop_front());
-      void'(event_q.pop_front());
-      void'(event_cycle_q.pop_front());
+    expected = 3'(ldbm_dpi_mimo_events(model, 4));
+    checks++;
+    event_checks++;
+    if (pulses !== expected)
+      fail($sformatf("check pulses %b in cycle %0d, the model expects %b", pulses, cycle, expected));
+    ldbm_dpi_mimo_clock(model);
+    for (int e = 0; e < 3; e++) begin
+      if (pulses[e] === 1'b1) events_seen[e]++;
+      if (events_seen[e] != ldbm_dpi_mimo_events(model, 5 + e))
+        fail($sformatf("count %0d is %0d after cycle %0d, the model counts %0d", e, events_seen[e], cycle,
+                       ldbm_dpi_mimo_events(model, 5 + e)));
     end
   endtask
 
@@ -563,7 +545,7 @@ module tb_mimom;
              ldbm_dpi_mimo_events(model, 2), ldbm_dpi_mimo_events(model, 3), mode_changes);
     if (commits < 3 || immediate_commits < 1 || (host_traffic != 0 && inits < 2) || tap_checks < 5)
       fail("too few commits, inits or readbacks");
-    if (event_q.size() != 0 || pulse_q.size() != 0 || events_seen[0] != ldbm_dpi_mimo_events(model, 1) ||
+    if (events_seen[0] != ldbm_dpi_mimo_events(model, 1) ||
         events_seen[1] != ldbm_dpi_mimo_events(model, 2) ||
         events_seen[2] != ldbm_dpi_mimo_events(model, 3))
       fail("check pulses differ from the model");

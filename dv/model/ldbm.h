@@ -360,9 +360,12 @@ typedef struct {
     int format;
     long inputs;
     int events;
+    int taken;
+    int pulses;
     long restarts;
     long drops;
     long repeats;
+    long counter[3];
     ldbm_mimo_snapshot snapshot[LDBM_MIMO_SNAPSHOTS];
     ldbm_lookahead hold;
     int32_t acc_re[4][LDBM_MIMO_TAPS];
@@ -381,6 +384,7 @@ void ldbm_mimo_dd_error(ldbm_mimo *mimo, const ldbm_cplx *err_x, const ldbm_cplx
 int ldbm_mimo_step(ldbm_mimo *mimo, const ldbm_mimo_cfg *cfg, const ldbm_word *in, ldbm_cplx *x_out,
                    ldbm_cplx *y_out, int *token_out);
 void ldbm_mimo_row_cfg(ldbm_mimo *mimo, long word, int mode, uint32_t r2);
+void ldbm_mimo_clock(ldbm_mimo *mimo);
 uint32_t ldbm_mimo_ring(uint32_t power, int format);
 uint32_t ldbm_mimo_target(uint32_t power, int format);
 void ldbm_mimo_bin(const ldbm_mimo_snapshot *snap, int sign, int64_t *s_re, int64_t *s_im);

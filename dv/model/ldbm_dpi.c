@@ -591,7 +591,8 @@ void ldbm_dpi_mimo_row_cfg(void *handle, int word, int mode, int cma_r2)
     ldbm_mimo_row_cfg(&((dpi_mimo *)handle)->mimo, word, mode, (uint32_t)cma_r2);
 }
 
-/* restart, drop and repeat bits of the last input word, then the three counts */
+/* restart, drop and repeat bits of the last input word, the three counts of actions, the pulses of the
+   current clock, then CNT_CMA_RESTART, CNT_MIMO_DROP and CNT_MIMO_REPEAT as the register block holds them */
 int ldbm_dpi_mimo_events(void *handle, int which)
 {
     ldbm_mimo *mimo = &((dpi_mimo *)handle)->mimo;
@@ -603,9 +604,20 @@ int ldbm_dpi_mimo_events(void *handle, int which)
         return (int)mimo->drops;
     case 3:
         return (int)mimo->repeats;
+    case 4:
+        return mimo->pulses;
+    case 5:
+    case 6:
+    case 7:
+        return (int)mimo->counter[which - 5];
     default:
         return mimo->events;
     }
+}
+
+void ldbm_dpi_mimo_clock(void *handle)
+{
+    ldbm_mimo_clock(&((dpi_mimo *)handle)->mimo);
 }
 
 void ldbm_dpi_mimo_host_write(void *handle, int filter, int tap, int value)

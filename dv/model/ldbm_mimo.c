@@ -425,6 +425,19 @@ static void take_stage_settings(ldbm_mimo *mimo, const ldbm_mimo_cfg *cfg)
         mimo->rows[(mimo->inputs - G1_STAGE) % LDBM_MIMO_DEPTH].mu_shift = cfg->mu_shift;
 }
 
+/* end of a clock: the actions of this clock leave as registered pulses in the next one, and the register
+   block counts those pulses at the edge that ends their clock */
+void ldbm_mimo_clock(ldbm_mimo *mimo)
+{
+    int event;
+
+    for (event = 0; event < 3; event++)
+        if (mimo->pulses & (1 << event))
+            mimo->counter[event]++;
+    mimo->pulses = mimo->taken;
+    mimo->taken = 0;
+}
+
 int ldbm_mimo_step(ldbm_mimo *mimo, const ldbm_mimo_cfg *cfg, const ldbm_word *in, ldbm_cplx *x_out,
                    ldbm_cplx *y_out, int *token_out)
 {
@@ -468,6 +481,7 @@ int ldbm_mimo_step(ldbm_mimo *mimo, const ldbm_mimo_cfg *cfg, const ldbm_word *i
     } else if (word - LDBM_MIMO_D_UPD >= mimo->first_update) {
         /* a check that acts replaces the update and discards those in flight */
         mimo->events = tap_check(mimo, mimo->rows[(word - LDBM_MIMO_D_UPD) % LDBM_MIMO_DEPTH].mode);
+        mimo->taken |= mimo->events;
         if (mimo->events)
             mimo->first_update = word + 1;
         else
