@@ -307,3 +307,13 @@ are bound to the packer.
 Every format is driven with the axis values 0, ±1, ±2047, −2048 and every
 multiple of g up to 7g with its neighbours, so every piece of every formula
 and both LLR limits are reached. ``commit_now`` is not exercised.
+
+The test ``outm`` (``outm_l64`` at LANES = 64) drives the same two units
+against the bit-true C model (``dv/model/ldbm_output.c``), which holds the
+packer and the output FIFO. In every clock it compares TVALID, the head
+beat with its TUSER and ``inc_overflow`` with the model, which is given
+TREADY of that clock. The sink changes every 60 to 260 clocks between a
+random pattern that keeps the duty of the format, the minimum duty of the
+format with a word in every clock, and for 64QAM TREADY high in 60 % of
+the clocks at random, also with a word in every clock. The run fails when
+a QPSK or 16QAM beat is dropped or when no 64QAM beat is dropped.

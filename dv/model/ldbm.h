@@ -255,6 +255,24 @@ void ldbm_pack_init(ldbm_pack *pack, int lanes);
 int ldbm_pack_enable(ldbm_pack *pack, int enable);
 int ldbm_pack_step(ldbm_pack *pack, const int8_t *llr, int format, int8_t *beat, int *user);
 
+/* output fifo behind the packer */
+#define LDBM_SKID_BEATS 4
+
+typedef struct {
+    int count;
+    int8_t beat[LDBM_SKID_BEATS][LDBM_MAX_LLRS];
+    int user[LDBM_SKID_BEATS];
+    int write;
+    int8_t write_beat[LDBM_MAX_LLRS];
+    int write_user;
+    int overflow;
+    long sent;
+    long dropped[4];
+} ldbm_skid;
+
+void ldbm_skid_init(ldbm_skid *skid);
+int ldbm_skid_clock(ldbm_skid *skid, int ready, const int8_t *beat, int user, int complete);
+
 /* frequency offset */
 #define LDBM_FOE_DELAY 35
 #define LDBM_FOE_QUEUE 64

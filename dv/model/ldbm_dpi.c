@@ -687,6 +687,10 @@ int ldbm_dpi_mimo_tap(void *handle, int filter, int tap)
 typedef struct {
     ldbm_demap demap;
     ldbm_pack pack;
+    ldbm_skid skid;
+    int complete;
+    int8_t beat[LDBM_MAX_LLRS];
+    int user;
 } dpi_output;
 
 void *ldbm_dpi_out_new(int lanes)
@@ -695,6 +699,8 @@ void *ldbm_dpi_out_new(int lanes)
 
     ldbm_demap_init(&unit->demap, lanes);
     ldbm_pack_init(&unit->pack, lanes);
+    ldbm_skid_init(&unit->skid);
+    unit->complete = 0;
     return unit;
 }
 
@@ -757,7 +763,43 @@ int ldbm_dpi_pack(void *handle, const svBitVecVal *llr_in, int format, svBitVecV
     if (!ldbm_pack_step(&unit->pack, llr, format, beat, user))
         return 0;
     pack_llrs(beat, 6 * lanes, beat_out);
+    memcpy(unit->beat, beat, sizeof(beat));
+    unit->user = *user;
+    unit->complete = 1;
     return 1;
+}
+
+/* TVALID, TDATA, TUSER and inc_overflow of the output fifo in the current clock */
+int ldbm_dpi_out_fifo(void *handle, svBitVecVal *data, int *user, int *overflow)
+{
+    dpi_output *unit = (dpi_output *)handle;
+    ldbm_skid *skid = &unit->skid;
+
+    *overflow = skid->overflow;
+    *user = 0;
+    if (!skid->count)
+        return 0;
+    pack_llrs(skid->beat[0], 6 * unit->pack.lanes, data);
+    *user = skid->user[0];
+    return 1;
+}
+
+/* end of the clock with TREADY and the beat the packer completed in it, if any; 1 when a beat is dropped */
+int ldbm_dpi_out_clock(void *handle, int ready)
+{
+    dpi_output *unit = (dpi_output *)handle;
+    int drop = ldbm_skid_clock(&unit->skid, ready, unit->beat, unit->user, unit->complete);
+
+    unit->complete = 0;
+    return drop;
+}
+
+/* beats sent, then beats dropped of format 0, 1 and 2 */
+int ldbm_dpi_out_count(void *handle, int which)
+{
+    ldbm_skid *skid = &((dpi_output *)handle)->skid;
+
+    return (int)(which == 0 ? skid->sent : skid->dropped[(which - 1) & 3]);
 }
 
 /* timing detector and loop */

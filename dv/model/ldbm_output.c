@@ -125,3 +125,43 @@ int ldbm_pack_step(ldbm_pack *pack, const int8_t *llr, int format, int8_t *beat,
     }
     return complete;
 }
+
+void ldbm_skid_init(ldbm_skid *skid)
+{
+    memset(skid, 0, sizeof(*skid));
+}
+
+/* end of a clock: the head leaves on TREADY, the beat completed in the previous clock is written or dropped,
+   and the beat completed in this clock waits for its write; returns 1 when a beat is dropped */
+int ldbm_skid_clock(ldbm_skid *skid, int ready, const int8_t *beat, int user, int complete)
+{
+    int leaves = skid->count != 0 && ready;
+    int drop = 0;
+
+    if (leaves) {
+        memmove(skid->beat[0], skid->beat[1], sizeof(skid->beat[0]) * (LDBM_SKID_BEATS - 1));
+        memmove(&skid->user[0], &skid->user[1], sizeof(skid->user[0]) * (LDBM_SKID_BEATS - 1));
+        skid->count--;
+        skid->sent++;
+    }
+
+    /* full means four beats at the start of the clock with none leaving */
+    if (skid->write) {
+        if (skid->count == LDBM_SKID_BEATS) {
+            drop = 1;
+            skid->dropped[skid->write_user & 3]++;
+        } else {
+            memcpy(skid->beat[skid->count], skid->write_beat, sizeof(skid->write_beat));
+            skid->user[skid->count] = skid->write_user;
+            skid->count++;
+        }
+    }
+    skid->overflow = drop;
+
+    skid->write = complete;
+    if (complete) {
+        memcpy(skid->write_beat, beat, sizeof(skid->write_beat));
+        skid->write_user = user;
+    }
+    return drop;
+}

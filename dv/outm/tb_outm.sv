@@ -37,6 +37,20 @@ module tb_outm;
     output bit [LLR_W-1:0] beat_out,
     output int user
   );
+  import "DPI-C" function int ldbm_dpi_out_fifo(
+    input chandle handle,
+    output bit [LLR_W-1:0] data,
+    output int user,
+    output int overflow
+  );
+  import "DPI-C" function int ldbm_dpi_out_clock(
+    input chandle handle,
+    input int ready
+  );
+  import "DPI-C" function int ldbm_dpi_out_count(
+    input chandle handle,
+    input int which
+  );
 
   logic clk;
   logic rst_n;
@@ -116,6 +130,11 @@ module tb_outm;
   int format_words[4];
   int low_run;
   int high_run;
+  int sink;
+  int sink_clocks;
+  int sparse_clocks;
+  int minimum_clocks[3];
+  int overflow_seen;
 
   // words on their way to the packer model
   bit [LLR_W-1:0] llr_q[$];
@@ -129,11 +148,9 @@ module tb_outm;
       .SIDE_W  (3)
   ) demap_sb;
 
-  word_scoreboard #(
-      .SAMPLES (6 * LANES),
-      .SAMPLE_W(5),
-      .SIDE_W  (3)
-  ) beat_sb;
+  localparam int SINK_DUTY = 0;
+  localparam int SINK_MINIMUM = 1;
+  localparam int SINK_SPARSE = 2;
 
   // constellation points with noise, decision boundaries and the extreme codes
   function automatic bit [11:0] axis_value(int format);
@@ -196,22 +213,42 @@ module tb_outm;
     int user;
     partial_expected += ldbm_dpi_pack_enable(model, cfg_eff_llr_en);
     if (arrive_q.size() == 0 || arrive_q[0] != cycle) return;
-    if (ldbm_dpi_pack(model, llr_q[0], format_q[0], beat, user) != 0) begin
-      beat_sb.push(beat, user[2:0]);
-      beats_expected++;
-    end
+    void'(ldbm_dpi_pack(model, llr_q[0], format_q[0], beat, user));
     void'(llr_q.pop_front());
     void'(format_q.pop_front());
     void'(arrive_q.pop_front());
   endtask
 
+  // TVALID, the head beat and the overflow pulse against the fifo model in every clock
   task automatic check_stream(bit ready);
-    if (inc_overflow === 1'b1) fail($sformatf("beat dropped at the FIFO in cycle %0d", cycle));
+    bit [LLR_W-1:0] data;
+    int user;
+    int overflow;
+    bit valid;
     if (inc_partial === 1'b1) partial_seen++;
     if (pk_token_out === 1'b1) tokens_seen++;
-    if (m_axis_tvalid !== 1'b1 || !ready) return;
-    beats_seen++;
-    void'(beat_sb.compare(m_axis_tdata, m_axis_tuser, cycle));
+    if (inc_overflow === 1'b1) overflow_seen++;
+    valid = ldbm_dpi_out_fifo(model, data, user, overflow) != 0;
+    checks++;
+    if (m_axis_tvalid !== valid || inc_overflow !== overflow[0])
+      fail($sformatf("cycle %0d: TVALID %b and inc_overflow %b, the model has %b and %b", cycle,
+                     m_axis_tvalid, inc_overflow, valid, overflow[0]));
+    else if (valid && (m_axis_tdata !== data || m_axis_tuser !== user[2:0]))
+      fail($sformatf("cycle %0d: head beat or TUSER %h differs from the model (TUSER %h)", cycle,
+                     m_axis_tuser, user[2:0]));
+    if (valid && ready) beats_seen++;
+  endtask
+
+  // sink pattern of the next few hundred clocks, sparse for 64qam only
+  task automatic choose_sink();
+    if (sink_clocks > 0) begin
+      sink_clocks--;
+      return;
+    end
+    sink_clocks = 60 + $urandom_range(200);
+    if ($urandom_range(3) == 0) sink = SINK_DUTY;
+    else if (sh_format == 2) sink = ($urandom_range(2) == 0) ? SINK_MINIMUM : SINK_SPARSE;
+    else sink = SINK_MINIMUM;
   endtask
 
   task automatic step();
@@ -236,21 +273,32 @@ module tb_outm;
     if (commit_wait > 0) commit_wait--;
 
     // sink duty: one clock in three for qpsk, two in three for 16qam, always for 64qam
+    choose_sink();
+    if (sink == SINK_SPARSE && sh_format != 2) sink = SINK_DUTY;
     ready = 1'b1;
-    if (sh_format == 0) ready = (low_run < 2) ? ($urandom_range(3) != 0) : 1'b1;
+    if (sink == SINK_SPARSE) ready = $urandom_range(99) < 60;
+    else if (sink == SINK_MINIMUM && sh_format == 0) ready = cycle % 3 == 0;
+    else if (sink == SINK_MINIMUM && sh_format == 1) ready = cycle % 3 != 0;
+    else if (sink == SINK_MINIMUM) ready = 1'b1;
+    else if (sh_format == 0) ready = (low_run < 2) ? ($urandom_range(3) != 0) : 1'b1;
     else if (sh_format == 1) ready = (low_run == 0 && high_run >= 2) ? ($urandom_range(3) != 0) : 1'b1;
     low_run = ready ? 0 : low_run + 1;
     high_run = ready ? high_run + 1 : 0;
+    if (sink == SINK_SPARSE) sparse_clocks++;
+    else if (sink == SINK_MINIMUM && cfg_eff_llr_en) minimum_clocks[sh_format]++;
     m_axis_tready <= ready;
     check_stream(ready);
     model_packer();
+    void'(ldbm_dpi_out_clock(model, ready));
 
     if (pending_now && cycle - last_valid_cycle > DEMAP_LATENCY + 2) begin
       commit_now <= 1'b1;
       ldbm_dpi_demap_commit_now(model, sh_format, sh_llr_scale);
       pending_now = 1'b0;
     end else if (words_in < WORDS && !pending_now) begin
-      if (gap > 0) gap--;
+      // the minimum duty and the sparse sink are run with a word in every clock
+      if (sink != SINK_DUTY) drive_word();
+      else if (gap > 0) gap--;
       else if ($urandom_range(99) == 0) gap = 5 + $urandom_range(20);
       else if ($urandom_range(5) != 0) drive_word();
     end
@@ -262,8 +310,6 @@ module tb_outm;
     bench = "output";
     demap_sb = new("demapper", "format and token");
     demap_sb.sample_name = "llr";
-    beat_sb = new("beat", "tuser");
-    beat_sb.sample_name = "llr";
     model = ldbm_dpi_out_new(LANES);
     sh_format = 2'd0;
     sh_llr_scale = 12'd256;
@@ -283,8 +329,7 @@ module tb_outm;
     if (rst_n) begin
       check_demap();
       step();
-      if (words_in >= WORDS && arrive_q.size() == 0 && beat_sb.pending() == 0 &&
-          cycle - last_valid_cycle > 20)
+      if (words_in >= WORDS && arrive_q.size() == 0 && !m_axis_tvalid && cycle - last_valid_cycle > 20)
         finish_test();
     end
     if (cycle > MAX_CYCLES) $fatal(1, "watchdog: cycle %0d", cycle);
@@ -296,9 +341,19 @@ module tb_outm;
     if (tokens_seen != tokens_sent || partial_seen != partial_expected)
       fail($sformatf("%0d tokens left for %0d sent, %0d partial pulses for %0d expected",
                      tokens_seen, tokens_sent, partial_seen, partial_expected));
+    $display("output: %0d beats dropped (model %0d QPSK, %0d 16QAM, %0d 64QAM), %0d sparse clocks, %0d %0d %0d clocks at minimum duty",
+             overflow_seen, ldbm_dpi_out_count(model, 1), ldbm_dpi_out_count(model, 2),
+             ldbm_dpi_out_count(model, 3), sparse_clocks, minimum_clocks[0], minimum_clocks[1], minimum_clocks[2]);
+    beats_expected = ldbm_dpi_out_count(model, 0);
     if (beats_seen != beats_expected || tokens_sent < 3 || enable_toggles < 4 ||
         format_words[0] == 0 || format_words[1] == 0 || format_words[2] == 0)
       fail($sformatf("%0d beats for %0d expected, or too few commits", beats_seen, beats_expected));
+    if (overflow_seen != ldbm_dpi_out_count(model, 1) + ldbm_dpi_out_count(model, 2) + ldbm_dpi_out_count(model, 3))
+      fail("overflow pulses differ from the model's drops");
+    if (ldbm_dpi_out_count(model, 1) + ldbm_dpi_out_count(model, 2) != 0)
+      fail("QPSK or 16QAM beats dropped at the sink's minimum duty");
+    if (ldbm_dpi_out_count(model, 3) == 0 || minimum_clocks[0] < 100 || minimum_clocks[1] < 100)
+      fail("no 64QAM beat dropped under the sparse sink, or too few clocks at minimum duty");
     finish_run(LANES == 16 ? "outm" : $sformatf("outm_l%0d", LANES));
   endtask
 
