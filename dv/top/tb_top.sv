@@ -131,6 +131,12 @@ module tb_top;
     end
   end
 
+  // automatic mode without the model: the design's symbols are kept for the SNR
+  always @(posedge clk) begin
+    if (acq_on && rst_n && !tb_auto_pkg::auto_model_on && dut.u_mon.cpr_valid_out)
+      top_model_record_word(model, WORD_BUS_MAX'(dut.u_mon.cpr_x_out), WORD_BUS_MAX'(dut.u_mon.cpr_y_out));
+  end
+
   always @(negedge clk) if (adc_on && segment == 2) segment_clocks++;
 
   task automatic run_segment(input int count, input int gaps, input int ready);
@@ -832,6 +838,38 @@ module tb_top;
     $display("stalled commit in state %0d ended after about %0d clocks", state, waited);
   endtask
 
+  // effective SNR of the CPR output over the last measured words, of the design and of the model where it runs
+  // in automatic mode
+  task automatic acq_figures(input int measure);
+    real snr[2];
+    int symbol_errors[2];
+    int symbols[2];
+    int turns[2];
+    int distinct[2];
+    int sources;
+    int last;
+    sources = tb_auto_pkg::auto_model_on ? 2 : 1;
+    last = top_model_record_words(model, 0);
+    if (sources == 2 && top_model_record_words(model, 1) < last) last = top_model_record_words(model, 1);
+    last -= 32;
+    for (int which = 0; which < sources; which++) begin
+      checks++;
+      if (top_model_analyse_any(model, which, last - measure, last, adc_cfg_int("format", 0), snr[which],
+                                symbol_errors[which], symbols[which], turns[which], distinct[which]) != 0)
+        fail("analysis of the output failed");
+    end
+    if (sources == 1) begin
+      $display("result %s: design SNR %0.2f dB, %0d symbol errors in %0d, %0d quarter turns; no model in automatic mode",
+               name, snr[0], symbol_errors[0], symbols[0], turns[0]);
+      return;
+    end
+    $display("result %s: design SNR %0.2f dB, %0d symbol errors in %0d, %0d quarter turns; model SNR %0.2f dB",
+             name, snr[0], symbol_errors[0], symbols[0], turns[0], snr[1]);
+    checks++;
+    if (snr[0] != snr[1] || symbol_errors[0] != symbol_errors[1] || turns[0] != turns[1])
+      fail("design and model figures differ");
+  endtask
+
   task automatic acq_model_summary();
     int compared;
     int waiting[9];
@@ -984,6 +1022,7 @@ module tb_top;
     end
     adc_on = 1'b0;
     if (lock_beat_cycle.size() > 0) acq_check_result(lock_beat_cycle.size() - 1);
+    acq_figures(measure);
     checks++;
     if (lock_beat_cycle.size() != locks)
       fail($sformatf("%0d locks, the case expects %0d", lock_beat_cycle.size(), locks));

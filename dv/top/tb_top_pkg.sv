@@ -92,6 +92,15 @@ package tb_top_pkg;
     input chandle model,
     input bit [BEAT_BUS_MAX-1:0] data
   );
+  import "DPI-C" function void top_model_record_word(
+    input chandle model,
+    input bit [WORD_BUS_MAX-1:0] x,
+    input bit [WORD_BUS_MAX-1:0] y
+  );
+  import "DPI-C" function int top_model_record_words(
+    input chandle model,
+    input int which
+  );
   import "DPI-C" function int top_model_llr_ber(
     input chandle model,
     input int base_beat,

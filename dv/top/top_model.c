@@ -1027,6 +1027,25 @@ void top_model_record_beat(void *handle, const svBitVecVal *data)
     record_llrs(&model->source[0], (const uint32_t *)data, 6 * model->lanes);
 }
 
+/* records a design word of the CPR output without a comparison, for the figures of an automatic-mode run */
+void top_model_record_word(void *handle, const svBitVecVal *x, const svBitVecVal *y)
+{
+    top_model *model = (top_model *)handle;
+    int syms = model->lanes / 2;
+    ldbm_cplx sx[LDBM_MAX_SYMS];
+    ldbm_cplx sy[LDBM_MAX_SYMS];
+
+    ldbm_unpack_bus((const uint32_t *)x, syms, 12, sx);
+    ldbm_unpack_bus((const uint32_t *)y, syms, 12, sy);
+    record_symbols(&model->source[0], sx, sy, syms);
+}
+
+/* symbol words recorded of the design (0) or the model (1) */
+int top_model_record_words(void *handle, int which)
+{
+    return (int)((top_model *)handle)->source[which & 1].words;
+}
+
 /* hard bits of one symbol from its llrs, turned by quarter turns: j*(i + jq) = -q + ji */
 static void turn_bits(const int8_t *llr, int per_axis, int quarter, int *bits)
 {
@@ -1450,14 +1469,6 @@ static void match_words(top_model *model, int which)
         seen->count--;
         model->deferred_checks++;
         model->compared[which]++;
-        if (which == 5) {
-            ldbm_cplx sx[LDBM_MAX_SYMS];
-            ldbm_cplx sy[LDBM_MAX_SYMS];
-
-            ldbm_unpack_bus(got->x, model->lanes / 2, 12, sx);
-            ldbm_unpack_bus(got->y, model->lanes / 2, 12, sy);
-            record_symbols(&model->source[0], sx, sy, model->lanes / 2);
-        }
         if (compare_word(model, which, expect, (const svBitVecVal *)got->x, (const svBitVecVal *)got->y,
                          got->token))
             deferred_fail(model);
