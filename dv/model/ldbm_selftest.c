@@ -685,6 +685,68 @@ static void test_mimo_modes(void)
     expect(held, "rows in flight at a change from mode 1 to 2 are discarded");
 }
 
+/* a restart leaves as a pulse in the next clock and is counted in the clock after that */
+static void test_mimo_event_clock(void)
+{
+    static ldbm_mimo mimo;
+    static ldbm_word word;
+    ldbm_cplx x[LDBM_MAX_SYMS];
+    ldbm_cplx y[LDBM_MAX_SYMS];
+    ldbm_mimo_cfg cfg;
+    int token;
+    int pulse_clock = -1;
+    int count_clock = -1;
+    int pulses = 0;
+    int n;
+
+    mimo_settings(&cfg, 1);
+    cfg.init_spike = 0;
+    ldbm_mimo_init(&mimo, 16);
+    ldbm_mimo_host_write(&mimo, 0, 7, 8192);
+    ldbm_mimo_host_write(&mimo, 2, 6, 8192);
+    ldbm_mimo_request_init(&mimo);
+    zero_word(&word);
+    for (n = 0; n < 200; n++) {
+        if (mimo.pulses)
+            pulses++;
+        if (mimo.pulses == LDBM_MIMO_RESTART && pulse_clock < 0)
+            pulse_clock = n;
+        if (mimo.counter[0] == 1 && count_clock < 0)
+            count_clock = n;
+        ldbm_mimo_step(&mimo, &cfg, &word, x, y, &token);
+        ldbm_mimo_clock(&mimo);
+    }
+    expect(mimo.restarts == 1 && pulses == 1 && pulse_clock == 105, "restart pulse in the clock after word 104");
+    expect(count_clock == 106 && mimo.counter[0] == 1 && mimo.counter[1] == 0 && mimo.counter[2] == 0,
+           "restart counted one clock after its pulse");
+}
+
+/* beats completed in six clocks while the sink waits: four are held, the fifth is dropped whole */
+static void test_skid(void)
+{
+    static ldbm_skid skid;
+    static int8_t beat[LDBM_MAX_LLRS];
+    int order[8];
+    int taken = 0;
+    int overflow_clock = -1;
+    int overflows = 0;
+    int n;
+
+    ldbm_skid_init(&skid);
+    for (n = 0; n < 16; n++) {
+        if (skid.overflow) {
+            overflows++;
+            overflow_clock = n;
+        }
+        if (skid.count && n >= 6 && taken < 8)
+            order[taken++] = skid.user[0];
+        ldbm_skid_clock(&skid, n >= 6, beat, n, n < 6);
+    }
+    expect(overflows == 1 && overflow_clock == 6, "one overflow pulse, in the clock after the drop");
+    expect(taken == 5 && order[0] == 0 && order[3] == 3 && order[4] == 5 && skid.sent == 5,
+           "beat 4 dropped and beat 5 written in the clock that frees a place");
+}
+
 static void test_cpr_cordic(void)
 {
     static const int32_t table[12] = {8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5};
@@ -1753,6 +1815,8 @@ int ldbm_selftest(void)
     test_mimo_checks();
     test_mimo_actions();
     test_mimo_modes();
+    test_mimo_event_clock();
+    test_skid();
     test_cpr_cordic();
     test_cpr_refinement();
     test_chain(16);
