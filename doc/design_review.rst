@@ -124,9 +124,11 @@ known-issues list in the README carries it.
        nothing, 64QAM with sparse TREADY drops are counted and interrupt.
        At the top level, every sink pattern keeps the duty of the format,
        ``top_qpsk`` and ``top_bp_16qam`` run at the minimum duty with no
-       drop, and ``top_bp_64qam_sparse`` matches every beat taken with the
-       model and counts the dropped ones against CNT_OVERFLOW and the
-       interrupt.
+       drop. In ``top_bp_64qam_sparse`` the packer and FIFO model predicts
+       from TREADY which beats are dropped, every beat taken is matched
+       with the model, and TVALID, the overflow pulse and irq are compared
+       in every clock, CNT_OVERFLOW at the end. The bench ``outm`` does the
+       same against the C model at QPSK, 16QAM and 64QAM.
    * - R9
      - Look-ahead units switching at their input filter old word n with new
        coefficients.

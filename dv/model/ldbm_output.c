@@ -1,3 +1,4 @@
+#include <stdlib.h>
 #include <string.h>
 
 #include "ldbm.h"
@@ -164,4 +165,64 @@ int ldbm_skid_clock(ldbm_skid *skid, int ready, const int8_t *beat, int user, in
         skid->write_user = user;
     }
     return drop;
+}
+
+/* packer and output fifo in clock time, driven by the timing of the packer input. Each beat carries its
+   number in place of TUSER, and the bench takes the contents from the chain model */
+typedef struct {
+    ldbm_pack pack;
+    ldbm_skid skid;
+    long completed;
+} ldbm_flow;
+
+void *ldbm_flow_new(int lanes)
+{
+    ldbm_flow *flow = (ldbm_flow *)malloc(sizeof(ldbm_flow));
+
+    ldbm_pack_init(&flow->pack, lanes);
+    ldbm_skid_init(&flow->skid);
+    flow->completed = 0;
+    return flow;
+}
+
+void ldbm_flow_reset(void *handle)
+{
+    ldbm_flow *flow = (ldbm_flow *)handle;
+
+    ldbm_pack_init(&flow->pack, flow->pack.lanes);
+    ldbm_skid_init(&flow->skid);
+    flow->completed = 0;
+}
+
+/* TVALID of the current clock, the number of the head beat and inc_overflow */
+int ldbm_flow_head(void *handle, int *number, int *overflow)
+{
+    ldbm_skid *skid = &((ldbm_flow *)handle)->skid;
+
+    *overflow = skid->overflow;
+    *number = skid->count ? skid->user[0] : -1;
+    return skid->count != 0;
+}
+
+void ldbm_flow_clock(void *handle, int enable, int valid, int format, int ready)
+{
+    ldbm_flow *flow = (ldbm_flow *)handle;
+    static int8_t llr[LDBM_MAX_LLRS];
+    static int8_t beat[LDBM_MAX_LLRS];
+    int user;
+    int complete = 0;
+
+    ldbm_pack_enable(&flow->pack, enable);
+    if (valid)
+        complete = ldbm_pack_step(&flow->pack, llr, format > 2 ? 2 : format, beat, &user);
+    ldbm_skid_clock(&flow->skid, ready, beat, (int)flow->completed, complete);
+    flow->completed += complete;
+}
+
+/* beats dropped since reset */
+int ldbm_flow_dropped(void *handle)
+{
+    const long *dropped = ((ldbm_flow *)handle)->skid.dropped;
+
+    return (int)(dropped[0] + dropped[1] + dropped[2] + dropped[3]);
 }

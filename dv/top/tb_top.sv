@@ -53,6 +53,8 @@ module tb_top;
   longint segment_words;
   bit sparse_sink;
   longint dropped_beats;
+  bit irq_watch;
+  int irq_drops;
   bit acq_on;
   longint first_word_cycle;
   longint lock_beat_cycle[$];
@@ -86,10 +88,16 @@ module tb_top;
     longint entered;
     int from_segment;
     if (!scoreboard_on || !chain_checks_on) return;
+    if (flow_checks_on && !sparse_sink && flow_gap != 0)
+      fail($sformatf("beat %0d: the output fifo model drops %0d beats ahead of it", beats_taken - 1, flow_gap));
     if (sparse_sink) begin
       int dropped;
       if (top_model_check_beat_dropping(model, BEAT_BUS_MAX'(data), int'(user), dropped) != 0)
         fail($sformatf("beat %0d: %s", beats_taken - 1, top_model_message(model)));
+      checks++;
+      if (flow_checks_on && dropped != flow_gap)
+        fail($sformatf("beat %0d follows %0d dropped model beats, the output fifo model drops %0d",
+                       beats_taken - 1, dropped, flow_gap));
       dropped_beats += dropped;
       repeat (dropped) begin
         if (accept_cycle.size() != 0) begin
@@ -138,6 +146,16 @@ module tb_top;
   end
 
   always @(negedge clk) if (adc_on && segment == 2) segment_clocks++;
+
+  // with OVERFLOW alone enabled, irq rises in the second clock after the clock that drops a beat
+  always @(posedge clk) begin
+    if (irq_watch) begin
+      checks++;
+      if (irq !== (irq_drops != 0))
+        fail($sformatf("irq %b in cycle %0d after %0d beats dropped", irq, cycle, irq_drops));
+    end
+    irq_drops = flow_drops;
+  end
 
   task automatic run_segment(input int count, input int gaps, input int ready);
     ready_mode = ready;
@@ -453,6 +471,9 @@ module tb_top;
     // drain, then every model word must have been seen
     wait_clocks(600);
     if (sparse_sink) dropped_beats += top_model_drop_pending_beats(model);
+    checks++;
+    if (dropped_beats != flow_drops)
+      fail($sformatf("%0d model beats dropped, the output fifo model drops %0d", dropped_beats, flow_drops));
     for (int which = 0; which <= Q_TR; which++) begin
       checks++;
       if (top_model_pending(model, which) != 0)
@@ -473,6 +494,7 @@ module tb_top;
       apb_expect(ADDR_IRQ_STATUS, 32'(1) << IRQ_OVERFLOW_BIT, 32'(1) << IRQ_OVERFLOW_BIT);
       checks++;
       if (irq !== 1'b1) fail("irq low with IRQ_STATUS.OVERFLOW set and enabled");
+      irq_watch = 1'b0;
       apb_write(ADDR_IRQ_STATUS, 32'(1) << IRQ_OVERFLOW_BIT);
       apb_expect(ADDR_IRQ_STATUS, 32'(1) << IRQ_OVERFLOW_BIT, 32'h0);
       apb_write(ADDR_IRQ_ENABLE, 32'h0);
@@ -1114,6 +1136,7 @@ module tb_top;
     model_on = 1'b1;
 
     scoreboard_on = 1'b1;
+    flow_checks_on = 1'b1;
     reset_block(6);
     if ($value$plusargs("REFERENCE=%s", reference_base)) begin
       watchdog_limit = 2 * watchdog_limit;
@@ -1163,6 +1186,7 @@ module tb_top;
     if (sparse_sink) begin
       ready_percent = 40;
       apb_write(ADDR_IRQ_ENABLE, 32'(1) << IRQ_OVERFLOW_BIT);
+      irq_watch = 1'b1;
       run_segment(words / 6, 0, READY_SPARSE);
     end else begin
       run_segment(words / 6, 0, READY_DUTY);

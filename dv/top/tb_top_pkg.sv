@@ -120,6 +120,11 @@ package tb_top_pkg;
   // automatic mode with the model fed from the units: the boundaries are compared, tr_phase is not
   bit boundary_checks_on;
 
+  // output fifo compared in every clock, beats dropped before the next head beat, and drops since reset
+  bit flow_checks_on;
+  int flow_gap;
+  int flow_drops;
+
   // set by the testbench around a TR_PHASE write
   bit tr_write_pending;
   int tr_write_value;
