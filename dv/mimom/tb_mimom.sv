@@ -177,9 +177,7 @@ module tb_mimom;
   bit row_due;
   bit row_pending;
   int mode_changes;
-  int event_checks;
   int events_seen[3];
-
 
   word_scoreboard #(
       .SAMPLES (SYMS),
@@ -297,7 +295,6 @@ module tb_mimom;
     pulses = {inc_mimo_repeat, inc_mimo_drop, inc_cma_restart};
     expected = 3'(ldbm_dpi_mimo_events(model, 4));
     checks++;
-    event_checks++;
     if (pulses !== expected)
       fail($sformatf("check pulses %b in cycle %0d, the model expects %b", pulses, cycle, expected));
     ldbm_dpi_mimo_clock(model);
