@@ -1,3 +1,4 @@
+#include <stdlib.h>
 #include <string.h>
 
 #include "ldbm.h"
@@ -124,4 +125,104 @@ int ldbm_pack_step(ldbm_pack *pack, const int8_t *llr, int format, int8_t *beat,
         }
     }
     return complete;
+}
+
+void ldbm_skid_init(ldbm_skid *skid)
+{
+    memset(skid, 0, sizeof(*skid));
+}
+
+/* end of a clock: the head leaves on TREADY, the beat completed in the previous clock is written or dropped,
+   and the beat completed in this clock waits for its write; returns 1 when a beat is dropped */
+int ldbm_skid_clock(ldbm_skid *skid, int ready, const int8_t *beat, int user, int complete)
+{
+    int leaves = skid->count != 0 && ready;
+    int drop = 0;
+
+    if (leaves) {
+        memmove(skid->beat[0], skid->beat[1], sizeof(skid->beat[0]) * (LDBM_SKID_BEATS - 1));
+        memmove(&skid->user[0], &skid->user[1], sizeof(skid->user[0]) * (LDBM_SKID_BEATS - 1));
+        skid->count--;
+        skid->sent++;
+    }
+
+    /* full means four beats at the start of the clock with none leaving */
+    if (skid->write) {
+        if (skid->count == LDBM_SKID_BEATS) {
+            drop = 1;
+            skid->dropped[skid->write_user & 3]++;
+        } else {
+            memcpy(skid->beat[skid->count], skid->write_beat, sizeof(skid->write_beat));
+            skid->user[skid->count] = skid->write_user;
+            skid->count++;
+        }
+    }
+    skid->overflow = drop;
+
+    skid->write = complete;
+    if (complete) {
+        memcpy(skid->write_beat, beat, sizeof(skid->write_beat));
+        skid->write_user = user;
+    }
+    return drop;
+}
+
+/* packer and output fifo in clock time, driven by the timing of the packer input. Each beat carries its
+   number in place of TUSER, and the bench takes the contents from the chain model */
+typedef struct {
+    ldbm_pack pack;
+    ldbm_skid skid;
+    long completed;
+} ldbm_flow;
+
+void *ldbm_flow_new(int lanes)
+{
+    ldbm_flow *flow = (ldbm_flow *)malloc(sizeof(ldbm_flow));
+
+    ldbm_pack_init(&flow->pack, lanes);
+    ldbm_skid_init(&flow->skid);
+    flow->completed = 0;
+    return flow;
+}
+
+void ldbm_flow_reset(void *handle)
+{
+    ldbm_flow *flow = (ldbm_flow *)handle;
+
+    ldbm_pack_init(&flow->pack, flow->pack.lanes);
+    ldbm_skid_init(&flow->skid);
+    flow->completed = 0;
+}
+
+/* TVALID of the current clock, the number of the head beat and inc_overflow */
+int ldbm_flow_head(void *handle, int *number, int *overflow)
+{
+    ldbm_skid *skid = &((ldbm_flow *)handle)->skid;
+
+    *overflow = skid->overflow;
+    *number = skid->count ? skid->user[0] : -1;
+    return skid->count != 0;
+}
+
+void ldbm_flow_clock(void *handle, int enable, int valid, int format, int ready)
+{
+    ldbm_flow *flow = (ldbm_flow *)handle;
+    static int8_t llr[LDBM_MAX_LLRS];
+    static int8_t beat[LDBM_MAX_LLRS];
+    int user;
+    int complete = 0;
+
+    ldbm_pack_enable(&flow->pack, enable);
+    if (valid)
+        complete = ldbm_pack_step(&flow->pack, llr, format > 2 ? 2 : format, beat, &user);
+    ldbm_skid_clock(&flow->skid, ready, beat, (int)flow->completed, complete);
+    flow->completed += complete;
+}
+
+/* beats dropped since reset */
+int ldbm_flow_dropped(void *handle)
+{
+    const long *dropped = ((ldbm_flow *)handle)->skid.dropped;
+
+    return (int)(dropped[0] + dropped[1] + dropped[2] + dropped[3]);
 }

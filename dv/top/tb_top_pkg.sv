@@ -92,6 +92,15 @@ package tb_top_pkg;
     input chandle model,
     input bit [BEAT_BUS_MAX-1:0] data
   );
+  import "DPI-C" function void top_model_record_word(
+    input chandle model,
+    input bit [WORD_BUS_MAX-1:0] x,
+    input bit [WORD_BUS_MAX-1:0] y
+  );
+  import "DPI-C" function int top_model_record_words(
+    input chandle model,
+    input int which
+  );
   import "DPI-C" function int top_model_llr_ber(
     input chandle model,
     input int base_beat,
@@ -110,6 +119,11 @@ package tb_top_pkg;
   bit chain_checks_on = 1'b1;
   // automatic mode with the model fed from the units: the boundaries are compared, tr_phase is not
   bit boundary_checks_on;
+
+  // output fifo compared in every clock, beats dropped before the next head beat, and drops since reset
+  bit flow_checks_on;
+  int flow_gap;
+  int flow_drops;
 
   // set by the testbench around a TR_PHASE write
   bit tr_write_pending;
