@@ -4,6 +4,7 @@ T ?=
 
 include tools/tools.mk
 include syn/synth.mk
+include dv/formal/formal.mk
 
 LINT_LANES := 64 256
 space := $(subst ,, )
@@ -61,7 +62,7 @@ test: $(if $(T),test-cases,cases pyselftest)
 	@dv/run_tests.sh $(SIM_HOOK) $(BUILD)/test $(T)
 
 # the CI entry: everything in parallel, the test and mutant summaries repeated last
-check: lint elab test mutants
+check: lint elab test mutants formal
 	@tail -n 1 $(BUILD)/test/summary.txt
 	@tail -n 1 $(BUILD)/mutants/summary.txt
 

@@ -1,0 +1,13 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang ldb_fifo.v fifo_formal.sv --top fifo_formal
+prep -top fifo_formal
+
+[files]
+rtl/ldb_fifo.v
+formal/fifo_formal.sv

@@ -1,0 +1,20 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -I . ldb_fifo.v ldb_llr_pack.v pack_formal.sv --top pack_formal
+prep -top pack_formal
+flatten
+memory_map
+techmap
+opt -fast
+setundef -anyseq
+
+[files]
+rtl/ldb_fifo.v
+rtl/ldb_llr_pack.v
+rtl/include/ldb_params.vh
+formal/pack_formal.sv
