@@ -7,13 +7,23 @@ module ldb_cd_chk (
     input logic cdb_token_out,
     input logic cdb_bin_valid,
     input logic cdb_bin_half,
+    input logic cdb_bin_token,
     input logic cdc_start,
     input logic cdc_busy,
     input logic cdc_done,
     input logic st_cd_bank_sel,
     input logic bank_swap,
-    input logic bank_written
+    input logic bank_written,
+    input logic commit_now
 );
+
+  logic token_dropped;
+
+  always @(posedge clk) begin
+    if (!rst_n) token_dropped <= 1'b0;
+    else if (commit_now) token_dropped <= 1'b1;
+    else if (cdb_valid_in && cdb_token_in) token_dropped <= 1'b0;
+  end
 
   // word and bin pairs
   out_words_in_pairs :
@@ -55,6 +65,16 @@ module ldb_cd_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (st_cd_bank_sel != $past(st_cd_bank_sel)) |-> $past(bank_swap))
   else $error("ldb_cd_chk: bank select changed without a swap");
 
+  select_at_block_start :
+  assert property (@(posedge clk) disable iff (!rst_n) cdb_bin_valid && cdb_bin_half |=> $stable(
+      st_cd_bank_sel
+  ))
+  else $error("ldb_cd_chk: bank select changed between the two bin clocks of a block");
+
+  token_dropped_by_commit_now :
+  assert property (@(posedge clk) disable iff (!rst_n) token_dropped |-> !cdb_bin_token && !cdb_token_out)
+  else $error("ldb_cd_chk: a token in flight at commit_now left the unit");
+
   no_swap_while_generating :
   assert property (@(posedge clk) disable iff (!rst_n) bank_swap |-> !cdc_busy)
   else $error("ldb_cd_chk: bank swap while the generator writes");
@@ -70,10 +90,12 @@ bind ldb_cd_bulk ldb_cd_chk u_cd_chk (
     .cdb_token_out (cdb_token_out),
     .cdb_bin_valid (cdb_bin_valid),
     .cdb_bin_half  (cdb_bin_half),
+    .cdb_bin_token (cdb_bin_token),
     .cdc_start     (cdc_start),
     .cdc_busy      (cdc_busy),
     .cdc_done      (cdc_done),
     .st_cd_bank_sel(st_cd_bank_sel),
     .bank_swap     (bank_swap),
-    .bank_written  (bank_written)
+    .bank_written  (bank_written),
+    .commit_now    (commit_now)
 );

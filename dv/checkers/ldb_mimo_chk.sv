@@ -1,5 +1,7 @@
 module ldb_mimo_chk #(
-    parameter int D_UPD = 103
+    parameter int D_UPD = 103,
+    parameter int READ_DELAY = 95,
+    parameter int DEPTH = 128
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -10,7 +12,10 @@ module ldb_mimo_chk #(
     input logic       restart,
     input logic       drop,
     input logic       repeat_symbol,
-    input logic       apply
+    input logic       apply,
+    input logic       row_write,
+    input logic [6:0] row_addr,
+    input logic [6:0] read_addr
 );
 
   int words_since;
@@ -33,6 +38,39 @@ module ldb_mimo_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !(drop || repeat_symbol) || (centre_en && (apply_mode == 2'd1 || apply_mode == 2'd2)))
   else $error("ldb_mimo_chk: centering shift in mode %0d with EN %b", apply_mode, centre_en);
+
+  // the row read with input word m is the one written for output word m - READ_DELAY, read once
+  int in_words;
+  int out_words;
+  int row_word[DEPTH];
+  bit row_read[DEPTH];
+  bit row_ok;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_words  <= 0;
+      out_words <= 0;
+      for (int row = 0; row < DEPTH; row++) row_word[row] <= -1;
+    end else begin
+      if (row_write) begin
+        row_word[row_addr] <= out_words;
+        row_read[row_addr] <= 1'b0;
+        out_words <= out_words + 1;
+      end
+      if (in_valid) begin
+        in_words <= in_words + 1;
+        if (in_words >= READ_DELAY) row_read[read_addr] <= 1'b1;
+      end
+    end
+  end
+
+  assign row_ok = in_words < READ_DELAY ||
+      (row_word[read_addr] == in_words - READ_DELAY && !row_read[read_addr]);
+
+  row_of_its_word :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> row_ok)
+  else $error("ldb_mimo_chk: input word %0d read the row of word %0d", $sampled(in_words),
+             $sampled(row_word[read_addr]));
 
   // nothing changes the taps in the D_UPD valid words after INIT, a restart or a shift
   always @(posedge clk) begin

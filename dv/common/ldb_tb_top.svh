@@ -136,6 +136,18 @@ bind ldb_regs ldb_apb_chk u_apb_chk (
     .pslverr(pslverr)
 );
 
+bind ldb_top ldb_access_chk #(
+    .LANES (LANES),
+    .COPIES(RST_COPIES)
+) u_access_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .rst_sync_n(rst_sync_n),
+    .psel      (psel),
+    .penable   (penable),
+    .pready    (pready)
+);
+
 bind ldb_regs ldb_commit_chk u_commit_chk (
     .clk             (clk),
     .rst_n           (rst_n),

@@ -5,4 +5,5 @@ rtl/ldb_demap.v
 rtl/ldb_llr_pack.v
 dv/checkers/ldb_axis_chk.sv
 dv/checkers/ldb_fifo_chk.sv
+dv/checkers/ldb_pack_chk.sv
 dv/cpr/tb_output.sv

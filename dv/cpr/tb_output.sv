@@ -108,6 +108,16 @@ module tb_output;
       .empty    (fifo_empty)
   );
 
+  bind ldb_llr_pack ldb_pack_chk u_pack_chk (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .complete    (complete),
+      .beat_valid  (beat_valid),
+      .beat_taken  (beat_taken),
+      .fifo_count  (unused_fifo_count),
+      .inc_overflow(inc_overflow)
+  );
+
   // watchdog
   always @(posedge clk) begin
     cycle <= cycle + 1;

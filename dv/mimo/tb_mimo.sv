@@ -175,7 +175,10 @@ module tb_mimo;
       .restart      (mup_restart),
       .drop         (mup_drop),
       .repeat_symbol(mup_repeat),
-      .apply        (mup_apply)
+      .apply        (mup_apply),
+      .row_write    (mup_cma_valid[6]),
+      .row_addr     (mup_row_addr),
+      .read_addr    (mup_read_addr)
   );
 
   // restarts and centering shifts, counted like the register block does

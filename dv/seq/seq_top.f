@@ -2,6 +2,7 @@
 +incdir+dv/common
 +incdir+dv/seq
 dv/checkers/ldb_apb_chk.sv
+dv/checkers/ldb_access_chk.sv
 dv/checkers/ldb_commit_chk.sv
 dv/checkers/ldb_axis_chk.sv
 dv/top/adc_model.c

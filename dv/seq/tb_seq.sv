@@ -187,4 +187,22 @@ module tb_seq;
     $finish;
   end
 
+  bind ldb_seq ldb_seq_chk u_seq_chk (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .adc_valid        (adc_valid),
+      .st_seq_state     (st_seq_state),
+      .st_locked        (st_locked),
+      .seq_llr_en       (seq_llr_en),
+      .seq_mimo_init    (seq_mimo_init),
+      .inc_reacq        (inc_reacq),
+      .cfg_seq_to_signal(cfg_seq_to_signal),
+      .cfg_seq_to_scan  (cfg_seq_to_scan),
+      .cfg_seq_to_timing(cfg_seq_to_timing),
+      .cfg_seq_to_cma   (cfg_seq_to_cma),
+      .cfg_seq_to_freq  (cfg_seq_to_freq),
+      .cfg_seq_to_radius(cfg_seq_to_radius),
+      .cfg_seq_to_dd    (cfg_seq_to_dd)
+  );
+
 endmodule

@@ -1,6 +1,7 @@
 -f rtl/ldb_sim.f
 +incdir+dv/common
 dv/checkers/ldb_apb_chk.sv
+dv/checkers/ldb_access_chk.sv
 dv/checkers/ldb_commit_chk.sv
 dv/checkers/ldb_axis_chk.sv
 dv/top/adc_model.c

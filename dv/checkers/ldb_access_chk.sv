@@ -1,0 +1,31 @@
+module ldb_access_chk #(
+    parameter int LANES  = 256,
+    parameter int COPIES = 14
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic [COPIES-1:0] rst_sync_n,
+    input logic              psel,
+    input logic              penable,
+    input logic              pready
+);
+
+  // a capture read-out holds the access for its pipeline at most
+  localparam int WAIT_MAX = ($clog2(LANES) + 1) / 2 + 1;
+
+  int wait_clocks;
+
+  always @(posedge clk) begin
+    if (!(&rst_sync_n) || !(psel && penable && !pready)) wait_clocks <= 0;
+    else wait_clocks <= wait_clocks + 1;
+  end
+
+  ready_after_every_reset :
+  assert property (@(posedge clk) pready |-> &rst_sync_n)
+  else $error("ldb_access_chk: access taken while a unit is in reset (%b)", $sampled(rst_sync_n));
+
+  wait_bounded :
+  assert property (@(posedge clk) wait_clocks <= WAIT_MAX)
+  else $error("ldb_access_chk: access held for more than %0d clocks", WAIT_MAX);
+
+endmodule
