@@ -44,6 +44,9 @@ known-issues list in the README carries it.
        wrote a new bank.
      - Bulk CD unit test (``cd_bulk``): a commit of an unrelated field
        keeps the bank.
+       Proof ``cdb`` (``make formal``): at LANES = 16 the bank select never
+       changes between the two bin clocks of a block, with the transforms,
+       the generator and the lane multipliers cut.
    * - R3
      - A shadow write or a second commit while a token travels is loaded
        by some units and not others.
@@ -56,6 +59,15 @@ known-issues list in the README carries it.
        Top-level test ``top_swap``: four commits of new bulk and section
        banks under traffic with input gaps, every boundary word and LLR
        compared with the model.
+       Proof ``regs`` (bounded to 8 clocks): no shadow field changes while
+       a host commit is busy.
+       Proof ``commit``: one token per commit, placed only in a commit on a
+       valid word, ``commit_now`` only in a stall, and COMMIT_BUSY ends
+       within 2 + G + 1 + 2·STALL_CLOCKS + 3 + F clocks for a generator of
+       G clocks and a chain of F clocks (bounded to 30 clocks, with G = 2,
+       F = 3 and STALL_CLOCKS = 3). Proof
+       ``cdb_token`` fails (listed known failure): a token held in the FFT
+       over a stall leaves after ``commit_now``.
    * - R4
      - CMA converged to x = s_x(n) and y = s_x(n−1). The zero-lag
        cross-correlation stays small, so a correlation test takes no
@@ -116,6 +128,9 @@ known-issues list in the README carries it.
        ``mimo_dd_gaps``, ``cpr``, the model comparisons and ``top_qpsk``).
        The top-level random regression (``top_rand1`` to ``top_rand4``)
        with gaps in every phase.
+       Proof ``mimo``: the delay-line row read with input word m is the one
+       written for output word m − 95, read once, and its mode and kind reach
+       the apply stage with word m + 9.
    * - R8
      - At 64QAM one TREADY-low clock fills the four-beat FIFO for good.
      - medium
@@ -127,6 +142,9 @@ known-issues list in the README carries it.
        drop, and ``top_bp_64qam_sparse`` matches every beat taken with the
        model and counts the dropped ones against CNT_OVERFLOW and the
        interrupt.
+       Proofs ``pack`` and ``fifo``: at LANES = 1 the packer and its skid
+       FIFO match a reference queue beat for beat, every drop is counted
+       once, and TVALID, TDATA and TUSER hold until TREADY.
    * - R9
      - Look-ahead units switching at their input filter old word n with new
        coefficients.
@@ -218,6 +236,9 @@ known-issues list in the README carries it.
        reached with a format commit in flight keeps LLR_EN low in every
        clock, no beat leaves, and the sequencer returns to CMA without a
        count and relocks in the new format, exact against the model.
+       Proof ``seq``: the effective LLR enable is high only in LOCKED or
+       with the manual enable, and every state with a time-out is left
+       within it.
    * - D3
      - In automatic mode, bypassing a section leaves the total dispersion
        unchanged, so no bank is written and the bulk filter keeps the old
@@ -243,6 +264,8 @@ known-issues list in the README carries it.
        the same on 16QAM in every automatic state including RADIUS and in
        manual mode with and without a bank, and ``seqtop_bank_stall_l16``
        completes a sequencer bank update at a stall.
+       Proof ``commit``: a commit placed in a stall ends through
+       ``commit_now`` within the bound of R3.
    * - D5
      - Synthesizing units one at a time at the largest width that fits
        hides the widest fan-out paths and never times the paths between

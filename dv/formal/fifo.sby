@@ -5,9 +5,10 @@ mode prove
 abc pdr
 
 [script]
-read_slang ldb_fifo.v fifo_formal.sv --top fifo_formal
+read_slang -I include ldb_fifo.v fifo_formal.sv --top fifo_formal
 prep -top fifo_formal
 
 [files]
+rtl/include
 rtl/ldb_fifo.v
 formal/fifo_formal.sv

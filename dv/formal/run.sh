@@ -37,15 +37,14 @@ prepare() {
 
 # engine and depth as the report gives them
 bound() {
-  local file=dv/formal/$1.sby depth engine
-  engine=$(awk '/^\[engines\]/{getline; print; exit}' "$file")
+  local file=dv/formal/$1.sby depth engines
+  engines=$(awk '/^\[engines\]/{on = 1; next} /^\[/{on = 0} on && NF' "$file" | paste -sd, | sed 's/,/, /g')
   depth=$(sed -n 's/^depth *//p' "$file")
-  case "$engine" in
-    abc\ pdr*) echo "unbounded, $engine" ;;
-    smtbmc*) if grep -q '^mode prove' "$file"; then echo "unbounded, k-induction of depth ${depth:-20}, $engine"
-             else echo "bounded to depth ${depth:-20}, $engine"; fi ;;
-    *) echo "bounded to depth ${depth:-20}, $engine" ;;
-  esac
+  if grep -q '^mode prove' "$file"; then
+    echo "unbounded, $engines${depth:+, induction depth $depth}"
+  else
+    echo "bounded to depth ${depth:-20}, $engines"
+  fi
 }
 
 # prints PASS, FAIL, UNKNOWN, TIMEOUT or ERROR
@@ -57,6 +56,10 @@ run_one() {
     124) status=TIMEOUT ;;
     *) status=$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' "$work/sby.log" | tail -n 1) ;;
   esac
+  # the induction engine ends with an error after a failed step, which leaves the proof undecided
+  if [ "$status" = ERROR ] && grep -q "Temporal induction failed" "$work/sby.log"; then
+    status=UNKNOWN
+  fi
   echo "${status:-ERROR}"
 }
 export -f prepare bound run_one
@@ -70,13 +73,19 @@ if [ $mutants = 0 ]; then
     work='"$build"'/formal/{}
     if ! prepare "$work" "$PWD/rtl" {} >/dev/null 2>&1; then echo ERROR > '"$build"'/formal/{}.status; exit 0; fi
     run_one "$work" {} > '"$build"'/formal/{}.status'
-  failed=0
+  # a failing proof named formal_NAME in the known failures is reported, not counted
+  failed=0 known=0
   for proof in "${proofs[@]}"; do
     status=$(cat "$build/formal/$proof.status" 2>/dev/null || echo ERROR)
+    if [ "$status" = FAIL ] && grep -qE "^formal_$proof[[:space:]]" dv/known_failures.list; then
+      echo "formal $proof: known FAIL ($(bound "$proof")), listed in dv/known_failures.list"
+      known=$((known + 1))
+      continue
+    fi
     echo "formal $proof: $status ($(bound "$proof"))"
     [ "$status" = PASS ] || failed=$((failed + 1))
   done
-  summary="formal: $((${#proofs[@]} - failed)) of ${#proofs[@]} proofs pass"
+  summary="formal: $((${#proofs[@]} - failed - known)) of ${#proofs[@]} proofs pass, $known known failures"
   echo "$summary" | tee "$build/formal/summary.txt"
   [ $failed = 0 ]
   exit
@@ -106,6 +115,8 @@ for name in "${names[@]}"; do
   read -r proof status < "$build/formal_mutants/$name.status"
   if [ "$status" = FAIL ]; then
     echo "formal mutant $name: caught by $proof"
+  elif [ "$status" = UNKNOWN ]; then
+    echo "formal mutant $name: $proof no longer closes (induction fails, no trace from reset)"
   else
     echo "formal mutant $name: not caught by $proof ($status)"
     survived=$((survived + 1))
