@@ -19,10 +19,6 @@ module commit_formal #(
     input logic        bin_half
 );
 
-  localparam logic [2:0] ST_GEN = 3'd2;
-  localparam logic [2:0] ST_PLACE = 3'd3;
-  localparam logic [2:0] ST_FLIGHT = 3'd4;
-
   logic rst_n = 1'b0;
   logic ing_token_in;
   logic commit_now;

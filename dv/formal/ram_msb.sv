@@ -1,5 +1,3 @@
-// Stands in for ldb_ram_1r1w in the proofs: only the top bit of every row is stored, and the
-// other read bits are left free, which covers any content.
 module ldb_ram_1r1w #(
     parameter int DEPTH = 64,
     parameter int WIDTH = 32
@@ -13,6 +11,8 @@ module ldb_ram_1r1w #(
     output logic [        WIDTH-1:0] rdata
 );
 
+  // Only the top bit of each row is kept. The other read bits are left undriven, so the prover
+  // treats them as free and the proof covers any row content.
   logic [DEPTH-1:0] top_bits;
   logic             top_q;
   logic [WIDTH-2:0] free_bits;

@@ -35,7 +35,6 @@ module regs_formal #(
   logic [15:0] cap_lane;
   logic [23:0] st_cap_data;
   logic        st_cap_ready;
-  logic [ 2:0] unused_pprot = 3'd0;
 
   always_ff @(posedge clk) rst_n <= 1'b1;
 
@@ -50,7 +49,7 @@ module regs_formal #(
       .paddr            (paddr),
       .pwdata           (pwdata),
       .pstrb            (pstrb),
-      .pprot            (unused_pprot),
+      .pprot            (3'd0),
       .prdata           (prdata),
       .pready           (pready),
       .pslverr          (pslverr),

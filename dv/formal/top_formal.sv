@@ -103,19 +103,22 @@ module top_formal #(
   end
 
   // stream held while stalled
+  logic                pack_rst_n;
   logic                stalled_q = 1'b0;
   logic [30*LANES-1:0] tdata_q;
   logic [         2:0] tuser_q;
 
+  assign pack_rst_n = dut.u_llr_pack.rst_n;
+
   always_ff @(posedge clk) begin
-    stalled_q <= m_axis_tvalid && !m_axis_tready && dut.rst_sync_n[12];
+    stalled_q <= m_axis_tvalid && !m_axis_tready && pack_rst_n;
     tdata_q   <= m_axis_tdata;
     tuser_q   <= m_axis_tuser;
   end
 
   always_comb begin
-    if (!dut.rst_sync_n[12]) assert (!m_axis_tvalid);
-    if (stalled_q && dut.rst_sync_n[12]) begin
+    if (!pack_rst_n) assert (!m_axis_tvalid);
+    if (stalled_q && pack_rst_n) begin
       assert (m_axis_tvalid);
       assert (m_axis_tdata == tdata_q && m_axis_tuser == tuser_q);
     end
