@@ -5,7 +5,7 @@ mode prove
 depth 6
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -I include ldb_mimo_update.v ram_msb.sv ldb_mimo_err.v ldb_mimo_grad.v ldb_mimo_check.v mimo_formal.sv --top mimo_formal

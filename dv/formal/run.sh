@@ -15,7 +15,7 @@ shift
 jobs=${FORMAL_JOBS:-$(nproc)}
 limit=${FORMAL_TIMEOUT:-600}
 
-for tool in sby yosys yosys-abc yices-smt2 python3; do
+for tool in sby yosys yosys-abc bitwuzla perl python3; do
   command -v "$tool" >/dev/null || { echo "formal: missing tool $tool"; exit 1; }
 done
 
@@ -56,7 +56,7 @@ run_one() {
     124) status=TIMEOUT ;;
     *) status=$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' "$work/sby.log" | tail -n 1) ;;
   esac
-  # the induction engine ends with an error after a failed step, which leaves the proof undecided
+  # an induction step that fails without a trace from reset leaves the proof undecided
   if [ "$status" = ERROR ] && grep -q "Temporal induction failed" "$work/sby.log"; then
     status=UNKNOWN
   fi
@@ -116,7 +116,8 @@ for name in "${names[@]}"; do
   if [ "$status" = FAIL ]; then
     echo "formal mutant $name: caught by $proof"
   elif [ "$status" = UNKNOWN ]; then
-    echo "formal mutant $name: $proof no longer closes (induction fails, no trace from reset)"
+    echo "formal mutant $name: $proof no longer closes, but gives no trace from reset"
+    survived=$((survived + 1))
   else
     echo "formal mutant $name: not caught by $proof ($status)"
     survived=$((survived + 1))

@@ -3,7 +3,7 @@ mode prove
 depth 8
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -I include ldb_seq.v ldb_regs_ctrl.v seq_formal.sv --top seq_formal

@@ -5,7 +5,7 @@ mode prove
 depth 4
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -I include ldb_top.v ldb_rst_sync.v ldb_regs.v ldb_regs_cd.v ldb_regs_commit.v ldb_regs_counter.v ldb_regs_ctrl.v ldb_regs_events.v ldb_regs_ingress.v ldb_regs_monitor.v ldb_regs_read.v ldb_regs_recovery.v ldb_regs_sections.v ldb_round_sat.v ldb_seq.v ldb_llr_pack.v ldb_fifo.v ldb_ingress.v ldb_cd_bulk.v ldb_cd_scan.v ldb_timing.v ldb_dbp_chain.v ldb_mimo_eq.v ldb_foe.v ldb_cpr.v ldb_demap.v ldb_pmon.v ldb_capture.v top_formal.sv --top top_formal
