@@ -9,8 +9,10 @@ queue, a shadow counter or a tracked row. Where a unit is too large for the
 prover, its datapath is cut. Port-only copies of the cut modules are made
 from the RTL for each run, so their outputs are free in every clock and the
 proof holds for any value they could give. The same properties are checked
-as concurrent assertions by the bound checkers in every simulation that
-binds them.
+as concurrent assertions by the bound checkers (``dv/checkers``,
+``dv/cd/ldb_cd_chk.sv``) in every simulation that binds them, except the
+COMMIT_BUSY bound, the shadow hold and the MIMO apply stage, which are
+checked only by the proofs.
 
 ``make formal`` runs every ``.sby`` file of ``dv/formal`` with one job per
 core. A proof passes only when SymbiYosys returns PASS. A failure, an
