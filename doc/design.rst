@@ -207,12 +207,24 @@ flight, if any, is dropped at every unit it has not yet left.
 Reset
 -----
 
-``rst_n`` is asserted asynchronously and released through the reset
-synchronizer. While the synchronized reset is active, PREADY and TVALID are
-low and ADC words are ignored. Control state is reset, datapath registers are
-not, and no output depends on a datapath register before a valid word has
-passed it. The first cycle after the release accepts an APB access and an ADC
-word.
+``rst_n`` is asserted asynchronously and released through a two-register
+synchronizer, which feeds a registered tree of reset copies. Each copy is
+cleared by ``rst_n`` directly and takes the value of the copy above it one
+clock later, so the release moves down the tree one stage per clock while the
+assertion reaches every register at once. The tree has two stages in the top,
+one copy per unit in the last, and every unit is the same number of stages
+from the synchronizer. All units therefore leave reset in the same clock, and
+the release is a register-to-register path that synthesis times like data.
+The clock counts and the limit of 32 loads per copy are given under Reset in
+the interface page.
+
+While the synchronized reset is active, PREADY and TVALID are low and ADC
+words are ignored. PREADY is driven from the reset copy of the register
+block, which is released in the same clock as every other copy, so no access
+completes while any unit is still in reset. Control state is reset, datapath
+registers are not, and no output depends on a datapath register before a
+valid word has passed it. The first clock after the release accepts an APB
+access and an ADC word.
 
 Latency and loop delays
 -----------------------

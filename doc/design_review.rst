@@ -256,3 +256,20 @@ known-issues list in the README carries it.
        report. At LANES = 16 the assembled top was timed (``make synth
        LANES=16``). At LANES = 256 three blocks did not fit in memory, so
        the full-width top is not timed yet.
+   * - T5
+     - Synthesis timed data pins only and layout runs at reduced width, so
+       nothing bounds the release skew between the register block and the
+       other units. A COMMIT in the first clock after reset could reach an
+       ingress still in reset, the token never runs, and COMMIT_BUSY stays
+       set.
+     - medium
+     - A registered tree of reset copies with the same depth to every unit
+       and at most 32 loads per copy, timed like data in the full-width
+       synthesis. PREADY stays low until the copies release.
+     - The checker ``ldb_rst_chk``, bound in the top-level testbench: every
+       copy releases in the same clock, four edges after ``rst_n`` rises.
+       ``top_reset``, ``top_reset_first_idle``, ``top_reset_first_busy``
+       and ``top_reset_first_busy_l64``: the first access completes at the
+       fifth edge. Planned: COMMIT and capture START in the first clock after
+       each reset, idle and in mid-traffic. ``make synth`` times the release
+       in the linked top at LANES = 256.

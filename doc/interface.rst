@@ -43,8 +43,8 @@ All ports are synchronous to the rising edge of ``clk`` except ``rst_n``.
    * - ``rst_n``
      - in
      - 1
-     - Asynchronous active-low reset, released through a two-flop
-       synchronizer.
+     - Asynchronous active-low reset, released through a two-register
+       synchronizer and a reset tree (`Reset`_).
    * - ``adc_valid``
      - in
      - 1
@@ -131,8 +131,26 @@ holds its reset value, no commit is pending and every active copy holds the
 reset value of its shadow field. The CD banks hold no defined value after
 reset, and the bulk CD unit passes its input with the all-pass response
 (dispersion 0, no trim, no band edge) until the first bank has been written.
-In the first clock after the synchronized reset ends, an APB access completes
-and an ADC word is accepted.
+
+The release is counted in rising edges of ``clk``, edge 1 being the first
+edge at which ``rst_n`` is high. Two synchronizer registers and the two
+stages of the reset tree take edges 1 to 4, and every unit leaves reset at
+edge 4. The clock that starts at edge 4 is the first clock out of reset. An
+APB access in its access phase in that clock completes with PREADY high at
+edge 5, and an ADC word presented in that clock is accepted at edge 5. A
+COMMIT write or a capture START in that clock is taken like any later one.
+From the assertion of ``rst_n`` up to edge 4, PREADY, TVALID, ``tr_valid``
+and ``irq`` are low.
+
+The reset tree is a registered tree of copies of the synchronized reset.
+Every copy is cleared by ``rst_n`` directly and released one clock after
+the copy that feeds it, and the path from the synchronizer to every unit has
+the same number of stages. A copy drives at most 32 loads. A load is the
+reset input of a unit, the reset input of a part of a unit that is
+synthesized on its own (a block listed on the synthesis page), or the reset
+pin of one register. Where a unit holds more than 32 reset pins on one net,
+the last stages of the tree are placed inside the unit, one copy per group of
+slices or registers, and the stages outside it are fewer by as many.
 
 There is one clock domain, so a reset of one domain alone is the reset of
 the whole block.

@@ -1,7 +1,8 @@
 `default_nettype none
 
 module ldb_rst_sync #(
-    parameter integer COPIES = 1
+    parameter integer COPIES = 1,
+    parameter integer DEPTH = 1
 ) (
     input  wire              clk,
     input  wire              rst_n_in,
@@ -22,25 +23,20 @@ module ldb_rst_sync #(
     end
   end
 
-  // One flop per copy, all loaded from the settled second stage, so every copy is released in
-  // the same clock. Copies fed from the first stage could resolve a metastable value apart. The
-  // keep stops synthesis from merging them.
-  genvar copy;
-  generate
-    for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
-      (* keep *) reg copy_q;
-
-      always @(posedge clk or negedge rst_n_in) begin
-        if (!rst_n_in) begin
-          copy_q <= 1'b0;
-        end else begin
-          copy_q <= sync_q;
-        end
-      end
-
-      assign rst_n_out[copy] = copy_q;
-    end
-  endgenerate
+  // The tree is loaded from the settled second stage only, because copies fed from the first
+  // stage could resolve a metastable value apart. Every copy is cleared by rst_n_in directly and
+  // takes the value of its parent one clock later, so all leaves release in the same clock.
+  ldb_fanout #(
+      .WIDTH      (1),
+      .LEAVES     (COPIES),
+      .DEPTH      (DEPTH),
+      .RESET_VALUE(1'b0)
+  ) u_tree (
+      .clk (clk),
+      .rst_n(rst_n_in),
+      .din (sync_q),
+      .dout(rst_n_out)
+  );
 
 endmodule
 

@@ -37,7 +37,7 @@ module ldb_top #(
   localparam integer DD_BUS_W = 2 * SYM_W * UPD;
   localparam integer ROT_BUS_W = 2 * ROT_W * UPD;
 
-  // reset, one synchronized copy per unit
+  // reset tree, one leaf per unit
   localparam integer RST_REGS = 0;
   localparam integer RST_INGRESS = 1;
   localparam integer RST_CD_BULK = 2;
@@ -53,11 +53,13 @@ module ldb_top #(
   localparam integer RST_LLR_PACK = 12;
   localparam integer RST_CAPTURE = 13;
   localparam integer RST_COPIES = 14;
+  localparam integer RST_DEPTH = 2;
 
   wire [RST_COPIES-1:0] rst_sync_n;
 
   ldb_rst_sync #(
-      .COPIES(RST_COPIES)
+      .COPIES(RST_COPIES),
+      .DEPTH (RST_DEPTH)
   ) u_rst_sync (
       .clk      (clk),
       .rst_n_in (rst_n),

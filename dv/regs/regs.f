@@ -1,6 +1,7 @@
 +incdir+rtl/include
 +incdir+dv/common
 rtl/ldb_round_sat.v
+rtl/ldb_fanout.v
 rtl/ldb_rst_sync.v
 rtl/ldb_regs_counter.v
 rtl/ldb_regs_commit.v

@@ -5,6 +5,9 @@ module tb_top;
 
   parameter int LANES = 16;
 
+  // the two synchronizer stages and the two stages of the reset tree
+  localparam int RESET_EDGES = 4;
+
   localparam logic [15:0] A_ID = 16'h0000;
   localparam logic [15:0] A_PARAMS = 16'h0004;
   localparam logic [15:0] A_CTRL = 16'h0008;
@@ -281,9 +284,9 @@ module tb_top;
       @(posedge clk);
       waited++;
     end while (!pready && waited < 8);
-    // two synchronizer clocks and the copy stage, then the first clock out of reset
+    // the synchronizer and the tree, then the first clock out of reset
     checks++;
-    if (waited != 4 || !pready)
+    if (waited != RESET_EDGES + 1 || !pready)
       fail($sformatf("first access after the release took %0d clocks", waited));
     else if (prdata !== RST_ID || pslverr !== 1'b0)
       fail($sformatf("first access after reset: %h PSLVERR %b", prdata, pslverr));
@@ -297,10 +300,10 @@ module tb_top;
   endtask
 
   // reset, idle or in mid-traffic, with a STALL_CLOCKS write held across it and words in every
-  // clock. The release comes a quarter clock after a rising edge, so the synchronizer and its
-  // copy stage take the next three edges and the fourth ends the first clock out of reset, in
-  // which the write must complete and the word driven at the falling edge before it is the first
-  // one accepted.
+  // clock. The release comes a quarter clock after a rising edge, so the synchronizer and the
+  // reset tree take the next four edges and the fifth ends the first clock out of reset, in which
+  // the write must complete and the word driven at the falling edge before it is the first one
+  // accepted.
   task automatic reset_first_clock(input bit with_traffic);
     longint beats_before;
     int waited;
@@ -361,11 +364,11 @@ module tb_top;
 
     #0.25;
     rst_n = 1'b1;
-    for (int c = 0; c < 3; c++) begin
+    for (int c = 0; c < RESET_EDGES; c++) begin
       @(posedge clk);
       checks++;
       if (pready !== 1'b0 || m_axis_tvalid !== 1'b0 || tr_valid !== 1'b0)
-        fail($sformatf("synchronizer clock %0d after the release: PREADY %b TVALID %b tr_valid %b",
+        fail($sformatf("reset clock %0d after the release: PREADY %b TVALID %b tr_valid %b",
                        c + 1, pready, m_axis_tvalid, tr_valid));
     end
     #0.25;
@@ -1134,5 +1137,14 @@ module tb_top;
     report_and_check();
     finish_run(name);
   end
+
+  bind ldb_rst_sync ldb_rst_chk #(
+      .COPIES(COPIES),
+      .DEPTH (DEPTH)
+  ) u_rst_chk (
+      .clk      (clk),
+      .rst_n_in (rst_n_in),
+      .rst_n_out(rst_n_out)
+  );
 
 endmodule

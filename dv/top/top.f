@@ -4,6 +4,7 @@
 dv/checkers/ldb_apb_chk.sv
 dv/checkers/ldb_axis_chk.sv
 dv/checkers/ldb_commit_chk.sv
+dv/checkers/ldb_rst_chk.sv
 dv/checkers/ldb_pmon_chk.sv
 dv/pmon/tb_pmon_bind.sv
 dv/model/ldbm_common.c
