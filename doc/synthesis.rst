@@ -77,9 +77,6 @@ the slice is synthesized once and instanced across the word.
    * - ``ldb_ifft``
      - ``ldb_ifft_engine`` (inverse)
      - two engines in each IFFT
-   * - ``ldb_dbp_chain``
-     - ``ldb_dbp_nl``, ``ldb_dbp_fir``
-     - six each
    * - ``ldb_dbp_nl``, ``ldb_dbp_fir``
      - ``ldb_dbp_nl_lane``, ``ldb_dbp_fir_lane`` (one lane)
      - LANES lanes in each
@@ -93,14 +90,26 @@ the slice is synthesized once and instanced across the word.
      - ``ldb_cpr_dist`` (one symbol)
      - LANES/2 symbols
    * - ``ldb_top``
-     - the ten units of the chain, ``ldb_pmon``, ``ldb_capture`` and
-       ``ldb_cd_scan`` (``ldb_seq`` and the reset synchronizer are
-       synthesized with the top)
+     - the units of the chain, with the six ``ldb_dbp_nl`` and six
+       ``ldb_dbp_fir`` in place of ``ldb_dbp_chain``, ``ldb_pmon``,
+       ``ldb_cd_scan``, ``ldb_seq`` and the three parts of the capture unit
+       (``ldb_capture_group``, ``ldb_capture_llr``, ``ldb_capture_read``)
      - one
    * - ``ldb_regs``, ``ldb_timing``, ``ldb_foe``, ``ldb_demap``,
-       ``ldb_llr_pack``, ``ldb_pmon``, ``ldb_capture``, ``ldb_cd_scan``
+       ``ldb_llr_pack``, ``ldb_pmon``, ``ldb_cd_scan``, ``ldb_seq``,
+       ``ldb_capture_group``, ``ldb_capture_llr``, ``ldb_capture_read``
      - none
-     - one each
+     - one each, seven groups
+
+The synthesis tool refuses a Liberty cell of 65,000 pins or more, which was
+found by reading cells of made-up pins. The models of ``ldb_dbp_chain``
+(83,817 pins) and ``ldb_capture`` (116,322 pins) are over that limit at
+LANES = 256, so the glue logic of the chain and of the capture unit (the
+section sequence, the tap rows, the OR tree and the capture control) is
+synthesized with the top, and their parts are its blocks. The largest model
+is then that of ``ldb_capture_group`` (30,720 pins at LANES = 256), which is
+built with ``ROW_W`` set to 24·LANES. ``ldb_seq`` is a block of its own so
+that its 156 reset registers hang on its own reset input.
 
 ``ldb_cpr_dist`` and ``ldb_ing_skew_sample`` have no LANES parameter and are
 read without one (``SYN_NO_LANES``). The multiplier slice takes its bin
@@ -118,7 +127,7 @@ in its synthesis. Each parent is also timed once more from its netlist and
 the cells of its units, with ideal clocks and no wire load, which covers the
 paths that run from one unit to another through wires only. That second
 figure decides for a block whose synthesis found no path with logic on it
-(``ldb_dbp_chain``) and for the top. Elsewhere it is kept for reference,
+and for the top. Elsewhere it is kept for reference,
 because it leaves the buffering of high fan-out nets to layout and is far
 more negative on them.
 
@@ -138,13 +147,14 @@ of ``ldb_cpr_dist``, by writing ``lanes=64`` and an unreadable slack into
 the ``result.txt`` of two blocks, and by removing the timing of the linked
 top. ``make synth`` stopped with a message in each case.
 
-The reset synchronizer ends in one flop per unit, and every copy is loaded
-from its second stage, so all units leave reset in the same clock. Each copy drives the ``rst_n`` port of one unit, and the fan-out
-inside a unit is buffered by the synthesis of that unit. ``ldb_cd_scan`` is
-a block of its own for this reason. Synthesized inside the top, its 1,167
-reset pins hung on one inverter of the linked netlist. The copy of
-``ldb_seq`` still drives its 156 registers from one inverter in the top,
-which leaves 1,248 ps of recovery slack at LANES = 16.
+The reset synchronizer feeds a tree of two register stages, whose leaves
+drive the reset input of one block each, so the release reaches every unit
+in the same clock through register-to-register paths. ``ldb_cd_scan`` and
+``ldb_seq`` are blocks of their own for this reason. Synthesized inside the
+top, their 1,167 and 156 reset pins hung on one net of the linked netlist.
+The port models give a reset input no load beyond one pin, because a port is
+timed from an ideal driver, so the linked top does not see how many reset
+pins a leaf reaches inside a block.
 
 The decision-directed error from the CPR to the MIMO (``cpr_err_x``,
 ``cpr_err_y``, ``cpr_err_valid``) is reported on its own in

@@ -60,6 +60,7 @@ for entry in $tree; do
     rm -f "$dir/done"
     parameters=""
     [[ $module == ldb_mimo_grad ]] && parameters="UPD=$upd"
+    [[ $module == ldb_capture_group ]] && parameters="ROW_W=$((24 * lanes))"
     [[ " ${SYN_NO_LANES:-} " == *" $module "* ]] && parameters=none
     start=$(date +%s)
     if ! SYN_BOXES="${children[*]}" SYN_BOX_LIBS="${box_libs[*]}" SYN_PARAMETERS="$parameters" \

@@ -10,16 +10,19 @@ SYN_UNITS := ldb_regs:256 ldb_ingress:16 ldb_fft:16 ldb_ifft:16 ldb_cd_bulk:16 l
 
 # The top is built from blocks, children first. A block named with children keeps them
 # as instances timed from their models, so each repeated part is synthesized once.
+# The back-propagation chain and the capture unit are timed as their parts under the top,
+# because the synthesis tool refuses a Liberty cell with as many pins as either whole unit.
+# The sequencer is a block of its own so that its reset registers hang on its own port.
 SYN_TREE := ldb_dbp_fir_lane ldb_dbp_fir:ldb_dbp_fir_lane ldb_dbp_nl_lane ldb_dbp_nl:ldb_dbp_nl_lane \
-            ldb_dbp_chain:ldb_dbp_nl,ldb_dbp_fir \
             ldb_cpr_dist ldb_cpr_est:ldb_cpr_dist ldb_cpr_refine ldb_cpr:ldb_cpr_est,ldb_cpr_refine \
             ldb_ing_skew_sample ldb_ing_skew:ldb_ing_skew_sample ldb_ing_stats ldb_ing_iq \
             ldb_ingress:ldb_ing_stats,ldb_ing_skew,ldb_ing_iq \
             ldb_fft_engine ldb_fft:ldb_fft_engine ldb_ifft_engine ldb_ifft:ldb_ifft_engine \
             ldb_cd_mult_lane ldb_cd_bulk:ldb_fft,ldb_ifft,ldb_cd_mult_lane \
             ldb_mimo_sym ldb_mimo_grad ldb_mimo_eq:ldb_mimo_sym,ldb_mimo_grad \
-            ldb_regs ldb_foe ldb_demap ldb_llr_pack ldb_pmon ldb_timing ldb_capture ldb_cd_scan \
-            ldb_top:ldb_regs,ldb_ingress,ldb_cd_bulk,ldb_timing,ldb_dbp_chain,ldb_mimo_eq,ldb_foe,ldb_cpr,ldb_demap,ldb_llr_pack,ldb_pmon,ldb_capture,ldb_cd_scan
+            ldb_capture_group ldb_capture_llr ldb_capture_read \
+            ldb_regs ldb_foe ldb_demap ldb_llr_pack ldb_pmon ldb_timing ldb_cd_scan ldb_seq \
+            ldb_top:ldb_regs,ldb_ingress,ldb_cd_bulk,ldb_timing,ldb_dbp_nl,ldb_dbp_fir,ldb_mimo_eq,ldb_foe,ldb_cpr,ldb_demap,ldb_llr_pack,ldb_pmon,ldb_capture_group,ldb_capture_llr,ldb_capture_read,ldb_cd_scan,ldb_seq
 
 # slices without a LANES parameter
 export SYN_NO_LANES := ldb_cpr_dist ldb_ing_skew_sample
