@@ -272,6 +272,32 @@ was reported as not equivalent, so the check can fail. At 256 lanes the
 synthesis with its stages kept ran out of memory under a limit of 3 GB, so
 the full-width netlist has not been checked.
 
+Boundary signals
+----------------
+
+The port budget of ``syn/ldb.sdc`` assumes that every signal crossing the
+boundary of a block leaves a register and meets at most one level of logic
+before the next register. ``make boundary LANES=<n>`` checks this on the
+linked netlist of ``make synth`` with ``syn/check_boundary.py`` and writes
+``boundary.txt`` beside ``linked.v``. The blocks instanced in ``ldb_top``
+are checked. An output of a block must be driven by a register through
+buffers and inverters only. For an input, the levels of logic on the worst
+path from the register before it to the register after it are counted
+across the top and both blocks, and must not exceed one.
+
+The cell libraries give the direction of every pin and tell which cells
+hold state. A macro pin counts as a register pin and a port of the top as a
+register outside it. Each block is reduced to the levels at its own ports
+before its parent is read, so only one block is held in memory. The check
+fails on a violation, on a netlist line it cannot read, on a cell found in
+no library and on a net without a driver. Each line of the report gives the
+instance, the port, its side, the number of bits that break the rule and
+the largest number of levels (``3+`` for three or more).
+
+The units that are synthesized with the top (the glue of the chain and of
+the capture unit, the reset synchronizer) have no boundary in the netlist,
+so their ports are not checked.
+
 Results of the assembled top
 ----------------------------
 

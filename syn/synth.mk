@@ -33,7 +33,7 @@ export SYN_MEMORY_LIMIT ?= 7000000000
 # inter-unit paths reported on their own: the decision-directed error from the CPR to the MIMO
 export SYN_TOP_THROUGH := u_cpr/cpr_err_*
 
-.PHONY: synth synth-units equiv
+.PHONY: synth synth-units equiv boundary
 
 ifeq ($(UNIT),ldb_top)
 synth:
@@ -60,3 +60,8 @@ equiv:
 	@rm -rf $(EQ_DIR)
 	@SYN_STAGES=$(EQ_DIR)/syn/st syn/run_unit.sh $(SYN_HOOK) $(UNIT) $(LANES) $(EQ_DIR)/syn $(SYN_MACROS)
 	@$(EQ_HOOK) $(UNIT) $(LANES) syn/synth.f $(EQ_DIR)/syn $(EQ_DIR)/proof $(SYN_MACROS)
+
+# every port of a unit of the linked top leaves a register and meets at most one level of logic
+boundary:
+	@python3 syn/check_boundary.py --linked $(SYN_DIR)/ldb_top_l$(LANES)/linked.v --top ldb_top \
+	  --out $(SYN_DIR)/ldb_top_l$(LANES)/boundary.txt $(SYN_LIBERTY)
