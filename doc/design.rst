@@ -211,9 +211,10 @@ Reset
 synchronizer, which feeds a registered tree of reset copies. Each copy is
 cleared by ``rst_n`` directly and takes the value of the copy above it one
 clock later, so the release moves down the tree one stage per clock while the
-assertion reaches every register at once. The tree has two stages in the top,
-one copy per unit in the last, and every unit is the same number of stages
-from the synchronizer. All units therefore leave reset in the same clock, and
+assertion reaches every register at once. The tree has two stages. The
+second holds one copy per unit, or, in a unit with more reset registers than
+one net may reach, one copy per group of them inside the unit, so every
+register is the same number of stages from the synchronizer. All units therefore leave reset in the same clock, and
 the release is a register-to-register path that synthesis times like data.
 The clock counts and the limit of 32 loads per copy are given under Reset in
 the interface page.

@@ -148,9 +148,11 @@ the copy that feeds it, and the path from the synchronizer to every unit has
 the same number of stages. A copy drives at most 32 loads. A load is the
 reset input of a unit, the reset input of a part of a unit that is
 synthesized on its own (a block listed on the synthesis page), or the reset
-pin of one register. Where a unit holds more than 32 reset pins on one net,
-the last stages of the tree are placed inside the unit, one copy per group of
-slices or registers, and the stages outside it are fewer by as many.
+pin of one register outside these. Inside a block the reset input is a net
+of that block, buffered by its synthesis and layout like its other inputs,
+and it may reach at most 1,024 reset pins. A block with more reset registers
+holds the second stage of the tree itself, with one copy for each group of
+at most 1,024 reset pins, and its reset input is fed from the first stage.
 
 There is one clock domain, so a reset of one domain alone is the reset of
 the whole block.
