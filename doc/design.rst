@@ -220,9 +220,10 @@ The clock counts and the limit of 32 loads per copy are given under Reset in
 the interface page.
 
 While the synchronized reset is active, PREADY and TVALID are low and ADC
-words are ignored. PREADY is driven from the reset copy of the register
-block, which is released in the same clock as every other copy, so no access
-completes while any unit is still in reset. Control state is reset, datapath
+words are ignored. The register block holds the second stage of the tree
+for its own registers, one copy per register group, and PREADY is driven
+from one of these copies. It is released in the same clock as every other
+copy, so no access completes while any unit is still in reset. Control state is reset, datapath
 registers are not, and no output depends on a datapath register before a
 valid word has passed it. The first clock after the release accepts an APB
 access and an ADC word.

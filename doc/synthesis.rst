@@ -149,7 +149,9 @@ top. ``make synth`` stopped with a message in each case.
 
 The reset synchronizer feeds a tree of two register stages, whose leaves
 drive the reset input of one block each, so the release reaches every unit
-in the same clock through register-to-register paths. ``ldb_cd_scan`` and
+in the same clock through register-to-register paths. ``ldb_regs`` holds
+the second stage itself, with one copy per register group, because its 3,435
+reset registers at LANES = 256 are more than one net may reach. ``ldb_cd_scan`` and
 ``ldb_seq`` are blocks of their own for this reason. Synthesized inside the
 top, their 1,167 and 156 reset pins hung on one net of the linked netlist.
 The port models give a reset input no load beyond one pin, because a port is

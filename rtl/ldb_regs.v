@@ -179,9 +179,38 @@ module ldb_regs #(
   localparam [2:0] LAST_SECTION = 3'd5;
   localparam [3:0] LAST_SEC_TAP = 4'd12;
 
+  // Reset copies, the last stage of the reset tree. The block holds over 3,000 reset registers,
+  // too many for one net, so each register group has its own copy (the sections one per section
+  // and one for the skew coefficients). The top feeds rst_n from the stage before.
+  localparam integer RST_ACCESS = 0;
+  localparam integer RST_CTRL = 1;
+  localparam integer RST_INGRESS = 2;
+  localparam integer RST_CD = 3;
+  localparam integer RST_RECOVERY = 4;
+  localparam integer RST_MONITOR = 5;
+  localparam integer RST_EVENTS = 6;
+  localparam integer RST_COMMIT = 7;
+  localparam integer RST_SECTIONS = 8;
+  localparam integer RST_SECTION_COPIES = 7;
+  localparam integer RST_COPIES = RST_SECTIONS + RST_SECTION_COPIES;
+
+  wire [RST_COPIES-1:0] rst_copy_n;
+
+  ldb_fanout #(
+      .WIDTH      (1),
+      .LEAVES     (RST_COPIES),
+      .DEPTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_rst_copy (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (1'b1),
+      .dout (rst_copy_n)
+  );
+
   // apb access
   wire [13:0] word = paddr[15:2];
-  wire access = psel && penable && rst_n;
+  wire access = psel && penable && rst_copy_n[RST_ACCESS];
   wire [31:0] byte_mask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
   wire any_strobe = |pstrb;
 
@@ -245,7 +274,7 @@ module ldb_regs #(
       .LANES(LANES)
   ) u_ctrl (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (rst_copy_n[RST_CTRL]),
       .write          (write_ok),
       .word           (word),
       .merged         (merged),
@@ -286,7 +315,7 @@ module ldb_regs #(
 
   ldb_regs_ingress u_ingress (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (rst_copy_n[RST_INGRESS]),
       .write       (write_ok),
       .word        (word),
       .merged      (merged),
@@ -325,7 +354,7 @@ module ldb_regs #(
       .LANES(LANES)
   ) u_cd (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (rst_copy_n[RST_CD]),
       .write           (write_ok),
       .word            (word),
       .merged          (merged),
@@ -368,7 +397,7 @@ module ldb_regs #(
 
   ldb_regs_recovery u_recovery (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (rst_copy_n[RST_RECOVERY]),
       .write          (write_ok),
       .word           (word),
       .merged         (merged),
@@ -406,7 +435,7 @@ module ldb_regs #(
 
   ldb_regs_monitor u_monitor (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (rst_copy_n[RST_MONITOR]),
       .write            (write_ok),
       .read             (read_ok),
       .word             (word),
@@ -443,7 +472,7 @@ module ldb_regs #(
   // sections and skew coefficients
   ldb_regs_sections u_sections (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .sec_rst_n      (rst_copy_n[RST_SECTIONS+:RST_SECTION_COPIES]),
       .write          (shadow_write),
       .merged         (merged),
       .sec_index      (sec_index),
@@ -523,7 +552,7 @@ module ldb_regs #(
   // a capture read waits for its read-out pipeline
   wire cap_wait = access && !pwrite && hit_cap_data && st_cap_done && !st_cap_busy && !st_cap_ready;
 
-  assign pready  = rst_n && !cap_wait;
+  assign pready  = rst_copy_n[RST_ACCESS] && !cap_wait;
   assign pslverr = access && error;
   assign prdata  = (read_ok && !cap_wait) ? read_value : 32'd0;
 
@@ -541,7 +570,7 @@ module ldb_regs #(
 
   ldb_regs_events u_events (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (rst_copy_n[RST_EVENTS]),
       .counter_clear  (counter_write),
       .counter_index  (counter_index),
       .irq_clear      (irq_clear),
@@ -571,7 +600,7 @@ module ldb_regs #(
   // commit
   ldb_regs_commit u_commit (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (rst_copy_n[RST_COMMIT]),
       .commit_req     (write_ok && commit_request),
       .stall_clocks   (stall_clocks),
       .auto_mode      (ctrl_auto),

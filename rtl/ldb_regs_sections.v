@@ -2,7 +2,8 @@
 
 module ldb_regs_sections (
     input  wire          clk,
-    input  wire          rst_n,
+    // one reset copy per section, the last for the skew coefficients
+    input  wire [   6:0] sec_rst_n,
     input  wire          write,
     input  wire [  31:0] merged,
     input  wire [   2:0] sec_index,
@@ -47,8 +48,8 @@ module ldb_regs_sections (
       localparam [2:0] SECTION_ID = section;
       wire selected = write && sec_reg_hit && (sec_index == SECTION_ID);
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
+      always @(posedge clk or negedge sec_rst_n[section]) begin
+        if (!sec_rst_n[section]) begin
           bypass_q    <= RST_SEC_BYPASS;
           taylor2_q   <= 1'b0;
           smooth_en_q <= 1'b0;
@@ -85,8 +86,9 @@ module ldb_regs_sections (
         localparam [6:0] COEF_ID = COEF_VALUE[6:0];
         wire coef_selected = write && sec_coef_hit && (sec_coef_index == COEF_ID);
 
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) coef_q <= (tap == 0) ? {10'd0, RST_SEC_COEF_CENTRE} : {COEF_W{1'b0}};
+        always @(posedge clk or negedge sec_rst_n[section]) begin
+          if (!sec_rst_n[section])
+            coef_q <= (tap == 0) ? {10'd0, RST_SEC_COEF_CENTRE} : {COEF_W{1'b0}};
           else if (coef_selected) coef_q <= {merged[SEC_COEF_IM_LSB+:10], merged[9:0]};
         end
 
@@ -99,8 +101,8 @@ module ldb_regs_sections (
       localparam [4:0] COEF_ID = coef;
       wire coef_selected = write && skew_coef_hit && (skew_coef_index == COEF_ID);
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
+      always @(posedge clk or negedge sec_rst_n[SECTIONS]) begin
+        if (!sec_rst_n[SECTIONS]) begin
           coef_q <= (coef % 8 == RST_ING_SKEW_CENTRE_TAP) ? RST_ING_SKEW_COEF_CENTRE :
               {SKEW_COEF_W{1'b0}};
         end else if (coef_selected) begin

@@ -37,33 +37,38 @@ module ldb_top #(
   localparam integer DD_BUS_W = 2 * SYM_W * UPD;
   localparam integer ROT_BUS_W = 2 * ROT_W * UPD;
 
-  // reset tree, one leaf per unit
-  localparam integer RST_REGS = 0;
-  localparam integer RST_INGRESS = 1;
-  localparam integer RST_CD_BULK = 2;
-  localparam integer RST_TIMING = 3;
-  localparam integer RST_CD_SCAN = 4;
-  localparam integer RST_SEQ = 5;
-  localparam integer RST_DBP_CHAIN = 6;
-  localparam integer RST_MIMO = 7;
-  localparam integer RST_FOE = 8;
-  localparam integer RST_CPR = 9;
-  localparam integer RST_DEMAP = 10;
-  localparam integer RST_PMON = 11;
-  localparam integer RST_LLR_PACK = 12;
-  localparam integer RST_CAPTURE = 13;
-  localparam integer RST_COPIES = 14;
+  // reset tree, one leaf per unit, and one copy a stage short for the register block, which
+  // holds the last stage itself
+  localparam integer RST_INGRESS = 0;
+  localparam integer RST_CD_BULK = 1;
+  localparam integer RST_TIMING = 2;
+  localparam integer RST_CD_SCAN = 3;
+  localparam integer RST_SEQ = 4;
+  localparam integer RST_DBP_CHAIN = 5;
+  localparam integer RST_MIMO = 6;
+  localparam integer RST_FOE = 7;
+  localparam integer RST_CPR = 8;
+  localparam integer RST_DEMAP = 9;
+  localparam integer RST_PMON = 10;
+  localparam integer RST_LLR_PACK = 11;
+  localparam integer RST_CAPTURE = 12;
+  localparam integer RST_COPIES = 13;
+  localparam integer RST_EARLY_REGS = 0;
+  localparam integer RST_EARLY_COPIES = 1;
   localparam integer RST_DEPTH = 2;
 
-  wire [RST_COPIES-1:0] rst_sync_n;
+  wire [      RST_COPIES-1:0] rst_sync_n;
+  wire [RST_EARLY_COPIES-1:0] rst_early_n;
 
   ldb_rst_sync #(
       .COPIES(RST_COPIES),
+      .EARLY (RST_EARLY_COPIES),
       .DEPTH (RST_DEPTH)
   ) u_rst_sync (
-      .clk      (clk),
-      .rst_n_in (rst_n),
-      .rst_n_out(rst_sync_n)
+      .clk        (clk),
+      .rst_n_in   (rst_n),
+      .rst_n_out  (rst_sync_n),
+      .rst_n_early(rst_early_n)
   );
 
   // commit control
@@ -239,7 +244,7 @@ module ldb_top #(
       .LANES(LANES)
   ) u_regs (
       .clk                       (clk),
-      .rst_n                     (rst_sync_n[RST_REGS]),
+      .rst_n                     (rst_early_n[RST_EARLY_REGS]),
       .psel                      (psel),
       .penable                   (penable),
       .pwrite                    (pwrite),

@@ -170,8 +170,10 @@ end
 // sees the edge of its asynchronous reset whatever its random initial value.
 task automatic reset_block(input int hold_clocks);
   force dut.rst_sync_n = '1;
+  force dut.rst_early_n = '1;
   #0.1 rst_n = 1'b0;
   #0.1 release dut.rst_sync_n;
+  release dut.rst_early_n;
   repeat (hold_clocks) @(negedge clk);
   rst_n = 1'b1;
 endtask

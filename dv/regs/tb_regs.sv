@@ -122,17 +122,26 @@ module tb_regs #(
   wire [5:0] cfg_cap_addr_word;
   wire [15:0] cfg_cap_addr_lane;
 
-  ldb_rst_sync u_rst_sync (
-      .clk      (clk),
-      .rst_n_in (rst_n_async),
-      .rst_n_out(rst_n)
+  // as in the top, the block is fed a stage short and holds the last stage itself, so the bench
+  // takes a leaf that releases with its registers
+  wire rst_n_short;
+
+  ldb_rst_sync #(
+      .COPIES(1),
+      .EARLY (1),
+      .DEPTH (2)
+  ) u_rst_sync (
+      .clk        (clk),
+      .rst_n_in   (rst_n_async),
+      .rst_n_out  (rst_n),
+      .rst_n_early(rst_n_short)
   );
 
   ldb_regs #(
       .LANES(LANES)
   ) dut (
       .clk                       (clk),
-      .rst_n                     (rst_n),
+      .rst_n                     (rst_n_short),
       .psel                      (psel),
       .penable                   (penable),
       .pwrite                    (pwrite),
@@ -293,7 +302,7 @@ module tb_regs #(
 
   bind ldb_regs ldb_apb_chk u_apb_chk (
       .clk    (clk),
-      .rst_n  (rst_n),
+      .rst_n  (rst_copy_n[RST_ACCESS]),
       .psel   (psel),
       .penable(penable),
       .pwrite (pwrite),
@@ -308,7 +317,7 @@ module tb_regs #(
 
   bind ldb_regs ldb_commit_chk u_commit_chk (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (rst_copy_n[RST_ACCESS]),
       .adc_valid       (adc_valid),
       .ing_token_in    (ing_token_in),
       .commit_now      (commit_now),

@@ -1140,11 +1140,13 @@ module tb_top;
 
   bind ldb_rst_sync ldb_rst_chk #(
       .COPIES(COPIES),
+      .EARLY (EARLY),
       .DEPTH (DEPTH)
   ) u_rst_chk (
-      .clk      (clk),
-      .rst_n_in (rst_n_in),
-      .rst_n_out(rst_n_out)
+      .clk        (clk),
+      .rst_n_in   (rst_n_in),
+      .rst_n_out  (rst_n_out),
+      .rst_n_early(rst_n_early)
   );
 
 endmodule
