@@ -246,8 +246,9 @@ def finish_instance(module, instance, cells):
     kind, name, connections = instance
     pins = {}
     for pin, text in connections:
-        pins[pin] = split_bits(text, module.widths)
-    module.instances.append((kind, name, pins))
+        pins[sys.intern(pin)] = tuple(sys.intern(bit) for bit in split_bits(text, module.widths))
+    # names are kept for the instances of the top only, to save memory on large blocks
+    module.instances.append((sys.intern(kind), name if kind in modules_done else None, pins))
     index = len(module.instances) - 1
     known = modules_done.get(kind)
     for pin, bits in pins.items():
