@@ -42,6 +42,27 @@ module ldb_timing #(
   localparam integer ERR_SHIFT = LOG2_L - 3;
   localparam integer PIPE = 4 + LEVELS;
 
+  // Reset copies, the last stage of the reset tree. The correction copy alone holds 24 reset
+  // registers per offset (1,512 at 256 lanes), so it takes two copies and the loop a third. The
+  // top feeds rst_n from the stage before.
+  localparam integer RST_LOOP = 0;
+  localparam integer RST_CORR = 1;
+  localparam integer RST_COPIES = 3;
+
+  wire [RST_COPIES-1:0] rst_copy_n;
+
+  ldb_fanout #(
+      .WIDTH      (1),
+      .LEAVES     (RST_COPIES),
+      .DEPTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_rst_copy (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (1'b1),
+      .dout (rst_copy_n)
+  );
+
   // correction for the dispersion in the bins
   wire [24*OFFSETS-1:0] corr_next;
   reg  [24*OFFSETS-1:0] corr_active;
@@ -64,8 +85,8 @@ module ldb_timing #(
   reg            token_pipe;
   reg            swap_pipe;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rst_copy_n[RST_LOOP]) begin
+    if (!rst_copy_n[RST_LOOP]) begin
       valid_pipe <= {PIPE{1'b0}};
       half_pipe  <= {PIPE{1'b0}};
       token_pipe <= 1'b0;
@@ -83,8 +104,8 @@ module ldb_timing #(
   localparam [2:0] FOLLOW_CLOCKS = 3'd7;
   reg [2:0] follow_count;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) follow_count <= 3'd0;
+  always @(posedge clk or negedge rst_copy_n[RST_LOOP]) begin
+    if (!rst_copy_n[RST_LOOP]) follow_count <= 3'd0;
     else if (commit_now) follow_count <= FOLLOW_CLOCKS;
     else if (tr_bin_valid) follow_count <= 3'd0;
     else if (follow_count != 3'd0) follow_count <= follow_count - 3'd1;
@@ -97,8 +118,10 @@ module ldb_timing #(
   genvar d;
   generate
     for (d = 0; d < OFFSETS; d = d + 1) begin : gen_corr_reset
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) corr_active[24*d+:24] <= {12'd0, 12'd1024};
+      localparam integer COPY = RST_CORR + (2 * d) / OFFSETS;
+
+      always @(posedge clk or negedge rst_copy_n[COPY]) begin
+        if (!rst_copy_n[COPY]) corr_active[24*d+:24] <= {12'd0, 12'd1024};
         else if (corr_load || commit_now || corr_follow)
           corr_active[24*d+:24] <= corr_next[24*d+:24];
       end
@@ -237,8 +260,8 @@ module ldb_timing #(
       .dout(err_round)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rst_copy_n[RST_LOOP]) begin
+    if (!rst_copy_n[RST_LOOP]) begin
       block_valid <= 1'b0;
       err_valid   <= 1'b0;
       st_tr_err   <= 16'd0;
@@ -280,8 +303,8 @@ module ldb_timing #(
     step_prop_q <= step_prop;
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rst_copy_n[RST_LOOP]) begin
+    if (!rst_copy_n[RST_LOOP]) begin
       update_gain <= 1'b0;
       update_int <= 1'b0;
       integrator <= 32'sd0;

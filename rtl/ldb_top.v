@@ -37,24 +37,24 @@ module ldb_top #(
   localparam integer DD_BUS_W = 2 * SYM_W * UPD;
   localparam integer ROT_BUS_W = 2 * ROT_W * UPD;
 
-  // reset tree, one leaf per unit, and one copy a stage short for the register block, which
-  // holds the last stage itself
+  // reset tree, one leaf per unit, and copies a stage short for the register block and the
+  // timing unit, which hold the last stage themselves
   localparam integer RST_INGRESS = 0;
   localparam integer RST_CD_BULK = 1;
-  localparam integer RST_TIMING = 2;
-  localparam integer RST_CD_SCAN = 3;
-  localparam integer RST_SEQ = 4;
-  localparam integer RST_DBP_CHAIN = 5;
-  localparam integer RST_MIMO = 6;
-  localparam integer RST_FOE = 7;
-  localparam integer RST_CPR = 8;
-  localparam integer RST_DEMAP = 9;
-  localparam integer RST_PMON = 10;
-  localparam integer RST_LLR_PACK = 11;
-  localparam integer RST_CAPTURE = 12;
-  localparam integer RST_COPIES = 13;
+  localparam integer RST_CD_SCAN = 2;
+  localparam integer RST_SEQ = 3;
+  localparam integer RST_DBP_CHAIN = 4;
+  localparam integer RST_MIMO = 5;
+  localparam integer RST_FOE = 6;
+  localparam integer RST_CPR = 7;
+  localparam integer RST_DEMAP = 8;
+  localparam integer RST_PMON = 9;
+  localparam integer RST_LLR_PACK = 10;
+  localparam integer RST_CAPTURE = 11;
+  localparam integer RST_COPIES = 12;
   localparam integer RST_EARLY_REGS = 0;
-  localparam integer RST_EARLY_COPIES = 1;
+  localparam integer RST_EARLY_TIMING = 1;
+  localparam integer RST_EARLY_COPIES = 2;
   localparam integer RST_DEPTH = 2;
 
   wire [      RST_COPIES-1:0] rst_sync_n;
@@ -493,7 +493,7 @@ module ldb_top #(
       .LANES(LANES)
   ) u_timing (
       .clk                 (clk),
-      .rst_n               (rst_sync_n[RST_TIMING]),
+      .rst_n               (rst_early_n[RST_EARLY_TIMING]),
       .tr_band_x           (cdb_band_x),
       .tr_band_y           (cdb_band_y),
       .tr_bin_valid        (cdb_bin_valid),

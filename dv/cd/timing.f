@@ -15,6 +15,7 @@ rtl/ldb_cd_mult.v
 rtl/ldb_cd_bulk.v
 rtl/ldb_tr_tree.v
 rtl/ldb_tr_corr.v
+rtl/ldb_fanout.v
 rtl/ldb_timing.v
 dv/cd/ldb_cd_chk.sv
 dv/cd/tb_timing.sv

@@ -41,6 +41,7 @@ module tb_trm;
 
   logic clk;
   logic rst_n;
+  logic dut_rst_n;
   always #1 clk = ~clk;
 
   logic [BAND_W-1:0] tr_band_x;
@@ -68,7 +69,7 @@ module tb_trm;
     .LANES(LANES)
   ) u_dut (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(dut_rst_n),
     .tr_band_x(tr_band_x),
     .tr_band_y(tr_band_y),
     .tr_bin_valid(tr_bin_valid),
@@ -329,6 +330,7 @@ module tb_trm;
   initial begin
     clk = 1'b0;
     rst_n = 1'b0;
+    dut_rst_n = 1'b0;
     model = ldbm_dpi_tr_new(LANES);
     tr_bin_valid = 1'b0;
     tr_bin_half = 1'b0;
@@ -358,7 +360,11 @@ module tb_trm;
     // built after the last random draw of this process, which its seeding would move
     bench = "timing";
     event_sb = new("tr_valid event", "TR_ERR three clocks before");
-    repeat (4) @(negedge clk);
+    // the unit holds the last stage of the reset tree, so it is released one clock before the
+    // bench starts, as the top feeds it from the stage before
+    repeat (3) @(negedge clk);
+    dut_rst_n = 1'b1;
+    @(negedge clk);
     rst_n = 1'b1;
   end
 
