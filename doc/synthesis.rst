@@ -149,9 +149,10 @@ top. ``make synth`` stopped with a message in each case.
 
 The reset synchronizer feeds a tree of two register stages, whose leaves
 drive the reset input of one block each, so the release reaches every unit
-in the same clock through register-to-register paths. ``ldb_regs`` holds
-the second stage itself, with one copy per register group, because its 3,435
-reset registers at LANES = 256 are more than one net may reach. ``ldb_cd_scan`` and
+in the same clock through register-to-register paths. ``ldb_regs`` and
+``ldb_timing`` hold the second stage themselves, with one copy per register
+group, because their 3,435 and 1,622 reset registers at LANES = 256 are more
+than one net may reach. ``ldb_cd_scan`` and
 ``ldb_seq`` are blocks of their own for this reason. Synthesized inside the
 top, their 1,167 and 156 reset pins hung on one net of the linked netlist.
 The port models give a reset input no load beyond one pin, because a port is
@@ -303,70 +304,15 @@ so their ports are not checked.
 Results of the assembled top
 ----------------------------
 
-A second full-width run of ``make synth``, after the changes described
-with the LANES = 16 results below, rebuilt every block within the 7 GB limit
-and every block meets the clock by its synthesis. The synthesis of the top
-itself then stopped while it read the models of its units. The synthesis
-tool refuses the Liberty model of ``ldb_dbp_chain`` (83,817 pins in one
-cell) and that of ``ldb_capture`` (116,322 pins), each of them also when it
-is read alone. The linked top was therefore not timed at 256 lanes after
-the changes, and the table of this section gives the earlier run except for
-the blocks below.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Block at LANES = 256, second run
-     - Cells
-     - Slack (ps)
-     - Slack with its units (ps)
-     - Worst path in synthesis
-   * - ``ldb_cd_mult_lane``
-     - 6,702
-     - 4
-     -
-     - ``mul_half_in`` to ``trim_re_q[8]``
-   * - ``ldb_cd_bulk``
-     - 96,719
-     - 37
-     - -2,965
-     - ``u_coef.a_twice_gg[11]`` to ``u_coef.delta[2][43]``
-   * - ``ldb_mimo_eq``
-     - 317,183
-     - 22
-     - -426
-     - ``u_update.u_check.chk_dc[1][1]`` to ``u_update.u_check.chk_a_ii[30]``
-   * - ``ldb_regs``
-     - 15,043
-     - 12
-     -
-     - ``paddr[7]`` to ``prdata[3]``
-   * - ``ldb_cd_scan``
-     - 775,057
-     - 27
-     -
-     - ``u_corr.front_tag[3][1]`` to ``u_corr.gen_cand[0].gen_term[29].prod_ii[26]``
-
-``ldb_cd_bulk`` timed with its units misses on the trim select
-(``mul_trim``), which one register of ``ldb_cd_mult`` drives into all 512
-multiplier slices through one select. The bank select and the all-pass flag
-have the same shape. These nets can only be buffered in layout. A register
-copy per group of slices would act one clock late, because
-``commit_now``, ``seq_swap`` and the token that choose these values arrive
-in the clock in which the slices use them. Moving the copies one stage
-earlier would need those inputs a clock sooner from ``ldb_regs`` and
-``ldb_seq``, and delaying the data to match would add one clock to the
-latency that the CD page gives.
-
-In the earlier run at LANES = 256 every block was synthesized at full width within the 7 GB
-limit, and the linked top was timed (``make synth``). The blocks took 34
-minutes in all with four threads (``SYN_THREADS=4``), and the largest peak
-of one block was 3.5 GB resident (``ldb_top``). The design holds 93,431,662
-cells in an area of 13,678,733 µm². Every block meets the clock by the
-synthesis estimate, with 0 ps to spare in the worst case
-(``ldb_ing_skew_sample``). The run still fails, because the linked top,
-timed from the models of its units with ideal clocks and no buffering,
-misses the clock by 6,327 ps.
+At LANES = 256 (``make synth LANES=256 SYN_THREADS=4``) every block of the
+tree was synthesized at full width within the 7 GB limit, the top read the
+models of all its blocks, and the linked top was timed. The blocks took
+3,966 s of synthesis and timing in all on a shared machine, and the largest
+peak was 3.5 GB resident (``ldb_foe``). The design holds 95,290,844 cells in
+an area of 13,842,592 µm². Every block but the top meets the clock by its own
+synthesis, with 0 ps to spare in the worst case (``ldb_ing_skew_sample``).
+The run fails, because the synthesis of the top and the linked top both miss
+the clock by 2,653 ps on the selects of the CD multiplier.
 
 .. list-table::
    :header-rows: 1
@@ -379,34 +325,28 @@ misses the clock by 6,327 ps.
      - Worst path in synthesis
    * - ``ldb_dbp_fir_lane``
      - 1,536
-     - 29,206
-     - 5
+     - 30,006
+     - 85
      -
-     - ``g_tap[2].xq_s2[1]`` to ``g_tap[2].x_ri_s3[19]``
+     - ``g_tap[12].xq_s2[1]`` to ``g_tap[12].x_ri_s3[19]``
    * - ``ldb_dbp_fir``
      - 6
-     - 64,142
-     - 356
-     - -893
-     - ``fir_coef_active`` to the lane slices
+     - 64,143
+     - 563
+     - -888
+     - ``fir_valid_in`` to ``fir_y_center[4407]``
    * - ``ldb_dbp_nl_lane``
      - 1,536
-     - 5,713
-     - 2
+     - 5,816
+     - 11
      -
-     - ``nl_c1[2]`` to ``product1_s5[25]``
+     - ``nl_c0[2]`` to ``product0_s5[24]``
    * - ``ldb_dbp_nl``
      - 6
-     - 127,858
-     - 238
-     - -1,250
-     - the active settings to the lane slices
-   * - ``ldb_dbp_chain``
-     - 1
-     - 12
-     - 626 (wires only)
-     - 626
-     -
+     - 127,816
+     - 243
+     - -1,245
+     - ``nl_c1_active[3]`` to ``g_lane[0].u_lane/nl_c1[3]``
    * - ``ldb_cpr_dist``
      - 256
      - 15,071
@@ -418,7 +358,7 @@ misses the clock by 6,327 ps.
      - 441,043
      - 2
      - 269
-     -
+     - ``term_en_s6[4]`` to ``g_window[14].g_phase[7].pair_s7[2][16]``
    * - ``ldb_cpr_refine``
      - 2
      - 167,924
@@ -443,13 +383,18 @@ misses the clock by 6,327 ps.
      - 110
      - -1,035
      - ``delay_act[6]`` to ``window[3858]``
-   * - ``ldb_ing_stats``, ``ldb_ing_iq``
-     - one each
-     - 175,915, 752,393
-     - 14, 45
+   * - ``ldb_ing_stats``
+     - 1
+     - 175,915
+     - 14
+     -
+     - ``total_shift[4]`` to ``biased[115]``
+   * - ``ldb_ing_iq``
+     - 1
+     - 752,393
+     - 45
      -
      - ``g_pol[0].phase_acc[17]`` to ``g_pol[0].g_sample[223].phase_prod_r6[23]``
-       (``ldb_ing_iq``)
    * - ``ldb_ingress``
      - 1
      - 53,254
@@ -461,7 +406,7 @@ misses the clock by 6,327 ps.
      - 694,097
      - 67
      -
-     - a butterfly of stage 1 to a twiddle product
+     - ``g_forward.g_stage[1].g_position[179].g_bfly.u_bfly.bot[20]`` to ``g_forward.g_stage[1].g_position[243].g_twiddle.u_twiddle.g_multiply.im_re_q[29]``
    * - ``ldb_fft``
      - 2
      - 624,093
@@ -473,7 +418,7 @@ misses the clock by 6,327 ps.
      - 726,459
      - 62
      -
-     - a butterfly of stage 4 to a twiddle product of stage 3
+     - ``u_engine.g_inverse.g_stage[4].g_position[178].g_bfly.u_bfly.top[3]`` to ``u_engine.g_inverse.g_stage[3].g_position[178].g_twiddle.u_twiddle.g_multiply.re_re_q[28]``
    * - ``ldb_ifft``
      - 2
      - 765,472
@@ -482,53 +427,119 @@ misses the clock by 6,327 ps.
      - ``twiddle_half_q[171]`` to ``g_stage1[171].u_twiddle1.g_multiply.re_im_q[29]``
    * - ``ldb_cd_mult_lane``
      - 512
-     - 6,309
-     - 12
+     - 6,702
+     - 4
      -
-     - ``coef_im_y_b[1]`` to ``u_mul_y.prod_ii[26]``
+     - ``mul_half_in`` to ``trim_re_q[8]``
    * - ``ldb_cd_bulk``
      - 1
-     - 96,860
-     - 32
-     - -2,431
-     - ``u_coef.a_twice_gg[11]`` to ``u_coef.delta[4][43]``
-   * - ``ldb_mimo_sym``, ``ldb_mimo_grad``
-     - 128, 60
-     - 90,025, 29,936
-     - 4, 4
+     - 96,719
+     - 37
+     - -2,965
+     - ``u_coef.a_twice_gg[11]`` to ``u_coef.delta[2][43]``
+   * - ``ldb_mimo_sym``
+     - 128
+     - 90,025
+     - 4
      -
-     - ``win_y[1]`` to ``g_out[1].g_in[1].g_tap[14].rr[24]`` (``ldb_mimo_sym``)
+     - ``win_y[1]`` to ``g_out[1].g_in[1].g_tap[14].rr[24]``
+   * - ``ldb_mimo_grad``
+     - 60
+     - 29,936
+     - 4
+     -
+     - ``smp[181]`` to ``g_sym[9].rr[24]``
    * - ``ldb_mimo_eq``
      - 1
-     - 317,442
+     - 370,075
      - 2
-     - -448
-     - ``u_update.u_check.chk_dc[4][1]`` to ``u_update.u_check.chk_b_ir[31]``
-   * - ``ldb_regs``, ``ldb_timing``, ``ldb_foe``, ``ldb_demap``,
-       ``ldb_llr_pack``, ``ldb_pmon``
-     - one each
-     - 15,064, 258,941, 1,567,544, 706,231, 165,642, 164,910
-     - 13, 24, 6, 27, 155, 35
+     - -461
+     - ``u_update.u_check.g_bin[3].u_minus.bin_resp[17]`` to ``u_update.u_check.g_det[2].u_det.det_a_ii[30]``
+   * - ``ldb_capture_group``
+     - 6
+     - 24,648
+     - 1,225
      -
-     - ``u_est.level3_re[1][1]`` to ``u_est.word_re[26]`` (``ldb_foe``)
-   * - ``ldb_top``, with ``ldb_cd_scan``, ``ldb_seq`` and the reset
-       synchronizer
+     - ``cap_sel[3]`` to ``cap_row_out[4629]``
+   * - ``ldb_capture_llr``
      - 1
-     - 807,219
-     - 5
-     - -6,327
-     - ``u_mimo/inc_cma_restart`` to ``u_regs/inc_cma_restart``
+     - 36,977
+     - 508
+     -
+     - ``take_y_qpsk_s1`` to ``cap_row_out[1716]``
+   * - ``ldb_capture_read``
+     - 1
+     - 6,804
+     - 910
+     -
+     - ``cap_lane[1]`` to ``cap_fetch``
+   * - ``ldb_regs``
+     - 1
+     - 15,080
+     - 11
+     -
+     - ``paddr[15]`` to ``mimo_init``
+   * - ``ldb_foe``
+     - 1
+     - 1,567,544
+     - 6
+     -
+     - ``u_est.level3_re[1][1]`` to ``u_est.word_re[26]``
+   * - ``ldb_demap``
+     - 1
+     - 706,231
+     - 27
+     -
+     - ``scale_s2[2]`` to ``g_axis[174].g_bit[0].product[24]``
+   * - ``ldb_llr_pack``
+     - 1
+     - 165,642
+     - 155
+     -
+     - ``cfg_eff_llr_en`` to ``held[0][834]``
+   * - ``ldb_pmon``
+     - 1
+     - 164,910
+     - 35
+     -
+     - ``ratio_held[2]`` to ``error_y_low[31]``
+   * - ``ldb_timing``
+     - 1
+     - 259,163
+     - 22
+     -
+     - ``tr_band_y[593]`` to ``gen_slot[9].gen_pol[1].prod_ii[30]``
+   * - ``ldb_cd_scan``
+     - 1
+     - 771,070
+     - 27
+     -
+     - ``u_corr.front_tag[3][1]`` to ``u_corr.gen_cand[7].gen_term[30].prod_ir[27]``
+   * - ``ldb_seq``
+     - 1
+     - 1,138
+     - 290
+     -
+     - ``cfg_seq_slip_max[1]`` to ``timing_count[6]``
+   * - ``ldb_top``
+     - 1
+     - 61,837
+     - -2,653
+     - -2,653
+     - ``u_regs/sh_cd_trim[1]`` to ``u_cd_bulk/sh_cd_trim[1]``
 
 The slack is the synthesis estimate of the layout and decides for every
-block but ``ldb_dbp_chain``, which holds wires only. The slack with its units
-is that of the netlist linked with the models of its units, with ideal
-clocks and no buffering. It is negative wherever one register or port of the
-parent drives every slice (each active coefficient bit of ``ldb_dbp_fir``
-reaches its 256 lane slices through one inverter), and layout buffers those
-nets.
+block. The slack with its units is that of the netlist linked with the
+models of its units, with ideal clocks and no buffering. It is negative
+wherever one register or port of the parent drives every slice (the row
+select ``rrow_sel_q`` of the first CPR delay line reaches the stage 2
+registers of all 256 symbol slices, each active coefficient bit of
+``ldb_dbp_fir`` reaches its 256 lane slices through one inverter), and it
+does not decide for a block.
 
-The linked top is timed from the models of its eleven units in the same
-way. Its worst paths are listed below.
+The linked top is timed from the models of its blocks in the same way. Its
+worst paths are listed below. The 18 endpoints that miss the clock are all
+inputs of ``ldb_cd_bulk``.
 
 .. list-table::
    :header-rows: 1
@@ -536,32 +547,32 @@ way. Its worst paths are listed below.
    * - Path in the linked top at LANES = 256
      - Slack (ps)
      - Cause
-   * - ``u_rst_sync.sync_q`` to every unit's ``rst_n`` and to the registers
-       of ``ldb_cd_scan``
-     - -6,327
-     - The synchronized reset reaches 1,371 pins from one inverter, which
-       layout buffers as a reset tree.
-   * - ``commit_now``, ``seq_swap``, ``sh_cd_edge``, ``sh_cd_trim`` into
+   * - ``u_regs/sh_cd_trim``, ``commit_now`` and ``seq_swap`` into
        ``ldb_cd_bulk``
-     - -2,637 to -840
+     - -2,653 to -2,518
      - The model of ``ldb_cd_bulk`` carries the unbuffered fan-out of these
-       inputs to its 512 multiplier slices.
-   * - ``u_mimo/inc_mimo_drop``, ``inc_cma_restart``, ``inc_mimo_repeat``
-       to ``ldb_regs``
-     - -139, -48, -50
-     - Logic on both sides of the port. ``ldb_mimo_update`` forms the event
-       pulses from its registers through gates, and ``ldb_regs`` adds them
-       to its counters before a register, so the two units together take
-       more than the period. The port budget of ``syn/ldb.sdc`` assumes a
-       register on one side.
-   * - The decision-directed error, ``u_cpr/cpr_err_valid`` to
-       ``u_mimo/mup_dd_valid``
-     - 1,715
+       inputs to its 512 multiplier slices, which use them in the clock in
+       which they arrive.
+   * - ``u_regs/sh_cd_edge`` into ``ldb_cd_bulk``
+     - -1,670 to -1,463
+     - The same fan-out, for the band edge.
+   * - Worst endpoint outside ``ldb_cd_bulk``, the address of the capture
+       RAM (``u_capture.u_ram``)
+     - 81
+     - Capture control, synthesized with the top.
+   * - Worst endpoint in ``ldb_regs`` (``u_ingress/inc_clip_yq[0]`` to
+       ``u_regs``)
+     - 329
+     -
+   * - The decision-directed error, ``u_cpr`` to ``u_mimo``
+     - 1,674
      - Reported on its own in ``blocks/ldb_top/sta/through.txt``.
-   * - Worst path inside the top block, in ``ldb_cd_scan``
-       (``u_cd_scan.u_corr.gen_cand[3].gen_term[19].prod_rr[27]``)
-     - 126
-     - Synthesized with the top.
+   * - Reset release, worst recovery check (the leaf of the capture unit to
+       ``u_capture.boundary_sel``)
+     - 1,608
+     - This leaf reaches the 83 reset registers of the capture control,
+       which is synthesized with the top, so it has more than 32 loads.
+       Every other leaf drives block inputs only.
 
 At LANES = 16 the tree was built completely and ``make synth LANES=16``
 passes. The design holds 6,192,145 cells in an area of 912,839 µm². Every
@@ -964,17 +975,24 @@ Not run
 
 The following has not been run, and these gaps stand as known issues.
 
-* ``make synth`` at LANES = 256 fails, because the synthesis of the top
-  cannot read the models of ``ldb_dbp_chain`` and ``ldb_capture``. The
-  linked top at 256 lanes was last timed before the changes that closed
-  LANES = 16, at -6,327 ps.
+* ``make synth`` at LANES = 256 fails. The linked top misses the clock by
+  2,653 ps on the CD multiplier selects into ``ldb_cd_bulk``, which reach
+  its 512 slices in the clock in which they are chosen.
+* The port model of a block gives its reset input the load of one pin, so
+  the linked top does not see the reset pins inside a block. Two blocks
+  still hang more reset pins on their reset input than the 1,024 that the
+  interface page allows, ``ldb_mimo_eq`` (4,951) and ``ldb_cd_scan``
+  (1,361), counted in their netlists at LANES = 256. ``ldb_regs`` and
+  ``ldb_timing`` hold their own stage of the tree.
+* ``make synth LANES=16`` has not been run since the chain and the capture
+  unit were split into their parts under the top.
 * The flat targets ``make synth UNIT=ldb_dbp_section LANES=256``,
   ``UNIT=ldb_cd_bulk``, ``UNIT=ldb_fft`` and ``UNIT=ldb_cpr_est`` were not
   run at 256 lanes, because the assembled top builds these units from their
   slices.
 * The port models carry no wire between units, and the second timing of a
   parent leaves high fan-out nets unbuffered (``ldb_mimo_eq`` at 256 shows
-  -448 ps there), so only the synthesis estimate decides inside a block.
+  -461 ps there), so only the synthesis estimate decides inside a block.
 * ``make synth UNIT=ldb_mimo_eq LANES=64`` ran out of memory under a
   limit of 8 GB, so the equalizer has no figures at 64 lanes as a single
   unit. Its tap copy is split per group of 16 output symbols for the full
