@@ -119,6 +119,27 @@ module ldb_cd_scan #(
   wire [CAND_W-1:0] low_high = fine_low + fine_span;
   wire [CAND_W-1:0] fine_used_wide = {{(CAND_W - 17) {1'b0}}, fine_used};
 
+  // Reset copies, the last stage of the reset tree. The unit has about 1,400 reset registers at
+  // 256 lanes, so the cost compare and the ramp take one copy and the rest of the control the
+  // other. The top feeds rst_n from the stage before.
+  localparam integer RST_CONTROL = 0;
+  localparam integer RST_COST = 1;
+  localparam integer RST_COPIES = 2;
+
+  wire [RST_COPIES-1:0] rst_copy_n;
+
+  ldb_fanout #(
+      .WIDTH      (1),
+      .LEAVES     (RST_COPIES),
+      .DEPTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_rst_copy (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (1'b1),
+      .dout (rst_copy_n)
+  );
+
   // ramp generation requests
   reg gen_start;
   reg gen_bank;
@@ -129,8 +150,8 @@ module ldb_cd_scan #(
   wire compare_coarse_done;
   wire compare_fine_done;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rst_copy_n[RST_CONTROL]) begin
+    if (!rst_copy_n[RST_CONTROL]) begin
       state       <= ST_IDLE;
       log2_blocks <= FLOOR;
       log2_fine   <= FLOOR;
@@ -291,7 +312,7 @@ module ldb_cd_scan #(
       .CANDS(CANDS)
   ) u_ramp (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (rst_copy_n[RST_COST]),
       .gen_start(gen_start),
       .gen_stop (scan_abort),
       .gen_bank (gen_bank),
@@ -316,7 +337,7 @@ module ldb_cd_scan #(
       .CANDS(CANDS)
   ) u_corr (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (rst_copy_n[RST_CONTROL]),
       .flush         (restart),
       .scan_band_x   (scan_band_x),
       .scan_band_y   (scan_band_y),
@@ -339,8 +360,8 @@ module ldb_cd_scan #(
   reg [FLAG_DELAY-1:0] fine_pipe;
   reg [FLAG_DELAY-1:0] end_pipe;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rst_copy_n[RST_CONTROL]) begin
+    if (!rst_copy_n[RST_CONTROL]) begin
       fine_pipe <= {FLAG_DELAY{1'b0}};
       end_pipe  <= {FLAG_DELAY{1'b0}};
     end else begin
@@ -372,8 +393,8 @@ module ldb_cd_scan #(
   reg [3:0] cost_shift;
 
   // the shift is chosen a clock ahead from the flag that arrives with the pass
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) cost_shift <= FLOOR;
+  always @(posedge clk or negedge rst_copy_n[RST_CONTROL]) begin
+    if (!rst_copy_n[RST_CONTROL]) cost_shift <= FLOOR;
     else cost_shift <= fine_pipe[FLAG_DELAY-2] ? log2_fine : log2_blocks;
   end
 
@@ -385,8 +406,8 @@ module ldb_cd_scan #(
   endgenerate
 
   integer slot;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rst_copy_n[RST_COST]) begin
+    if (!rst_copy_n[RST_COST]) begin
       for (slot = 0; slot < CANDS; slot = slot + 1) begin
         hold_cost[slot] <= {COST_W{1'b0}};
         hold_disp[slot] <= 16'd0;
@@ -454,8 +475,8 @@ module ldb_cd_scan #(
   reg right_valid;
   reg [COST_W-1:0] right_cost;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rst_copy_n[RST_CONTROL]) begin
+    if (!rst_copy_n[RST_CONTROL]) begin
       prev_valid    <= 1'b0;
       prev_cost     <= {COST_W{1'b0}};
       left_valid    <= 1'b0;
@@ -518,8 +539,8 @@ module ldb_cd_scan #(
   wire signed [35:0] slope_wide = {{3{slope_s2[32]}}, slope_s2};
   wire [3:0] unused_estimate_high = estimate_s6[19:16];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) interp_valid <= {INTERP_STAGES{1'b0}};
+  always @(posedge clk or negedge rst_copy_n[RST_CONTROL]) begin
+    if (!rst_copy_n[RST_CONTROL]) interp_valid <= {INTERP_STAGES{1'b0}};
     else if (restart) interp_valid <= {INTERP_STAGES{1'b0}};
     else interp_valid <= {interp_valid[INTERP_STAGES-2:0], fine_done_pulse};
   end
@@ -561,8 +582,8 @@ module ldb_cd_scan #(
   end
 
   // results
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rst_copy_n[RST_CONTROL]) begin
+    if (!rst_copy_n[RST_CONTROL]) begin
       scan_done   <= 1'b0;
       scan_est    <= 16'd0;
       result_cost <= {COST_W{1'b0}};

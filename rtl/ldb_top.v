@@ -37,24 +37,24 @@ module ldb_top #(
   localparam integer DD_BUS_W = 2 * SYM_W * UPD;
   localparam integer ROT_BUS_W = 2 * ROT_W * UPD;
 
-  // reset tree, one leaf per unit, and copies a stage short for the register block and the
-  // timing unit, which hold the last stage themselves
+  // reset tree, one leaf per unit, and copies a stage short for the register block, the timing
+  // unit and the CD scan, which hold the last stage themselves
   localparam integer RST_INGRESS = 0;
   localparam integer RST_CD_BULK = 1;
-  localparam integer RST_CD_SCAN = 2;
-  localparam integer RST_SEQ = 3;
-  localparam integer RST_DBP_CHAIN = 4;
-  localparam integer RST_MIMO = 5;
-  localparam integer RST_FOE = 6;
-  localparam integer RST_CPR = 7;
-  localparam integer RST_DEMAP = 8;
-  localparam integer RST_PMON = 9;
-  localparam integer RST_LLR_PACK = 10;
-  localparam integer RST_CAPTURE = 11;
-  localparam integer RST_COPIES = 12;
+  localparam integer RST_SEQ = 2;
+  localparam integer RST_DBP_CHAIN = 3;
+  localparam integer RST_MIMO = 4;
+  localparam integer RST_FOE = 5;
+  localparam integer RST_CPR = 6;
+  localparam integer RST_DEMAP = 7;
+  localparam integer RST_PMON = 8;
+  localparam integer RST_LLR_PACK = 9;
+  localparam integer RST_CAPTURE = 10;
+  localparam integer RST_COPIES = 11;
   localparam integer RST_EARLY_REGS = 0;
   localparam integer RST_EARLY_TIMING = 1;
-  localparam integer RST_EARLY_COPIES = 2;
+  localparam integer RST_EARLY_CD_SCAN = 2;
+  localparam integer RST_EARLY_COPIES = 3;
   localparam integer RST_DEPTH = 2;
 
   wire [      RST_COPIES-1:0] rst_sync_n;
@@ -520,7 +520,7 @@ module ldb_top #(
       .LANES(LANES)
   ) u_cd_scan (
       .clk                      (clk),
-      .rst_n                    (rst_sync_n[RST_CD_SCAN]),
+      .rst_n                    (rst_early_n[RST_EARLY_CD_SCAN]),
       .scan_band_x              (cdb_band_x),
       .scan_band_y              (cdb_band_y),
       .scan_bin_valid           (cdb_bin_valid),

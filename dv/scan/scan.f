@@ -2,6 +2,7 @@
 rtl/ldb_round_sat.v
 rtl/ldb_cd_sincos.v
 rtl/ldb_tr_tree.v
+rtl/ldb_fanout.v
 rtl/ldb_cd_scan_ramp.v
 rtl/ldb_cd_scan_corr.v
 rtl/ldb_cd_scan.v
