@@ -149,12 +149,14 @@ top. ``make synth`` stopped with a message in each case.
 
 The reset synchronizer feeds a tree of two register stages, whose leaves
 drive the reset input of one block each, so the release reaches every unit
-in the same clock through register-to-register paths. ``ldb_regs`` and
-``ldb_timing`` hold the second stage themselves, with one copy per register
-group, because their 3,435 and 1,622 reset registers at LANES = 256 are more
-than one net may reach. ``ldb_cd_scan`` and
-``ldb_seq`` are blocks of their own for this reason. Synthesized inside the
-top, their 1,167 and 156 reset pins hung on one net of the linked netlist.
+in the same clock through register-to-register paths. ``ldb_regs``,
+``ldb_timing`` and ``ldb_cd_scan`` hold the second stage themselves, with one
+copy per register group, because their 3,435, 1,622 and 1,361 reset
+registers at LANES = 256 are more than one net may reach. In their netlists
+no copy reaches more than 394, 768 and 788 reset pins. ``ldb_cd_scan`` and
+``ldb_seq`` are blocks of their own so that their reset registers hang on
+their own reset input. Synthesized inside the top, their 1,167 (at
+LANES = 16) and 156 reset pins hung on one net of the linked netlist.
 The port models give a reset input no load beyond one pin, because a port is
 timed from an ideal driver, so the linked top does not see how many reset
 pins a leaf reaches inside a block.
@@ -307,9 +309,9 @@ Results of the assembled top
 At LANES = 256 (``make synth LANES=256 SYN_THREADS=4``) every block of the
 tree was synthesized at full width within the 7 GB limit, the top read the
 models of all its blocks, and the linked top was timed. The blocks took
-3,966 s of synthesis and timing in all on a shared machine, and the largest
-peak was 3.5 GB resident (``ldb_foe``). The design holds 95,290,844 cells in
-an area of 13,842,592 µm². Every block but the top meets the clock by its own
+4,088 s of synthesis and timing in all on a shared machine, and the largest
+peak was 3.5 GB resident (``ldb_foe``). The design holds 95,308,209 cells in
+an area of 13,843,843 µm². Every block but the top meets the clock by its own
 synthesis, with 0 ps to spare in the worst case (``ldb_ing_skew_sample``).
 The run fails, because the synthesis of the top and the linked top both miss
 the clock by 2,653 ps on the selects of the CD multiplier.
@@ -505,16 +507,16 @@ the clock by 2,653 ps on the selects of the CD multiplier.
      - ``ratio_held[2]`` to ``error_y_low[31]``
    * - ``ldb_timing``
      - 1
-     - 259,163
-     - 22
+     - 259,304
+     - 34
      -
-     - ``tr_band_y[593]`` to ``gen_slot[9].gen_pol[1].prod_ii[30]``
+     - ``tr_band_x[977]`` to ``gen_slot[15].gen_pol[0].prod_ii[30]``
    * - ``ldb_cd_scan``
      - 1
-     - 771,070
-     - 27
+     - 788,294
+     - 22
      -
-     - ``u_corr.front_tag[3][1]`` to ``u_corr.gen_cand[7].gen_term[30].prod_ir[27]``
+     - ``u_corr.front_tag[3][1]`` to ``u_corr.gen_cand[2].gen_term[20].prod_ii[27]``
    * - ``ldb_seq``
      - 1
      - 1,138
@@ -979,11 +981,10 @@ The following has not been run, and these gaps stand as known issues.
   2,653 ps on the CD multiplier selects into ``ldb_cd_bulk``, which reach
   its 512 slices in the clock in which they are chosen.
 * The port model of a block gives its reset input the load of one pin, so
-  the linked top does not see the reset pins inside a block. Two blocks
-  still hang more reset pins on their reset input than the 1,024 that the
-  interface page allows, ``ldb_mimo_eq`` (4,951) and ``ldb_cd_scan``
-  (1,361), counted in their netlists at LANES = 256. ``ldb_regs`` and
-  ``ldb_timing`` hold their own stage of the tree.
+  the linked top does not see the reset pins inside a block.
+  ``ldb_mimo_eq`` still hangs 4,951 reset pins on its reset input, more
+  than the 1,024 that the interface page allows (counted in its netlist at
+  LANES = 256).
 * ``make synth LANES=16`` has not been run since the chain and the capture
   unit were split into their parts under the top.
 * The flat targets ``make synth UNIT=ldb_dbp_section LANES=256``,
