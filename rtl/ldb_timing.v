@@ -65,7 +65,7 @@ module ldb_timing #(
 
   // correction for the dispersion in the bins
   wire [24*OFFSETS-1:0] corr_next;
-  reg  [24*OFFSETS-1:0] corr_active;
+  wire [24*OFFSETS-1:0] corr_active;
 
   ldb_tr_corr #(
       .LANES(LANES)
@@ -120,11 +120,14 @@ module ldb_timing #(
     for (d = 0; d < OFFSETS; d = d + 1) begin : gen_corr_reset
       localparam integer COPY = RST_CORR + (2 * d) / OFFSETS;
 
+      reg [23:0] active_q;
+
       always @(posedge clk or negedge rst_copy_n[COPY]) begin
-        if (!rst_copy_n[COPY]) corr_active[24*d+:24] <= {12'd0, 12'd1024};
-        else if (corr_load || commit_now || corr_follow)
-          corr_active[24*d+:24] <= corr_next[24*d+:24];
+        if (!rst_copy_n[COPY]) active_q <= {12'd0, 12'd1024};
+        else if (corr_load || commit_now || corr_follow) active_q <= corr_next[24*d+:24];
       end
+
+      assign corr_active[24*d+:24] = active_q;
     end
   endgenerate
 
