@@ -38,7 +38,7 @@ module ldb_seq #(
     input  wire                   host_scan_start,
     input  wire                   scan_done,
     input  wire [           15:0] scan_est,
-    output wire                   scan_start,
+    output reg                    scan_start,
     output reg                    scan_abort,
     output wire                   scan_host_done,
     output reg                    seq_bank_req,
@@ -51,7 +51,7 @@ module ldb_seq #(
     output reg                    seq_mimo_init,
     output reg  [           15:0] seq_scan_est,
     output wire [            3:0] st_seq_state,
-    output wire                   st_locked,
+    output reg                    st_locked,
     output reg                    inc_reacq,
     output reg                    ev_lock_lost,
     output reg                    ev_locked
@@ -95,7 +95,6 @@ module ldb_seq #(
   reg scan_waiting;
   reg scan_host;
   reg seq_start;
-  reg host_start;
   reg [CLIP_DELAY-1:0] clip_word;
 
   // signal presence
@@ -204,6 +203,7 @@ module ldb_seq #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state        <= ST_IDLE;
+      st_locked    <= 1'b0;
       state_words  <= 16'd0;
       dwell        <= 20'd0;
       signal_count <= 8'd0;
@@ -216,6 +216,7 @@ module ldb_seq #(
       clip_word    <= {CLIP_DELAY{1'b0}};
     end else begin
       state     <= next_state;
+      st_locked <= (next_state == ST_LOCKED);
       clip_word <= {clip_word[CLIP_DELAY-2:0], adc_valid};
 
       if (enter) begin
@@ -270,7 +271,7 @@ module ldb_seq #(
       seq_mimo_mode <= MIMO_MODE_HOLD;
       seq_mimo_init <= 1'b0;
       seq_start     <= 1'b0;
-      host_start    <= 1'b0;
+      scan_start    <= 1'b0;
       scan_abort    <= 1'b0;
       inc_reacq     <= 1'b0;
       ev_lock_lost  <= 1'b0;
@@ -285,7 +286,8 @@ module ldb_seq #(
           (next_state == ST_CMA || next_state == ST_FREQ) ? MIMO_MODE_CMA : MIMO_MODE_HOLD;
       seq_mimo_init <= enter && (next_state == ST_CMA);
       seq_start <= enter && (next_state == ST_SCAN);
-      host_start <= (state == ST_IDLE) && !cfg_ctrl_auto && host_scan_start;
+      scan_start <= (enter && (next_state == ST_SCAN)) ||
+          ((state == ST_IDLE) && !cfg_ctrl_auto && host_scan_start);
       scan_abort <= enter && (state == ST_SCAN) && (scan_waiting || seq_start);
       inc_reacq <= count_reacq;
       ev_lock_lost <= lost;
@@ -317,10 +319,8 @@ module ldb_seq #(
     end
   end
 
-  assign scan_start = seq_start || host_start;
   assign scan_host_done = scan_done && scan_host;
   assign st_seq_state = state;
-  assign st_locked = (state == ST_LOCKED);
 
 endmodule
 
