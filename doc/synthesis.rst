@@ -303,14 +303,140 @@ The units that are synthesized with the top (the glue of the chain and of
 the capture unit, the reset synchronizer) have no boundary in the netlist,
 so their ports are not checked.
 
+At LANES = 256 (``make boundary LANES=256``, on the netlist linked by
+``make synth LANES=256``) the check took 18 minutes and 1.9 GB, and it
+finds 285 ports of 32 block instances that break the rule. Most are inputs
+that feed a multiplier, an adder or a wide select straight from the port,
+which the synthesis of the block times against the port budget but which
+leave no register at the boundary. The outputs of ``ldb_regs`` are decoded
+from the APB access in the clock of the access. ``ldb_seq`` loads
+``scan_start`` and ``st_locked`` into registers from its next state, so
+they leave it in the same clock as the decodes they replaced. The table
+lists every port that breaks the rule, with the instances of the six
+sections and of the capture groups taken together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Outputs not driven by a register (levels)
+     - Inputs with more than one level to the next register
+   * - ``u_capture.g_group[*].u_group``
+     -
+     - ``cap_rows``, ``cap_sel``
+   * - ``u_capture.u_llr``
+     -
+     - ``cap_llr_format``, ``cap_sel``
+   * - ``u_capture.u_read``
+     - ``cap_entry`` (1), ``cap_fetch`` (3+), ``cap_ready`` (1)
+     - ``cap_lane``, ``cap_rdata``, ``cap_read``, ``cap_word``, ``cap_write``
+   * - ``u_cd_bulk``
+     - ``cdc_busy`` (1)
+     - ``cdc_start``, ``commit_now``, ``seq_swap``, ``sh_cd_edge``,
+       ``sh_cd_trim``
+   * - ``u_cd_scan``
+     - ``scan_busy`` (2)
+     - ``cfg_scan_ctrl_log2_blocks``, ``cfg_scan_step_coarse``,
+       ``cfg_scan_step_fine``, ``scan_abort``, ``scan_band_x``,
+       ``scan_band_y``, ``scan_bin_half``, ``scan_bin_valid``, ``scan_start``
+   * - ``u_cpr``
+     - ``inc_slip_x`` (1), ``inc_slip_y`` (1)
+     - ``cfg_cpr_slip``, ``cfg_eff_cpr_en``, ``commit_now``, ``sh_cpr_win``
+   * - ``u_dbp_chain.g_section[*].u_section.u_fir``
+     -
+     - ``commit_now``, ``fir_valid_in``, ``sh_bypass``, ``sh_taps``
+   * - ``u_dbp_chain.g_section[*].u_section.u_nl``
+     -
+     - ``commit_now``, ``nl_x_in``, ``nl_y_in``, ``sh_bypass``,
+       ``sh_smooth_en``
+   * - ``u_demap``
+     -
+     - ``commit_now``, ``dmp_token_in``, ``dmp_valid_in``, ``dmp_x_in``,
+       ``dmp_y_in``
+   * - ``u_foe``
+     -
+     - ``cfg_eff_foe_en``, ``cfg_foe_ctrl_acq``, ``cfg_foe_ctrl_gain_shift``,
+       ``cfg_foe_ctrl_log2_avg``, ``cfg_foe_freq``, ``commit_now``,
+       ``foe_freq_wr``, ``foe_valid_in``
+   * - ``u_ingress``
+     - ``inc_clip_xi`` (1), ``inc_clip_xq`` (1), ``inc_clip_yi`` (1),
+       ``inc_clip_yq`` (1)
+     - ``cfg_ing_ctrl_clip_freeze``, ``cfg_ing_ctrl_dc_en``,
+       ``cfg_ing_ctrl_dc_shift``, ``cfg_ing_ctrl_iq_adapt``,
+       ``cfg_ing_ctrl_iq_en``, ``cfg_ing_iq_host_x``, ``cfg_ing_iq_host_y``,
+       ``cfg_ing_los_thresh``, ``cfg_ing_los_words``,
+       ``cfg_ing_pwr_win_log2_words``, ``commit_now``, ``ing_token_in``
+   * - ``u_llr_pack``
+     - ``m_axis_tdata`` (3+), ``m_axis_tuser`` (3+)
+     - ``cfg_eff_llr_en``, ``m_axis_tready``, ``pk_format_in``,
+       ``pk_llr_in``, ``pk_valid_in``
+   * - ``u_mimo``
+     -
+     - ``cfg_eff_mimo_mode``, ``cfg_mimo_centre_en``,
+       ``cfg_mimo_ctrl_init_spike``, ``cfg_mimo_tap_data``,
+       ``cfg_mimo_tap_sel_filter``, ``cfg_mimo_tap_sel_tap``, ``commit_now``,
+       ``mimo_init``, ``mimo_tap_wr``, ``mimo_valid_in``, ``mup_dd_valid``,
+       ``sh_mimo_taps``
+   * - ``u_pmon``
+     -
+     - ``cfg_pmon_ctrl_log2_symbols``, ``commit_now``, ``pmon_ctrl_wr``,
+       ``pmon_token_in``, ``pmon_valid_in``, ``pmon_x_in``, ``pmon_y_in``,
+       ``sh_format``
+   * - ``u_regs``
+     - ``cap_addr_wr`` (3+), ``cap_start`` (3+), ``cfg_eff_cpr_en`` (1),
+       ``cfg_eff_foe_en`` (1), ``cfg_eff_llr_en`` (1), ``cfg_eff_mimo_mode``
+       (1), ``cfg_eff_scan_est`` (1), ``cfg_eff_tr_en`` (1),
+       ``cfg_foe_ctrl_acq`` (2), ``cfg_foe_freq`` (2), ``cfg_mimo_tap_data``
+       (2), ``cfg_tr_phase`` (2), ``commit_now`` (3+), ``foe_freq_wr`` (3+),
+       ``ing_token_in`` (1), ``irq`` (2), ``mimo_init`` (3+), ``mimo_tap_wr``
+       (3+), ``pmon_ctrl_wr`` (3+), ``prdata`` (3+), ``pready`` (3+),
+       ``pslverr`` (3+), ``regs_bank_busy`` (1), ``regs_bank_done`` (3+),
+       ``regs_bank_swap`` (3+), ``regs_commit_busy`` (1),
+       ``regs_format_done`` (3+), ``regs_stall`` (3+), ``scan_start`` (3+),
+       ``tr_phase_wr`` (3+)
+     - ``adc_valid``, ``cdb_bin_half``, ``cdb_bin_valid``, ``cdc_busy``,
+       ``cdc_done``, ``ev_cap_done``, ``inc_clip_xi``, ``inc_clip_xq``,
+       ``inc_clip_yi``, ``inc_clip_yq``, ``inc_cma_restart``,
+       ``inc_mimo_drop``, ``inc_mimo_repeat``, ``inc_overflow``,
+       ``inc_partial``, ``inc_reacq``, ``inc_slip_x``, ``inc_slip_y``,
+       ``paddr``, ``penable``, ``pk_token_out``, ``psel``, ``pstrb``,
+       ``pwdata``, ``pwrite``, ``scan_host_done``, ``seq_bank_req``,
+       ``seq_cpr_en``, ``seq_foe_en``, ``seq_llr_en``, ``seq_mimo_mode``,
+       ``seq_scan_est``, ``seq_tr_en``, ``st_cap_busy``, ``st_cap_data``,
+       ``st_cap_done``, ``st_cap_ready``, ``st_cd_bank_sel``,
+       ``st_cpr_phase_x``, ``st_cpr_phase_y``, ``st_foe_est``,
+       ``st_foe_freq``, ``st_ing_dc``, ``st_ing_iq_x``, ``st_ing_iq_y``,
+       ``st_ing_power``, ``st_locked``, ``st_los``, ``st_mimo_tap``,
+       ``st_pmon_sig_x``, ``st_pmon_sig_y``, ``st_scan_cost``,
+       ``st_seq_state``, ``st_tr_err``, ``st_tr_phase``
+   * - ``u_seq``
+     - ``scan_host_done`` (1)
+     - ``adc_valid``, ``cfg_ctrl_auto``, ``cfg_foe_ctrl_log2_avg``,
+       ``cfg_ing_ctrl_clip_freeze``, ``cfg_ing_los_thresh``,
+       ``cfg_seq_slip_max``, ``cfg_seq_to_cma``, ``cfg_seq_to_dd``,
+       ``cfg_seq_to_freq``, ``cfg_seq_to_radius``, ``cfg_seq_to_scan``,
+       ``cfg_seq_to_signal``, ``cfg_seq_to_timing``, ``cfg_seq_tr_err_max``,
+       ``host_scan_start``, ``inc_clip_xi``, ``inc_clip_xq``,
+       ``inc_clip_yi``, ``inc_clip_yq``, ``inc_cma_restart``, ``inc_slip_x``,
+       ``inc_slip_y``, ``pmon_snr_low``, ``regs_bank_done``,
+       ``regs_format_active``, ``regs_format_done``, ``regs_stall``,
+       ``scan_bin_half``, ``scan_bin_valid``, ``scan_done``,
+       ``st_ing_power``, ``st_los``, ``st_tr_err``
+   * - ``u_timing``
+     -
+     - ``cfg_eff_tr_en``, ``cfg_tr_gain_ki_shift``, ``cfg_tr_gain_kp_shift``,
+       ``cfg_tr_phase``, ``commit_now``, ``sh_sec_ctrl_bypass``,
+       ``sh_sec_disp``, ``tr_band_x``, ``tr_band_y``, ``tr_bin_valid``,
+       ``tr_phase_wr``, ``tr_swap``
+
 Results of the assembled top
 ----------------------------
 
 At LANES = 256 (``make synth LANES=256 SYN_THREADS=4``) every block of the
 tree was synthesized at full width within the 7 GB limit, the top read the
-models of all its blocks, and the linked top was timed. The blocks took
-4,088 s of synthesis and timing in all on a shared machine, and the largest
-peak was 3.5 GB resident (``ldb_foe``). The design holds 95,308,209 cells in
+models of all its blocks, and the linked top was timed. A full run took
+3,966 s of block synthesis and timing on a shared machine, and the largest
+peak was 3.5 GB resident (``ldb_foe``). The design holds 95,308,214 cells in
 an area of 13,843,843 µm². Every block but the top meets the clock by its own
 synthesis, with 0 ps to spare in the worst case (``ldb_ing_skew_sample``).
 The run fails, because the synthesis of the top and the linked top both miss
@@ -519,13 +645,13 @@ the clock by 2,653 ps on the selects of the CD multiplier.
      - ``u_corr.front_tag[3][1]`` to ``u_corr.gen_cand[2].gen_term[20].prod_ii[27]``
    * - ``ldb_seq``
      - 1
-     - 1,138
-     - 290
+     - 1,141
+     - 309
      -
-     - ``cfg_seq_slip_max[1]`` to ``timing_count[6]``
+     - ``cfg_seq_slip_max[1]`` to ``state_words[11]``
    * - ``ldb_top``
      - 1
-     - 61,837
+     - 61,839
      - -2,653
      - -2,653
      - ``u_regs/sh_cd_trim[1]`` to ``u_cd_bulk/sh_cd_trim[1]``
