@@ -77,9 +77,6 @@ the slice is synthesized once and instanced across the word.
    * - ``ldb_ifft``
      - ``ldb_ifft_engine`` (inverse)
      - two engines in each IFFT
-   * - ``ldb_dbp_chain``
-     - ``ldb_dbp_nl``, ``ldb_dbp_fir``
-     - six each
    * - ``ldb_dbp_nl``, ``ldb_dbp_fir``
      - ``ldb_dbp_nl_lane``, ``ldb_dbp_fir_lane`` (one lane)
      - LANES lanes in each
@@ -93,14 +90,26 @@ the slice is synthesized once and instanced across the word.
      - ``ldb_cpr_dist`` (one symbol)
      - LANES/2 symbols
    * - ``ldb_top``
-     - the ten units of the chain, ``ldb_pmon``, ``ldb_capture`` and
-       ``ldb_cd_scan`` (``ldb_seq`` and the reset synchronizer are
-       synthesized with the top)
+     - the units of the chain, with the six ``ldb_dbp_nl`` and six
+       ``ldb_dbp_fir`` in place of ``ldb_dbp_chain``, ``ldb_pmon``,
+       ``ldb_cd_scan``, ``ldb_seq`` and the three parts of the capture unit
+       (``ldb_capture_group``, ``ldb_capture_llr``, ``ldb_capture_read``)
      - one
    * - ``ldb_regs``, ``ldb_timing``, ``ldb_foe``, ``ldb_demap``,
-       ``ldb_llr_pack``, ``ldb_pmon``, ``ldb_capture``, ``ldb_cd_scan``
+       ``ldb_llr_pack``, ``ldb_pmon``, ``ldb_cd_scan``, ``ldb_seq``,
+       ``ldb_capture_group``, ``ldb_capture_llr``, ``ldb_capture_read``
      - none
-     - one each
+     - one each, seven groups
+
+The synthesis tool refuses a Liberty cell of 65,000 pins or more, which was
+found by reading cells of made-up pins. The models of ``ldb_dbp_chain``
+(83,817 pins) and ``ldb_capture`` (116,322 pins) are over that limit at
+LANES = 256, so the glue logic of the chain and of the capture unit (the
+section sequence, the tap rows, the OR tree and the capture control) is
+synthesized with the top, and their parts are its blocks. The largest model
+is then that of ``ldb_capture_group`` (30,720 pins at LANES = 256), which is
+built with ``ROW_W`` set to 24·LANES. ``ldb_seq`` is a block of its own so
+that its 156 reset registers hang on its own reset input.
 
 ``ldb_cpr_dist`` and ``ldb_ing_skew_sample`` have no LANES parameter and are
 read without one (``SYN_NO_LANES``). The multiplier slice takes its bin
@@ -118,7 +127,7 @@ in its synthesis. Each parent is also timed once more from its netlist and
 the cells of its units, with ideal clocks and no wire load, which covers the
 paths that run from one unit to another through wires only. That second
 figure decides for a block whose synthesis found no path with logic on it
-(``ldb_dbp_chain``) and for the top. Elsewhere it is kept for reference,
+and for the top. Elsewhere it is kept for reference,
 because it leaves the buffering of high fan-out nets to layout and is far
 more negative on them.
 
@@ -138,13 +147,19 @@ of ``ldb_cpr_dist``, by writing ``lanes=64`` and an unreadable slack into
 the ``result.txt`` of two blocks, and by removing the timing of the linked
 top. ``make synth`` stopped with a message in each case.
 
-The reset synchronizer ends in one flop per unit, and every copy is loaded
-from its second stage, so all units leave reset in the same clock. Each copy drives the ``rst_n`` port of one unit, and the fan-out
-inside a unit is buffered by the synthesis of that unit. ``ldb_cd_scan`` is
-a block of its own for this reason. Synthesized inside the top, its 1,167
-reset pins hung on one inverter of the linked netlist. The copy of
-``ldb_seq`` still drives its 156 registers from one inverter in the top,
-which leaves 1,248 ps of recovery slack at LANES = 16.
+The reset synchronizer feeds a tree of two register stages, whose leaves
+drive the reset input of one block each, so the release reaches every unit
+in the same clock through register-to-register paths. ``ldb_regs``,
+``ldb_timing`` and ``ldb_cd_scan`` hold the second stage themselves, with one
+copy per register group, because their 3,435, 1,622 and 1,361 reset
+registers at LANES = 256 are more than one net may reach. In their netlists
+no copy reaches more than 394, 768 and 788 reset pins. ``ldb_cd_scan`` and
+``ldb_seq`` are blocks of their own so that their reset registers hang on
+their own reset input. Synthesized inside the top, their 1,167 (at
+LANES = 16) and 156 reset pins hung on one net of the linked netlist.
+The port models give a reset input no load beyond one pin, because a port is
+timed from an ideal driver, so the linked top does not see how many reset
+pins a leaf reaches inside a block.
 
 The decision-directed error from the CPR to the MIMO (``cpr_err_x``,
 ``cpr_err_y``, ``cpr_err_valid``) is reported on its own in
@@ -262,52 +277,157 @@ was reported as not equivalent, so the check can fail. At 256 lanes the
 synthesis with its stages kept ran out of memory under a limit of 3 GB, so
 the full-width netlist has not been checked.
 
-Results of the assembled top
-----------------------------
+Boundary signals
+----------------
 
-A second full-width run of ``make synth``, after the changes described
-with the LANES = 16 results below, rebuilt every block within the 7 GB limit
-and every block meets the clock by its synthesis. The synthesis of the top
-itself then stopped while it read the models of its units. The synthesis
-tool refuses the Liberty model of ``ldb_dbp_chain`` (83,817 pins in one
-cell) and that of ``ldb_capture`` (116,322 pins), each of them also when it
-is read alone. The linked top was therefore not timed at 256 lanes after
-the changes, and the table of this section gives the earlier run except for
-the blocks below.
+The port budget of ``syn/ldb.sdc`` assumes that every signal crossing the
+boundary of a block leaves a register and meets at most one level of logic
+before the next register. ``make boundary LANES=<n>`` checks this on the
+linked netlist of ``make synth`` with ``syn/check_boundary.py`` and writes
+``boundary.txt`` beside ``linked.v``. The blocks instanced in ``ldb_top``
+are checked. An output of a block must be driven by a register through
+buffers and inverters only. For an input, the levels of logic on the worst
+path from the register before it to the register after it are counted
+across the top and both blocks, and must not exceed one.
+
+The cell libraries give the direction of every pin and tell which cells
+hold state. A macro pin counts as a register pin and a port of the top as a
+register outside it. Each block is reduced to the levels at its own ports
+before its parent is read, so only one block is held in memory. The check
+fails on a violation, on a netlist line it cannot read, on a cell found in
+no library and on a net without a driver. Each line of the report gives the
+instance, the port, its side, the number of bits that break the rule and
+the largest number of levels (``3+`` for three or more).
+
+The units that are synthesized with the top (the glue of the chain and of
+the capture unit, the reset synchronizer) have no boundary in the netlist,
+so their ports are not checked.
+
+At LANES = 256 (``make boundary LANES=256``, on the netlist linked by
+``make synth LANES=256``) the check took 18 minutes and 1.9 GB, and it
+finds 285 ports of 32 block instances that break the rule. Most are inputs
+that feed a multiplier, an adder or a wide select straight from the port,
+which the synthesis of the block times against the port budget but which
+leave no register at the boundary. The outputs of ``ldb_regs`` are decoded
+from the APB access in the clock of the access. ``ldb_seq`` loads
+``scan_start`` and ``st_locked`` into registers from its next state, so
+they leave it in the same clock as the decodes they replaced. The table
+lists every port that breaks the rule, with the instances of the six
+sections and of the capture groups taken together.
 
 .. list-table::
    :header-rows: 1
 
-   * - Block at LANES = 256, second run
-     - Cells
-     - Slack (ps)
-     - Slack with its units (ps)
-     - Worst path in synthesis
-   * - ``ldb_cd_mult_lane``
-     - 6,702
-     - 4
+   * - Instance
+     - Outputs not driven by a register (levels)
+     - Inputs with more than one level to the next register
+   * - ``u_capture.g_group[*].u_group``
      -
-     - ``mul_half_in`` to ``trim_re_q[8]``
-   * - ``ldb_cd_bulk``
-     - 96,719
-     - 37
-     - -2,965
-     - ``u_coef.a_twice_gg[11]`` to ``u_coef.delta[2][43]``
-   * - ``ldb_mimo_eq``
-     - 317,183
-     - 22
-     - -426
-     - ``u_update.u_check.chk_dc[1][1]`` to ``u_update.u_check.chk_a_ii[30]``
-   * - ``ldb_regs``
-     - 15,043
-     - 12
+     - ``cap_rows``, ``cap_sel``
+   * - ``u_capture.u_llr``
      -
-     - ``paddr[7]`` to ``prdata[3]``
-   * - ``ldb_cd_scan``
-     - 775,057
-     - 27
+     - ``cap_llr_format``, ``cap_sel``
+   * - ``u_capture.u_read``
+     - ``cap_entry`` (1), ``cap_fetch`` (3+), ``cap_ready`` (1)
+     - ``cap_lane``, ``cap_rdata``, ``cap_read``, ``cap_word``, ``cap_write``
+   * - ``u_cd_bulk``
+     - ``cdc_busy`` (1)
+     - ``cdc_start``, ``commit_now``, ``seq_swap``, ``sh_cd_edge``,
+       ``sh_cd_trim``
+   * - ``u_cd_scan``
+     - ``scan_busy`` (2)
+     - ``cfg_scan_ctrl_log2_blocks``, ``cfg_scan_step_coarse``,
+       ``cfg_scan_step_fine``, ``scan_abort``, ``scan_band_x``,
+       ``scan_band_y``, ``scan_bin_half``, ``scan_bin_valid``, ``scan_start``
+   * - ``u_cpr``
+     - ``inc_slip_x`` (1), ``inc_slip_y`` (1)
+     - ``cfg_cpr_slip``, ``cfg_eff_cpr_en``, ``commit_now``, ``sh_cpr_win``
+   * - ``u_dbp_chain.g_section[*].u_section.u_fir``
      -
-     - ``u_corr.front_tag[3][1]`` to ``u_corr.gen_cand[0].gen_term[29].prod_ii[26]``
+     - ``commit_now``, ``fir_valid_in``, ``sh_bypass``, ``sh_taps``
+   * - ``u_dbp_chain.g_section[*].u_section.u_nl``
+     -
+     - ``commit_now``, ``nl_x_in``, ``nl_y_in``, ``sh_bypass``,
+       ``sh_smooth_en``
+   * - ``u_demap``
+     -
+     - ``commit_now``, ``dmp_token_in``, ``dmp_valid_in``, ``dmp_x_in``,
+       ``dmp_y_in``
+   * - ``u_foe``
+     -
+     - ``cfg_eff_foe_en``, ``cfg_foe_ctrl_acq``, ``cfg_foe_ctrl_gain_shift``,
+       ``cfg_foe_ctrl_log2_avg``, ``cfg_foe_freq``, ``commit_now``,
+       ``foe_freq_wr``, ``foe_valid_in``
+   * - ``u_ingress``
+     - ``inc_clip_xi`` (1), ``inc_clip_xq`` (1), ``inc_clip_yi`` (1),
+       ``inc_clip_yq`` (1)
+     - ``cfg_ing_ctrl_clip_freeze``, ``cfg_ing_ctrl_dc_en``,
+       ``cfg_ing_ctrl_dc_shift``, ``cfg_ing_ctrl_iq_adapt``,
+       ``cfg_ing_ctrl_iq_en``, ``cfg_ing_iq_host_x``, ``cfg_ing_iq_host_y``,
+       ``cfg_ing_los_thresh``, ``cfg_ing_los_words``,
+       ``cfg_ing_pwr_win_log2_words``, ``commit_now``, ``ing_token_in``
+   * - ``u_llr_pack``
+     - ``m_axis_tdata`` (3+), ``m_axis_tuser`` (3+)
+     - ``cfg_eff_llr_en``, ``m_axis_tready``, ``pk_format_in``,
+       ``pk_llr_in``, ``pk_valid_in``
+   * - ``u_mimo``
+     -
+     - ``cfg_eff_mimo_mode``, ``cfg_mimo_centre_en``,
+       ``cfg_mimo_ctrl_init_spike``, ``cfg_mimo_tap_data``,
+       ``cfg_mimo_tap_sel_filter``, ``cfg_mimo_tap_sel_tap``, ``commit_now``,
+       ``mimo_init``, ``mimo_tap_wr``, ``mimo_valid_in``, ``mup_dd_valid``,
+       ``sh_mimo_taps``
+   * - ``u_pmon``
+     -
+     - ``cfg_pmon_ctrl_log2_symbols``, ``commit_now``, ``pmon_ctrl_wr``,
+       ``pmon_token_in``, ``pmon_valid_in``, ``pmon_x_in``, ``pmon_y_in``,
+       ``sh_format``
+   * - ``u_regs``
+     - ``cap_addr_wr`` (3+), ``cap_start`` (3+), ``cfg_eff_cpr_en`` (1),
+       ``cfg_eff_foe_en`` (1), ``cfg_eff_llr_en`` (1), ``cfg_eff_mimo_mode``
+       (1), ``cfg_eff_scan_est`` (1), ``cfg_eff_tr_en`` (1),
+       ``cfg_foe_ctrl_acq`` (2), ``cfg_foe_freq`` (2), ``cfg_mimo_tap_data``
+       (2), ``cfg_tr_phase`` (2), ``commit_now`` (3+), ``foe_freq_wr`` (3+),
+       ``ing_token_in`` (1), ``irq`` (2), ``mimo_init`` (3+), ``mimo_tap_wr``
+       (3+), ``pmon_ctrl_wr`` (3+), ``prdata`` (3+), ``pready`` (3+),
+       ``pslverr`` (3+), ``regs_bank_busy`` (1), ``regs_bank_done`` (3+),
+       ``regs_bank_swap`` (3+), ``regs_commit_busy`` (1),
+       ``regs_format_done`` (3+), ``regs_stall`` (3+), ``scan_start`` (3+),
+       ``tr_phase_wr`` (3+)
+     - ``adc_valid``, ``cdb_bin_half``, ``cdb_bin_valid``, ``cdc_busy``,
+       ``cdc_done``, ``ev_cap_done``, ``inc_clip_xi``, ``inc_clip_xq``,
+       ``inc_clip_yi``, ``inc_clip_yq``, ``inc_cma_restart``,
+       ``inc_mimo_drop``, ``inc_mimo_repeat``, ``inc_overflow``,
+       ``inc_partial``, ``inc_reacq``, ``inc_slip_x``, ``inc_slip_y``,
+       ``paddr``, ``penable``, ``pk_token_out``, ``psel``, ``pstrb``,
+       ``pwdata``, ``pwrite``, ``scan_host_done``, ``seq_bank_req``,
+       ``seq_cpr_en``, ``seq_foe_en``, ``seq_llr_en``, ``seq_mimo_mode``,
+       ``seq_scan_est``, ``seq_tr_en``, ``st_cap_busy``, ``st_cap_data``,
+       ``st_cap_done``, ``st_cap_ready``, ``st_cd_bank_sel``,
+       ``st_cpr_phase_x``, ``st_cpr_phase_y``, ``st_foe_est``,
+       ``st_foe_freq``, ``st_ing_dc``, ``st_ing_iq_x``, ``st_ing_iq_y``,
+       ``st_ing_power``, ``st_locked``, ``st_los``, ``st_mimo_tap``,
+       ``st_pmon_sig_x``, ``st_pmon_sig_y``, ``st_scan_cost``,
+       ``st_seq_state``, ``st_tr_err``, ``st_tr_phase``
+   * - ``u_seq``
+     - ``scan_host_done`` (1)
+     - ``adc_valid``, ``cfg_ctrl_auto``, ``cfg_foe_ctrl_log2_avg``,
+       ``cfg_ing_ctrl_clip_freeze``, ``cfg_ing_los_thresh``,
+       ``cfg_seq_slip_max``, ``cfg_seq_to_cma``, ``cfg_seq_to_dd``,
+       ``cfg_seq_to_freq``, ``cfg_seq_to_radius``, ``cfg_seq_to_scan``,
+       ``cfg_seq_to_signal``, ``cfg_seq_to_timing``, ``cfg_seq_tr_err_max``,
+       ``host_scan_start``, ``inc_clip_xi``, ``inc_clip_xq``,
+       ``inc_clip_yi``, ``inc_clip_yq``, ``inc_cma_restart``, ``inc_slip_x``,
+       ``inc_slip_y``, ``pmon_snr_low``, ``regs_bank_done``,
+       ``regs_format_active``, ``regs_format_done``, ``regs_stall``,
+       ``scan_bin_half``, ``scan_bin_valid``, ``scan_done``,
+       ``st_ing_power``, ``st_los``, ``st_tr_err``
+   * - ``u_timing``
+     -
+     - ``cfg_eff_tr_en``, ``cfg_tr_gain_ki_shift``, ``cfg_tr_gain_kp_shift``,
+       ``cfg_tr_phase``, ``commit_now``, ``sh_sec_ctrl_bypass``,
+       ``sh_sec_disp``, ``tr_band_x``, ``tr_band_y``, ``tr_bin_valid``,
+       ``tr_phase_wr``, ``tr_swap``
 
 In that run ``ldb_cd_bulk`` timed with its units missed on the trim select
 (``mul_trim``), which one register of ``ldb_cd_mult`` drove into all 512
@@ -358,15 +478,18 @@ since.
      - 65
      -
 
-In the earlier run at LANES = 256 every block was synthesized at full width within the 7 GB
-limit, and the linked top was timed (``make synth``). The blocks took 34
-minutes in all with four threads (``SYN_THREADS=4``), and the largest peak
-of one block was 3.5 GB resident (``ldb_top``). The design holds 93,431,662
-cells in an area of 13,678,733 µm². Every block meets the clock by the
-synthesis estimate, with 0 ps to spare in the worst case
-(``ldb_ing_skew_sample``). The run still fails, because the linked top,
-timed from the models of its units with ideal clocks and no buffering,
-misses the clock by 6,327 ps.
+Results of the assembled top
+----------------------------
+
+At LANES = 256 (``make synth LANES=256 SYN_THREADS=4``) every block of the
+tree was synthesized at full width within the 7 GB limit, the top read the
+models of all its blocks, and the linked top was timed. A full run took
+3,966 s of block synthesis and timing on a shared machine, and the largest
+peak was 3.5 GB resident (``ldb_foe``). The design holds 95,308,214 cells in
+an area of 13,843,843 µm². Every block but the top meets the clock by its own
+synthesis, with 0 ps to spare in the worst case (``ldb_ing_skew_sample``).
+The run fails, because the synthesis of the top and the linked top both miss
+the clock by 2,653 ps on the selects of the CD multiplier.
 
 .. list-table::
    :header-rows: 1
@@ -379,34 +502,28 @@ misses the clock by 6,327 ps.
      - Worst path in synthesis
    * - ``ldb_dbp_fir_lane``
      - 1,536
-     - 29,206
-     - 5
+     - 30,006
+     - 85
      -
-     - ``g_tap[2].xq_s2[1]`` to ``g_tap[2].x_ri_s3[19]``
+     - ``g_tap[12].xq_s2[1]`` to ``g_tap[12].x_ri_s3[19]``
    * - ``ldb_dbp_fir``
      - 6
-     - 64,142
-     - 356
-     - -893
-     - ``fir_coef_active`` to the lane slices
+     - 64,143
+     - 563
+     - -888
+     - ``fir_valid_in`` to ``fir_y_center[4407]``
    * - ``ldb_dbp_nl_lane``
      - 1,536
-     - 5,713
-     - 2
+     - 5,816
+     - 11
      -
-     - ``nl_c1[2]`` to ``product1_s5[25]``
+     - ``nl_c0[2]`` to ``product0_s5[24]``
    * - ``ldb_dbp_nl``
      - 6
-     - 127,858
-     - 238
-     - -1,250
-     - the active settings to the lane slices
-   * - ``ldb_dbp_chain``
-     - 1
-     - 12
-     - 626 (wires only)
-     - 626
-     -
+     - 127,816
+     - 243
+     - -1,245
+     - ``nl_c1_active[3]`` to ``g_lane[0].u_lane/nl_c1[3]``
    * - ``ldb_cpr_dist``
      - 256
      - 15,071
@@ -418,7 +535,7 @@ misses the clock by 6,327 ps.
      - 441,043
      - 2
      - 269
-     -
+     - ``term_en_s6[4]`` to ``g_window[14].g_phase[7].pair_s7[2][16]``
    * - ``ldb_cpr_refine``
      - 2
      - 167,924
@@ -443,13 +560,18 @@ misses the clock by 6,327 ps.
      - 110
      - -1,035
      - ``delay_act[6]`` to ``window[3858]``
-   * - ``ldb_ing_stats``, ``ldb_ing_iq``
-     - one each
-     - 175,915, 752,393
-     - 14, 45
+   * - ``ldb_ing_stats``
+     - 1
+     - 175,915
+     - 14
+     -
+     - ``total_shift[4]`` to ``biased[115]``
+   * - ``ldb_ing_iq``
+     - 1
+     - 752,393
+     - 45
      -
      - ``g_pol[0].phase_acc[17]`` to ``g_pol[0].g_sample[223].phase_prod_r6[23]``
-       (``ldb_ing_iq``)
    * - ``ldb_ingress``
      - 1
      - 53,254
@@ -461,7 +583,7 @@ misses the clock by 6,327 ps.
      - 694,097
      - 67
      -
-     - a butterfly of stage 1 to a twiddle product
+     - ``g_forward.g_stage[1].g_position[179].g_bfly.u_bfly.bot[20]`` to ``g_forward.g_stage[1].g_position[243].g_twiddle.u_twiddle.g_multiply.im_re_q[29]``
    * - ``ldb_fft``
      - 2
      - 624,093
@@ -473,7 +595,7 @@ misses the clock by 6,327 ps.
      - 726,459
      - 62
      -
-     - a butterfly of stage 4 to a twiddle product of stage 3
+     - ``u_engine.g_inverse.g_stage[4].g_position[178].g_bfly.u_bfly.top[3]`` to ``u_engine.g_inverse.g_stage[3].g_position[178].g_twiddle.u_twiddle.g_multiply.re_re_q[28]``
    * - ``ldb_ifft``
      - 2
      - 765,472
@@ -482,53 +604,119 @@ misses the clock by 6,327 ps.
      - ``twiddle_half_q[171]`` to ``g_stage1[171].u_twiddle1.g_multiply.re_im_q[29]``
    * - ``ldb_cd_mult_lane``
      - 512
-     - 6,309
-     - 12
+     - 6,702
+     - 4
      -
-     - ``coef_im_y_b[1]`` to ``u_mul_y.prod_ii[26]``
+     - ``mul_half_in`` to ``trim_re_q[8]``
    * - ``ldb_cd_bulk``
      - 1
-     - 96,860
-     - 32
-     - -2,431
-     - ``u_coef.a_twice_gg[11]`` to ``u_coef.delta[4][43]``
-   * - ``ldb_mimo_sym``, ``ldb_mimo_grad``
-     - 128, 60
-     - 90,025, 29,936
-     - 4, 4
+     - 96,719
+     - 37
+     - -2,965
+     - ``u_coef.a_twice_gg[11]`` to ``u_coef.delta[2][43]``
+   * - ``ldb_mimo_sym``
+     - 128
+     - 90,025
+     - 4
      -
-     - ``win_y[1]`` to ``g_out[1].g_in[1].g_tap[14].rr[24]`` (``ldb_mimo_sym``)
+     - ``win_y[1]`` to ``g_out[1].g_in[1].g_tap[14].rr[24]``
+   * - ``ldb_mimo_grad``
+     - 60
+     - 29,936
+     - 4
+     -
+     - ``smp[181]`` to ``g_sym[9].rr[24]``
    * - ``ldb_mimo_eq``
      - 1
-     - 317,442
+     - 370,075
      - 2
-     - -448
-     - ``u_update.u_check.chk_dc[4][1]`` to ``u_update.u_check.chk_b_ir[31]``
-   * - ``ldb_regs``, ``ldb_timing``, ``ldb_foe``, ``ldb_demap``,
-       ``ldb_llr_pack``, ``ldb_pmon``
-     - one each
-     - 15,064, 258,941, 1,567,544, 706,231, 165,642, 164,910
-     - 13, 24, 6, 27, 155, 35
+     - -461
+     - ``u_update.u_check.g_bin[3].u_minus.bin_resp[17]`` to ``u_update.u_check.g_det[2].u_det.det_a_ii[30]``
+   * - ``ldb_capture_group``
+     - 6
+     - 24,648
+     - 1,225
      -
-     - ``u_est.level3_re[1][1]`` to ``u_est.word_re[26]`` (``ldb_foe``)
-   * - ``ldb_top``, with ``ldb_cd_scan``, ``ldb_seq`` and the reset
-       synchronizer
+     - ``cap_sel[3]`` to ``cap_row_out[4629]``
+   * - ``ldb_capture_llr``
      - 1
-     - 807,219
-     - 5
-     - -6,327
-     - ``u_mimo/inc_cma_restart`` to ``u_regs/inc_cma_restart``
+     - 36,977
+     - 508
+     -
+     - ``take_y_qpsk_s1`` to ``cap_row_out[1716]``
+   * - ``ldb_capture_read``
+     - 1
+     - 6,804
+     - 910
+     -
+     - ``cap_lane[1]`` to ``cap_fetch``
+   * - ``ldb_regs``
+     - 1
+     - 15,080
+     - 11
+     -
+     - ``paddr[15]`` to ``mimo_init``
+   * - ``ldb_foe``
+     - 1
+     - 1,567,544
+     - 6
+     -
+     - ``u_est.level3_re[1][1]`` to ``u_est.word_re[26]``
+   * - ``ldb_demap``
+     - 1
+     - 706,231
+     - 27
+     -
+     - ``scale_s2[2]`` to ``g_axis[174].g_bit[0].product[24]``
+   * - ``ldb_llr_pack``
+     - 1
+     - 165,642
+     - 155
+     -
+     - ``cfg_eff_llr_en`` to ``held[0][834]``
+   * - ``ldb_pmon``
+     - 1
+     - 164,910
+     - 35
+     -
+     - ``ratio_held[2]`` to ``error_y_low[31]``
+   * - ``ldb_timing``
+     - 1
+     - 259,304
+     - 34
+     -
+     - ``tr_band_x[977]`` to ``gen_slot[15].gen_pol[0].prod_ii[30]``
+   * - ``ldb_cd_scan``
+     - 1
+     - 788,294
+     - 22
+     -
+     - ``u_corr.front_tag[3][1]`` to ``u_corr.gen_cand[2].gen_term[20].prod_ii[27]``
+   * - ``ldb_seq``
+     - 1
+     - 1,141
+     - 309
+     -
+     - ``cfg_seq_slip_max[1]`` to ``state_words[11]``
+   * - ``ldb_top``
+     - 1
+     - 61,839
+     - -2,653
+     - -2,653
+     - ``u_regs/sh_cd_trim[1]`` to ``u_cd_bulk/sh_cd_trim[1]``
 
 The slack is the synthesis estimate of the layout and decides for every
-block but ``ldb_dbp_chain``, which holds wires only. The slack with its units
-is that of the netlist linked with the models of its units, with ideal
-clocks and no buffering. It is negative wherever one register or port of the
-parent drives every slice (each active coefficient bit of ``ldb_dbp_fir``
-reaches its 256 lane slices through one inverter), and layout buffers those
-nets.
+block. The slack with its units is that of the netlist linked with the
+models of its units, with ideal clocks and no buffering. It is negative
+wherever one register or port of the parent drives every slice (the row
+select ``rrow_sel_q`` of the first CPR delay line reaches the stage 2
+registers of all 256 symbol slices, each active coefficient bit of
+``ldb_dbp_fir`` reaches its 256 lane slices through one inverter), and it
+does not decide for a block.
 
-The linked top is timed from the models of its eleven units in the same
-way. Its worst paths are listed below.
+The linked top is timed from the models of its blocks in the same way. Its
+worst paths are listed below. The 18 endpoints that miss the clock are all
+inputs of ``ldb_cd_bulk``.
 
 .. list-table::
    :header-rows: 1
@@ -536,32 +724,32 @@ way. Its worst paths are listed below.
    * - Path in the linked top at LANES = 256
      - Slack (ps)
      - Cause
-   * - ``u_rst_sync.sync_q`` to every unit's ``rst_n`` and to the registers
-       of ``ldb_cd_scan``
-     - -6,327
-     - The synchronized reset reaches 1,371 pins from one inverter, which
-       layout buffers as a reset tree.
-   * - ``commit_now``, ``seq_swap``, ``sh_cd_edge``, ``sh_cd_trim`` into
+   * - ``u_regs/sh_cd_trim``, ``commit_now`` and ``seq_swap`` into
        ``ldb_cd_bulk``
-     - -2,637 to -840
+     - -2,653 to -2,518
      - The model of ``ldb_cd_bulk`` carries the unbuffered fan-out of these
-       inputs to its 512 multiplier slices.
-   * - ``u_mimo/inc_mimo_drop``, ``inc_cma_restart``, ``inc_mimo_repeat``
-       to ``ldb_regs``
-     - -139, -48, -50
-     - Logic on both sides of the port. ``ldb_mimo_update`` forms the event
-       pulses from its registers through gates, and ``ldb_regs`` adds them
-       to its counters before a register, so the two units together take
-       more than the period. The port budget of ``syn/ldb.sdc`` assumes a
-       register on one side.
-   * - The decision-directed error, ``u_cpr/cpr_err_valid`` to
-       ``u_mimo/mup_dd_valid``
-     - 1,715
+       inputs to its 512 multiplier slices, which use them in the clock in
+       which they arrive.
+   * - ``u_regs/sh_cd_edge`` into ``ldb_cd_bulk``
+     - -1,670 to -1,463
+     - The same fan-out, for the band edge.
+   * - Worst endpoint outside ``ldb_cd_bulk``, the address of the capture
+       RAM (``u_capture.u_ram``)
+     - 81
+     - Capture control, synthesized with the top.
+   * - Worst endpoint in ``ldb_regs`` (``u_ingress/inc_clip_yq[0]`` to
+       ``u_regs``)
+     - 329
+     -
+   * - The decision-directed error, ``u_cpr`` to ``u_mimo``
+     - 1,674
      - Reported on its own in ``blocks/ldb_top/sta/through.txt``.
-   * - Worst path inside the top block, in ``ldb_cd_scan``
-       (``u_cd_scan.u_corr.gen_cand[3].gen_term[19].prod_rr[27]``)
-     - 126
-     - Synthesized with the top.
+   * - Reset release, worst recovery check (the leaf of the capture unit to
+       ``u_capture.boundary_sel``)
+     - 1,608
+     - This leaf reaches the 83 reset registers of the capture control,
+       which is synthesized with the top, so it has more than 32 loads.
+       Every other leaf drives block inputs only.
 
 At LANES = 16 the tree was built completely and ``make synth LANES=16``
 passes. The design holds 6,192,145 cells in an area of 912,839 µm². Every
@@ -964,17 +1152,23 @@ Not run
 
 The following has not been run, and these gaps stand as known issues.
 
-* ``make synth`` at LANES = 256 fails, because the synthesis of the top
-  cannot read the models of ``ldb_dbp_chain`` and ``ldb_capture``. The
-  linked top at 256 lanes was last timed before the changes that closed
-  LANES = 16, at -6,327 ps.
+* ``make synth`` at LANES = 256 fails. The linked top misses the clock by
+  2,653 ps on the CD multiplier selects into ``ldb_cd_bulk``, which reach
+  its 512 slices in the clock in which they are chosen.
+* The port model of a block gives its reset input the load of one pin, so
+  the linked top does not see the reset pins inside a block.
+  ``ldb_mimo_eq`` still hangs 4,951 reset pins on its reset input, more
+  than the 1,024 that the interface page allows (counted in its netlist at
+  LANES = 256).
+* ``make synth LANES=16`` has not been run since the chain and the capture
+  unit were split into their parts under the top.
 * The flat targets ``make synth UNIT=ldb_dbp_section LANES=256``,
   ``UNIT=ldb_cd_bulk``, ``UNIT=ldb_fft`` and ``UNIT=ldb_cpr_est`` were not
   run at 256 lanes, because the assembled top builds these units from their
   slices.
 * The port models carry no wire between units, and the second timing of a
   parent leaves high fan-out nets unbuffered (``ldb_mimo_eq`` at 256 shows
-  -448 ps there), so only the synthesis estimate decides inside a block.
+  -461 ps there), so only the synthesis estimate decides inside a block.
 * ``make synth UNIT=ldb_mimo_eq LANES=64`` ran out of memory under a
   limit of 8 GB, so the equalizer has no figures at 64 lanes as a single
   unit. Its tap copy is split per group of 16 output symbols for the full
