@@ -359,14 +359,14 @@ Control and status
      - The capture RAM holds a finished capture.
    * - 0x0014
      - IRQ_STATUS
-     - 8:0
+     - 9:0
      - see below
      - W1C
      - 0
      - Sticky status bits.
    * - 0x0018
      - IRQ_ENABLE
-     - 8:0
+     - 9:0
      - see below
      - RW
      - 0
@@ -392,7 +392,8 @@ Control and status
 IRQ_STATUS and IRQ_ENABLE bits: 0 OVERFLOW (beat dropped at a full FIFO),
 1 LOCK_LOST, 2 LOS (loss of signal asserted), 3 CMA_RESTART, 4 CAP_DONE,
 5 SLIP (a cycle slip counted), 6 LOCKED (lock reached), 7 PARTIAL (partial beat dropped),
-8 COMMIT_DONE (a commit completed).
+8 COMMIT_DONE (a commit completed), 9 BULK_SAT (a bulk dispersion beyond the
+range was saturated at a commit or a sequencer bank update).
 
 Counters
 ~~~~~~~~
@@ -615,9 +616,10 @@ Bulk CD and timing
      - SH
      - 0
      - Bulk dispersion to compensate in manual mode, signed, ps/nm. The
-       range is ±7,500·LANES/256. The value is the accumulated dispersion
-       D·L of the link, positive for standard fibre. SEC_DISP, SCAN_EST,
-       CD_ACTIVE and CD_SECSUM use the same sign.
+       range is ±B with B = ⌊7,500·LANES/256⌋, and a commit saturates a
+       value beyond it (``units/cd.rst``, Bulk range). The value is the
+       accumulated dispersion D·L of the link, positive for standard fibre.
+       SEC_DISP, SCAN_EST, CD_ACTIVE and CD_SECSUM use the same sign.
    * - 0x0204
      - CD_TRIM
      - 4:0
@@ -711,9 +713,9 @@ Bulk CD and timing
      - SEQ
      - 0
      - Link dispersion estimate, signed, ps/nm. In automatic mode the bulk
-       dispersion committed is SCAN_EST minus the sum of SEC_DISP over the
-       sections being committed that are not bypassed. A scan started by
-       the host writes its estimate into the host value.
+       dispersion of every commit is SCAN_EST minus the sum of SEC_DISP over
+       the sections being committed that are not bypassed, saturated to ±B.
+       A scan started by the host writes its estimate into the host value.
    * - 0x024C
      - SCAN_COST
      - 31:0
@@ -1328,7 +1330,9 @@ Where requests meet on one register or resource, the outcome is as follows.
      - Only the host image changes, and the taps change at INIT.
    * - COMMIT while the input is stalled
      - The commit completes through ``commit_now`` once any CD bank is
-       written, so COMMIT_BUSY always ends.
+       written and no earlier than clock 9 of the commit
+       (``units/common.rst``, Token placement and input stall), so
+       COMMIT_BUSY always ends.
    * - Access in the first clock after reset
      - Completes normally with the reset values.
    * - Any other pair of APB writes and hardware updates to different

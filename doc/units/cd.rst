@@ -54,6 +54,32 @@ offset shifts the response to one side. With dispersion zero, trim zero and
 every bin kept, output word n equals input word n − 1 apart from the
 rounding of the FFT and IFFT.
 
+Bulk range
+----------
+
+The bulk dispersion that the unit compensates is limited to ±B with
+B = ⌊7,500·L/256⌋ ps/nm. The register block saturates every bulk value to
+this range before it reaches ``cdc_disp``, at a host commit in either mode and
+at a sequencer bank update, and sets IRQ_STATUS.BULK_SAT when it does
+(sequencer page, Scan estimate and bulk dispersion). The generator itself
+takes any 16-bit value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - L
+     - B (ps/nm)
+   * - 16
+     - 468
+   * - 32
+     - 937
+   * - 64
+     - 1,875
+   * - 128
+     - 3,750
+   * - 256
+     - 7,500
+
 Bank multiply
 -------------
 

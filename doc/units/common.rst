@@ -135,11 +135,21 @@ no bank was written. ``pk_token_out`` outside FLIGHT is ignored.
 
 The bulk dispersion to commit is ``sh_cd_disp`` in manual mode. In automatic
 mode it is the effective SCAN_EST minus the sum of SEC_DISP over the
-sections of the shadow bank with BYPASS clear. The sum and the difference
-are formed at full width and saturated to 16 bits by the project rounding
-rule, with no shift. CD_SECSUM is the same sum saturated to 16 bits. The sum
-is pipelined over three clocks, which SETTLE covers because a shadow write
-and the COMMIT that follows it are at least two clocks apart.
+sections of the shadow bank with BYPASS clear, formed at full width. In both
+modes it is saturated to the bulk range ±B (bulk CD page, Bulk range), and
+the comparison with CD_ACTIVE that decides on GEN uses the saturated value.
+CD_SECSUM is the section sum saturated to 16 bits by the project rounding
+rule, with no shift. The sum is pipelined over three clocks, which SETTLE
+covers because a shadow write and the COMMIT that follows it are at least two
+clocks apart. The difference and the two range tests are formed in parallel
+from the sum and SCAN_EST in the third clock, so the saturation adds no
+clock.
+
+A sequencer bank update forms its target in the same way from SCAN_EST and
+CD_SECSUM (sequencer page). A commit or bank update whose value was beyond
+±B sets IRQ_STATUS.BULK_SAT at the edge at which COMMIT_BUSY falls,
+together with CD_ACTIVE. This holds also when the saturated value equals
+CD_ACTIVE and no bank is written.
 
 Token placement and input stall
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -154,8 +164,14 @@ every clock with a valid word and saturates at 65,535. STATUS.STALL reads
 one while the counter is at or above STALL_CLOCKS, so it is set once
 STALL_CLOCKS clocks have passed without a valid word, and it clears in the
 clock after the next valid word. ``commit_now`` is high for one clock in
-PLACE or FLIGHT while STALL is set and ``adc_valid`` is low. No token is
-placed in that clock, and no valid word enters the chain in it.
+PLACE or FLIGHT while STALL is set and ``adc_valid`` is low, from clock 9 of
+the commit on (clock 0 being the first with COMMIT_BUSY high). The timing
+correction takes seven clocks to follow ``cdc_disp``, which changes as late
+as clock 2, so an earlier ``commit_now`` could load a stale correction. A
+commit without a bank that is accepted during a stall therefore completes in
+clock 9. No token is
+placed in the clock of ``commit_now``, and no valid word enters the chain in
+it.
 
 Effective fields
 ~~~~~~~~~~~~~~~~
@@ -196,6 +212,9 @@ OR tree.
      - ``inc_partial``
    * - 8 COMMIT_DONE
      - completion of a commit
+   * - 9 BULK_SAT
+     - completion of a commit or bank update whose bulk value was saturated
+       to ±B
 
 Ports of ldb_regs
 ~~~~~~~~~~~~~~~~~

@@ -92,8 +92,15 @@ The counts of the exit conditions are as follows.
 - The format that selects RADIUS is the active format (the one of the last
   completed commit).
 
-A state times out in the clock in which its word count reaches its SEQ_TO
-value. A SEQ_TO value of zero disables that time-out. A time-out goes to
+The state word count, which the time-outs use, is 16 bits and holds at
+65,535. The dwell count of CMA, FREQ_ACQ, RADIUS and DD is 20 bits and holds
+at 2^20 − 1.
+
+A state times out in a clock in which its SEQ_TO value is not zero and its
+word count is at or above that value. A SEQ_TO value of zero disables that
+time-out. A SEQ_TO written at or below the running count therefore times out
+in the first clock in which the sequencer sees the new value, which is the
+clock after the APB access phase of the write. A time-out goes to
 SIGNAL_DETECT and pulses ``inc_reacq`` (CNT_REACQ), in every state that has
 one, SIGNAL_DETECT included.
 
@@ -106,9 +113,13 @@ LOG2_AVG needs a larger SEQ_TO_FREQ, or FREQ_ACQ always times out.
 Actions on entry: CD_SCAN pulses ``scan_start`` in its first clock, CMA
 pulses ``seq_mimo_init`` in its first clock (the MIMO taps are loaded as by
 a MIMO_CTRL.INIT write), and LOCKED pulses ``ev_locked`` in its first clock.
-Leaving CD_SCAN before ``scan_done`` pulses ``scan_abort`` in the first clock
-of the next state. ``inc_reacq`` and ``ev_lock_lost`` also pulse in the first
-clock of the state that follows the time-out or the loss.
+Leaving CD_SCAN pulses ``scan_abort`` in the first clock of the next state
+unless the scan has already finished. A ``scan_done`` in the clock of the
+decision to leave counts as finished, so it gives no ``scan_abort`` (it loads
+SCAN_EST and raises no bank request, as below). A decision in the first clock
+of CD_SCAN, in which ``scan_start`` is high, gives ``scan_abort``.
+``inc_reacq`` and ``ev_lock_lost`` also pulse in the first clock of the state
+that follows the time-out or the loss.
 
 A SCAN_CTRL.START write pulse (``host_scan_start``) in a clock in which the
 sequencer is in IDLE and CTRL.AUTO is clear gives ``scan_start`` in the next
@@ -213,7 +224,8 @@ pending or in flight and no COMMIT write is accepted. A bank update then
 runs as follows.
 
 1. The target is T = SCAN_EST − CD_SECSUM, the sequencer's estimate minus
-   the active section sum, saturated to 16 bits. If T equals CD_ACTIVE,
+   the active section sum, formed at full width and saturated to the bulk
+   range ±B (bulk CD page, Bulk range). If T equals CD_ACTIVE,
    ``regs_bank_done`` pulses two clocks after the request was taken and
    nothing else happens.
 2. Otherwise the coefficient generator writes the inactive bank with
@@ -232,9 +244,23 @@ are accepted during a bank update, because the update reads only the active
 section sum and SCAN_EST. A shadow edit made then is taken into use by the
 next host commit. A bank update does not set IRQ_STATUS.COMMIT_DONE.
 
-A host COMMIT in automatic mode derives the bulk dispersion the same way from
-the sequencer's SCAN_EST and the section sum being committed (interface
-specification, SCAN_EST).
+A host COMMIT in automatic mode sets the bulk dispersion from the same
+estimate and the section sum being committed. At every such commit the bulk
+to commit is SCAN_EST minus the sum of SEC_DISP over the shadow sections with
+BYPASS clear, formed at full width and saturated to ±B. The coefficient
+generator runs, and the token waits for the bank, exactly when this value
+differs from CD_ACTIVE. A commit that moves dispersion between the sections
+and the bulk with SCAN_EST unchanged therefore writes a bank (unless both
+values saturate at the same range end), and the bulk, the sections and the
+timing correction change together with its token or at ``commit_now``. A
+commit whose bulk equals CD_ACTIVE keeps the bank.
+
+A bulk value beyond ±B, at a bank update or at a commit in either mode, is
+saturated to the range end and sets IRQ_STATUS.BULK_SAT. The sequencer does
+not see the flag, so acquisition and lock go on with the saturated bulk. A
+later commit or bank update whose value is in range brings an unsaturated
+bulk into use and does not set the flag, which the host clears by a write of
+one.
 
 The timing correction follows the dispersion in effect in the data path, which
 is the active bulk dispersion (CD_ACTIVE) plus the active section sum
@@ -244,6 +270,10 @@ is the active bulk dispersion (CD_ACTIVE) plus the active section sum
   section sum being committed at the token block or at ``commit_now``;
 - a bank update loads T plus CD_SECSUM at the swap, which is SCAN_EST unless
   T saturated.
+
+The correction follows the dispersion in effect after every commit, also
+one completed by ``commit_now`` with the input resuming a few clocks later
+(timing page, Dispersion correction).
 
 An uncommitted edit of the shadow section fields never reaches the
 correction. The register block drives ``regs_bank_busy`` from the clock

@@ -78,13 +78,18 @@ correction. The active copy is reset to c(δ) = (1024, 0), which is D_t = 0.
 The computed values follow a change of these inputs in clock t from clock
 t + 7 on. A token block whose clock 0 is at ``tr_bin_valid`` in clock t + 6
 or later therefore loads the new values, and a token reaches the detector far
-later than that after the COMMIT write is accepted. A ``commit_now`` can follow
-the last shadow write by fewer than seven clocks, so the unit loads the copy in
-the clock of ``commit_now`` and again in each of the seven clocks that follow,
-until the copy holds the values of the ``commit_now`` clock. The first
-``tr_bin_valid`` ends this early, to avoid a block that uses two corrections,
-and a stall shorter than that can then leave the copy on the values of a
-shadow change made less than seven clocks before ``commit_now``. A bank update raises ``regs_bank_busy`` and sets
+later than that after the COMMIT write is accepted. The register block gives
+``commit_now`` no earlier than clock 9 of a commit, seven clocks after the
+last change of ``cdc_disp`` and of the shadow sections (register block page,
+Token placement and input stall). The copy loaded in the clock of
+``commit_now`` therefore holds the committed dispersion, and the correction
+follows the dispersion in effect however soon the input resumes, also when a
+section change was made just before the COMMIT. The unit reloads the copy in
+each of the seven clocks after ``commit_now`` as well, up to the first
+``tr_bin_valid``, so that at the unit boundary a ``commit_now`` closer to a
+change of its inputs is followed while the stall lasts.
+
+A bank update raises ``regs_bank_busy`` and sets
 ``cdc_disp`` at least the generator latency before its swap (17 clocks at
 L = 16, bulk CD page).
 

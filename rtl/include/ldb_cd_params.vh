@@ -13,3 +13,5 @@ localparam integer FR = 24 + 2 * LOG2_N;
 localparam integer COEF_W = 12;
 localparam integer COEF_ONE = 1024;
 localparam integer DISP_CONST = 1015068;
+
+localparam integer BULK_MAX = 7500 * LANES / 256;
