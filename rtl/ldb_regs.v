@@ -225,6 +225,7 @@ module ldb_regs #(
   wire commit_done;
   wire [1:0] format_active;
   wire format_changing;
+  wire bulk_sat;
   wire [15:0] cd_active;
   wire [15:0] cd_secsum;
   // a bank update reads no shadow field, so only a host commit holds the shadow bank
@@ -562,6 +563,7 @@ module ldb_regs #(
       .ev_cap_done    (ev_cap_done),
       .st_los         (st_los),
       .commit_done    (commit_done),
+      .bulk_sat       (bulk_sat),
       .counter_values (counter_values),
       .irq_status     (irq_status)
   );
@@ -569,7 +571,9 @@ module ldb_regs #(
   assign irq = |(irq_status & irq_enable);
 
   // commit
-  ldb_regs_commit u_commit (
+  ldb_regs_commit #(
+      .LANES(LANES)
+  ) u_commit (
       .clk            (clk),
       .rst_n          (rst_n),
       .commit_req     (write_ok && commit_request),
@@ -599,7 +603,8 @@ module ldb_regs #(
       .cd_active      (cd_active),
       .cd_secsum      (cd_secsum),
       .format_active  (format_active),
-      .format_changing(format_changing)
+      .format_changing(format_changing),
+      .bulk_sat       (bulk_sat)
   );
 
   // write pulses

@@ -1,6 +1,8 @@
 `default_nettype none
 
-module ldb_regs_commit (
+module ldb_regs_commit #(
+    parameter integer LANES = 256
+) (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        commit_req,
@@ -30,14 +32,30 @@ module ldb_regs_commit (
     output reg  [15:0] cd_active,
     output reg  [15:0] cd_secsum,
     output reg  [ 1:0] format_active,
-    output reg         format_changing
+    output reg         format_changing,
+    output wire        bulk_sat
 );
 
-  localparam integer SECTIONS = 6;
+  // only SECTIONS and the bulk range are used from the size includes
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ldb_params.vh"
+  `include "ldb_cd_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
   localparam integer DISP_W = 16;
   localparam integer PAIR_W = DISP_W + 1;
   localparam integer SUM_W = DISP_W + 3;
   localparam integer DIFF_W = SUM_W + 1;
+
+  localparam integer BULK_ABOVE_VALUE = BULK_MAX + 1;
+  localparam integer BULK_NEG_VALUE = -BULK_MAX;
+  localparam [DIFF_W-1:0] BULK_HIGH = BULK_MAX[DIFF_W-1:0];
+  localparam [DIFF_W-1:0] BULK_ABOVE = BULK_ABOVE_VALUE[DIFF_W-1:0];
+  localparam [DISP_W-1:0] BULK_POS = BULK_MAX[DISP_W-1:0];
+  localparam [DISP_W-1:0] BULK_NEG = BULK_NEG_VALUE[DISP_W-1:0];
+
+  // the correction of the timing unit follows cdc_disp seven clocks late, and cdc_disp settles in clock 2
+  localparam [3:0] NOW_CLOCK = 4'd9;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_SETTLE = 3'd1;
@@ -53,16 +71,17 @@ module ldb_regs_commit (
   reg  [DISP_W-1:0] commit_bulk;
   reg               word_odd;
   reg  [      15:0] idle_clocks;
+  reg  [       3:0] commit_clock;
+  reg               commit_over;
 
   reg  [PAIR_W-1:0] pair_sum        [         0:2];
   reg  [ SUM_W-1:0] section_sum;
   reg  [DISP_W-1:0] bulk_target;
+  reg               bulk_target_over;
   reg  [DISP_W-1:0] bank_target;
-  wire [DISP_W-1:0] bank_auto_sat;
+  reg               bank_target_over;
   reg               bank_same;
   wire [DISP_W-1:0] section_sum_sat;
-  wire [DISP_W-1:0] bulk_auto_sat;
-  wire [DIFF_W-1:0] bulk_auto;
   wire [DISP_W-1:0] counted_disp    [0:SECTIONS-1];
 
   wire [ SUM_W-1:0] pair_wide       [         0:2];
@@ -86,33 +105,40 @@ module ldb_regs_commit (
     pair_sum[1] <= $signed(counted_disp[2]) + $signed(counted_disp[3]);
     pair_sum[2] <= $signed(counted_disp[4]) + $signed(counted_disp[5]);
     section_sum <= pair_wide[0] + pair_wide[1] + pair_wide[2];
-    bulk_target <= auto_mode ? bulk_auto_sat : sh_cd_disp;
-    bank_target <= bank_auto_sat;
   end
 
-  assign bulk_auto = {{(DIFF_W - DISP_W) {scan_est[DISP_W-1]}}, scan_est} -
-      {section_sum[SUM_W-1], section_sum};
+  // bulk range tests, formed beside the difference so that saturation adds no clock
+  wire [DIFF_W-1:0] scan_wide = {{(DIFF_W - DISP_W) {scan_est[DISP_W-1]}}, scan_est};
+  wire [DIFF_W-1:0] sum_wide = {section_sum[SUM_W-1], section_sum};
+  wire [DIFF_W-1:0] active_wide = {{(DIFF_W - DISP_W) {cd_secsum[DISP_W-1]}}, cd_secsum};
+
+  wire [DISP_W-1:0] bulk_auto = scan_est - section_sum[DISP_W-1:0];
+  wire [DIFF_W-1:0] bulk_auto_above = scan_wide - sum_wide - BULK_ABOVE;
+  wire [DIFF_W-1:0] bulk_auto_below = scan_wide - sum_wide + BULK_HIGH;
+  wire              auto_high = !bulk_auto_above[DIFF_W-1];
+  wire              auto_low = bulk_auto_below[DIFF_W-1];
 
   // a bank update takes the active section sum, because the shadow may hold host edits
-  wire [DIFF_W-1:0] bank_auto = {{(DIFF_W - DISP_W) {scan_est[DISP_W-1]}}, scan_est} -
-      {{(DIFF_W - DISP_W) {cd_secsum[DISP_W-1]}}, cd_secsum};
-  ldb_round_sat #(
-      .IN_W (DIFF_W),
-      .SHIFT(0),
-      .OUT_W(DISP_W)
-  ) u_bank_sat (
-      .din (bank_auto),
-      .dout(bank_auto_sat)
-  );
+  wire [DISP_W-1:0] bank_auto = scan_est - cd_secsum;
+  wire [DIFF_W-1:0] bank_auto_above = scan_wide - active_wide - BULK_ABOVE;
+  wire [DIFF_W-1:0] bank_auto_below = scan_wide - active_wide + BULK_HIGH;
+  wire              bank_high = !bank_auto_above[DIFF_W-1];
+  wire              bank_low = bank_auto_below[DIFF_W-1];
 
-  ldb_round_sat #(
-      .IN_W (DIFF_W),
-      .SHIFT(0),
-      .OUT_W(DISP_W)
-  ) u_bulk_sat (
-      .din (bulk_auto),
-      .dout(bulk_auto_sat)
-  );
+  wire              manual_high = $signed(sh_cd_disp) > $signed(BULK_POS);
+  wire              manual_low = $signed(sh_cd_disp) < $signed(BULK_NEG);
+
+  always @(posedge clk) begin
+    if (auto_mode) begin
+      bulk_target      <= auto_high ? BULK_POS : auto_low ? BULK_NEG : bulk_auto;
+      bulk_target_over <= auto_high || auto_low;
+    end else begin
+      bulk_target      <= manual_high ? BULK_POS : manual_low ? BULK_NEG : sh_cd_disp;
+      bulk_target_over <= manual_high || manual_low;
+    end
+    bank_target      <= bank_high ? BULK_POS : bank_low ? BULK_NEG : bank_auto;
+    bank_target_over <= bank_high || bank_low;
+  end
 
   ldb_round_sat #(
       .IN_W (SUM_W),
@@ -144,7 +170,7 @@ module ldb_regs_commit (
   wire stall_free = stall && !adc_valid;
   wire in_chain = (state == ST_PLACE) || (state == ST_FLIGHT);
 
-  assign commit_now = in_chain && stall_free;
+  assign commit_now = in_chain && stall_free && (commit_clock == NOW_CLOCK);
   assign ing_token_in = (state == ST_PLACE) && adc_valid && !word_odd;
   assign commit_done = commit_now || ((state == ST_FLIGHT) && pk_token_out);
   assign bank_swap = (state == ST_BANK_SWAP) && ((bin_valid && !bin_half) || stall_free);
@@ -152,6 +178,7 @@ module ldb_regs_commit (
   assign busy = (state != ST_IDLE);
   assign bank_busy = (state == ST_BANK_SETTLE) || (state == ST_BANK_GEN) || (state == ST_BANK_SWAP);
   assign cdc_disp = commit_bulk;
+  assign bulk_sat = (commit_done || bank_done) && commit_over;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,6 +186,8 @@ module ldb_regs_commit (
       settle_wait     <= 1'b0;
       bank_same       <= 1'b0;
       commit_bulk     <= {DISP_W{1'b0}};
+      commit_over     <= 1'b0;
+      commit_clock    <= 4'd0;
       cdc_start       <= 1'b0;
       cd_active       <= {DISP_W{1'b0}};
       cd_secsum       <= {DISP_W{1'b0}};
@@ -166,12 +195,14 @@ module ldb_regs_commit (
       format_changing <= 1'b0;
     end else begin
       cdc_start <= 1'b0;
+      if (commit_clock != NOW_CLOCK) commit_clock <= commit_clock + 4'd1;
 
       case (state)
         ST_IDLE: begin
           if (commit_req) begin
             state           <= ST_SETTLE;
             settle_wait     <= 1'b1;
+            commit_clock    <= 4'd0;
             format_changing <= (sh_format != format_active);
           end else if (bank_req) begin
             state     <= ST_BANK_SETTLE;
@@ -184,9 +215,11 @@ module ldb_regs_commit (
           if (bank_same) begin
             state <= ST_IDLE;
           end else if (bank_target == cd_active) begin
-            bank_same <= 1'b1;
+            bank_same   <= 1'b1;
+            commit_over <= bank_target_over;
           end else begin
             commit_bulk <= bank_target;
+            commit_over <= bank_target_over;
             cdc_start   <= 1'b1;
             state       <= ST_BANK_GEN;
           end
@@ -207,6 +240,7 @@ module ldb_regs_commit (
           settle_wait <= 1'b0;
           if (!settle_wait) begin
             commit_bulk <= bulk_target;
+            commit_over <= bulk_target_over;
             if (bulk_target != cd_active) begin
               cdc_start <= 1'b1;
               state     <= ST_GEN;
@@ -219,6 +253,7 @@ module ldb_regs_commit (
         // a done in the clock of a start belongs to the run being restarted
         ST_GEN: begin
           if (!cdc_start) begin
+            commit_over <= bulk_target_over;
             if (bulk_target != commit_bulk) begin
               commit_bulk <= bulk_target;
               cdc_start   <= 1'b1;

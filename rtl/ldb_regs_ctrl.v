@@ -23,9 +23,9 @@ module ldb_regs_ctrl #(
     input  wire        st_cd_bank_sel,
     input  wire        st_cap_busy,
     input  wire        st_cap_done,
-    input  wire [ 8:0] irq_status,
+    input  wire [ 9:0] irq_status,
     output reg         ctrl_auto,
-    output reg  [ 8:0] irq_enable,
+    output reg  [ 9:0] irq_enable,
     output reg  [15:0] stall_clocks,
     output wire        eff_llr_en,
     output wire        eff_tr_en,
@@ -100,8 +100,8 @@ module ldb_regs_ctrl #(
         read_value = image_status;
         read_only  = 1'b1;
       end
-      ADDR_IRQ_STATUS[15:2]: read_value = {23'd0, irq_status};
-      ADDR_IRQ_ENABLE[15:2]: read_value = {23'd0, irq_enable};
+      ADDR_IRQ_STATUS[15:2]: read_value = {22'd0, irq_status};
+      ADDR_IRQ_ENABLE[15:2]: read_value = {22'd0, irq_enable};
       ADDR_STALL_CLOCKS[15:2]: read_value = {16'd0, stall_clocks};
       ADDR_CTRL_EFF[15:2]: begin
         read_value = image_ctrl_eff;

@@ -5,7 +5,7 @@ module ldb_regs_events (
     input  wire         rst_n,
     input  wire         counter_clear,
     input  wire [  3:0] counter_index,
-    input  wire [  8:0] irq_clear,
+    input  wire [  9:0] irq_clear,
     input  wire [  8:0] inc_clip_xi,
     input  wire [  8:0] inc_clip_xq,
     input  wire [  8:0] inc_clip_yi,
@@ -23,8 +23,9 @@ module ldb_regs_events (
     input  wire         ev_cap_done,
     input  wire         st_los,
     input  wire         commit_done,
+    input  wire         bulk_sat,
     output wire [383:0] counter_values,
-    output reg  [  8:0] irq_status
+    output reg  [  9:0] irq_status
 );
 
   // the map is shared with other units, so not every constant is used here
@@ -88,6 +89,7 @@ module ldb_regs_events (
   assign irq_events[IRQ_LOCKED_BIT] = ev_locked;
   assign irq_events[IRQ_PARTIAL_BIT] = inc_partial;
   assign irq_events[IRQ_COMMIT_DONE_BIT] = commit_done;
+  assign irq_events[IRQ_BULK_SAT_BIT] = bulk_sat;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

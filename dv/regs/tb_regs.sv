@@ -378,6 +378,7 @@ module tb_regs #(
   int idle_clocks = 0;
   int words = 0;
   int expect_place_from = NEVER;
+  int expect_now_from = NEVER;
   int pk_words = 4;
   int pk_count = 0;
   int gen_remaining = 0;
@@ -484,10 +485,11 @@ module tb_regs #(
       // commit_now
       if (commit_now) begin
         commit_nows++;
-        check(commit_active && cycle >= expect_place_from && stalled && !adc_valid, $sformatf(
-              "commit_now not expected at clock %0d", cycle));
+        check(commit_active && cycle >= expect_place_from && cycle >= expect_now_from && stalled &&
+              !adc_valid, $sformatf("commit_now not expected at clock %0d", cycle));
         token_pending = 1'b0;
-      end else if (commit_active && cycle >= expect_place_from && stalled && !adc_valid) begin
+      end else if (commit_active && cycle >= expect_place_from && cycle >= expect_now_from && stalled &&
+                   !adc_valid) begin
         check(1'b0, $sformatf("commit_now missing at clock %0d", cycle));
       end
 
@@ -641,6 +643,7 @@ module tb_regs #(
     commit_active = 1'b1;
     token_seen = 1'b0;
     expect_place_from = last_edge + 2;
+    expect_now_from = last_edge + 9;
   endtask
 
   task automatic wait_commit_done;
@@ -680,8 +683,8 @@ module tb_regs #(
     add(16'h0008, 32'h0, 32'h7F, K_RW);
     add(16'h000C, 32'h0, 32'h0, K_WO);
     add(16'h0010, 32'h0, 32'h0, K_RO);
-    add(16'h0014, 32'h0, 32'h1FF, K_W1C);
-    add(16'h0018, 32'h0, 32'h1FF, K_RW);
+    add(16'h0014, 32'h0, 32'h3FF, K_W1C);
+    add(16'h0018, 32'h0, 32'h3FF, K_RW);
     add(16'h001C, 32'd1024, 32'hFFFF, K_RW);
     add(16'h0020, 32'h0, 32'h0, K_RO);
     for (int i = 0; i < 12; i++) add(16'h0080 + 16'(4 * i), 32'h0, 32'h0, K_CNT);
@@ -1228,6 +1231,10 @@ module tb_regs #(
 
   task automatic test_commits;
     int starts;
+    int bulk_max = 7500 * LANES / 256;
+    int bulk_in_range = bulk_max - 10;
+    logic [15:0] beyond[3] = '{16'h7FFF, 16'(bulk_max + 1), 16'h8000};
+    logic [15:0] bulk_end[3] = '{16'(bulk_max), 16'(bulk_max), 16'(-bulk_max)};
     reset_and_wait();
     traffic_on = 1'b1;
     valid_percent = 70;
@@ -1261,15 +1268,15 @@ module tb_regs #(
     wr(16'h0014, 32'h100);
 
     // commit with a new bulk dispersion
-    wr(16'h0200, 32'h0000_04D2);
+    wr(16'h0200, 32'(bulk_in_range));
     starts = gen_starts;
     commit_ok();
     clocks(5);
     cdc_busy_read();
     wait_commit_done();
-    check(gen_starts == starts + 1 && gen_disp == 16'h04D2, "generator started with CD_DISP");
-    rd(16'h0210, 32'h0000_04D2);
-    check(regs_cd_active == 16'h04D2, "CD_ACTIVE output");
+    check(gen_starts == starts + 1 && gen_disp == bulk_in_range, "generator started with CD_DISP");
+    rd(16'h0210, 32'(bulk_in_range));
+    check(regs_cd_active == bulk_in_range, "CD_ACTIVE output");
 
     // the same value again needs no bank
     starts = gen_starts;
@@ -1278,12 +1285,39 @@ module tb_regs #(
     check(gen_starts == starts, "no bank for an unchanged dispersion");
 
     // negative dispersion
-    wr(16'h0200, 32'h0000_EC78);
+    wr(16'h0200, 32'(-bulk_in_range) & 32'hFFFF);
     starts = gen_starts;
     commit_ok();
     wait_commit_done();
-    check(gen_starts == starts + 1 && gen_disp == 16'hEC78, "negative dispersion generated");
-    rd(16'h0210, 32'h0000_EC78);
+    check(gen_starts == starts + 1 && gen_disp == 16'(-bulk_in_range), "negative dispersion generated");
+    rd(16'h0210, 32'(-bulk_in_range) & 32'hFFFF);
+    rd(16'h0014, 32'h100);
+    wr(16'h0014, 32'h100);
+
+    // beyond the range: saturated, BULK_SAT set, and set again by a saturated value equal to CD_ACTIVE
+    wr(16'h0018, 32'h200);
+    foreach (beyond[i]) begin
+      wr(16'h0200, 32'(beyond[i]));
+      starts = gen_starts;
+      commit_ok();
+      wait_commit_done();
+      check(gen_starts == starts + (i == 1 ? 0 : 1) && gen_disp == bulk_end[i],
+            $sformatf("CD_DISP %h saturated to the range end", beyond[i]));
+      rd(16'h0210, 32'(bulk_end[i]));
+      rd(16'h0014, 32'h300);
+      check(irq, "interrupt from BULK_SAT");
+      wr(16'h0014, 32'h300);
+      check(!irq, "BULK_SAT cleared");
+    end
+
+    // the range ends themselves are in range
+    wr(16'h0200, 32'(bulk_max));
+    commit_ok();
+    wait_commit_done();
+    check(gen_disp == 16'(bulk_max), "upper range end generated");
+    rd(16'h0014, 32'h100);
+    wr(16'h0014, 32'h100);
+    wr(16'h0018, 32'h100);
   endtask
 
   // every shadow register is refused for the whole commit
@@ -1323,15 +1357,15 @@ module tb_regs #(
     wr(16'h0400, 32'h1900);
     wr(16'h0404, 32'd100);
     wr(16'h0484, 32'd50);
-    seq_scan_est = 16'd1000;
+    seq_scan_est = 16'd400;
     wr(16'h0008, 32'h1);
     commit_ok();
     wait_commit_done();
-    rd(16'h0210, 32'd900);
+    rd(16'h0210, 32'd300);
     rd(16'h0214, 32'd100);
 
     // host edits held in the shadow while the bank update runs
-    seq_scan_est = 16'd3000;
+    seq_scan_est = 16'd500;
     starts = gen_starts;
     swaps = bank_swaps;
     @(negedge clk);
@@ -1350,11 +1384,11 @@ module tb_regs #(
     wait (bank_dones == 1);
     clocks(2);
     bins_on = 1'b0;
-    check(gen_starts == starts + 1 && gen_disp == 16'd2900,
+    check(gen_starts == starts + 1 && gen_disp == 16'd400,
           "bank target from the active section sum, not the shadow edits");
     check(bank_swaps == swaps + 1, "one bank swap");
     check(!regs_bank_busy && !regs_commit_busy, "bank update ended");
-    rd(16'h0210, 32'd2900);
+    rd(16'h0210, 32'd400);
     rd(16'h0214, 32'd100);
     rd(16'h0404, 32'd500);
     rd(16'h0200, 32'h0000_0123);
@@ -1362,8 +1396,8 @@ module tb_regs #(
     // the next host commit takes the edits
     commit_ok();
     wait_commit_done();
-    check(gen_starts == starts + 2 && gen_disp == 16'd2450, "commit takes the shadow edits");
-    rd(16'h0210, 32'd2450);
+    check(gen_starts == starts + 2 && gen_disp == 16'hFFCE, "commit takes the shadow edits");
+    rd(16'h0210, 32'h0000_FFCE);
     rd(16'h0214, 32'd550);
 
     // unchanged target: done without a bank, shadow writes still taken
@@ -1377,7 +1411,7 @@ module tb_regs #(
     rd(16'h0404, 32'd70);
 
     // a write whose access phase is inside the bank update
-    seq_scan_est = 16'd3450;
+    seq_scan_est = 16'd450;
     @(negedge clk);
     seq_bank_req = 1'b1;
     wr(16'h0504, 32'd33);
@@ -1387,7 +1421,7 @@ module tb_regs #(
     wait (bank_dones == 3);
     clocks(2);
     bins_on = 1'b0;
-    check(gen_disp == 16'd2900, "second bank target from the active section sum");
+    check(gen_disp == 16'hFF9C, "second bank target from the active section sum");
     rd(16'h0214, 32'd550);
     seq_scan_est = 16'd0;
     wr(16'h0008, 32'h0);
@@ -1427,12 +1461,12 @@ module tb_regs #(
     rd(16'h0014, 32'h100);
 
     // bank generation first, then commit_now
-    wr(16'h0200, 32'h0000_0309);
+    wr(16'h0200, 32'h0000_0159);
     nows = commit_nows;
     commit_ok();
     wait_commit_done();
-    check(commit_nows == nows + 1 && gen_disp == 16'h0309, "commit_now after the bank");
-    rd(16'h0210, 32'h0000_0309);
+    check(commit_nows == nows + 1 && gen_disp == 16'h0159, "commit_now after the bank");
+    rd(16'h0210, 32'h0000_0159);
 
     // token in flight when the input stops
     traffic_on = 1'b1;
@@ -1465,17 +1499,17 @@ module tb_regs #(
     wr(16'h0484, 32'd50);
     wr(16'h0500, 32'h1900);
     wr(16'h0504, 32'hFFE2);
-    seq_scan_est = 16'd1000;
+    seq_scan_est = 16'd400;
     wr(16'h0008, 32'h1);
     starts = gen_starts;
     commit_ok();
     clocks(10);
-    check(gen_starts == starts + 1 && gen_disp == 16'd930, "automatic bulk dispersion");
-    seq_scan_est = 16'd2000;
+    check(gen_starts == starts + 1 && gen_disp == 16'd330, "automatic bulk dispersion");
+    seq_scan_est = 16'd420;
     wait_commit_done();
-    check(gen_starts == starts + 2 && gen_disp == 16'd1930,
+    check(gen_starts == starts + 2 && gen_disp == 16'd350,
           "generator restarted on a new SCAN_EST");
-    rd(16'h0210, 32'd1930);
+    rd(16'h0210, 32'd350);
     rd(16'h0214, 32'd70);
     check(regs_cd_secsum == 16'd70, "CD_SECSUM output");
 
@@ -1484,22 +1518,22 @@ module tb_regs #(
     starts = gen_starts;
     commit_ok();
     wait_commit_done();
-    check(gen_starts == starts + 1 && gen_disp == 16'd2030, "bypass change writes a new bank");
-    rd(16'h0210, 32'd2030);
+    check(gen_starts == starts + 1 && gen_disp == 16'd450, "bypass change writes a new bank");
+    rd(16'h0210, 32'd450);
     rd(16'h0214, 32'hFFE2);
     wr(16'h0400, 32'h1900);
 
     // a restart whose start meets the done of the run it replaces
     starts = gen_starts;
-    seq_scan_est = 16'd1500;
+    seq_scan_est = 16'd380;
     commit_ok();
     wait (gen_starts == starts + 1);
     wait (cycle == gen_start_clock + GEN_CLOCKS - 1);
-    #1 seq_scan_est = 16'd1600;
+    #1 seq_scan_est = 16'd400;
     wait_commit_done();
-    check(gen_starts == starts + 2 && gen_disp == 16'd1530 && start_meets_done == 1,
+    check(gen_starts == starts + 2 && gen_disp == 16'd330 && start_meets_done == 1,
           "restart in the clock of the old done");
-    rd(16'h0210, 32'd1530);
+    rd(16'h0210, 32'd330);
 
     // saturation of the sum and the difference
     seq_scan_est = 16'd0;
@@ -1509,8 +1543,8 @@ module tb_regs #(
     end
     commit_ok();
     wait_commit_done();
-    check(gen_disp == 16'h7FFF, "bulk dispersion saturated");
-    rd(16'h0210, 32'h7FFF);
+    check(gen_disp == 16'(7500 * LANES / 256), "bulk dispersion saturated to the range");
+    rd(16'h0210, 32'(7500 * LANES / 256));
     rd(16'h0214, 32'h8001);
     seq_scan_est = 16'd0;
   endtask

@@ -105,12 +105,19 @@ module tb_seq_bank;
   // the bank target is formed from the sections of the manual commit, which stay active
   localparam int ACTIVE_SECSUM = 25;
 
-  function automatic int bank_link(input int estimate);
+  localparam int BULK_MAX = 7500 * LANES / 256;
+
+  // the bulk is saturated to its range, and the sections keep their own sum
+  function automatic int link_of(input int estimate, input int secsum);
     int target;
-    target = estimate - ACTIVE_SECSUM;
-    if (target > 32767) target = 32767;
-    if (target < -32767) target = -32767;
-    return target + ACTIVE_SECSUM;
+    target = estimate - secsum;
+    if (target > BULK_MAX) target = BULK_MAX;
+    if (target < -BULK_MAX) target = -BULK_MAX;
+    return target + secsum;
+  endfunction
+
+  function automatic int bank_link(input int estimate);
+    return link_of(estimate, ACTIVE_SECSUM);
   endfunction
 
   // detector and loop against the model, from CD_SCAN on
@@ -266,7 +273,7 @@ module tb_seq_bank;
     check(sext16(value) == 300 - 200 + 500 + 777, $sformatf(
           "CD_SECSUM %0d after the host commit", sext16(value)));
     check_correction("after the host commit", link);
-    check(link == scan_est, "link dispersion after the host commit");
+    check(link == link_of(scan_est, 300 - 200 + 500 + 777), "link dispersion after the host commit");
 
     check(tr_valid_before_swap == 0, "loop updated before the bank swap");
     check(updates_compared > 100, $sformatf("only %0d loop updates compared", updates_compared));
