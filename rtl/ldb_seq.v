@@ -146,7 +146,8 @@ module ldb_seq #(
       default:   timeout_words = 16'd0;
     endcase
   end
-  wire timed_out = (timeout_words != 16'd0) && (state_words == timeout_words);
+  // at or above, so that a value written below the running count still ends the state
+  wire timed_out = (timeout_words != 16'd0) && (state_words >= timeout_words);
 
   wire [19:0] freq_words = 20'd1 << ({1'b0, cfg_foe_ctrl_log2_avg} + 5'd4);
   wire wide_format = (regs_format_active == FMT_16QAM) || (regs_format_active == FMT_64QAM);
@@ -286,7 +287,7 @@ module ldb_seq #(
       seq_mimo_init <= enter && (next_state == ST_CMA);
       seq_start <= enter && (next_state == ST_SCAN);
       host_start <= (state == ST_IDLE) && !cfg_ctrl_auto && host_scan_start;
-      scan_abort <= enter && (state == ST_SCAN) && (scan_waiting || seq_start);
+      scan_abort <= enter && (state == ST_SCAN) && ((scan_waiting && !scan_done) || seq_start);
       inc_reacq <= count_reacq;
       ev_lock_lost <= lost;
       ev_locked <= enter && (next_state == ST_LOCKED);

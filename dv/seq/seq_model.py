@@ -77,7 +77,7 @@ class Sequencer:
             return SIGNAL, True, False, False
         if CMA <= state <= LOCKED and inp["format_done"]:
             return CMA, True, False, False
-        if timeout and self.words == timeout:
+        if timeout and self.words >= timeout:
             return SIGNAL, True, True, False
         nxt = state
         if state == SIGNAL and self.signal >= 128:
@@ -159,7 +159,7 @@ class Sequencer:
         self.pulses = dict(scan_start=int(enter and nxt == SCAN),
                            host_start=int(self.state == IDLE and not inp["auto"] and inp["host_start"]),
                            scan_abort=int(enter and self.state == SCAN
-                                          and (self.waiting_before or started)),
+                                          and ((self.waiting_before and not inp["scan_done"]) or started)),
                            mimo_init=int(enter and nxt == CMA), reacq=int(reacq), lock_lost=int(lost),
                            ev_locked=int(enter and nxt == LOCKED))
         self.fields = FIELDS[nxt]
