@@ -734,6 +734,7 @@ typedef struct {
     ldbm_direct direct;
     int cd_active_disp;
     int cd_secsum;
+    int bulk_sat;
     int auto_mode;
     int scan_est;
     int commit_pending;
@@ -764,7 +765,8 @@ void ldbm_chain_init(ldbm_chain *chain, int lanes);
 void ldbm_chain_commit(ldbm_chain *chain);
 void ldbm_chain_commit_now(ldbm_chain *chain);
 int ldbm_chain_section_sum(const ldbm_chain *chain);
-int ldbm_chain_bulk_target(const ldbm_chain *chain);
+int ldbm_chain_bulk_max(const ldbm_chain *chain);
+int ldbm_chain_bulk_target(const ldbm_chain *chain, int *saturated);
 int ldbm_chain_bank_update(ldbm_chain *chain);
 int ldbm_chain_step(ldbm_chain *chain, const int32_t raw[LDBM_ADC_LANES][LDBM_MAX_LANES]);
 

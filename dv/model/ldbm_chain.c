@@ -58,17 +58,43 @@ int ldbm_chain_section_sum(const ldbm_chain *chain)
     return ldbm_sat(sum, 16);
 }
 
-/* bulk dispersion a commit brings into use */
-int ldbm_chain_bulk_target(const ldbm_chain *chain)
+/* bulk range B of the cd page, floor(7500 L / 256) ps/nm */
+int ldbm_chain_bulk_max(const ldbm_chain *chain)
 {
-    if (!chain->auto_mode)
-        return chain->shadow.cd_disp;
-    return ldbm_sat((int64_t)chain->scan_est - ldbm_chain_section_sum(chain), 16);
+    return 7500 * chain->lanes / 256;
 }
 
+static int bulk_clamp(const ldbm_chain *chain, int64_t value, int *saturated)
+{
+    int limit = ldbm_chain_bulk_max(chain);
+
+    *saturated = value > limit || value < -limit;
+    if (value > limit)
+        return limit;
+    if (value < -limit)
+        return -limit;
+    return (int)value;
+}
+
+/* bulk dispersion a commit brings into use, formed at full width and saturated to the bulk range */
+int ldbm_chain_bulk_target(const ldbm_chain *chain, int *saturated)
+{
+    int64_t sum = 0;
+    int s;
+
+    if (!chain->auto_mode)
+        return bulk_clamp(chain, chain->shadow.cd_disp, saturated);
+    for (s = 0; s < LDBM_SECTIONS; s++)
+        if (!chain->shadow.dbp.sec[s].bypass)
+            sum += chain->shadow.sec_disp[s];
+    return bulk_clamp(chain, (int64_t)chain->scan_est - sum, saturated);
+}
+
+/* a saturated bulk sets the sticky flag also when the bank is kept */
 static void load_bank(ldbm_chain *chain)
 {
-    int target = ldbm_chain_bulk_target(chain);
+    int saturated;
+    int target = ldbm_chain_bulk_target(chain, &saturated);
 
     if (target != chain->cd_active_disp) {
         ldbm_cd_gen_start(&chain->cd);
@@ -76,6 +102,7 @@ static void load_bank(ldbm_chain *chain)
         chain->cd_active_disp = target;
     }
     chain->cd_secsum = ldbm_chain_section_sum(chain);
+    chain->bulk_sat |= saturated;
 }
 
 /* the generator runs before the token is placed, so its bank is ready for the token */
@@ -88,8 +115,10 @@ void ldbm_chain_commit(ldbm_chain *chain)
 /* sequencer bank update after a scan, from the active section sum; 0 when the bank is kept */
 int ldbm_chain_bank_update(ldbm_chain *chain)
 {
-    int target = ldbm_sat((int64_t)chain->scan_est - chain->cd_secsum, 16);
+    int saturated;
+    int target = bulk_clamp(chain, (int64_t)chain->scan_est - chain->cd_secsum, &saturated);
 
+    chain->bulk_sat |= saturated;
     if (target == chain->cd_active_disp)
         return 0;
     ldbm_cd_gen_start(&chain->cd);

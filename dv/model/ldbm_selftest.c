@@ -1286,6 +1286,11 @@ static void test_seq(void)
     cfg.timeout[LDBM_SEQ_TO_CMA] = 0;
     seq_run(&seq, &cfg, 4095);
     expect(seq.out.state == LDBM_SEQ_CMA, "time-out 0 never fires");
+    cfg.timeout[LDBM_SEQ_TO_CMA] = 50;
+    seq_run(&seq, &cfg, 1);
+    expect(seq.out.state == LDBM_SEQ_SIGNAL_DETECT && seq.out.inc_reacq,
+           "a time-out below the count fires in the first clock that sees it");
+    cfg.timeout[LDBM_SEQ_TO_CMA] = 0;
 
     /* clearing AUTO returns to IDLE, and START outside IDLE is ignored */
     seq_in.auto_mode = 0;
@@ -1336,12 +1341,26 @@ static void test_seq(void)
     seq_run(&seq, &cfg, 1);
     seq_in.scan_done = 0;
     seq_in.los = 0;
-    expect(seq.out.state == LDBM_SEQ_SIGNAL_DETECT && seq.out.scan_est == 777 && !seq.out.bank_req,
-           "scan done in the clock of leaving CD_SCAN loads the estimate and raises no request");
+    expect(seq.out.state == LDBM_SEQ_SIGNAL_DETECT && seq.out.scan_est == 777 && !seq.out.bank_req &&
+               seq.out.scan_abort,
+           "scan done in the first clock of CD_SCAN, as it is left, loads the estimate, raises no request "
+           "and aborts");
     seq_run(&seq, &cfg, 1);
     expect(!seq.out.bank_req, "no request after leaving CD_SCAN");
     seq_run(&seq, &cfg, 129);
     expect(seq.out.state == LDBM_SEQ_CD_SCAN, "fifth scan");
+    seq_run(&seq, &cfg, 2);
+    seq_in.scan_done = 1;
+    seq_in.scan_est = 555;
+    seq_in.los = 1;
+    seq_run(&seq, &cfg, 1);
+    seq_in.scan_done = 0;
+    seq_in.los = 0;
+    expect(seq.out.state == LDBM_SEQ_SIGNAL_DETECT && seq.out.scan_est == 555 && !seq.out.bank_req &&
+               !seq.out.scan_abort,
+           "scan done in a later clock of leaving CD_SCAN counts as finished and gives no abort");
+    seq_run(&seq, &cfg, 129);
+    expect(seq.out.state == LDBM_SEQ_CD_SCAN, "sixth scan");
     seq_in.scan_done = 1;
     seq_in.scan_est = -5;
     seq_run(&seq, &cfg, 1);

@@ -10,6 +10,8 @@
 #define RUN_LIMIT 16
 #define SLIP_WINDOW 65536
 #define SLIP_LIMIT 65536
+#define WORDS_MAX 65535L
+#define DWELL_MAX ((1L << 20) - 1)
 
 static int log2_of(int n)
 {
@@ -106,6 +108,8 @@ void ldbm_seq_clock(ldbm_seq *seq, const ldbm_seq_cfg *cfg, const ldbm_seq_in *i
     int reenter = 0;
     int reacq = 0;
     int lock_lost = 0;
+    int first_scan_clock = state == LDBM_SEQ_CD_SCAN && seq->out.scan_start;
+    int scan_over;
     int abort;
     int host_start;
     int k;
@@ -125,7 +129,7 @@ void ldbm_seq_clock(ldbm_seq *seq, const ldbm_seq_cfg *cfg, const ldbm_seq_in *i
     } else if (in->format_done && state >= LDBM_SEQ_CMA) {
         next = LDBM_SEQ_CMA;
         reenter = 1;
-    } else if (timeout && seq->words == timeout) {
+    } else if (timeout && seq->words >= timeout) {
         next = LDBM_SEQ_SIGNAL_DETECT;
         reacq = 1;
         reenter = 1;
@@ -166,7 +170,9 @@ void ldbm_seq_clock(ldbm_seq *seq, const ldbm_seq_cfg *cfg, const ldbm_seq_in *i
             break;
         }
     }
-    abort = state == LDBM_SEQ_CD_SCAN && next != LDBM_SEQ_CD_SCAN && !seq->scan_finished;
+    /* a scan_done in the clock of leaving counts as finished, except in the clock of scan_start */
+    scan_over = seq->scan_finished || (in->scan_done && !first_scan_clock);
+    abort = state == LDBM_SEQ_CD_SCAN && next != LDBM_SEQ_CD_SCAN && !scan_over;
 
     /* count registers take this clock */
     if (clip_valid) {
@@ -189,7 +195,8 @@ void ldbm_seq_clock(ldbm_seq *seq, const ldbm_seq_cfg *cfg, const ldbm_seq_in *i
         }
         seq->tr_err_run = magnitude > cfg->tr_err_max ? seq->tr_err_run + 1 : 0;
     }
-    seq->words += valid;
+    if (valid && seq->words < WORDS_MAX)
+        seq->words++;
     if (state == LDBM_SEQ_SIGNAL_DETECT) {
         int power_ok = 0;
 
@@ -204,8 +211,8 @@ void ldbm_seq_clock(ldbm_seq *seq, const ldbm_seq_cfg *cfg, const ldbm_seq_in *i
         seq->dwell = 0;
     else if (state == LDBM_SEQ_DD && (in->slip_x || in->slip_y || in->snr_low))
         seq->dwell = 0;
-    else
-        seq->dwell += valid;
+    else if (valid && seq->dwell < DWELL_MAX)
+        seq->dwell++;
     if (state == LDBM_SEQ_LOCKED) {
         long slips = in->slip_x + in->slip_y;
 

@@ -92,6 +92,7 @@ typedef struct {
     uint32_t phi;
     int32_t integ;
     int active_disp;
+    int sat_before_commit;
     int tr_value[TR_QUEUE];
     int tr_head;
     int tr_count;
@@ -284,6 +285,10 @@ static void write_now(top_model *model, int address, int data)
     }
 
     switch (address) {
+    case 0x0014:
+        if (d & 0x200)
+            chain->bulk_sat = 0;
+        break;
     case 0x0008:
         chain->auto_mode = d & 1;
         chain->direct.llr_en = (d >> 1) & 1;
@@ -413,8 +418,8 @@ static int link_disp(const top_model *model);
 
 static void commit_now(top_model *model)
 {
-    model->active_disp = link_disp(model);
     ldbm_chain_commit_now(&model->chain);
+    model->active_disp = link_disp(model);
 }
 
 /* a commit that the input stall completes at once */
@@ -428,19 +433,10 @@ void top_model_commit_now(void *handle)
         commit_now(model);
 }
 
+/* dispersion in effect once a commit is active: the bulk after its range saturation plus the section sum */
 static int link_disp(const top_model *model)
 {
-    int64_t sum = 0;
-    int s;
-
-    for (s = 0; s < LDBM_SECTIONS; s++)
-        if (!model->chain.shadow.dbp.sec[s].bypass)
-            sum += model->sec_disp[s];
-    if (sum > 32767)
-        sum = 32767;
-    if (sum < -32767)
-        sum = -32767;
-    return model->chain.shadow.cd_disp + (int)sum;
+    return model->chain.cd_active_disp + model->chain.cd_secsum;
 }
 
 static int64_t gain_term(int error, int shift)
@@ -1126,7 +1122,7 @@ int top_model_llr_ber(void *handle, int base_beat, int first_word, int last_word
     return 0;
 }
 
-/* restarts, slips on x and slips on y, and partial beats dropped, counted by the model */
+/* restarts, slips on x and slips on y, partial beats dropped, counted by the model, and the sticky IRQ_STATUS.BULK_SAT */
 int top_model_count(void *handle, int which)
 {
     ldbm_chain *chain = &((top_model *)handle)->chain;
@@ -1135,6 +1131,8 @@ int top_model_count(void *handle, int which)
         return (int)chain->mimo.restarts;
     if (which == 3)
         return (int)chain->pack.partial_drops;
+    if (which == 4)
+        return chain->bulk_sat;
     return (int)chain->cpr.slip_total[which == 1 ? 0 : 1];
 }
 
@@ -1505,6 +1503,7 @@ static void pump(top_model *model)
             int active = model->chain.cd_active_disp;
 
             /* the token waits for the PLACE of this commit, which depends on a bank being generated */
+            model->sat_before_commit = model->chain.bulk_sat;
             ldbm_chain_commit(&model->chain);
             model->chain.commit_pending = 0;
             model->commit_waiting = 1;
@@ -1522,8 +1521,11 @@ static void pump(top_model *model)
             /* a new estimate while a host commit waits for its bank restarts the generator with the new
                bulk dispersion (interface specification, Access rules) */
             if (model->commit_waiting && model->commit_bank && model->chain.auto_mode) {
-                int target = ldbm_chain_bulk_target(&model->chain);
+                int saturated;
+                int target = ldbm_chain_bulk_target(&model->chain, &saturated);
 
+                /* the flag follows the value that the restarted generator completes with */
+                model->chain.bulk_sat = model->sat_before_commit | saturated;
                 if (target != model->chain.cd_active_disp) {
                     ldbm_cd_gen_start(&model->chain.cd);
                     ldbm_cd_gen_done(&model->chain.cd, target);
