@@ -20,5 +20,7 @@ package tb_acq_pkg;
   int seq_model_reacq_from[$];
   longint seq_model_reacq_cycle;
   int seq_model_est;
+  int seq_model_abort;
+  longint seq_model_abort_cycle;
 
 endpackage

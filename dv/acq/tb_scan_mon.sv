@@ -97,8 +97,9 @@ module tb_scan_mon #(
           due_winner.push_back(ldbm_dpi_scan_winner(scan));
         end
       end
-      // an abandoned scan gives no done
-      if (scan_abort || scan_start) begin
+      // An abandoned scan gives no done. An abort in the clock of scan_done comes after the scan
+      // stopped being busy, so that done stands.
+      if (scan_start || (scan_abort && !(done_due.size() != 0 && done_due[0] == cycle))) begin
         done_due.delete();
         due_est.delete();
         due_cost.delete();

@@ -163,6 +163,10 @@ module tb_seq_mon #(
         seq_model_reacq_from.push_back(model_state);
         seq_model_reacq_cycle = cycle;
       end
+      if (expected_flags[13]) begin
+        seq_model_abort++;
+        seq_model_abort_cycle = cycle;
+      end
       if (expected_flags[16]) seq_model_lost++;
       if (expected_flags[17]) seq_model_locked++;
       model_state = expected_flags & 15;

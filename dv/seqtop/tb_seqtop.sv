@@ -22,6 +22,9 @@ module tb_seqtop;
   localparam logic [15:0] ADDR_SEC5_SMOOTH = ADDR_SEC_BASE + 5 * SEC_STRIDE + 16'(SEC_OFS_SMOOTH);
 
   localparam logic [31:0] IRQ_ALL = (32'(1) << IRQ_BITS) - 1;
+  localparam int BULK_MAX = 7500 * LANES / 256;
+  // register phase of the first step of a section plan in the case
+  localparam int PLAN_PHASE = 3;
   localparam int RST_CPR_SLIP = 32'h1C00;
   localparam int RST_PMON_SNR_MIN = 1024;
   localparam int RST_SEQ_TO[7] = '{512, 9000, 6000, 10000, 2000, 5000, 5000};
@@ -53,6 +56,9 @@ module tb_seqtop;
   // clock in which irq rose for a lost lock, -1 while the llrs may run
   longint lost_cycle;
   bit irq_before;
+  // with BULK_SAT enabled instead of LOCK_LOST, a rise of irq is kept here
+  bit irq_bulk_sat;
+  longint bulk_irq_cycle;
   // visits of LOCKED that gave no llrs
   int locked_without_llrs;
   // the first word of a record burst that ends the clean llrs of a lock
@@ -94,9 +100,12 @@ module tb_seqtop;
     acq_beats++;
   endfunction
 
-  // only LOCK_LOST is enabled, so a rise of irq marks a lost lock
+  // only LOCK_LOST or only BULK_SAT is enabled, so a rise of irq tells which
   always @(posedge clk) begin
-    if (rst_n && irq === 1'b1 && !irq_before) lost_cycle = cycle;
+    if (rst_n && irq === 1'b1 && !irq_before) begin
+      if (irq_bulk_sat) bulk_irq_cycle = cycle;
+      else lost_cycle = cycle;
+    end
     irq_before = rst_n && irq === 1'b1;
   end
 
@@ -137,8 +146,8 @@ module tb_seqtop;
     return int'(status[STATUS_SEQ_STATE_LSB+:4]);
   endfunction
 
-  function automatic int sat16(input int value);
-    return value > 32767 ? 32767 : value < -32768 ? -32768 : value;
+  function automatic int bulk_range(input int value);
+    return value > BULK_MAX ? BULK_MAX : value < -BULK_MAX ? -BULK_MAX : value;
   endfunction
 
   // counters change a clock after the pulse, so a read waits for a quiet spell
@@ -460,7 +469,7 @@ module tb_seqtop;
     apb_read(ADDR_CD_ACTIVE, active);
     apb_read(ADDR_CD_SECSUM, secsum);
     if (expected_state != S_IDLE)
-      check(int'($signed(active[15:0])) == sat16(
+      check(int'($signed(active[15:0])) == bulk_range(
             tb_acq_pkg::seq_model_est - int'($signed(secsum[15:0]))), $sformatf(
             "%s: CD_ACTIVE %0d with CD_SECSUM %0d, the sequencer estimate is %0d",
             where,
@@ -589,8 +598,9 @@ module tb_seqtop;
     check_final();
   endtask
 
-  // limits lowered late: a CMA time-out below the words already counted, and a timing error
-  // limit of zero written in DD, whose run starts only with LOCKED
+  // limits lowered late: a CMA time-out below the words already counted, which times out in the
+  // clock after its access phase, and a timing error limit of zero written in DD, whose run starts
+  // only with LOCKED
   task automatic run_late_limits();
     logic [31:0] status;
     logic [31:0] irq_status;
@@ -601,10 +611,16 @@ module tb_seqtop;
     until_words(500);
     reacq_before = tb_acq_pkg::seq_model_reacq;
     apb_write(ADDR_SEQ_TO_CMA, 32'd300);
-    until_state(S_FREQ);
+    wait_clocks(4);
+    check(tb_acq_pkg::seq_model_reacq == reacq_before + 1 &&
+          tb_acq_pkg::seq_model_reacq_from[$] == S_CMA &&
+          tb_acq_pkg::seq_model_reacq_cycle == tb_eff_pkg::apb_write_clock + 2, $sformatf(
+          "SEQ_TO_CMA below the count written in clock %0d: %0d time-outs, the last in clock %0d",
+          tb_eff_pkg::apb_write_clock, tb_acq_pkg::seq_model_reacq - reacq_before,
+          tb_acq_pkg::seq_model_reacq_cycle));
     apb_write(ADDR_SEQ_TO_CMA, 32'(RST_SEQ_TO[S_CMA-S_SIGNAL]));
-    check(tb_acq_pkg::seq_model_reacq == reacq_before, "CMA timed out below its count");
     expect_reacq("CMA time-out below the count");
+    reacq_before = tb_acq_pkg::seq_model_reacq;
 
     until_state(S_DD);
     until_words(1000);
@@ -648,7 +664,7 @@ module tb_seqtop;
           $sformatf("STATUS %h after the stall", status));
     apb_read(ADDR_CD_ACTIVE, active);
     apb_read(ADDR_CD_SECSUM, secsum);
-    check(int'($signed(active[15:0])) == sat16(tb_acq_pkg::seq_model_est - int'($signed(secsum[15:0]))),
+    check(int'($signed(active[15:0])) == bulk_range(tb_acq_pkg::seq_model_est - int'($signed(secsum[15:0]))),
           $sformatf("CD_ACTIVE %0d after the stalled bank update, the sequencer estimate is %0d",
                     $signed(active[15:0]), tb_acq_pkg::seq_model_est));
     check(tb_acq_pkg::seq_model_reacq == 0, "the stall in CD_SCAN counted a reacquisition");
@@ -778,7 +794,7 @@ module tb_seqtop;
     while (seq_state(status) == S_SCAN && int'(adc_words_sent) < record_words);
     check(seq_state(status) == S_TIMING, $sformatf("state %0d after CD_SCAN", seq_state(status)));
     apb_expect(ADDR_CD_SECSUM, 32'hFFFF, 32'(adc_cfg_int("new_secsum", 0)));
-    apb_expect(ADDR_CD_ACTIVE, 32'hFFFF, 32'(sat16(tb_acq_pkg::seq_model_est - adc_cfg_int("new_secsum", 0))));
+    apb_expect(ADDR_CD_ACTIVE, 32'hFFFF, 32'(bulk_range(tb_acq_pkg::seq_model_est - adc_cfg_int("new_secsum", 0))));
     until_lock(0);
     check_lock(0);
     check_final();
@@ -994,6 +1010,227 @@ module tb_seqtop;
     check_final();
   endtask
 
+  // errors of the llrs from a commit on, hold_words of traffic after it
+  task automatic check_seam(input string where, input longint beat, input longint words_at);
+    int errors;
+    int bits;
+    int later_errors;
+    int later_bits;
+    int llr_words;
+    int per_word;
+    real ber_max;
+    per_word = LANES * adc_cfg_int("bits_per_symbol", 2);
+    llr_words = int'((acq_beats - beat) * 6 * LANES / per_word);
+    if (llr_words < 300) begin
+      fail($sformatf("%s: %0d llr words after the seam, too few to count errors", where, llr_words));
+      return;
+    end
+    // the first third holds the seam, and each part finds its own lag and quarter turn
+    if (top_model_llr_ber(
+            model, int'(beat), 8, llr_words / 3, int'(words_at - 203) * LANES / 2, 2048, errors, bits
+        ) != 0 || top_model_llr_ber(
+            model, int'(beat), llr_words / 3, llr_words, int'(words_at - 203) * LANES / 2, 2048,
+            later_errors, later_bits
+        ) != 0)
+      fail($sformatf("%s: bit count after the seam failed", where));
+    ber_max = real'(adc_cfg_int("ber_max_ppm", 1000)) * 1.0e-6;
+    check(bits >= 1000 && real'(errors) <= ber_max * real'(bits), $sformatf(
+          "%s: %0d bit errors in %0d across the seam", where, errors, bits));
+    check(later_bits >= 1000 && real'(later_errors) <= ber_max * real'(later_bits), $sformatf(
+          "%s: %0d bit errors in %0d after the seam", where, later_errors, later_bits));
+    $display("result %s %s: %0d errors in %0d bits across the seam, %0d in %0d after it", name, where,
+             errors, bits, later_errors, later_bits);
+  endtask
+
+  // one step of the case's section plan, committed under traffic; the bulk must follow the estimate
+  task automatic plan_commit(input int step, output longint beat, output longint words_at);
+    logic [31:0] status;
+    logic [31:0] active;
+    int secsum;
+    load_registers({case_base, ".regs"}, PLAN_PHASE + step);
+    beat = acq_beats;
+    words_at = adc_words_sent;
+    commit();
+    do
+      apb_read(ADDR_STATUS, status);
+    while (status[STATUS_COMMIT_BUSY_BIT] && int'(adc_words_sent) < record_words);
+    check(!status[STATUS_COMMIT_BUSY_BIT], $sformatf("step %0d: the commit did not complete", step));
+    secsum = adc_cfg_int($sformatf("plan%0d_secsum", step), 0);
+    apb_expect(ADDR_CD_SECSUM, 32'hFFFF, 32'(secsum));
+    apb_read(ADDR_CD_ACTIVE, active);
+    check(int'($signed(active[15:0])) == bulk_range(tb_acq_pkg::seq_model_est - secsum), $sformatf(
+          "step %0d: CD_ACTIVE %0d with sections %0d, the sequencer estimate is %0d",
+          step, $signed(active[15:0]), secsum, tb_acq_pkg::seq_model_est));
+    $display("%s: step %0d committed at word %0d, bulk %0d, sections %0d", name, step, words_at,
+             $signed(active[15:0]), secsum);
+  endtask
+
+  // in LOCKED, the section plan committed step by step; the lock must hold through every seam
+  task automatic run_section_plan();
+    logic [31:0] status;
+    int hold;
+    int steps;
+    hold  = adc_cfg_int("hold_words", 2500);
+    steps = adc_cfg_int("plan_steps", 0);
+    if (steps == 0) $fatal(1, "%s: the case has no section plan", name);
+    acq_setup(1'b1);
+    until_lock(0);
+    check_lock(0);
+    until_words(hold);
+    // the bit count of the lock ends at the first seam, and each seam has its own below
+    clean_until[0] = int'(adc_words_sent);
+    for (int step = 0; step < steps; step++) begin
+      longint beat;
+      longint words_at;
+      int reacq_before;
+      reacq_before = tb_acq_pkg::seq_model_reacq;
+      plan_commit(step, beat, words_at);
+      until_words(hold);
+      apb_read(ADDR_STATUS, status);
+      check(status[STATUS_LOCKED_BIT] && seq_state(status) == S_LOCKED && lost_cycle < 0, $sformatf(
+            "step %0d: STATUS %h after the commit", step, status));
+      check(lock_cycle.size() == 1 && tb_acq_pkg::seq_model_lost == 0, $sformatf(
+            "step %0d: %0d locks after the commit", step, lock_cycle.size()));
+      check(tb_acq_pkg::seq_model_reacq == reacq_before, $sformatf(
+            "step %0d: the commit counted a reacquisition", step));
+      expect_reacq($sformatf("step %0d", step));
+      check_seam($sformatf("step %0d", step), beat, words_at);
+      apb_read(ADDR_CNT_SLIP_X, status);
+      $display("%s: step %0d, CNT_SLIP_X %0d", name, step, status);
+    end
+    check_final();
+  endtask
+
+  // a bulk beyond the range at the sequencer bank update, then a host commit back in range
+  task automatic run_bulk_sat();
+    logic [31:0] data;
+    logic [31:0] irq_status;
+    logic [31:0] active;
+    longint beat;
+    longint words_at;
+    int secsum;
+    acq_setup(1'b1);
+    irq_bulk_sat = 1'b1;
+    apb_write(ADDR_IRQ_ENABLE, 32'(1) << IRQ_BULK_SAT_BIT);
+    until_state(S_TIMING);
+    until_words(200);
+    apb_read(ADDR_CD_SECSUM, data);
+    secsum = int'($signed(data[15:0]));
+    $display("%s: sequencer estimate %0d ps/nm, sections %0d ps/nm, bulk range %0d", name,
+             tb_acq_pkg::seq_model_est, secsum, BULK_MAX);
+    check(tb_acq_pkg::seq_model_est - secsum > BULK_MAX, $sformatf(
+          "the estimate %0d less the sections %0d is within the range", tb_acq_pkg::seq_model_est,
+          secsum));
+    apb_expect(ADDR_CD_ACTIVE, 32'hFFFF, 32'(BULK_MAX));
+    apb_read(ADDR_IRQ_STATUS, irq_status);
+    check(irq_status[IRQ_BULK_SAT_BIT] && irq === 1'b1 && bulk_irq_cycle >= 0, $sformatf(
+          "IRQ_STATUS %h, irq %b after the saturated bank update", irq_status, irq));
+    check(top_model_count(model, 4) == 1, "the model saw no saturation at the bank update");
+
+    // acquisition goes on with the saturated bulk
+    until_lock(0);
+    check_lock(0);
+    until_words(adc_cfg_int("hold_words", 2500));
+    clean_until[0] = int'(adc_words_sent);
+
+    // the host clears the flag, and a commit in range leaves it clear
+    apb_write(ADDR_IRQ_STATUS, 32'(1) << IRQ_BULK_SAT_BIT);
+    apb_expect(ADDR_IRQ_STATUS, 32'(1) << IRQ_BULK_SAT_BIT, 32'h0);
+    check(irq === 1'b0, "irq high after BULK_SAT was cleared");
+    plan_commit(0, beat, words_at);
+    until_words(adc_cfg_int("hold_words", 2500));
+    apb_read(ADDR_IRQ_STATUS, irq_status);
+    check(!irq_status[IRQ_BULK_SAT_BIT] && irq === 1'b0, $sformatf(
+          "IRQ_STATUS %h, irq %b after the commit in range", irq_status, irq));
+    check(top_model_count(model, 4) == 0, "the model saturated the commit in range");
+    check(lock_cycle.size() == 1 && tb_acq_pkg::seq_model_lost == 0, "the commit in range lost the lock");
+    check_seam("commit in range", beat, words_at);
+    check_final();
+  endtask
+
+  // SEQ_TO_SCAN written at or below the count, aimed so that CD_SCAN is left in the clock before,
+  // the clock of and the clock after scan_done; only the first gives scan_abort
+  task automatic run_scan_edge();
+    int last_before;
+    bit seen[int];
+    acq_setup(1'b1);
+    for (int offset = -1; offset <= 1; offset++) begin
+      longint due;
+      longint leave;
+      int aborts_before;
+      int reacq_before;
+      until_state(S_SCAN);
+      tb_acq_pkg::scan_model_due = -1;
+      while (tb_acq_pkg::scan_model_due < 0 && int'(adc_words_sent) < record_words) @(negedge clk);
+      due = tb_acq_pkg::scan_model_due;
+      aborts_before = tb_acq_pkg::seq_model_abort;
+      reacq_before = tb_acq_pkg::seq_model_reacq;
+      while (cycle < due + offset - 3) @(posedge clk);
+      apb_write(ADDR_SEQ_TO_SCAN, 32'h1);
+      @(negedge clk);
+      check(tb_eff_pkg::apb_write_address == ADDR_SEQ_TO_SCAN, "the SEQ_TO_SCAN write was not seen");
+      // the sequencer sees the value in the clock after the access phase and leaves in that clock
+      leave = tb_eff_pkg::apb_write_clock + 1;
+      apb_write(ADDR_SEQ_TO_SCAN, 32'(RST_SEQ_TO[S_SCAN-S_SIGNAL]));
+      wait_clocks(4);
+      seen[int'(leave-due)] = 1'b1;
+      $display("%s: CD_SCAN left %0d clocks after scan_done, %0d scan_abort", name, leave - due,
+               tb_acq_pkg::seq_model_abort - aborts_before);
+      check(tb_acq_pkg::seq_model_reacq == reacq_before + 1 &&
+            tb_acq_pkg::seq_model_reacq_from[$] == S_SCAN &&
+            tb_acq_pkg::seq_model_reacq_cycle == leave + 1, $sformatf(
+            "SEQ_TO_SCAN written in clock %0d: %0d time-outs, the last from state %0d in clock %0d",
+            leave - 1, tb_acq_pkg::seq_model_reacq - reacq_before,
+            tb_acq_pkg::seq_model_reacq_from[$], tb_acq_pkg::seq_model_reacq_cycle));
+      check(tb_acq_pkg::seq_model_abort == aborts_before + (leave < due ? 1 : 0), $sformatf(
+            "CD_SCAN left %0d clocks after scan_done: %0d scan_abort", leave - due,
+            tb_acq_pkg::seq_model_abort - aborts_before));
+      if (leave < due)
+        check(tb_acq_pkg::seq_model_abort_cycle == leave + 1, $sformatf(
+              "scan_abort in clock %0d for a decision in clock %0d", tb_acq_pkg::seq_model_abort_cycle,
+              leave));
+      expect_reacq($sformatf("CD_SCAN left %0d clocks after scan_done", leave - due));
+    end
+    check(seen.exists(-1) && seen.exists(0), "the SEQ_TO_SCAN writes missed the clock of scan_done");
+    until_lock(0);
+    check_lock(0);
+    check_final();
+  endtask
+
+  // the state word count holds at 65,535: a SEQ_TO_SIGNAL of 65,535 written after more words than that
+  // times out at once
+  task automatic run_count_hold();
+    logic [31:0] status;
+    longint record_sent;
+    int reacq_before;
+    acq_setup(1'b1);
+    apb_write(ADDR_SEQ_TO_SIGNAL, 32'h0);
+    record_sent = adc_words_sent;
+    adc_source = ADC_LEVEL;
+    adc_level = 8'h00;
+    reacq_before = tb_acq_pkg::seq_model_reacq;
+    run_words(adc_cfg_int("hold_count_words", 70000), gap);
+    apb_read(ADDR_STATUS, status);
+    check(seq_state(status) == S_SIGNAL && tb_acq_pkg::seq_model_reacq == reacq_before, $sformatf(
+          "STATUS %h after %0d words without signal", status, adc_words_sent - record_sent));
+    apb_write(ADDR_SEQ_TO_SIGNAL, 32'hFFFF);
+    wait_clocks(4);
+    check(tb_acq_pkg::seq_model_reacq == reacq_before + 1 &&
+          tb_acq_pkg::seq_model_reacq_cycle == tb_eff_pkg::apb_write_clock + 2, $sformatf(
+          "SEQ_TO_SIGNAL 65535 after %0d words: %0d time-outs, the last in clock %0d, written in %0d",
+          adc_words_sent - record_sent, tb_acq_pkg::seq_model_reacq - reacq_before,
+          tb_acq_pkg::seq_model_reacq_cycle, tb_eff_pkg::apb_write_clock));
+    expect_reacq("time-out at the held count");
+    apb_write(ADDR_SEQ_TO_SIGNAL, 32'(RST_SEQ_TO[0]));
+
+    // the level words are not part of the record, whose symbols the bit count indexes
+    adc_words_sent = record_sent;
+    adc_source = ADC_CASE;
+    until_lock(0);
+    check_lock(0);
+    check_final();
+  endtask
+
   // the llrs of the last lock, then the counters against the model with the chain empty
   task automatic check_final();
     logic [31:0] data;
@@ -1029,7 +1266,7 @@ module tb_seqtop;
           found,
           link
           ));
-    check(int'($signed(active[15:0])) == sat16(
+    check(int'($signed(active[15:0])) == bulk_range(
           tb_acq_pkg::seq_model_est - int'($signed(secsum[15:0]))), $sformatf(
           "CD_ACTIVE %0d with CD_SECSUM %0d, the sequencer estimate is %0d",
           $signed(
@@ -1117,6 +1354,8 @@ module tb_seqtop;
     first_word_cycle = -1;
     lost_cycle = -1;
     irq_before = 1'b0;
+    irq_bulk_sat = 1'b0;
+    bulk_irq_cycle = -1;
     locked_without_llrs = 0;
     acq_beats = 0;
     clipped_samples = 0;
@@ -1137,6 +1376,10 @@ module tb_seqtop;
       "gen_restart": run_gen_restart();
       "bank_busy": run_bank_busy();
       "reset_locked": run_reset_locked();
+      "section_plan": run_section_plan();
+      "bulk_sat": run_bulk_sat();
+      "scan_edge": run_scan_edge();
+      "count_hold": run_count_hold();
       default: $fatal(1, "tb_seqtop: no scenario %s", scenario);
     endcase
     model_summary();
