@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by working concrete cases
 through it: operations that meet on the same state, full queues, errors and
 resets in mid-operation, and a recomputation of the budgets. A second review
-of the plan against the statement of work added the cases D1 to D5. Each
+of the plan against the statement of work added the cases D1 to D5, and a
+review of the amended plan added the cases numbered T. Each
 finding below has its failing case, its severity, the fix and the test or
 run that covers it. A test named as planned is not written yet, and the
 known-issues list in the README carries it.
@@ -256,3 +257,39 @@ known-issues list in the README carries it.
        report. At LANES = 16 the assembled top was timed (``make synth
        LANES=16``). At LANES = 256 three blocks did not fit in memory, so
        the full-width top is not timed yet.
+   * - T1
+     - Locked in automatic mode with the sections bypassed, the host commits
+       sections summing to +600 ps/nm. The bulk was set from the estimate
+       minus the active section sum, which is still 0, so no bank is
+       generated and the chain carries the section dispersion twice until
+       the SNR watch drops the lock. With a saturated bulk the correction is
+       recomputed from the old sum and saturates again.
+     - high
+     - At every commit in automatic mode the bulk is SCAN_EST minus the sum
+       of the sections being committed, saturated to the bulk range. The
+       generator runs and the token waits exactly when this differs from
+       CD_ACTIVE, and the timing correction changes with the same token.
+     - ``seqtop_section_seam_l16``: in LOCKED one section takes 60 ps/nm
+       from the bulk and gives it back at two commits under traffic. The
+       lock holds, the LLRs after each seam stay within the error limit of
+       the case, and every boundary word and beat equals the model's.
+       ``seqtop_bulk_sat_l16``: the bulk saturates at 468 ps/nm on a link of
+       525 ps/nm (8,400 ps/nm scaled to LANES = 16), the lock is reached
+       with it, and a host commit with an in-range bulk leaves BULK_SAT
+       clear.
+   * - T4
+     - Because of the N/4 centring, bulk output block b carries the content
+       of words 2b − 1 and 2b, so a token joining at word 2b could give one
+       word the new bank with the old section settings, or the reverse.
+     - medium
+     - No change. The bulk CD unit switches bank, trim and edge for a whole
+       output block and places the token on the first output word of that
+       block, so the sections switch on the same word as the bank.
+     - ``seqtop_section_move_l16``: in LOCKED, with input gaps and a random
+       sink, four commits move dispersion between the bulk and two sections
+       with the link total unchanged. The lock holds and every boundary word
+       and beat equals the model's, but the test fails. The 900 words
+       across the second seam hold 2,370 ppm of bit errors against the
+       1,000 ppm limit, and the output turns by a quarter before the first
+       seam reaches it. Because the RTL matches the model, the cause lies in the
+       specified chain, and the finding stays open.
