@@ -1020,6 +1020,38 @@ module tb_top;
     regmap_pass(path, 1'b0);
   endtask
 
+  // Section changes committed as the input stops, each input stall ending the commit through
+  // commit_now and the input resuming at once. The pause before the change grows by a clock at each
+  // commit, so that commit_now meets the last blocks of the timing detector at every distance.
+  task automatic stall_section_commits(input int count);
+    localparam logic [15:0] SEC0_DISP = ADDR_SEC_BASE + 16'(SEC_OFS_DISP);
+    logic [31:0] status;
+    logic [31:0] disp;
+    longint accepted;
+    int pulses;
+    pulses = dut.u_mon.commit_now_count;
+    apb_read(SEC0_DISP, disp);
+    apb_write(ADDR_STALL_CLOCKS, 32'd2);
+    for (int k = 0; k < count; k++) begin
+      adc_on = 1'b0;
+      wait_clocks(k % 16);
+      apb_write(SEC0_DISP, 32'(16'(int'($signed(disp[15:0])) + (k % 2 ? 0 : 40))));
+      commit();
+      accepted = cycle;
+      do apb_read(ADDR_STATUS, status); while (status[STATUS_COMMIT_BUSY_BIT] && cycle < accepted + 200);
+      checks++;
+      if (status[STATUS_COMMIT_BUSY_BIT] || dut.u_mon.commit_now_count != pulses + k + 1)
+        fail($sformatf("stall %0d: STATUS %h, %0d commit_now pulses", k, status,
+                       dut.u_mon.commit_now_count - pulses));
+      if (top_model_commit_now_blocks(model, dut.u_mon.commit_now_blocks) != 0)
+        fail($sformatf("stall %0d: the model cannot redo %0d blocks", k, dut.u_mon.commit_now_blocks));
+      $display("%s: stalled section commit %0d done %0d clocks after COMMIT, %0d blocks behind commit_now",
+               name, k, cycle - accepted, dut.u_mon.commit_now_blocks);
+      run_segment(300, 0, READY_RANDOM);
+    end
+    apb_write(ADDR_STALL_CLOCKS, 32'hFFFF);
+  endtask
+
   initial begin
     string reference_base;
     real snr_design;
@@ -1029,6 +1061,7 @@ module tb_top;
     int swap_at;
     int swaps;
     int swap_gap;
+    int stall_sections;
     string reset_first;
 
     if (!$value$plusargs("NAME=%s", name)) name = "top_qpsk";
@@ -1113,6 +1146,8 @@ module tb_top;
       wait_generator();
       run_segment(words / (6 * swaps), 15, READY_RANDOM);
     end
+    if ($value$plusargs("STALL_SECTIONS=%d", stall_sections))
+      stall_section_commits(stall_sections);
 
     segment = 2;
     run_segment(words / 6, 0, READY_ALWAYS);

@@ -28,7 +28,8 @@ module tb_top_mon #(
     input logic                cpr_valid_out,
     input logic                cpr_token_out,
     input logic [        15:0] tr_phase,
-    input logic                tr_valid
+    input logic                tr_valid,
+    input logic                commit_now
 );
 
   import ldb_tb_pkg::*;
@@ -42,10 +43,16 @@ module tb_top_mon #(
   longint word_count [6];
   longint odd_cycle  [$];
   longint tr_updates;
+  // blocks whose clock 0 at the detector came at or after the last commit_now, LF clocks after
+  // their odd word entered the bulk cd unit
+  int commit_now_blocks;
+  int commit_now_count;
 
   initial begin
     cycle = 0;
     tr_updates = 0;
+    commit_now_blocks = 0;
+    commit_now_count = 0;
     for (int b = 0; b < 6; b++) word_count[b] = 0;
   end
 
@@ -80,6 +87,12 @@ module tb_top_mon #(
         check(B_FOE, WORD_BUS_MAX'(foe_x_out), WORD_BUS_MAX'(foe_y_out), foe_token_out);
       if (cpr_valid_out && (chain_checks_on || boundary_checks_on))
         check(B_CPR, WORD_BUS_MAX'(cpr_x_out), WORD_BUS_MAX'(cpr_y_out), cpr_token_out);
+
+      if (commit_now === 1'b1) begin
+        commit_now_count++;
+        commit_now_blocks = 0;
+        foreach (odd_cycle[k]) if (odd_cycle[k] + LF >= cycle) commit_now_blocks++;
+      end
 
       if (tr_valid && chain_checks_on) begin
         if (tr_write_pending) begin

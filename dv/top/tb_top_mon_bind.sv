@@ -28,5 +28,6 @@ bind ldb_top tb_top_mon #(
     .cpr_valid_out (cpr_valid_out),
     .cpr_token_out (cpr_token_out),
     .tr_phase      (tr_phase),
-    .tr_valid      (tr_valid)
+    .tr_valid      (tr_valid),
+    .commit_now    (commit_now)
 );

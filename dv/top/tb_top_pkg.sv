@@ -20,6 +20,7 @@ package tb_top_pkg;
   );
   import "DPI-C" function void top_model_commit(input chandle model);
   import "DPI-C" function void top_model_commit_now(input chandle model);
+  import "DPI-C" function int top_model_commit_now_blocks(input chandle model, input int blocks);
   import "DPI-C" function int top_model_step(
     input chandle model,
     input bit [ADC_BUS_MAX-1:0] xi,

@@ -17,6 +17,7 @@ extern "C" {
 #define WORD_U32 (2 * LDBM_MAX_LANES * 20 / 32)
 #define BEAT_U32 (6 * LDBM_MAX_LANES * 5 / 32)
 #define TR_QUEUE 1024
+#define TR_HISTORY 16
 #define TR_SHIFT_BASE 12
 #define EVENTS 4096
 #define CONTROLS 8192
@@ -97,6 +98,17 @@ typedef struct {
     int tr_head;
     int tr_count;
     int last_error;
+    /* the last blocks of the detector, with the loop state before each, to redo those a commit_now
+       reaches before their clock 0 */
+    struct {
+        ldbm_cplx x[LDBM_MAX_N];
+        ldbm_cplx y[LDBM_MAX_N];
+        uint32_t phi;
+        int32_t integ;
+        int updates;
+    } history[TR_HISTORY];
+    int history_next;
+    int history_count;
 
     record source[2];
     char message[512];
@@ -422,6 +434,43 @@ static void commit_now(top_model *model)
     model->active_disp = link_disp(model);
 }
 
+static void timing_block(top_model *model, const ldbm_cplx *bins_x, const ldbm_cplx *bins_y);
+
+/* A commit_now that comes before clock 0 of the last blocks of the detector. Those blocks take the new
+   correction, so the loop is rewound to the oldest of them and they are run again. Their updates must
+   still wait in the queue. Returns -1 when the blocks are no longer held or compared already. */
+int top_model_commit_now_blocks(void *handle, int blocks)
+{
+    top_model *model = (top_model *)handle;
+    int updates = 0;
+    int oldest;
+    int k;
+
+    commit_now(model);
+    if (blocks <= 0)
+        return 0;
+    if (blocks > model->history_count)
+        return -1;
+    oldest = (model->history_next - blocks + TR_HISTORY) % TR_HISTORY;
+    for (k = 0; k < blocks; k++)
+        updates += model->history[(oldest + k) % TR_HISTORY].updates;
+    if (updates > model->tr_count)
+        return -1;
+    model->tr_count -= updates;
+    model->phi = model->history[oldest].phi;
+    model->integ = model->history[oldest].integ;
+    for (k = 0; k < blocks; k++) {
+        int slot = (oldest + k) % TR_HISTORY;
+        int before = model->tr_count;
+
+        model->history[slot].phi = model->phi;
+        model->history[slot].integ = model->integ;
+        timing_block(model, model->history[slot].x, model->history[slot].y);
+        model->history[slot].updates = model->tr_count - before;
+    }
+    return 0;
+}
+
 /* a commit that the input stall completes at once */
 void top_model_commit_now(void *handle)
 {
@@ -537,7 +586,20 @@ static int step_raw(top_model *model, const int32_t raw[LDBM_ADC_LANES][LDBM_MAX
         if (ldbm_fft_step(&model->tone_x, word->x, word->token, bins_x, &token_x)) {
             if (token_x)
                 model->active_disp = link_disp(model);
-            timing_block(model, bins_x, bins_y);
+            {
+                int slot = model->history_next;
+                int before = model->tr_count;
+
+                memcpy(model->history[slot].x, bins_x, sizeof(ldbm_cplx) * 4 * lanes);
+                memcpy(model->history[slot].y, bins_y, sizeof(ldbm_cplx) * 4 * lanes);
+                model->history[slot].phi = model->phi;
+                model->history[slot].integ = model->integ;
+                timing_block(model, bins_x, bins_y);
+                model->history[slot].updates = model->tr_count - before;
+                model->history_next = (slot + 1) % TR_HISTORY;
+                if (model->history_count < TR_HISTORY)
+                    model->history_count++;
+            }
         }
     }
 
