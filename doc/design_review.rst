@@ -269,6 +269,8 @@ known-issues list in the README carries it.
        of the sections being committed, saturated to the bulk range. The
        generator runs and the token waits exactly when this differs from
        CD_ACTIVE, and the timing correction changes with the same token.
+       The design already took the sum being committed, and the saturation
+       to the bulk range with BULK_SAT is new.
      - ``seqtop_section_seam_l16``: in LOCKED one section takes 60 ps/nm
        from the bulk and gives it back at two commits under traffic. The
        lock holds, the LLRs after each seam stay within the error limit of
