@@ -357,7 +357,8 @@ def case_edges():
     drv.run(3)
     assert drv.seen["scan_start"] == 0
 
-    # scan_done in the clock of leaving CD_SCAN loads SCAN_EST and raises no bank request
+    # scan_done in the clock of leaving CD_SCAN loads SCAN_EST and raises no bank request or abort
+    aborts = drv.seen["scan_abort"]
     for cause in ("los", "auto"):
         drv.run_until(sm.SCAN)
         while drv.clock != drv.scan_due:
@@ -370,6 +371,29 @@ def case_edges():
         drv.settings["auto"] = 1
         assert drv.model.state != sm.SCAN and drv.model.bank_req == 0, cause
         drv.run(5)
+    assert drv.seen["scan_abort"] == aborts
+
+    # a time-out written below the running count ends the state at once
+    drv.error_mode = "large"
+    drv.run_until(sm.TIMING)
+    drv.run(400)
+    reacq = drv.seen["reacq"]
+    drv.settings["to_timing"] = 100
+    drv.run(2)
+    assert drv.model.state == sm.SIGNAL and drv.seen["reacq"] == reacq + 1
+
+    # the word count holds at 65,535, where the largest time-out still fires
+    drv.settings["to_timing"] = 0
+    drv.run_until(sm.TIMING)
+    while drv.model.words != 0xFFFF:
+        drv.tick()
+    drv.run(200)
+    assert drv.model.state == sm.TIMING
+    drv.settings["to_timing"] = 0xFFFF
+    drv.run(2)
+    assert drv.model.state == sm.SIGNAL
+    drv.settings["to_timing"] = DEFAULTS["to_timing"]
+    drv.error_mode = "small"
     to_locked(drv)
     return drv
 
