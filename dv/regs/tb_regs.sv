@@ -1685,8 +1685,7 @@ module tb_regs #(
     test_reset_in_traffic();
 
     check(tokens > 0 && commit_nows > 0 && completions > 0, "commit paths exercised");
-    $display("PASS %s checks=%0d", test_name, checks);
-    $finish;
+    finish_run(test_name);
   end
 
 endmodule
