@@ -169,9 +169,8 @@ the commit on (clock 0 being the first with COMMIT_BUSY high). The timing
 correction takes seven clocks to follow ``cdc_disp``, which changes as late
 as clock 2, so an earlier ``commit_now`` could load a stale correction. A
 commit without a bank that is accepted during a stall therefore completes in
-clock 9. No token is
-placed in the clock of ``commit_now``, and no valid word enters the chain in
-it.
+clock 9. No token is placed in the clock of ``commit_now``, and no valid word
+enters the chain in it.
 
 Effective fields
 ~~~~~~~~~~~~~~~~
