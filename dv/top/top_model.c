@@ -17,6 +17,7 @@ extern "C" {
 #define WORD_U32 (2 * LDBM_MAX_LANES * 20 / 32)
 #define BEAT_U32 (6 * LDBM_MAX_LANES * 5 / 32)
 #define TR_QUEUE 1024
+#define TR_HISTORY 16
 #define TR_SHIFT_BASE 12
 #define EVENTS 4096
 #define CONTROLS 8192
@@ -92,10 +93,22 @@ typedef struct {
     uint32_t phi;
     int32_t integ;
     int active_disp;
+    int sat_before_commit;
     int tr_value[TR_QUEUE];
     int tr_head;
     int tr_count;
     int last_error;
+    /* the last blocks of the detector, with the loop state before each, to redo those a commit_now
+       reaches before their clock 0 */
+    struct {
+        ldbm_cplx x[LDBM_MAX_N];
+        ldbm_cplx y[LDBM_MAX_N];
+        uint32_t phi;
+        int32_t integ;
+        int updates;
+    } history[TR_HISTORY];
+    int history_next;
+    int history_count;
 
     record source[2];
     char message[512];
@@ -284,6 +297,10 @@ static void write_now(top_model *model, int address, int data)
     }
 
     switch (address) {
+    case 0x0014:
+        if (d & 0x200)
+            chain->bulk_sat = 0;
+        break;
     case 0x0008:
         chain->auto_mode = d & 1;
         chain->direct.llr_en = (d >> 1) & 1;
@@ -413,8 +430,45 @@ static int link_disp(const top_model *model);
 
 static void commit_now(top_model *model)
 {
-    model->active_disp = link_disp(model);
     ldbm_chain_commit_now(&model->chain);
+    model->active_disp = link_disp(model);
+}
+
+static void timing_block(top_model *model, const ldbm_cplx *bins_x, const ldbm_cplx *bins_y);
+
+/* A commit_now that comes before clock 0 of the last blocks of the detector. Those blocks take the new
+   correction, so the loop is rewound to the oldest of them and they are run again. Their updates must
+   still wait in the queue. Returns -1 when the blocks are no longer held or compared already. */
+int top_model_commit_now_blocks(void *handle, int blocks)
+{
+    top_model *model = (top_model *)handle;
+    int updates = 0;
+    int oldest;
+    int k;
+
+    commit_now(model);
+    if (blocks <= 0)
+        return 0;
+    if (blocks > model->history_count)
+        return -1;
+    oldest = (model->history_next - blocks + TR_HISTORY) % TR_HISTORY;
+    for (k = 0; k < blocks; k++)
+        updates += model->history[(oldest + k) % TR_HISTORY].updates;
+    if (updates > model->tr_count)
+        return -1;
+    model->tr_count -= updates;
+    model->phi = model->history[oldest].phi;
+    model->integ = model->history[oldest].integ;
+    for (k = 0; k < blocks; k++) {
+        int slot = (oldest + k) % TR_HISTORY;
+        int before = model->tr_count;
+
+        model->history[slot].phi = model->phi;
+        model->history[slot].integ = model->integ;
+        timing_block(model, model->history[slot].x, model->history[slot].y);
+        model->history[slot].updates = model->tr_count - before;
+    }
+    return 0;
 }
 
 /* a commit that the input stall completes at once */
@@ -428,19 +482,10 @@ void top_model_commit_now(void *handle)
         commit_now(model);
 }
 
+/* dispersion in effect once a commit is active: the bulk after its range saturation plus the section sum */
 static int link_disp(const top_model *model)
 {
-    int64_t sum = 0;
-    int s;
-
-    for (s = 0; s < LDBM_SECTIONS; s++)
-        if (!model->chain.shadow.dbp.sec[s].bypass)
-            sum += model->sec_disp[s];
-    if (sum > 32767)
-        sum = 32767;
-    if (sum < -32767)
-        sum = -32767;
-    return model->chain.shadow.cd_disp + (int)sum;
+    return model->chain.cd_active_disp + model->chain.cd_secsum;
 }
 
 static int64_t gain_term(int error, int shift)
@@ -541,7 +586,20 @@ static int step_raw(top_model *model, const int32_t raw[LDBM_ADC_LANES][LDBM_MAX
         if (ldbm_fft_step(&model->tone_x, word->x, word->token, bins_x, &token_x)) {
             if (token_x)
                 model->active_disp = link_disp(model);
-            timing_block(model, bins_x, bins_y);
+            {
+                int slot = model->history_next;
+                int before = model->tr_count;
+
+                memcpy(model->history[slot].x, bins_x, sizeof(ldbm_cplx) * 4 * lanes);
+                memcpy(model->history[slot].y, bins_y, sizeof(ldbm_cplx) * 4 * lanes);
+                model->history[slot].phi = model->phi;
+                model->history[slot].integ = model->integ;
+                timing_block(model, bins_x, bins_y);
+                model->history[slot].updates = model->tr_count - before;
+                model->history_next = (slot + 1) % TR_HISTORY;
+                if (model->history_count < TR_HISTORY)
+                    model->history_count++;
+            }
         }
     }
 
@@ -1145,7 +1203,7 @@ int top_model_llr_ber(void *handle, int base_beat, int first_word, int last_word
     return 0;
 }
 
-/* restarts, slips on x and slips on y, and partial beats dropped, counted by the model */
+/* restarts, slips on x and slips on y, partial beats dropped, counted by the model, and the sticky IRQ_STATUS.BULK_SAT */
 int top_model_count(void *handle, int which)
 {
     ldbm_chain *chain = &((top_model *)handle)->chain;
@@ -1154,6 +1212,8 @@ int top_model_count(void *handle, int which)
         return (int)chain->mimo.restarts;
     if (which == 3)
         return (int)chain->pack.partial_drops;
+    if (which == 4)
+        return chain->bulk_sat;
     return (int)chain->cpr.slip_total[which == 1 ? 0 : 1];
 }
 
@@ -1516,6 +1576,7 @@ static void pump(top_model *model)
             int active = model->chain.cd_active_disp;
 
             /* the token waits for the PLACE of this commit, which depends on a bank being generated */
+            model->sat_before_commit = model->chain.bulk_sat;
             ldbm_chain_commit(&model->chain);
             model->chain.commit_pending = 0;
             model->commit_waiting = 1;
@@ -1533,8 +1594,11 @@ static void pump(top_model *model)
             /* a new estimate while a host commit waits for its bank restarts the generator with the new
                bulk dispersion (interface specification, Access rules) */
             if (model->commit_waiting && model->commit_bank && model->chain.auto_mode) {
-                int target = ldbm_chain_bulk_target(&model->chain);
+                int saturated;
+                int target = ldbm_chain_bulk_target(&model->chain, &saturated);
 
+                /* the flag follows the value that the restarted generator completes with */
+                model->chain.bulk_sat = model->sat_before_commit | saturated;
                 if (target != model->chain.cd_active_disp) {
                     ldbm_cd_gen_start(&model->chain.cd);
                     ldbm_cd_gen_done(&model->chain.cd, target);
