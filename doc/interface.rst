@@ -1194,7 +1194,9 @@ Capture
      - WO
      - 0
      - Starts a capture with the TAP, POL and TRIG of the same write. A
-       START during a capture abandons it and starts anew.
+       START during a capture abandons it and starts anew. A START within
+       18 clocks of a change of TAP or POL is held until the tap chain has
+       settled (``units/capture.rst``, Settling).
    * -
      -
      - 4:1
@@ -1226,8 +1228,8 @@ Capture
      - BUSY, DONE
      - RO
      - 0
-     - Bit 0 busy (armed or running), bit 1 done (the RAM holds a finished
-       capture).
+     - Bit 0 busy (armed, running, or a START held for settling), bit 1
+       done (the RAM holds a finished capture).
    * - 0x0E08
      - CAP_ADDR
      - 5:0
@@ -1270,7 +1272,8 @@ PSLVERR is returned, and nothing is written, for:
 - a COMMIT while COMMIT_BUSY is set;
 - a COMMIT that changes FORMAT while CTRL_EFF.LLR_EN is set;
 - a write of 3 to FORMAT;
-- a read of CAP_DATA while a capture is running.
+- a read of CAP_DATA while a capture is running;
+- a CAP_CTRL write that changes TAP or POL while CAP_STATUS.BUSY is set.
 
 Where requests meet on one register or resource, the outcome is as follows.
 
@@ -1305,11 +1308,15 @@ Where requests meet on one register or resource, the outcome is as follows.
        CAP_ADDR write is ready
      - PREADY is held low until it is ready, at most L+1 clocks
        (``units/capture.rst``, Read-out).
-   * - START during a capture
+   * - START during a capture, same TAP and POL
      - The capture in progress is abandoned without CAP_DONE, and a new
-       one starts with the settings of the new write.
-   * - CAP_CTRL write without START during a capture
-     - TAP, POL and TRIG are stored and take effect at the next START.
+       one starts with the TRIG of the new write.
+   * - CAP_CTRL write during a capture that changes TAP or POL
+     - PSLVERR, the write is dropped and the capture continues.
+   * - CAP_CTRL write without START during a capture, same TAP and POL
+     - TRIG is stored and takes effect at the next START.
+   * - START within 18 clocks of a change of TAP or POL, or of reset
+     - BUSY is set, and the capture is held until the tap chain has settled.
    * - START in the clock a capture completes
      - The START wins, DONE stays clear and no CAP_DONE event is raised.
    * - Host write of a SEQ field in automatic mode

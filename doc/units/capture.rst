@@ -108,51 +108,106 @@ LLR 4·l + j, as the 5-bit values of the demapper, and bits [23:20] are zero.
 Entries B·LANES/8 and above are zero, so a 64QAM word fills 3·LANES/4
 entries and a QPSK word LANES/4.
 
+Tap chain
+---------
+
+Every boundary has its own tap (``ldb_capture_tap``, and
+``ldb_capture_llr`` at the demapper output). The tap gates the X and Y words
+and the valid of its boundary with its own decoded enables, ORs the gated
+word into the capture bus coming from the tap before it, and registers the
+result. The taps are chained in the order of the table below, from the ADC
+input to the demapper output, and the last tap feeds the input register of
+``ldb_capture``. One bus of ``24*LANES`` bits and one valid bit therefore
+reach the capture RAM, and only the selected tap drives them.
+
+The delay D is the number of clocks from a word on its boundary to the write
+of that word into the RAM. A word on the boundary in clock c is written in
+clock c+D, whatever the tap, gaps and settings. The longest delay is 14
+clocks (ADC input) and the shortest 3 (CPR output).
+
+.. list-table::
+   :header-rows: 1
+
+   * - TAP
+     - Boundary
+     - D (clocks)
+   * - 12
+     - Ingress input (ADC)
+     - 14
+   * - 0
+     - Ingress output
+     - 13
+   * - 1
+     - Bulk CD output
+     - 12
+   * - 2 to 7
+     - Output of section s (TAP 2 + s)
+     - 11 − s
+   * - 8
+     - MIMO output
+     - 5
+   * - 9
+     - FOE output
+     - 4
+   * - 10
+     - CPR output
+     - 3
+   * - 11
+     - Demapper output
+     - 4
+   * - 13 to 15
+     - Reserved (zero words at the valids of the ADC input)
+     - 14
+
+The enables follow the stored CAP_CTRL.TAP and CAP_CTRL.POL at all times,
+not only during a capture. After a change, words of the old tap are still on
+the bus for up to the longest delay, so a capture must wait until they have
+left it.
+
+Settling
+--------
+
+A change is a CAP_CTRL write, with or without START, whose TAP or POL differs
+from the stored value. Let w be the clock of the access phase of the last
+change. The tap chain is settled from clock w+18 (CAP_SETTLE, the longest
+delay of 14 clocks and the 4 clocks the decoded enables take to reach the
+taps). Reset counts as a change whose access phase is the first clock after
+reset, so a START in that clock is held for 18 clocks. A write of the same
+TAP and POL is not a change, and neither is a write with PSTRB[0] clear,
+since TAP and POL sit in byte 0.
+
+A change is accepted only while BUSY is clear. A CAP_CTRL write that would
+change TAP or POL while BUSY is set (armed, running, or a START held for
+settling) returns PSLVERR and nothing of it is written, neither START, TAP,
+POL nor TRIG. The capture in progress continues.
+
+A START that comes before the chain is settled is held until it is. BUSY is
+set and DONE cleared from the clock after the START as usual, and the
+capture then behaves as if it had been started in clock w+18.
+
 Starting a capture
 ------------------
 
 A write of CAP_CTRL with START set starts a capture with the TAP, POL and
 TRIG of the same write. Let s be the clock of the access phase of that
-write. BUSY is set and DONE cleared from clock s+1.
+write, and r the later of s and the first settled clock (r = max(s, w+18)).
+BUSY is set and DONE cleared from clock s+1.
 
 With TRIG zero the capture takes the first valid word on the boundary in
-clock s+2 or later. With TRIG bits set the capture is armed and fires on the
-first enabled event in clock s+1 or later. An event in clock e makes the
+clock r+2 or later. With TRIG bits set the capture is armed and fires on the
+first enabled event in clock r+1 or later. An event in clock e makes the
 first valid word on the boundary in clock e+2 or later the first captured
 word. Events during the capture are ignored, and a capture that is armed
-stays armed until its event or a new START.
-
-.. list-table::
-   :header-rows: 1
-
-   * - TRIG bit
-     - Event in clock e
-   * - 8
-     - Loss of signal: ``st_los`` is high in e and was low in e−1
-       (the event of IRQ_STATUS.LOS)
-   * - 9
-     - Lock lost: ``ev_lock_lost`` (IRQ_STATUS.LOCK_LOST)
-   * - 10
-     - CMA restart: ``inc_cma_restart`` (IRQ_STATUS.CMA_RESTART)
-   * - 11
-     - Cycle slip: ``inc_slip_x`` or ``inc_slip_y`` not zero, on either
-       polarization (IRQ_STATUS.SLIP)
-
-Loss of signal is an edge. If it is already asserted when the capture is
-armed, the capture fires only at the next rise. In the first clock after
-reset the value before counts as low, as for IRQ_STATUS.LOS.
-
-The capture takes 64 valid words of the boundary. Clocks without a valid
-word are skipped, so the rows hold consecutive words of the stream whatever
-the gaps. The n-th captured word (n from 0) is written to row n.
+stays armed until its event or a new START. On a settled chain r = s.
 
 Completion and interrupt
 ------------------------
 
-Let c be the clock of the 64th captured word on the boundary. BUSY is
-cleared and DONE set in clock c+4, and IRQ_STATUS.CAP_DONE is set in the same
-clock, so ``irq`` rises if IRQ_ENABLE bit 4 is set. STATUS.CAP_BUSY and
-STATUS.CAP_DONE read the same bits as CAP_STATUS. DONE stays set until the
+Let c be the clock of the 64th captured word on the boundary and D the delay
+of its tap. BUSY is cleared and DONE set in clock c+D+1, and
+IRQ_STATUS.CAP_DONE is set in the same clock, so ``irq`` rises if IRQ_ENABLE
+bit 4 is set. STATUS.CAP_BUSY and STATUS.CAP_DONE read the same bits as
+CAP_STATUS. DONE stays set until the
 next START or reset, and reading the buffer does not clear it.
 
 Read-out
@@ -181,17 +236,21 @@ Requests during a capture
 
    * - Request
      - Outcome
-   * - START while BUSY (armed or running)
+   * - START while BUSY (armed, running or held), same TAP and POL
      - The capture in progress is abandoned and a new one starts with the
-       settings of the new write, timed from it as from idle. No CAP_DONE
+       TRIG of the new write, timed from it as from idle. No CAP_DONE
        event is raised for the abandoned capture, and its rows are
        overwritten by the new one.
+   * - CAP_CTRL write while BUSY that changes TAP or POL, with or without
+       START
+     - PSLVERR. Nothing is written and the capture in progress continues.
    * - START while DONE
      - DONE is cleared and the buffer is captured again.
-   * - CAP_CTRL write without START while BUSY
-     - TAP, POL and TRIG are stored and read back, and take effect at the
-       next START. The capture in progress keeps the values of its own
-       START.
+   * - CAP_CTRL write without START while BUSY, same TAP and POL
+     - TRIG is stored and read back, and takes effect at the next START.
+       The capture in progress keeps the TRIG of its own START.
+   * - START before the chain is settled
+     - Held until the chain is settled, with BUSY set (Settling).
    * - CAP_ADDR write while BUSY
      - Stored. It selects the entry read once DONE is set.
    * - Read of CAP_DATA while BUSY
@@ -202,33 +261,38 @@ Requests during a capture
 Reset
 -----
 
-Reset clears BUSY, DONE, the armed state and the in-flight writes, and no
-CAP_DONE event is raised for a capture cut by reset. The RAM is not reset,
+Reset clears BUSY, DONE, the armed state, a held START and the in-flight
+writes, and no CAP_DONE event is raised for a capture cut by reset. The
+chain settles again after reset (Settling). The RAM is not reset,
 and CAP_DATA reads zero until a capture completes. The stored TAP, POL,
 TRIG and CAP_ADDR return to zero with the register block.
 
 Structure
 ---------
 
-The tap select runs in three stages, so that every stage is one level of
-AND-OR or OR over a row of ``24*LANES`` bits. The 24 word buses of the 12
-sample and symbol boundaries (two polarizations each) are widened to rows
-next to their sources and taken in six group registers of four buses, each
-a one-hot AND-OR. Every select of an unused group is zero, so its row is
-zero and the next two stages are OR trees of four and two rows with no
-select. The demapper group first registers the dense word and the decoded
-polarization and format at its source, then picks the polarization and, for
-Y, the offset B·LANES/2 of its LLRs in a second register, and joins the last
-OR. The selects are loaded in the clock after START and held
-until the 64th word, and are zero while no capture runs, so the tap
-registers do not toggle then.
+The capture unit decodes the stored TAP and POL into three enables per tap
+(X word, Y word and valid) and registers them. Each tap takes its enables
+through its own ``ldb_fanout`` tree of two levels, so no register drives
+more than 32 gates. A tap widens its words to rows next to its source (sign
+extension and zero entries are wiring), ANDs each row with its enable, ORs
+the two polarizations and the incoming bus, and registers the sum. Every
+boundary word thus leaves its unit register and passes one AND-OR level
+before the tap register. For a reserved code only the valid enable of the
+ADC tap is set, so zero words are taken at the ADC valids. The section taps
+sit in ``ldb_dbp_chain``, which takes the bus from the bulk CD tap and
+returns it after section 5, and the other taps are placed in ``ldb_top``.
 
-The control keeps its state at the boundary. It picks the valid of the
-selected boundary (a 13-input select of single bits), counts the words
-taken, and sends the write flag, the row and a last-word flag down three
-registers beside the data, so the RAM is written in clock c+3 for a word on
-the boundary in clock c. The events are registered once before they arm
-the capture.
+The demapper tap needs the format of each word to find the Y LLRs, so it
+runs the decoded format and the enables through a fan-out tree of two levels
+and delays the word by two registers to match. It then picks the
+polarization and, for Y, the offset B·LANES/2 of its LLRs, and ORs the bus
+from the CPR tap in its last register.
+
+The control counts in the time of the RAM. A START or an event opens the
+capture window at the tap as before, and the opening is delayed by the D of
+the tap before it reaches the RAM side. There the valid bit of the bus marks
+the words to write, the count gives the row, and the 64th write ends the
+capture. The events are registered once before they arm the capture.
 
 The RAM is one ``ldb_ram_sp`` of 64 words of ``24*LANES`` bits. It is
 written during a capture. With DONE set it is read at CAP_ADDR.WORD until the
@@ -291,28 +355,16 @@ Ports
      - in
      - 1, 1, 1, 9, 9
      - Trigger events.
-   * - ``cap_adc_xi``, ``cap_adc_xq``, ``cap_adc_yi``, ``cap_adc_yq``,
-       ``cap_adc_valid``
+   * - ``cap_bus``, ``cap_bus_valid``
      - in
-     - ``8*LANES``, 1
-     - Ingress input.
-   * - ``cap_ing_x``, ``cap_ing_y``, ``cap_ing_valid``
-     - in
-     - ``20*LANES``, 1
-     - Ingress output, and likewise ``cap_cdb_`` for the bulk CD output.
-   * - ``cap_sec_x``, ``cap_sec_y``, ``cap_sec_valid``
-     - in
-     - ``6*20*LANES``, 6
-     - Section outputs, section s at ``[s*20*LANES +: 20*LANES]`` and bit
-       s.
-   * - ``cap_mimo_x``, ``cap_mimo_y``, ``cap_mimo_valid``
-     - in
-     - ``12*LANES``, 1
-     - MIMO output, and likewise ``cap_foe_`` and ``cap_cpr_``.
-   * - ``cap_llr``, ``cap_llr_format``, ``cap_llr_valid``
-     - in
-     - ``30*LANES``, 2, 1
-     - Demapper output.
+     - ``24*LANES``, 1
+     - Capture bus and its valid from the demapper tap.
+   * - ``cap_tap_en``
+     - out
+     - 39
+     - Decoded enables, tap k at ``[3*k +: 3]`` (bit 0 X word, bit 1 Y word,
+       bit 2 valid), k in chain order from 0 (ADC input) to 12 (demapper
+       output).
    * - ``st_cap_busy``, ``st_cap_done``
      - out
      - 1
@@ -330,11 +382,44 @@ Ports
    * - ``ev_cap_done``
      - out
      - 1
-     - Completion pulse to IRQ_STATUS.CAP_DONE, high in clock c+3, so the
+     - Completion pulse to IRQ_STATUS.CAP_DONE, high in clock c+D, so the
        status bit, BUSY and DONE change together at the end of that clock.
 
-``ldb_dbp_chain`` brings its section outputs out as ``dbp_sec_x_out``,
-``dbp_sec_y_out`` and ``dbp_sec_valid_out`` in the same layout.
+The taps have the ports below. ``ldb_dbp_chain`` has the bus ports
+``dbp_cap_in``, ``dbp_cap_valid_in``, ``dbp_cap_out`` and
+``dbp_cap_valid_out`` and the enables of its six taps, ``dbp_cap_en``
+(18 bits, section s at ``[3*s +: 3]``), in place of full-width section
+outputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``cap_x``, ``cap_y``
+     - in
+     - ``2*SAMPLE_W*ENTRIES``
+     - Boundary words as the boundary has them (ADC I in the lower half
+       and Q in the upper half of each). ``ldb_capture_llr`` has
+       ``cap_llr`` and ``cap_llr_format`` instead.
+   * - ``cap_valid``
+     - in
+     - 1
+     - Boundary valid.
+   * - ``cap_en``
+     - in
+     - 3
+     - The three enables of this tap from ``cap_tap_en``.
+   * - ``cap_bus_in``, ``cap_valid_in``
+     - in
+     - ``24*LANES``, 1
+     - Bus from the tap before, zero at the ADC tap.
+   * - ``cap_bus_out``, ``cap_valid_out``
+     - out
+     - ``24*LANES``, 1
+     - Registered bus to the next tap.
 
 Synthesis
 ---------

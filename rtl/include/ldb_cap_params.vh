@@ -38,3 +38,18 @@ localparam [1:0] CAP_IDLE = 2'd0;
 localparam [1:0] CAP_PENDING = 2'd1;
 localparam [1:0] CAP_ARMED = 2'd2;
 localparam [1:0] CAP_RUN = 2'd3;
+
+// tap chain, tap k at cap_tap_en[3*k +: 3] in the order of the boundaries above
+localparam integer CAP_EN_W = 3;
+localparam integer CAP_TAP_EN_W = CAP_EN_W * CAP_BOUNDARIES;
+localparam integer CAP_EN_X = 0;
+localparam integer CAP_EN_Y = 1;
+localparam integer CAP_EN_VALID = 2;
+localparam integer CAP_EN_DEPTH = 2;
+
+// clocks from a word on its boundary to its ram write
+localparam integer CAP_DELAY_MAX = 14;
+localparam integer CAP_DELAY_LLR = 4;
+
+// clocks from a change of tap or polarization until a capture may start
+localparam integer CAP_SETTLE = 18;
