@@ -67,8 +67,8 @@ module tb_cdm;
     output bit [8*LANES-1:0] band_y1
   );
 
-  logic clk;
-  logic rst_n;
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
   always #1 clk = ~clk;
 
   logic [WORD_W-1:0] cdb_x_in;
@@ -371,8 +371,6 @@ module tb_cdm;
   endtask
 
   initial begin
-    clk = 1'b0;
-    rst_n = 1'b0;
     bench = "cd";
     out_sb = new("output", "token");
     band_sb = new("band", "half and token");

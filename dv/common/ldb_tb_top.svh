@@ -16,8 +16,11 @@ localparam int READY_RANDOM = 1;
 localparam int READY_DUTY = 2;
 localparam int READY_SPARSE = 3;
 
-logic clk;
-logic rst_n;
+// Both start from their declarations, so that neither changes at time zero. An initial assignment
+// from the random start value can make a falling clock edge before reset is applied.
+logic clk = 1'b0;
+logic rst_n = 1'b1;
+bit reset_applied = 1'b0;
 logic adc_valid;
 logic [ADC_W-1:0] adc_xi;
 logic [ADC_W-1:0] adc_xq;
@@ -57,8 +60,6 @@ bit [1:0] ready_history;
 longint beats_taken;
 
 initial begin
-  clk = 1'b0;
-  rst_n = 1'b1;
   adc_valid = 1'b0;
   adc_xi = '0;
   adc_xq = '0;
@@ -90,6 +91,13 @@ end
 
 // 480 MHz
 always #1.0416 clk = ~clk;
+
+// the monitors are gated by rst_n alone, so no clock edge may come before the first reset
+always @(negedge rst_n) reset_applied = 1'b1;
+
+always @(posedge clk or negedge clk) begin
+  if (!reset_applied) $fatal(1, "%s: clock edge at %0t before reset was applied", ldb_tb_pkg::bench, $time);
+end
 
 ldb_top #(
     .LANES(LANES)

@@ -50,8 +50,8 @@ module tb_cprm;
     input int pol
   );
 
-  logic clk;
-  logic rst_n;
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
   always #1 clk = ~clk;
 
   logic commit_now;
@@ -293,8 +293,6 @@ module tb_cprm;
   endtask
 
   initial begin
-    clk = 1'b0;
-    rst_n = 1'b0;
     if (!$value$plusargs("NAME=%s", name)) name = "cprm";
     if (!$value$plusargs("CPR_EN=%d", cpr_enable)) cpr_enable = 1;
     if (!$value$plusargs("FORMAT=%d", fixed_format)) fixed_format = -1;

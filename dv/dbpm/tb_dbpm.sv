@@ -31,8 +31,8 @@ module tb_dbpm;
   );
   import "DPI-C" function void ldbm_dpi_dbp_commit_now(input chandle handle);
 
-  logic clk;
-  logic rst_n;
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
   always #1 clk = ~clk;
 
   logic commit_now;
@@ -201,8 +201,6 @@ module tb_dbpm;
   endtask
 
   initial begin
-    clk = 1'b0;
-    rst_n = 1'b0;
     bench = "dbp";
     out_sb = new("output", "token");
     out_sb.part_names = '{"x", "y"};

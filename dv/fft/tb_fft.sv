@@ -54,7 +54,7 @@ module tb_fft;
   localparam int LF = forward_latency(LANES);
   localparam int LI = LF + 1;
 
-  logic clk;
+  logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #1 clk = ~clk;
 
@@ -402,7 +402,6 @@ module tb_fft;
     if (ldbm_dpi_record_open(record_path) != 0) $fatal(1, "cannot open %s", record_path);
     tone_case = $test$plusargs("TONE");
     if (!$value$plusargs("TONE=%d", case_tone)) case_tone = 1;
-    clk = 1'b0;
     fft_model = ldbm_dpi_fft_new(LANES);
     source_model = ldbm_dpi_fft_new(LANES);
     inverse_blocks = (LANES > 32) ? 300 : 360;

@@ -38,8 +38,8 @@ module tb_foem;
   import "DPI-C" function int ldbm_dpi_foe_estimate(input chandle handle);
   import "DPI-C" function int ldbm_dpi_foe_freq(input chandle handle);
 
-  logic clk;
-  logic rst_n;
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
   always #1 clk = ~clk;
 
   logic commit_now;
@@ -209,8 +209,6 @@ module tb_foem;
   endtask
 
   initial begin
-    clk = 1'b0;
-    rst_n = 1'b0;
     if (!$value$plusargs("NAME=%s", name)) name = "foem";
     if (!$value$plusargs("ACQ=%d", acq)) acq = 2;
     bench = "foe";

@@ -56,8 +56,8 @@ module tb_ingm;
     output bit [63:0] dc
   );
 
-  logic clk;
-  logic rst_n;
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
   always #1 clk = ~clk;
 
   logic [ADC_W-1:0] ing_xi_in;
@@ -386,8 +386,6 @@ module tb_ingm;
   int iq_enable;
 
   initial begin
-    clk = 1'b0;
-    rst_n = 1'b0;
     if (!$value$plusargs("NAME=%s", name)) name = "ingm";
     if (!$value$plusargs("ADAPT=%d", adapt)) adapt = 1;
     if (!$value$plusargs("DC_EN=%d", dc_enable)) dc_enable = 1;

@@ -38,8 +38,8 @@ module tb_outm;
     output int user
   );
 
-  logic clk;
-  logic rst_n;
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
   always #1 clk = ~clk;
 
   logic commit_now;
@@ -257,8 +257,6 @@ module tb_outm;
   endtask
 
   initial begin
-    clk = 1'b0;
-    rst_n = 1'b0;
     bench = "output";
     demap_sb = new("demapper", "format and token");
     demap_sb.sample_name = "llr";

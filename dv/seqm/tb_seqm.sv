@@ -8,8 +8,8 @@ module tb_seqm;
 
   localparam int CLIP_W = $clog2(LANES) + 1;
 
-  logic clk;
-  logic rst_n;
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
   logic auto_mode;
   logic adc_valid;
   logic los;
@@ -228,8 +228,6 @@ module tb_seqm;
     snr_low_case = $test$plusargs("SNR_LOW");
     if (slip_window_case) event_rate = 0;
     lock_losses = 0;
-    clk = 1'b0;
-    rst_n = 1'b0;
     auto_mode = 1'b0;
     adc_valid = 1'b0;
     los = 1'b0;

@@ -39,8 +39,8 @@ module tb_trm;
   );
   import "DPI-C" function int ldbm_dpi_tr_phase(input chandle handle);
 
-  logic clk;
-  logic rst_n;
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
   always #1 clk = ~clk;
 
   logic [BAND_W-1:0] tr_band_x;
@@ -327,8 +327,6 @@ module tb_trm;
   endtask
 
   initial begin
-    clk = 1'b0;
-    rst_n = 1'b0;
     model = ldbm_dpi_tr_new(LANES);
     tr_bin_valid = 1'b0;
     tr_bin_half = 1'b0;
