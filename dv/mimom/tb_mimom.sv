@@ -67,8 +67,8 @@ module tb_mimom;
     input int tap
   );
 
-  logic clk;
-  logic rst_n;
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
   always #1 clk = ~clk;
 
   logic commit_now;
@@ -157,6 +157,8 @@ module tb_mimom;
   int sing_arg;
   int centre_arg;
   bit pending_now;
+  bit now_due;
+  int forced_from;
   bit dd_due;
   real mix;
   int format;
@@ -377,12 +379,30 @@ module tb_mimom;
         cfg_mimo_tap_sel_filter <= 2'($urandom_range(3));
         cfg_mimo_tap_sel_tap <= 4'($urandom_range(15));
       end
-      if (gap == 0 && tokens_in_flight == 0 && commit_wait < 0 && $urandom_range(2) == 0) begin
+      if (gap == 0 && tokens_in_flight == 0 && commit_wait < 0 && (now_due || $urandom_range(2) == 0)) begin
         sh_mimo_taps = 4'($urandom_range(15));
         commit_wait = -1;
         pending_now = 1'b1;
+        now_due = 1'b0;
       end
       return;
+    end
+
+    // A seed that has not drawn the inits, commit_now or quiet gaps that the run must check gets
+    // them in its last quarter, one every 20 words, so that every seed passes its own count check.
+    if (words_in >= forced_from) begin
+      if (host_traffic != 0 && inits < 2) begin
+        host_write();
+        request_init();
+        forced_from = words_in + 20;
+        return;
+      end
+      if (commit_wait < 0 && (immediate_commits < 1 || tap_checks < 5)) begin
+        gap = QUIET + 10;
+        now_due = (immediate_commits < 1);
+        forced_from = words_in + 20;
+        return;
+      end
     end
 
     if (commit_wait < 0 && tokens_in_flight == 0 && $urandom_range(60) == 0) begin
@@ -395,14 +415,16 @@ module tb_mimom;
     else if (host_traffic != 0 && $urandom_range(15) == 0) begin
       // host image write, then and now an init that is served by the next word
       host_write();
-      if ($urandom_range(2) == 0) begin
-        cfg_mimo_ctrl_init_spike = ($urandom_range(1) != 0);
-        mimo_init <= 1'b1;
-        push_cfg();
-        ldbm_dpi_mimo_request_init(model);
-        inits++;
-      end
+      if ($urandom_range(2) == 0) request_init();
     end
+  endtask
+
+  task automatic request_init();
+    cfg_mimo_ctrl_init_spike = ($urandom_range(1) != 0);
+    mimo_init <= 1'b1;
+    push_cfg();
+    ldbm_dpi_mimo_request_init(model);
+    inits++;
   endtask
 
   task automatic host_write();
@@ -422,8 +444,6 @@ module tb_mimom;
   endtask
 
   initial begin
-    clk = 1'b0;
-    rst_n = 1'b0;
     bench = "mimo";
     out_sb = new("output", "token");
     out_sb.part_names = '{"x symbol", "y symbol"};
@@ -465,6 +485,7 @@ module tb_mimom;
     mimo_token_in = 1'b0;
     mup_dd_valid = 1'b0;
     commit_wait = -1;
+    forced_from = 3 * WORDS / 4;
     mix = 0.4;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
