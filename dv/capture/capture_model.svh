@@ -1,5 +1,6 @@
 // golden model of the capture page; the including module provides the model_ signals, the
-// adc buses, sample_bus, symbol_bus, boundary_valid, check and cycle
+// adc buses, sample_bus, symbol_bus, boundary_valid, check and cycle, and with CAPTURE_APB defined
+// also model_write, model_write_tap, model_write_pol and model_error of a CAP_CTRL write
 
 typedef enum int {
   M_IDLE,
@@ -7,6 +8,8 @@ typedef enum int {
   M_ARMED,
   M_RUN
 } model_state_t;
+
+localparam int CAP_SETTLE = 18;
 
 model_state_t m_state = M_IDLE;
 int m_tap;
@@ -18,6 +21,12 @@ longint m_start_clock = -1;
 longint m_fire_clock = -1;
 longint m_event_at = -1;
 longint m_done_at = -1;
+longint m_settle_from = 0;
+longint m_arm_from = 0;
+bit m_after_reset = 1'b1;
+logic [3:0] m_prev_tap = '0;
+logic m_prev_pol = 1'b0;
+int refusals = 0;
 bit m_busy = 1'b0;
 bit m_done = 1'b0;
 bit m_los_prev = 1'b0;
@@ -65,6 +74,20 @@ function automatic logic [23:0] expected_entry(input int tap, input bit pol, inp
   return 24'd0;
 endfunction
 
+// clocks from a word on the boundary to its RAM write
+function automatic int tap_delay(input int tap);
+  case (tap)
+    0: return 13;
+    1: return 12;
+    2, 3, 4, 5, 6, 7: return 13 - tap;
+    8: return 5;
+    9: return 4;
+    10: return 3;
+    11: return 4;
+    default: return 14;
+  endcase
+endfunction
+
 function automatic bit event_hit(input int trig);
   bit [3:0] events;
   events[0] = model_los && !m_los_prev;
@@ -88,6 +111,9 @@ always @(posedge model_clk) begin
     m_event_at = -1;
     m_done_at = -1;
     m_los_prev = 1'b0;
+    m_after_reset = 1'b1;
+    m_prev_tap = '0;
+    m_prev_pol = 1'b0;
   end else begin
     // outputs of this clock
     check(model_busy === m_busy, $sformatf("BUSY %b, expected %b", model_busy, m_busy));
@@ -95,6 +121,21 @@ always @(posedge model_clk) begin
     check(model_event === (k == m_event_at && !model_start), $sformatf(
           "ev_cap_done %b, expected at clock %0d", model_event, m_event_at));
     if (!m_held) check(model_data === 24'd0, "CAP_DATA not zero without a capture");
+`ifdef CAPTURE_APB
+    if (model_write) begin
+      check(model_error === (m_busy && (model_write_tap != model_tap || model_write_pol != model_pol)),
+            $sformatf("CAP_CTRL write with BUSY %b: PSLVERR %b", m_busy, model_error));
+      if (model_error) refusals++;
+    end
+`endif
+
+    // Reset counts as a change in its first clock. The stored fields show a change from the clock
+    // after its write, so the chain settles from that write plus CAP_SETTLE.
+    if (m_after_reset) m_settle_from = k + CAP_SETTLE;
+    else if (model_tap != m_prev_tap || model_pol != m_prev_pol) m_settle_from = k - 1 + CAP_SETTLE;
+    m_after_reset = 1'b0;
+    m_prev_tap = model_tap;
+    m_prev_pol = model_pol;
 
     // state for the next clock
     if (model_start) begin
@@ -110,13 +151,16 @@ always @(posedge model_clk) begin
     end else begin
       case (m_state)
         M_PENDING: begin
-          m_tap  = int'(model_tap);
-          m_pol  = model_pol;
+          longint ready;
+          m_tap = int'(model_tap);
+          m_pol = model_pol;
           m_trig = int'(model_trig);
+          ready = (m_settle_from > m_start_clock) ? m_settle_from : m_start_clock;
+          m_arm_from = ready + 1;
           if (m_trig == 0) begin
             m_state = M_RUN;
-            m_from  = k + 1;
-          end else if (event_hit(m_trig)) begin
+            m_from  = ready + 2;
+          end else if (k >= m_arm_from && event_hit(m_trig)) begin
             m_state = M_RUN;
             m_fire_clock = k;
             m_from = k + 2;
@@ -125,7 +169,7 @@ always @(posedge model_clk) begin
           end
         end
         M_ARMED:
-        if (event_hit(m_trig)) begin
+        if (k >= m_arm_from && event_hit(m_trig)) begin
           m_state = M_RUN;
           m_fire_clock = k;
           m_from = k + 2;
@@ -137,8 +181,8 @@ always @(posedge model_clk) begin
           m_count++;
           if (m_count == WORDS) begin
             m_state = M_IDLE;
-            m_event_at = k + 3;
-            m_done_at = k + 4;
+            m_event_at = k + tap_delay(m_tap);
+            m_done_at = k + tap_delay(m_tap) + 1;
           end
         end
         default: ;

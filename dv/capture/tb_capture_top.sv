@@ -143,7 +143,16 @@ module tb_capture_top #(
     endcase
   endfunction
 
+  // every CAP_CTRL write, so that the model decides which are refused
+  wire model_write = psel && penable && pready && pwrite && (paddr[15:2] == ADDR_CAP_CTRL[15:2]) &&
+      pstrb[0] && dut.rst_sync_n[dut.RST_CAPTURE];
+  wire [3:0] model_write_tap = pwdata[4:1];
+  wire model_write_pol = pwdata[5];
+  wire model_error = pslverr;
+
+`define CAPTURE_APB
   `include "capture_model.svh"
+`undef CAPTURE_APB
 
   // host tasks
   // a capture needs 64 words, so the read straight after the START meets it running
@@ -286,12 +295,16 @@ module tb_capture_top #(
     triggered(TRIG_LOS, 0, IRQ_LOS);
     apb_write(ADDR_IRQ_ENABLE, 32'd1 << IRQ_CAP_DONE);
 
-    // a new START during a capture
+    // a new START during a capture, refused while it changes the tap or polarization
     start(5, 1'b0, 0);
     repeat (30) @(negedge clk);
-    start(9, 1'b1, 0);
+    apb_write(ADDR_CAP_CTRL, {20'd0, 4'd0, 2'd0, 1'b1, 4'd9, 1'b1}, 1'b1);
+    apb_write(ADDR_CAP_CTRL, {20'd0, 4'd0, 2'd0, 1'b1, 4'd5, 1'b0}, 1'b1);
+    apb_expect(ADDR_CAP_CTRL, 32'hFFE, 32'(5 << 1));
+    start(5, 1'b0, 0);
     poll_done();
-    check(m_tap == 9 && m_pol, "new START did not restart the capture");
+    check(m_tap == 5 && !m_pol, "new START did not restart the capture");
+    check(refusals == 2, $sformatf("%0d CAP_CTRL writes refused, 2 expected", refusals));
     check_interrupt();
     read_some(2);
 

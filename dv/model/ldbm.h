@@ -638,6 +638,7 @@ int ldbm_pmon_word(ldbm_pmon *pmon, int log2_symbols, const ldbm_cplx *x, const 
 
 /* capture buffer, one call per clock */
 #define LDBM_CAP_WORDS 64
+#define LDBM_CAP_SETTLE 18
 
 enum {
     LDBM_CAP_ING = 0,
@@ -655,6 +656,7 @@ enum { LDBM_CAP_IDLE, LDBM_CAP_ARMED, LDBM_CAP_WAIT, LDBM_CAP_FINISH };
 
 typedef struct {
     long clock;
+    int write;
     int start;
     int tap;
     int pol;
@@ -672,17 +674,25 @@ typedef struct {
     int busy;
     int done;
     int ev_done;
+    int refused;
     int tap;
     int pol;
     int trig;
+    int ctrl_tap;
+    int ctrl_pol;
+    int ctrl_trig;
     int words;
     int los_last;
+    int settle_pending;
+    long settle_clock;
+    long arm_clock;
     long first_clock;
     long last_clock;
     uint32_t row[LDBM_CAP_WORDS][LDBM_MAX_LANES];
 } ldbm_capture;
 
 int ldbm_capture_levels(int lanes);
+int ldbm_capture_delay(int tap);
 uint32_t ldbm_capture_entry(int tap, int lanes, int pol, const ldbm_cplx *x, const ldbm_cplx *y, const int8_t *llr,
                             int format, int lane);
 void ldbm_capture_init(ldbm_capture *cap, int lanes);

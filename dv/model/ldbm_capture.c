@@ -21,6 +21,29 @@ int ldbm_capture_levels(int lanes)
     return levels;
 }
 
+/* clocks from a word on the boundary of a tap to its write into the RAM */
+int ldbm_capture_delay(int tap)
+{
+    if (tap >= LDBM_CAP_SEC0 && tap < LDBM_CAP_SEC0 + LDBM_SECTIONS)
+        return 11 - (tap - LDBM_CAP_SEC0);
+    switch (tap) {
+    case LDBM_CAP_ING:
+        return 13;
+    case LDBM_CAP_CDB:
+        return 12;
+    case LDBM_CAP_MIMO:
+        return 5;
+    case LDBM_CAP_FOE:
+        return 4;
+    case LDBM_CAP_CPR:
+        return 3;
+    case LDBM_CAP_LLR:
+        return 4;
+    default:
+        return 14;
+    }
+}
+
 /* entry of one lane of a word at a tap, from the signed boundary values */
 uint32_t ldbm_capture_entry(int tap, int lanes, int pol, const ldbm_cplx *x, const ldbm_cplx *y, const int8_t *llr,
                             int format, int lane)
@@ -64,25 +87,38 @@ void ldbm_capture_init(ldbm_capture *cap, int lanes)
     memset(cap, 0, sizeof(*cap));
     cap->lanes = lanes;
     cap->state = LDBM_CAP_IDLE;
+    cap->settle_pending = 1;
 }
 
-/* reset keeps the rows, which read as zero until a capture completes */
+/* Reset keeps the rows, which read as zero until a capture completes. It counts as a tap change
+   in the first clock after it, so the chain settles from there. */
 void ldbm_capture_reset(ldbm_capture *cap)
 {
     cap->state = LDBM_CAP_IDLE;
     cap->busy = 0;
     cap->done = 0;
     cap->tap = cap->pol = cap->trig = 0;
+    cap->ctrl_tap = cap->ctrl_pol = cap->ctrl_trig = 0;
     cap->words = 0;
     cap->los_last = 0;
     cap->ev_done = 0;
+    cap->refused = 0;
+    cap->settle_pending = 1;
 }
 
-/* inputs of clock t, with busy and done seen from t+1, and the row written or -1 */
+/* Inputs of clock t, with busy and done seen from t+1, and the row written or -1. A CAP_CTRL write
+   (write or start set) that changes TAP or POL while busy is refused, and refused is set for t. */
 int ldbm_capture_clock(ldbm_capture *cap, const ldbm_capture_in *in)
 {
     int events = 0;
     int row = -1;
+    int start = 0;
+    long ready;
+
+    if (cap->settle_pending) {
+        cap->settle_clock = in->clock + LDBM_CAP_SETTLE;
+        cap->settle_pending = 0;
+    }
 
     if (in->los && !cap->los_last)
         events |= 1;
@@ -94,22 +130,42 @@ int ldbm_capture_clock(ldbm_capture *cap, const ldbm_capture_in *in)
     if (in->slip)
         events |= 8;
     cap->ev_done = 0;
+    cap->refused = 0;
 
-    if (in->start) {
+    /* ctrl write */
+    if (in->write || in->start) {
+        int change = in->tap != cap->ctrl_tap || in->pol != cap->ctrl_pol;
+
+        if (change && cap->busy) {
+            cap->refused = 1;
+        } else {
+            if (change)
+                cap->settle_clock = in->clock + LDBM_CAP_SETTLE;
+            cap->ctrl_tap = in->tap;
+            cap->ctrl_pol = in->pol;
+            cap->ctrl_trig = in->trig;
+            start = in->start;
+        }
+    }
+
+    /* start, held until the chain has settled */
+    if (start) {
+        ready = in->clock > cap->settle_clock ? in->clock : cap->settle_clock;
         cap->tap = in->tap;
         cap->pol = in->pol;
         cap->trig = in->trig;
         cap->words = 0;
         cap->busy = 1;
         cap->done = 0;
-        cap->first_clock = in->clock + 2;
+        cap->arm_clock = ready + 1;
+        cap->first_clock = ready + 2;
         cap->state = in->trig ? LDBM_CAP_ARMED : LDBM_CAP_WAIT;
         return -1;
     }
 
     switch (cap->state) {
     case LDBM_CAP_ARMED:
-        if (events & cap->trig) {
+        if (in->clock >= cap->arm_clock && (events & cap->trig)) {
             cap->first_clock = in->clock + 2;
             cap->state = LDBM_CAP_WAIT;
         }
@@ -124,7 +180,7 @@ int ldbm_capture_clock(ldbm_capture *cap, const ldbm_capture_in *in)
         }
         break;
     case LDBM_CAP_FINISH:
-        if (in->clock == cap->last_clock + 3) {
+        if (in->clock == cap->last_clock + ldbm_capture_delay(cap->tap)) {
             cap->state = LDBM_CAP_IDLE;
             cap->busy = 0;
             cap->done = 1;

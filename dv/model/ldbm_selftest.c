@@ -1603,7 +1603,7 @@ static void cap_clock(ldbm_capture *cap, ldbm_capture_in *in, long clock, int va
     in->clock = clock;
     in->valid = valid;
     ldbm_capture_clock(cap, in);
-    in->start = 0;
+    in->write = in->start = 0;
     in->lock_lost = in->cma_restart = in->slip = 0;
 }
 
@@ -1657,11 +1657,16 @@ static void test_capture(void)
                ldbm_capture_entry(LDBM_CAP_LLR, 16, 0, x, y, llr, 0, 4) == 0,
            "LLR entries end at B*LANES/8");
 
-    /* immediate start, a word every third clock */
+    /* immediate start on a settled chain, a word every third clock */
     ldbm_capture_init(&cap, 16);
     memset(&in, 0, sizeof(in));
-    in.start = 1;
+    in.write = 1;
     in.tap = LDBM_CAP_MIMO;
+    cap_clock(&cap, &in, 50, 1);
+    expect(!cap.busy && cap.ctrl_tap == LDBM_CAP_MIMO && cap.settle_clock == 68, "a tap written without START");
+    for (clock = 51; clock < 100; clock++)
+        cap_clock(&cap, &in, clock, 1);
+    in.start = 1;
     cap_clock(&cap, &in, 100, 1);
     expect(cap.busy && !cap.done, "busy from the clock after START");
     row = 0;
@@ -1675,24 +1680,86 @@ static void test_capture(void)
             break;
     }
     expect(rows[0] == 102 && rows[63] == 102 + 63 * 3, "first word in s+2, gaps skipped");
-    expect(cap.done && !cap.busy && clock == rows[63] + 3 && cap.ev_done, "the completion pulse in c+3, done seen from c+4");
+    expect(cap.done && !cap.busy && clock == rows[63] + 5 && cap.ev_done,
+           "the completion pulse in c+5 at the MIMO output, done seen from c+6");
     (void)ldbm_capture_read(&cap, 0, 0, &error);
     expect(!error, "read-out after done");
 
-    /* START in clock c+3 wins over the completion */
+    /* START in clock c+D wins over the completion */
     in.start = 1;
     in.trig = 0;
     cap_clock(&cap, &in, 500, 0);
     for (clock = 501; clock < 566; clock++)
         cap_clock(&cap, &in, clock, 1);
     expect(cap.state == LDBM_CAP_FINISH && cap.last_clock == 565, "64 words by clock 565");
-    cap_clock(&cap, &in, 566, 1);
-    cap_clock(&cap, &in, 567, 1);
+    for (clock = 566; clock < 570; clock++)
+        cap_clock(&cap, &in, clock, 1);
     in.start = 1;
-    cap_clock(&cap, &in, 568, 1);
+    cap_clock(&cap, &in, 570, 1);
     expect(cap.busy && !cap.done && !cap.ev_done, "START in the completion clock wins");
     (void)ldbm_capture_read(&cap, 0, 0, &error);
     expect(error, "read while busy is refused");
+
+    /* a change while busy is refused, with or without START; the same tap stores TRIG only */
+    for (clock = 571; clock < 580; clock++)
+        cap_clock(&cap, &in, clock, 1);
+    in.write = 1;
+    in.tap = LDBM_CAP_CPR;
+    cap_clock(&cap, &in, 580, 1);
+    expect(cap.refused && cap.ctrl_tap == LDBM_CAP_MIMO && cap.settle_clock == 68, "tap change refused");
+    cap_clock(&cap, &in, 581, 1);
+    in.write = 1;
+    in.start = 1;
+    in.tap = LDBM_CAP_MIMO;
+    in.pol = 1;
+    cap_clock(&cap, &in, 582, 1);
+    expect(cap.refused && cap.ctrl_pol == 0 && cap.words == 11 && cap.first_clock == 572,
+           "polarization change with START refused, the capture continues");
+    cap_clock(&cap, &in, 583, 1);
+    in.write = 1;
+    in.pol = 0;
+    in.trig = 4;
+    cap_clock(&cap, &in, 584, 1);
+    expect(!cap.refused && cap.ctrl_trig == 4 && cap.trig == 0 && cap.words == 13, "TRIG stored during a capture");
+    in.trig = 0;
+    for (clock = 585; !cap.done; clock++)
+        cap_clock(&cap, &in, clock, 1);
+
+    /* a change then START in the next clock waits for the settled chain, deepest and shallowest tap */
+    in.write = 1;
+    in.tap = LDBM_CAP_ADC;
+    cap_clock(&cap, &in, 700, 1);
+    expect(!cap.refused && cap.settle_clock == 718, "tap change accepted while done");
+    in.start = 1;
+    cap_clock(&cap, &in, 701, 1);
+    expect(cap.busy && cap.first_clock == 720, "START held until w+18");
+    for (clock = 702; !cap.done; clock++) {
+        in.clock = clock;
+        row = ldbm_capture_clock(&cap, &in);
+        if (row >= 0)
+            rows[row] = (int)clock;
+        in.write = 0;
+    }
+    expect(rows[0] == 720 && rows[63] == 783 && clock == 783 + 14 + 1, "ADC input words from w+20, done in c+15");
+    in.write = 1;
+    in.start = 1;
+    in.tap = LDBM_CAP_CPR;
+    in.pol = 1;
+    cap_clock(&cap, &in, 900, 1);
+    expect(cap.busy && cap.first_clock == 920 && cap.ctrl_pol == 1, "change and START in one write");
+    for (clock = 901; !cap.done; clock++)
+        cap_clock(&cap, &in, clock, 1);
+    expect(clock == 983 + 3 + 1, "CPR output done in c+4");
+
+    /* reset counts as a change in the first clock after it */
+    ldbm_capture_reset(&cap);
+    in.write = 1;
+    in.start = 1;
+    in.tap = 0;
+    in.pol = 0;
+    cap_clock(&cap, &in, 1000, 1);
+    expect(cap.busy && cap.first_clock == 1020 && cap.ctrl_tap == 0, "START in the first clock after reset held");
+    in.write = 0;
 
     /* loss of signal already high when armed fires only at the next rise */
     ldbm_capture_init(&cap, 16);
@@ -1722,13 +1789,16 @@ static void test_capture(void)
     in.start = 1;
     in.trig = 8;
     cap_clock(&cap, &in, 5, 1);
+    in.slip = 1;
+    cap_clock(&cap, &in, 23, 1);
+    expect(cap.state == LDBM_CAP_ARMED, "no event taken before the chain has settled");
     in.cma_restart = 1;
     in.lock_lost = 1;
-    cap_clock(&cap, &in, 6, 1);
+    cap_clock(&cap, &in, 24, 1);
     expect(cap.state == LDBM_CAP_ARMED, "lock loss and restart do not fire a slip trigger");
     in.slip = 1;
-    cap_clock(&cap, &in, 7, 1);
-    expect(cap.state == LDBM_CAP_WAIT && cap.first_clock == 9, "slip fires");
+    cap_clock(&cap, &in, 25, 1);
+    expect(cap.state == LDBM_CAP_WAIT && cap.first_clock == 27, "slip fires");
     ldbm_capture_reset(&cap);
     (void)ldbm_capture_read(&cap, 0, 0, &error);
     expect(!cap.busy && !cap.done && !error, "reset clears busy and done");

@@ -254,8 +254,9 @@ int mon_pmon_snr_low(int sig_x, int err_x, int sig_y, int err_y, int ratio)
     return ldbm_pmon_snr_low(sig, err, ratio);
 }
 
-/* capture buffer, one call per clock with the valid bits of every tap (bit t for tap t) */
-int mon_cap_clock(void *handle, int clock, int start, int tap, int pol, int trig, int events, int valid)
+/* capture buffer, one call per clock with the valid bits of every tap (bit t for tap t) and the fields
+   of a CAP_CTRL write whose access phase is in this clock */
+int mon_cap_clock(void *handle, int clock, int write, int start, int tap, int pol, int trig, int events, int valid)
 {
     mon_model *mon = (mon_model *)handle;
     ldbm_capture *cap = &mon->cap;
@@ -276,6 +277,7 @@ int mon_cap_clock(void *handle, int clock, int start, int tap, int pol, int trig
 
     memset(&in, 0, sizeof(in));
     in.clock = clock;
+    in.write = write;
     in.start = start;
     in.tap = tap;
     in.pol = pol;
@@ -308,6 +310,20 @@ int mon_cap_clock(void *handle, int clock, int start, int tap, int pol, int trig
     if (!cap->done)
         mon->done_clock = -1;
     return row;
+}
+
+/* PSLVERR of the CAP_CTRL write given to the last mon_cap_clock */
+int mon_cap_refused(void *handle)
+{
+    return ((mon_model *)handle)->cap.refused;
+}
+
+/* stored TAP, POL and TRIG in CAP_CTRL bit order, from the clock after the last mon_cap_clock */
+int mon_cap_ctrl(void *handle)
+{
+    ldbm_capture *cap = &((mon_model *)handle)->cap;
+
+    return (cap->ctrl_tap << 1) | (cap->ctrl_pol << 5) | (cap->ctrl_trig << 8);
 }
 
 /* busy and done that the design must show in a clock, known from the clock before */

@@ -1,6 +1,4 @@
-module tb_cap_mon #(
-    parameter int LANES = 16
-) (
+module tb_cap_mon (
     input logic        clk,
     input logic        rst_n,
     input logic        cap_start,
@@ -9,6 +7,14 @@ module tb_cap_mon #(
     input logic [ 3:0] cfg_cap_ctrl_trig,
     input logic [ 5:0] cfg_cap_addr_word,
     input logic [15:0] cfg_cap_addr_lane,
+    input logic        psel,
+    input logic        penable,
+    input logic        pready,
+    input logic        pwrite,
+    input logic [15:0] paddr,
+    input logic [31:0] pwdata,
+    input logic [ 3:0] pstrb,
+    input logic        pslverr,
     input logic        st_los,
     input logic        ev_lock_lost,
     input logic        inc_cma_restart,
@@ -32,17 +38,17 @@ module tb_cap_mon #(
   import ldb_tb_pkg::*;
   import tb_mon_pkg::*;
 
+  localparam logic [15:0] ADDR_CAP_CTRL = 16'h0E00;
+
   longint cycle;
-  bit armed_check;
-  int start_tap;
-  int start_pol;
-  int start_trig;
+  bit ctrl_check;
+  int ctrl_expected;
   int reported;
   logic [21:0] last_address;
 
   initial begin
     cycle = 0;
-    armed_check = 1'b0;
+    ctrl_check = 1'b0;
     reported = 0;
   end
 
@@ -59,6 +65,7 @@ module tb_cap_mon #(
       int valid;
       int events;
       int row;
+      bit ctrl_write;
       cap_mon_clocks++;
 
       // busy and done against the model's view of this clock
@@ -94,21 +101,21 @@ module tb_cap_mon #(
                    ));
       end
 
-      // the stored fields follow the START write
-      if (armed_check) begin
+      // the stored fields follow an accepted CAP_CTRL write and keep their value after a refused one
+      if (ctrl_check) begin
         checks++;
-        if (int'(cfg_cap_ctrl_tap) != start_tap || int'(cfg_cap_ctrl_pol) != start_pol ||
-            int'(cfg_cap_ctrl_trig) != start_trig)
+        if (int'({cfg_cap_ctrl_trig, 2'b00, cfg_cap_ctrl_pol, cfg_cap_ctrl_tap, 1'b0}) != ctrl_expected)
           mismatch($sformatf(
-                   "CAP_CTRL fields %0d %0d %0d after START, written %0d %0d %0d",
+                   "CAP_CTRL fields %0d %0d %0d in clock %0d, model %0d %0d %0d",
                    cfg_cap_ctrl_tap,
                    cfg_cap_ctrl_pol,
                    cfg_cap_ctrl_trig,
-                   start_tap,
-                   start_pol,
-                   start_trig
+                   cycle,
+                   (ctrl_expected >> 1) & 15,
+                   (ctrl_expected >> 5) & 1,
+                   (ctrl_expected >> 8) & 15
                    ));
-        armed_check = 1'b0;
+        ctrl_check = 1'b0;
       end
 
       last_address = {cfg_cap_addr_lane, cfg_cap_addr_word};
@@ -117,17 +124,27 @@ module tb_cap_mon #(
           (int'(cap_llr_valid) << 11) | (int'(cap_adc_valid) << 12);
       events = int'(st_los) | (int'(ev_lock_lost) << 1) | (int'(inc_cma_restart) << 2) |
           (int'(inc_slip_x != 0 || inc_slip_y != 0) << 3);
-      if ($isunknown({valid, events, cap_start}))
+      ctrl_write = psel && penable && pready && pwrite && paddr[15:2] == ADDR_CAP_CTRL[15:2] && pstrb[0];
+      if ($isunknown({valid, events, cap_start, ctrl_write}))
         mismatch($sformatf("capture inputs unknown in clock %0d", cycle));
-      if (cap_start === 1'b1) begin
-        start_tap   = cap_next_tap;
-        start_pol   = cap_next_pol;
-        start_trig  = cap_next_trig;
-        armed_check = 1'b1;
-        cap_starts.push_back(cycle);
+      if (cap_start === 1'b1) cap_starts.push_back(cycle);
+      row = mon_cap_clock(mon, int'(cycle), int'(ctrl_write), int'(ctrl_write && pwdata[0]),
+                          int'(pwdata[4:1]), int'(pwdata[5]), int'(pwdata[11:8]), events, valid);
+      if (ctrl_write) begin
+        checks++;
+        if (pslverr !== 1'(mon_cap_refused(mon)))
+          mismatch($sformatf(
+                   "CAP_CTRL write %h in clock %0d: PSLVERR %b, model %0d",
+                   pwdata,
+                   cycle,
+                   pslverr,
+                   mon_cap_refused(
+                       mon
+                   )
+                   ));
+        ctrl_expected = mon_cap_ctrl(mon);
+        ctrl_check = 1'b1;
       end
-      row = mon_cap_clock(mon, int'(cycle), int'(cap_start === 1'b1), start_tap, start_pol,
-                          start_trig, events, valid);
       // the completion pulse comes in the clock at whose end DONE is set
       checks++;
       if (ev_cap_done !== 1'(mon_cap_event(mon)))

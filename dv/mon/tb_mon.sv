@@ -28,6 +28,15 @@ module tb_mon;
   int race_hits;
   int pair_reads;
 
+  wire [5:0] section_valids = {
+    dut.u_dbp_chain.g_section[5].u_section.sec_valid_out,
+    dut.u_dbp_chain.g_section[4].u_section.sec_valid_out,
+    dut.u_dbp_chain.g_section[3].u_section.sec_valid_out,
+    dut.u_dbp_chain.g_section[2].u_section.sec_valid_out,
+    dut.u_dbp_chain.g_section[1].u_section.sec_valid_out,
+    dut.u_dbp_chain.g_section[0].u_section.sec_valid_out
+  };
+
   function automatic void adc_word_sent(
       input bit [ADC_BUS_MAX-1:0] xi, input bit [ADC_BUS_MAX-1:0] xq,
       input bit [ADC_BUS_MAX-1:0] yi, input bit [ADC_BUS_MAX-1:0] yq);
@@ -186,9 +195,6 @@ module tb_mon;
   // capture
 
   task automatic cap_start(input int tap, input int pol, input int trig);
-    cap_next_tap  = tap;
-    cap_next_pol  = pol;
-    cap_next_trig = trig;
     apb_write(ADDR_CAP_CTRL, 32'(1 | (tap << 1) | (pol << 5) | (trig << 8)));
     start_write_clocks.push_back(cycle);
   endtask
@@ -539,7 +545,8 @@ module tb_mon;
     cap_immediate(TAP_SEC0 + 2, 0, 30);
   endtask
 
-  // a START during a capture abandons it, and stored fields wait for the next START
+  // a START during a capture abandons it, a change of tap or polarization is refused and TRIG
+  // waits for the next START
   task automatic run_cap_restart();
     logic [31:0] data;
     longint done_before;
@@ -550,24 +557,29 @@ module tb_mon;
     adc_gap_percent = 30;
     adc_on = 1'b1;
     while (cap_rows_taken < 10) @(posedge clk);
-    apb_write(ADDR_CAP_CTRL, 32'((TAP_FOE << 1) | (1 << 5)));
-    apb_expect(ADDR_CAP_CTRL, 32'hFFE, 32'((TAP_FOE << 1) | (1 << 5)));
+    apb_write(ADDR_CAP_CTRL, 32'((TAP_FOE << 1) | (1 << 5)), 1'b1);
+    apb_expect(ADDR_CAP_CTRL, 32'hFFE, 32'(TAP_MIMO << 1));
+    apb_write(ADDR_CAP_CTRL, 32'((TAP_MIMO << 1) | (TRIG_CMA_RESTART << 8)));
+    apb_expect(ADDR_CAP_CTRL, 32'hFFE, 32'((TAP_MIMO << 1) | (TRIG_CMA_RESTART << 8)));
     apb_write(ADDR_CAP_ADDR, 32'h0000_0203);
     cap_read_refused();
-    // a START while armed, then a START while running
-    cap_start(TAP_CDB, 1, TRIG_CMA_RESTART);
+
+    // a START while running that arms, then a START while armed
+    cap_start(TAP_MIMO, 0, TRIG_CMA_RESTART);
     wait_clocks(30);
     cap_status(data);
     check(data[1:0] == 2'b01, $sformatf("CAP_STATUS %h while armed", data));
-    cap_start(TAP_CDB, 1, 0);
+    cap_start(TAP_MIMO, 0, 0);
     wait_clocks(40);
-    cap_start(TAP_LLR, 1, 0);
+    apb_write(ADDR_CAP_CTRL, 32'(1 | (TAP_LLR << 1) | (1 << 5)), 1'b1);
+    cap_start(TAP_MIMO, 0, 0);
     cap_wait_done(4000);
     adc_on = 1'b0;
     wait_clocks(4);
     check(cap_done_events == done_before + 1, $sformatf(
           "%0d completion events for four starts", cap_done_events - done_before));
     cap_read_out();
+
     // START on a held capture clears DONE and captures again
     cap_immediate(TAP_CPR, 0, 10);
     apb_write(ADDR_CAP_ADDR, CAP_ADDRESS);
@@ -589,14 +601,15 @@ module tb_mon;
     end
   endtask
 
-  // reads aimed at the clocks around completion, c+3 and c+4 after the 64th word in clock c
+  // reads aimed at the clocks around completion at the CPR output, c+3 and c+4 after the 64th word in
+  // clock c
   task automatic cap_aimed_read(input logic [15:0] address, input int offset);
     logic [31:0] data;
     longint last;
     longint target;
     apb_write(ADDR_IRQ_STATUS, 32'(1) << IRQ_CAP_DONE_BIT);
     last = cap_last_clock;
-    cap_start(TAP_ING, 0, 0);
+    cap_start(TAP_CPR, 0, 0);
     adc_gap_percent = 0;
     adc_on = 1'b1;
     while (cap_last_clock == last) @(posedge clk);

@@ -19,9 +19,9 @@ bind ldb_pmon tb_pmon_mon #(
     .pmon_snr_low              (pmon_snr_low)
 );
 
-bind ldb_capture tb_cap_mon #(
-    .LANES($bits(cap_adc_xi) / 8)
-) u_cap_mon (
+// The boundary valids and the APB port are taken from the top, because the capture unit sees
+// only the tap chain's bus and the stored register fields.
+bind ldb_capture tb_cap_mon u_cap_mon (
     .clk              (clk),
     .rst_n            (rst_n),
     .cap_start        (cap_start),
@@ -30,19 +30,27 @@ bind ldb_capture tb_cap_mon #(
     .cfg_cap_ctrl_trig(cfg_cap_ctrl_trig),
     .cfg_cap_addr_word(cfg_cap_addr_word),
     .cfg_cap_addr_lane(cfg_cap_addr_lane),
+    .psel             (tb_mon.psel),
+    .penable          (tb_mon.penable),
+    .pready           (tb_mon.pready),
+    .pwrite           (tb_mon.pwrite),
+    .paddr            (tb_mon.paddr),
+    .pwdata           (tb_mon.pwdata),
+    .pstrb            (tb_mon.pstrb),
+    .pslverr          (tb_mon.pslverr),
     .st_los           (st_los),
     .ev_lock_lost     (ev_lock_lost),
     .inc_cma_restart  (inc_cma_restart),
     .inc_slip_x       (inc_slip_x),
     .inc_slip_y       (inc_slip_y),
-    .cap_adc_valid    (cap_adc_valid),
-    .cap_ing_valid    (cap_ing_valid),
-    .cap_cdb_valid    (cap_cdb_valid),
-    .cap_sec_valid    (cap_sec_valid),
-    .cap_mimo_valid   (cap_mimo_valid),
-    .cap_foe_valid    (cap_foe_valid),
-    .cap_cpr_valid    (cap_cpr_valid),
-    .cap_llr_valid    (cap_llr_valid),
+    .cap_adc_valid    (tb_mon.adc_valid),
+    .cap_ing_valid    (tb_mon.dut.ing_valid_out),
+    .cap_cdb_valid    (tb_mon.dut.cdb_valid_out),
+    .cap_sec_valid    (tb_mon.section_valids),
+    .cap_mimo_valid   (tb_mon.dut.mimo_valid_out),
+    .cap_foe_valid    (tb_mon.dut.foe_valid_out),
+    .cap_cpr_valid    (tb_mon.dut.cpr_valid_out),
+    .cap_llr_valid    (tb_mon.dut.dmp_valid_out),
     .st_cap_busy      (st_cap_busy),
     .st_cap_done      (st_cap_done),
     .st_cap_data      (st_cap_data),

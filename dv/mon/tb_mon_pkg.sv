@@ -61,6 +61,7 @@ package tb_mon_pkg;
   import "DPI-C" function int mon_cap_clock(
     input chandle handle,
     input int clock,
+    input int write,
     input int start,
     input int tap,
     input int pol,
@@ -73,6 +74,8 @@ package tb_mon_pkg;
     input int clock
   );
   import "DPI-C" function int mon_cap_event(input chandle handle);
+  import "DPI-C" function int mon_cap_refused(input chandle handle);
+  import "DPI-C" function int mon_cap_ctrl(input chandle handle);
   import "DPI-C" function int mon_cap_done_clock(input chandle handle);
   import "DPI-C" function int mon_cap_read(
     input chandle handle,
@@ -111,10 +114,6 @@ package tb_mon_pkg;
   bit pmon_flag;
   longint pmon_ctrl_pulses[$];
 
-  // fields of the next START write, set by the testbench before the write
-  int cap_next_tap;
-  int cap_next_pol;
-  int cap_next_trig;
   longint cap_starts[$];
   longint cap_done_events;
   longint cap_rows_taken;
