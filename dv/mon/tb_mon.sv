@@ -12,6 +12,7 @@ module tb_mon;
   localparam int LEVELS = (LANES <= 16) ? 2 : (LANES <= 64) ? 3 : 4;
   localparam logic [15:0] A_PMON_SCAN_EST = 16'h0C18;
   localparam logic [31:0] CAP_ADDRESS = 32'h0000_0507;
+  localparam int CAP_SETTLE = 18;
 
   `include "ldb_tb_top.svh"
   `include "tb_top_commit.svh"
@@ -543,6 +544,66 @@ module tb_mon;
     setup_manual();
     run_words(300, 20);
     cap_immediate(TAP_SEC0 + 2, 0, 30);
+
+    // a START in the first clock after reset, at the reset TAP and POL and with a change
+    cap_start_at_release(1'b0, TAP_ING, 0);
+    cap_start_at_release(1'b1, TAP_ADC, 1);
+  endtask
+
+  // A CAP_CTRL START is held in its access phase across the release, so that it completes in the
+  // first clock after reset. Reset counts as a change of tap, so the capture waits for the chain to
+  // settle. The input is off in that clock, because the model cannot tell which clock it is.
+  task automatic cap_start_at_release(input bit with_traffic, input int tap, input int pol);
+    longint done_before;
+    longint written;
+    int waited;
+    adc_gap_percent = 20;
+    adc_on = with_traffic;
+    wait_clocks(600);
+    @(negedge clk);
+    rst_n = 1'b0;
+    model_on = 1'b0;
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= 1'b1;
+    paddr <= ADDR_CAP_CTRL;
+    pwdata <= 32'(1 | (tap << 1) | (pol << 5));
+    pstrb <= 4'hF;
+    @(negedge clk);
+    penable <= 1'b1;
+    wait_clocks(4);
+    adc_on = 1'b0;
+    @(negedge clk);
+    reset_models();
+    adc_restart();
+    model_on = 1'b1;
+    rst_n = 1'b1;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (pready !== 1'b1 && waited < 20);
+    written = cycle;
+    checks++;
+    if (pready !== 1'b1 || pslverr !== 1'b0)
+      fail($sformatf("START held across the release: PREADY %b PSLVERR %b", pready, pslverr));
+    else start_write_clocks.push_back(written);
+    @(negedge clk);
+    psel <= 1'b0;
+    penable <= 1'b0;
+    done_before = cap_done_events;
+    adc_on = 1'b1;
+    cap_wait_done(4000);
+    adc_on = 1'b0;
+    wait_clocks(4);
+    check(cap_done_events == done_before + 1, $sformatf(
+          "%0d completion events for the START after reset", cap_done_events - done_before));
+    check(cap_fire_clock >= written + CAP_SETTLE + 2, $sformatf(
+          "first word taken in clock %0d, the START came in the first clock after reset, %0d", cap_fire_clock,
+          written));
+    $display("capture tap %0d pol %0d started in the first clock after reset%s: first word %0d at clock %0d",
+             tap, pol, with_traffic ? " in traffic" : "", mon_cap_index(mon, 0), cap_fire_clock);
+    cap_read_out();
   endtask
 
   // a START during a capture abandons it, a change of tap or polarization is refused and TRIG
@@ -588,6 +649,73 @@ module tb_mon;
       cap_aimed_read(ADDR_IRQ_STATUS, offset);
       cap_aimed_read(ADDR_CAP_DATA, offset);
     end
+  endtask
+
+  // A tap change with START in the same write or in the next access, between the deepest and the
+  // shallowest tap. The stream runs through the change, so words of the old tap are on the chain.
+  task automatic cap_change_start(input int tap, input int pol, input bit next_access);
+    longint done_before;
+    longint written;
+    done_before = cap_done_events;
+    adc_gap_percent = 0;
+    adc_on = 1'b1;
+    wait_clocks(400);
+    if (next_access) begin
+      apb_write(ADDR_CAP_CTRL, 32'((tap << 1) | (pol << 5)));
+      written = cycle;
+    end
+    cap_start(tap, pol, 0);
+    if (!next_access) written = start_write_clocks[$];
+    cap_wait_done(4000);
+    adc_on = 1'b0;
+    wait_clocks(4);
+    check(cap_done_events == done_before + 1, $sformatf(
+          "%0d completion events for one capture", cap_done_events - done_before));
+    check(cap_fire_clock >= written + CAP_SETTLE + 2, $sformatf(
+          "first word of tap %0d taken in clock %0d, the change was written in clock %0d", tap,
+          cap_fire_clock, written));
+    $display("capture tap %0d pol %0d after a change: first word %0d at clock %0d", tap, pol,
+             mon_cap_index(mon, 0), cap_fire_clock);
+    cap_read_out();
+  endtask
+
+  task automatic run_cap_settle();
+    logic [31:0] data;
+    longint done_before;
+    setup_manual();
+    run_words(400, 0);
+    cap_immediate(TAP_ADC, 0, 0);
+    cap_change_start(TAP_CPR, 1, 1'b0);
+    cap_change_start(TAP_ADC, 0, 1'b1);
+    cap_change_start(TAP_CPR, 0, 1'b1);
+    cap_change_start(TAP_ADC, 1, 1'b0);
+
+    // changes refused while armed and while running, with and without START
+    done_before = cap_done_events;
+    adc_gap_percent = 20;
+    adc_on = 1'b1;
+    cap_start(TAP_FOE, 1, TRIG_LOCK_LOST);
+    wait_clocks(30);
+    cap_status(data);
+    check(data[1:0] == 2'b01, $sformatf("CAP_STATUS %h while armed", data));
+    apb_write(ADDR_CAP_CTRL, 32'((TAP_FOE << 1) | (TRIG_LOCK_LOST << 8)), 1'b1);
+    apb_write(ADDR_CAP_CTRL, 32'(1 | (TAP_CPR << 1) | (1 << 5)), 1'b1);
+    apb_expect(ADDR_CAP_CTRL, 32'hFFE, 32'((TAP_FOE << 1) | (1 << 5) | (TRIG_LOCK_LOST << 8)));
+    cap_status(data);
+    check(data[1:0] == 2'b01, $sformatf("CAP_STATUS %h after refused changes", data));
+    cap_start(TAP_FOE, 1, 0);
+    while (cap_rows_taken < 10) @(posedge clk);
+    apb_write(ADDR_CAP_CTRL, 32'((TAP_MIMO << 1) | (1 << 5)), 1'b1);
+    apb_write(ADDR_CAP_CTRL, 32'(1 | (TAP_FOE << 1)), 1'b1);
+    cap_status(data);
+    check(data[1:0] == 2'b01, $sformatf("CAP_STATUS %h after refused changes", data));
+    cap_wait_done(4000);
+    adc_on = 1'b0;
+    wait_clocks(4);
+    check(cap_done_events == done_before + 1, $sformatf(
+          "%0d completion events for two starts", cap_done_events - done_before));
+    apb_expect(ADDR_CAP_CTRL, 32'hFFE, 32'((TAP_FOE << 1) | (1 << 5)));
+    cap_read_out();
   endtask
 
   // a CAP_ADDR write of the value it holds still starts a new read-out
@@ -726,6 +854,7 @@ module tb_mon;
       "cap_reset": run_cap_reset();
       "cap_restart": run_cap_restart();
       "cap_addr": run_cap_addr();
+      "cap_settle": run_cap_settle();
       default: $fatal(1, "tb_mon: no scenario %s", scenario);
     endcase
     final_checks();
