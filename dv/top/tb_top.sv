@@ -296,16 +296,21 @@ module tb_top;
     model_on = 1'b1;
   endtask
 
-  // reset, idle or in mid-traffic, with a STALL_CLOCKS write held across it and words in every
-  // clock. The release comes a quarter clock after a rising edge, so the synchronizer and its
+  // reset, idle or in mid-traffic, with a STALL_CLOCKS write or a COMMIT held across it and words in
+  // every clock. The release comes a quarter clock after a rising edge, so the synchronizer and its
   // copy stage take the next three edges and the fourth ends the first clock out of reset, in
-  // which the write must complete and the word driven at the falling edge before it is the first
+  // which the access must complete and the word driven at the falling edge before it is the first
   // one accepted.
-  task automatic reset_first_clock(input bit with_traffic);
+  task automatic reset_first_clock(input bit with_traffic, input bit with_commit);
     longint beats_before;
     int waited;
     logic [31:0] unused;
     logic error;
+    logic [15:0] held_address;
+    logic [31:0] held_data;
+
+    held_address = with_commit ? ADDR_COMMIT : ADDR_STALL_CLOCKS;
+    held_data = with_commit ? 32'h1 : 32'hFFFF;
 
     if (with_traffic) begin
       adc_on = 1'b1;
@@ -338,8 +343,8 @@ module tb_top;
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= 1'b1;
-    paddr <= ADDR_STALL_CLOCKS;
-    pwdata <= 32'hFFFF;
+    paddr <= held_address;
+    pwdata <= held_data;
     pstrb <= 4'hF;
     @(negedge clk);
     penable <= 1'b1;
@@ -376,19 +381,20 @@ module tb_top;
     if (pready !== 1'b1 || pslverr !== 1'b0 || prdata !== 32'h0)
       fail($sformatf("first clock out of reset: PREADY %b PSLVERR %b PRDATA %h", pready, pslverr,
                      prdata));
+    else if (with_commit) model_commit();
     else register_written(ADDR_STALL_CLOCKS, 32'hFFFF);
     checks++;
     if (tr_phase !== 16'h0) fail($sformatf("tr_phase %h after reset", tr_phase));
     @(negedge clk);
     psel <= 1'b0;
     penable <= 1'b0;
-    $display("reset release%s: write and word in the first clock out of reset",
-             with_traffic ? " in traffic" : " when idle");
+    $display("reset release%s: %s and word in the first clock out of reset",
+             with_traffic ? " in traffic" : " when idle", with_commit ? "COMMIT" : "write");
 
     // traffic at the reset settings, compared at every unit boundary
     run_segment(adc_cfg_int("words", 0) / 8, 20, READY_RANDOM);
     adc_on = 1'b0;
-    apb_expect(ADDR_STALL_CLOCKS, 32'hFFFF, 32'hFFFF);
+    if (!with_commit) apb_expect(ADDR_STALL_CLOCKS, 32'hFFFF, 32'hFFFF);
     apb_expect(ADDR_STATUS, 32'h3, 32'h0);
     wait_clocks(600);
     // the timing loop is off at the reset settings, so these blocks never give an update
@@ -1089,7 +1095,8 @@ module tb_top;
     segment = 0;
     run_segment(phase_a_words, 30, READY_RANDOM);
     if ($value$plusargs("RESET_FIRST=%s", reset_first)) begin
-      reset_first_clock(reset_first == "busy");
+      reset_first_clock(reset_first == "busy" || reset_first == "commit_busy",
+                        reset_first == "commit_idle" || reset_first == "commit_busy");
       finish_run(name);
     end
     reset_in_traffic(1'b1);
