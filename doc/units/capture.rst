@@ -487,6 +487,8 @@ the section instances, with every access over APB. The checker ``ldb_capture_chk
      - ``capture``, ``capture_l64``
    * - START while running, while armed and in the clock of completion
      - ``capture``, ``capture_l64``, ``capture_top`` (while running)
+   * - A change of TAP or POL refused while running (PSLVERR)
+     - ``capture_top``
    * - CAP_CTRL written without START during a capture
      - ``capture``, ``capture_l64``
    * - Reset while running and while armed
@@ -501,8 +503,9 @@ The ``mon_cap_*`` tests run the whole chain on a recorded channel and compare
 every captured entry with the bit-true model of the chain (``dv/model``,
 ``ldbm_capture.c``), which keeps the words of every boundary, including each
 section output and the demapper LLRs. The capture control is modelled clock
-by clock from this page, so BUSY, DONE, the completion pulse and every
-CAP_DATA read, with its wait states, are compared in the clock they occur.
+by clock from this page, so BUSY, DONE, the completion pulse, every
+CAP_DATA read with its wait states and the PSLVERR of every CAP_CTRL write
+are compared in the clock they occur.
 
 .. list-table::
    :header-rows: 1
@@ -526,11 +529,20 @@ CAP_DATA read, with its wait states, are compared in the clock they occur.
      - Armed on a CMA restart (singular start) and on a cycle slip, with the
        counters compared with the model.
    * - ``mon_cap_reset_l16``
-     - Reset during a capture, then a new capture.
+     - Reset during a capture, then a new capture, and a START held across
+       the release so that it completes in the first clock after reset,
+       once idle at the reset TAP and POL and once after traffic with a
+       change to the ADC input.
    * - ``mon_cap_restart_l16``
-     - START while running and while armed, CAP_CTRL without START, START
+     - START while running and while armed, CAP_CTRL without START that
+       changes TRIG, a change of TAP or POL refused while running, START
        on a held capture, and CAP_STATUS, IRQ_STATUS and CAP_DATA read in
-       clocks c+3 and c+4.
+       clocks c+3 and c+4 at the CPR output.
+   * - ``mon_cap_settle_l16``
+     - A change of tap with START in the same write and with START in the
+       next access, from the ADC input to the CPR output and back with the
+       stream running, and changes of TAP or POL, with and without START,
+       refused while armed and while running.
    * - ``mon_cap_addr_l16``
      - CAP_DATA read right after a CAP_ADDR write of the address it already
        holds.
