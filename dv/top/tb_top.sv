@@ -381,8 +381,16 @@ module tb_top;
     if (pready !== 1'b1 || pslverr !== 1'b0 || prdata !== 32'h0)
       fail($sformatf("first clock out of reset: PREADY %b PSLVERR %b PRDATA %h", pready, pslverr,
                      prdata));
-    else if (with_commit) model_commit();
-    else register_written(ADDR_STALL_CLOCKS, 32'hFFFF);
+    else if (with_commit) begin
+      // The model takes the next even word it is given, so it is told at the start of PLACE, two
+      // clocks after the accepting edge, because the reset values need no bank.
+      fork
+        begin
+          repeat (2) @(posedge clk);
+          model_commit();
+        end
+      join_none
+    end else register_written(ADDR_STALL_CLOCKS, 32'hFFFF);
     checks++;
     if (tr_phase !== 16'h0) fail($sformatf("tr_phase %h after reset", tr_phase));
     @(negedge clk);
