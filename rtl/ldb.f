@@ -80,7 +80,7 @@ rtl/ldb_pmon_slice.v
 rtl/ldb_pmon_sym.v
 rtl/ldb_pmon.v
 rtl/ldb_seq.v
-rtl/ldb_capture_group.v
+rtl/ldb_capture_tap.v
 rtl/ldb_capture_llr.v
 rtl/ldb_capture_read.v
 rtl/ldb_capture.v

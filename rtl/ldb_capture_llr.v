@@ -4,55 +4,117 @@ module ldb_capture_llr #(
     parameter integer LANES = 256
 ) (
     input  wire                clk,
+    input  wire                rst_n,
     input  wire [30*LANES-1:0] cap_llr,
     input  wire [         1:0] cap_llr_format,
-    input  wire [         1:0] cap_sel,
-    output reg  [24*LANES-1:0] cap_row_out
+    input  wire                cap_valid,
+    input  wire [         2:0] cap_en,
+    input  wire [24*LANES-1:0] cap_bus_in,
+    input  wire                cap_valid_in,
+    output reg  [24*LANES-1:0] cap_bus_out,
+    output reg                 cap_valid_out
 );
 
   `include "ldb_params.vh"
+  `include "ldb_cap_params.vh"
 
-  localparam integer POL_W = 15 * LANES;
+  localparam integer REGION_W = 5 * LANES;
+  localparam integer POL_W = 3 * REGION_W;
   localparam integer GROUP_W = 20;
   localparam integer ENTRIES = POL_W / GROUP_W;
+  localparam integer LEAF_LOADS = 32;
+  localparam integer LEAVES = (REGION_W + LEAF_LOADS - 1) / LEAF_LOADS;
 
-  // the word and its format are registered at the source, so the format decode fans out from flops
+  localparam integer SEL_X = 0;
+  localparam integer SEL_QPSK = 1;
+  localparam integer SEL_16QAM = 2;
+  localparam integer SEL_64QAM = 3;
+
+  // selects of the word's own format, one set per third of the llrs
   wire format_qpsk = (cap_llr_format == FMT_QPSK);
   wire format_16qam = (cap_llr_format == FMT_16QAM);
   wire format_64qam = !format_qpsk && !format_16qam;
 
-  reg [30*LANES-1:0] llr_s1;
-  reg take_x_s1;
-  reg take_y_qpsk_s1;
-  reg take_y_16qam_s1;
-  reg take_y_64qam_s1;
-  reg keep_second_s1;
-  reg keep_third_s1;
+  wire [3:0] select = {
+    cap_en[CAP_EN_Y] && format_64qam,
+    cap_en[CAP_EN_Y] && format_16qam,
+    cap_en[CAP_EN_Y] && format_qpsk,
+    cap_en[CAP_EN_X]
+  };
+
+  // the second third holds llrs of the selected polarization unless qpsk, the last only in 64qam
+  wire [4*3-1:0] region_select = {
+    select & {4{format_64qam}}, select & {4{!format_qpsk}}, select
+  };
+
+  // Each select tree takes two clocks, so the word and its valid are delayed by two registers
+  // to meet the selects of their own format.
+  wire [4*LEAVES-1:0] region_leaf[0:2];
+  wire valid_en;
+
+  genvar region;
+  generate
+    for (region = 0; region < 3; region = region + 1) begin : g_region
+      ldb_fanout #(
+          .WIDTH (4),
+          .LEAVES(LEAVES),
+          .DEPTH (CAP_EN_DEPTH)
+      ) u_select (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .din  (region_select[4*region+:4]),
+          .dout (region_leaf[region])
+      );
+    end
+  endgenerate
+
+  ldb_fanout #(
+      .WIDTH (1),
+      .LEAVES(1),
+      .DEPTH (CAP_EN_DEPTH)
+  ) u_valid_en (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (cap_en[CAP_EN_VALID]),
+      .dout (valid_en)
+  );
+
+  reg [30*LANES-1:0] llr_d1;
+  reg [30*LANES-1:0] llr_d2;
+  reg valid_d1;
+  reg valid_d2;
 
   always @(posedge clk) begin
-    llr_s1          <= cap_llr & {30 * LANES{cap_sel[0] || cap_sel[1]}};
-    take_x_s1       <= cap_sel[0];
-    take_y_qpsk_s1  <= cap_sel[1] && format_qpsk;
-    take_y_16qam_s1 <= cap_sel[1] && format_16qam;
-    take_y_64qam_s1 <= cap_sel[1] && format_64qam;
-    keep_second_s1  <= !format_qpsk;
-    keep_third_s1   <= format_64qam;
+    llr_d1 <= cap_llr;
+    llr_d2 <= llr_d1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_d1 <= 1'b0;
+      valid_d2 <= 1'b0;
+    end else begin
+      valid_d1 <= cap_valid;
+      valid_d2 <= valid_d1;
+    end
   end
 
   // the y llrs start after the b*lanes/2 llrs of x
-  wire [POL_W-1:0] slice_x = llr_s1[0+:POL_W];
-  wire [POL_W-1:0] slice_y_qpsk = llr_s1[5*LANES+:POL_W];
-  wire [POL_W-1:0] slice_y_16qam = llr_s1[10*LANES+:POL_W];
-  wire [POL_W-1:0] slice_y_64qam = llr_s1[15*LANES+:POL_W];
+  wire [POL_W-1:0] slice;
 
-  // llrs past b*lanes/2 belong to the other polarization or are empty
-  wire [POL_W-1:0] keep = {
-    {5 * LANES{keep_third_s1}}, {5 * LANES{keep_second_s1}}, {5 * LANES{1'b1}}
-  };
+  genvar bit_index;
+  generate
+    for (bit_index = 0; bit_index < POL_W; bit_index = bit_index + 1) begin : g_slice
+      localparam integer REGION = bit_index / REGION_W;
+      localparam integer LEAF = (bit_index % REGION_W) / LEAF_LOADS;
+      wire [3:0] leaf = region_leaf[REGION][4*LEAF+:4];
 
-  wire [POL_W-1:0] slice = ((slice_x & {POL_W{take_x_s1}}) |
-      (slice_y_qpsk & {POL_W{take_y_qpsk_s1}}) | (slice_y_16qam & {POL_W{take_y_16qam_s1}}) |
-      (slice_y_64qam & {POL_W{take_y_64qam_s1}})) & keep;
+      assign slice[bit_index] = (llr_d2[bit_index] & leaf[SEL_X]) |
+          (llr_d2[REGION_W+bit_index] & leaf[SEL_QPSK]) |
+          (llr_d2[2*REGION_W+bit_index] & leaf[SEL_16QAM]) |
+          (llr_d2[3*REGION_W+bit_index] & leaf[SEL_64QAM]);
+    end
+  endgenerate
 
   // four llrs per entry
   wire [24*LANES-1:0] row;
@@ -68,8 +130,17 @@ module ldb_capture_llr #(
     end
   endgenerate
 
+  // join the bus
   always @(posedge clk) begin
-    cap_row_out <= row;
+    cap_bus_out <= row | cap_bus_in;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_valid_out <= 1'b0;
+    end else begin
+      cap_valid_out <= (valid_d2 & valid_en) | cap_valid_in;
+    end
   end
 
 endmodule

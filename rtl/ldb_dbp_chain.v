@@ -19,14 +19,17 @@ module ldb_dbp_chain (
     dbp_y_out,
     dbp_valid_out,
     dbp_token_out,
-    dbp_sec_x_out,
-    dbp_sec_y_out,
-    dbp_sec_valid_out
+    dbp_cap_en,
+    dbp_cap_in,
+    dbp_cap_valid_in,
+    dbp_cap_out,
+    dbp_cap_valid_out
 );
 
   parameter integer LANES = 256;
 
   `include "ldb_params.vh"
+  `include "ldb_cap_params.vh"
 
   localparam integer TAPS_W = 5;
   localparam integer GAMMA_W = 16;
@@ -51,9 +54,11 @@ module ldb_dbp_chain (
   output wire [SMP_BUS_W-1:0] dbp_y_out;
   output wire dbp_valid_out;
   output wire dbp_token_out;
-  output wire [SECTIONS*SMP_BUS_W-1:0] dbp_sec_x_out;
-  output wire [SECTIONS*SMP_BUS_W-1:0] dbp_sec_y_out;
-  output wire [SECTIONS-1:0] dbp_sec_valid_out;
+  input wire [SECTIONS*CAP_EN_W-1:0] dbp_cap_en;
+  input wire [CAP_ROW_W-1:0] dbp_cap_in;
+  input wire dbp_cap_valid_in;
+  output wire [CAP_ROW_W-1:0] dbp_cap_out;
+  output wire dbp_cap_valid_out;
 
   // section boundaries, index s is the input of section s
   wire [SMP_BUS_W-1:0] dbp_x_link[0:SECTIONS];
@@ -65,6 +70,13 @@ module ldb_dbp_chain (
   assign dbp_y_link[0] = dbp_y_in;
   assign dbp_valid_link[0] = dbp_valid_in;
   assign dbp_token_link[0] = dbp_token_in;
+
+  // capture bus, index s is the bus into the tap of section s
+  wire [CAP_ROW_W-1:0] dbp_cap_link[0:SECTIONS];
+  wire dbp_cap_valid_link[0:SECTIONS];
+
+  assign dbp_cap_link[0] = dbp_cap_in;
+  assign dbp_cap_valid_link[0] = dbp_cap_valid_in;
 
   genvar section;
   generate
@@ -92,9 +104,22 @@ module ldb_dbp_chain (
           .sec_token_out(dbp_token_link[section+1])
       );
 
-      assign dbp_sec_x_out[SMP_BUS_W*section+:SMP_BUS_W] = dbp_x_link[section+1];
-      assign dbp_sec_y_out[SMP_BUS_W*section+:SMP_BUS_W] = dbp_y_link[section+1];
-      assign dbp_sec_valid_out[section] = dbp_valid_link[section+1];
+      ldb_capture_tap #(
+          .LANES   (LANES),
+          .SAMPLE_W(SMP_W),
+          .ENTRIES (LANES)
+      ) u_cap_tap (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .cap_x        (dbp_x_link[section+1]),
+          .cap_y        (dbp_y_link[section+1]),
+          .cap_valid    (dbp_valid_link[section+1]),
+          .cap_en       (dbp_cap_en[CAP_EN_W*section+:CAP_EN_W]),
+          .cap_bus_in   (dbp_cap_link[section]),
+          .cap_valid_in (dbp_cap_valid_link[section]),
+          .cap_bus_out  (dbp_cap_link[section+1]),
+          .cap_valid_out(dbp_cap_valid_link[section+1])
+      );
     end
   endgenerate
 
@@ -102,6 +127,8 @@ module ldb_dbp_chain (
   assign dbp_y_out = dbp_y_link[SECTIONS];
   assign dbp_valid_out = dbp_valid_link[SECTIONS];
   assign dbp_token_out = dbp_token_link[SECTIONS];
+  assign dbp_cap_out = dbp_cap_link[SECTIONS];
+  assign dbp_cap_valid_out = dbp_cap_valid_link[SECTIONS];
 
 endmodule
 

@@ -515,10 +515,13 @@ module ldb_regs #(
   wire commit_request = hit_commit && pstrb[0] && pwdata[COMMIT_BIT];
   wire commit_refused = commit_busy || ((format != format_active) && eff_llr_en);
   wire format_three = hit_format && pstrb[0] && (pwdata[1:0] == 2'd3);
+  wire cap_tap_change = (word == ADDR_CAP_CTRL[15:2]) && pstrb[0] &&
+      ((pwdata[CAP_CTRL_TAP_LSB+:4] != cfg_cap_ctrl_tap) ||
+      (pwdata[CAP_CTRL_POL_BIT] != cfg_cap_ctrl_pol));
 
   assign error = !mapped || (pwrite && read_only) || (pwrite && shadow && shadow_hold) ||
       (pwrite && commit_request && commit_refused) || (pwrite && format_three) ||
-      (!pwrite && hit_cap_data && st_cap_busy);
+      (pwrite && cap_tap_change && st_cap_busy) || (!pwrite && hit_cap_data && st_cap_busy);
 
   // a capture read waits for its read-out pipeline
   wire cap_wait = access && !pwrite && hit_cap_data && st_cap_done && !st_cap_busy && !st_cap_ready;

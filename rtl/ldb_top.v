@@ -30,6 +30,7 @@ module ldb_top #(
 );
 
   `include "ldb_params.vh"
+  `include "ldb_cap_params.vh"
 
   localparam integer CLIP_W = $clog2(LANES) + 1;
   localparam integer UPD = (LANES / 4 < 16) ? LANES / 4 : 16;
@@ -592,9 +593,11 @@ module ldb_top #(
   wire [SMP_BUS_W-1:0] dbp_y_out;
   wire dbp_valid_out;
   wire dbp_token_out;
-  wire [SECTIONS*SMP_BUS_W-1:0] dbp_sec_x_out;
-  wire [SECTIONS*SMP_BUS_W-1:0] dbp_sec_y_out;
-  wire [SECTIONS-1:0] dbp_sec_valid_out;
+  wire [CAP_ROW_W-1:0] cap_bus_cdb;
+  wire cap_valid_cdb;
+  wire [CAP_ROW_W-1:0] cap_bus_dbp;
+  wire cap_valid_dbp;
+  wire [CAP_TAP_EN_W-1:0] cap_tap_en;
 
   ldb_dbp_chain #(
       .LANES(LANES)
@@ -617,9 +620,11 @@ module ldb_top #(
       .dbp_y_out            (dbp_y_out),
       .dbp_valid_out        (dbp_valid_out),
       .dbp_token_out        (dbp_token_out),
-      .dbp_sec_x_out        (dbp_sec_x_out),
-      .dbp_sec_y_out        (dbp_sec_y_out),
-      .dbp_sec_valid_out    (dbp_sec_valid_out)
+      .dbp_cap_en           (cap_tap_en[CAP_EN_W*CAP_B_SEC0+:CAP_EN_W*SECTIONS]),
+      .dbp_cap_in           (cap_bus_cdb),
+      .dbp_cap_valid_in     (cap_valid_cdb),
+      .dbp_cap_out          (cap_bus_dbp),
+      .dbp_cap_valid_out    (cap_valid_dbp)
   );
 
   // mimo equalizer
@@ -804,6 +809,140 @@ module ldb_top #(
       .inc_overflow  (inc_overflow)
   );
 
+  // capture taps, the sections have theirs in the chain
+  localparam [CAP_ROW_W-1:0] CAP_BUS_EMPTY = {CAP_ROW_W{1'b0}};
+
+  wire [CAP_ROW_W-1:0] cap_bus_adc;
+  wire cap_valid_adc;
+  wire [CAP_ROW_W-1:0] cap_bus_ing;
+  wire cap_valid_ing;
+  wire [CAP_ROW_W-1:0] cap_bus_mimo;
+  wire cap_valid_mimo;
+  wire [CAP_ROW_W-1:0] cap_bus_foe;
+  wire cap_valid_foe;
+  wire [CAP_ROW_W-1:0] cap_bus_cpr;
+  wire cap_valid_cpr;
+  wire [CAP_ROW_W-1:0] cap_bus_llr;
+  wire cap_valid_llr;
+
+  ldb_capture_tap #(
+      .LANES   (LANES),
+      .SAMPLE_W(ADC_W),
+      .ENTRIES (LANES),
+      .SPLIT   (1)
+  ) u_cap_tap_adc (
+      .clk          (clk),
+      .rst_n        (rst_sync_n[RST_CAPTURE]),
+      .cap_x        ({adc_xq, adc_xi}),
+      .cap_y        ({adc_yq, adc_yi}),
+      .cap_valid    (adc_valid),
+      .cap_en       (cap_tap_en[CAP_EN_W*CAP_B_ADC+:CAP_EN_W]),
+      .cap_bus_in   (CAP_BUS_EMPTY),
+      .cap_valid_in (1'b0),
+      .cap_bus_out  (cap_bus_adc),
+      .cap_valid_out(cap_valid_adc)
+  );
+
+  ldb_capture_tap #(
+      .LANES   (LANES),
+      .SAMPLE_W(SMP_W),
+      .ENTRIES (LANES)
+  ) u_cap_tap_ing (
+      .clk          (clk),
+      .rst_n        (rst_sync_n[RST_CAPTURE]),
+      .cap_x        (ing_x_out),
+      .cap_y        (ing_y_out),
+      .cap_valid    (ing_valid_out),
+      .cap_en       (cap_tap_en[CAP_EN_W*CAP_B_ING+:CAP_EN_W]),
+      .cap_bus_in   (cap_bus_adc),
+      .cap_valid_in (cap_valid_adc),
+      .cap_bus_out  (cap_bus_ing),
+      .cap_valid_out(cap_valid_ing)
+  );
+
+  ldb_capture_tap #(
+      .LANES   (LANES),
+      .SAMPLE_W(SMP_W),
+      .ENTRIES (LANES)
+  ) u_cap_tap_cdb (
+      .clk          (clk),
+      .rst_n        (rst_sync_n[RST_CAPTURE]),
+      .cap_x        (cdb_x_out),
+      .cap_y        (cdb_y_out),
+      .cap_valid    (cdb_valid_out),
+      .cap_en       (cap_tap_en[CAP_EN_W*CAP_B_CDB+:CAP_EN_W]),
+      .cap_bus_in   (cap_bus_ing),
+      .cap_valid_in (cap_valid_ing),
+      .cap_bus_out  (cap_bus_cdb),
+      .cap_valid_out(cap_valid_cdb)
+  );
+
+  ldb_capture_tap #(
+      .LANES   (LANES),
+      .SAMPLE_W(SYM_W),
+      .ENTRIES (SYMS)
+  ) u_cap_tap_mimo (
+      .clk          (clk),
+      .rst_n        (rst_sync_n[RST_CAPTURE]),
+      .cap_x        (mimo_x_out),
+      .cap_y        (mimo_y_out),
+      .cap_valid    (mimo_valid_out),
+      .cap_en       (cap_tap_en[CAP_EN_W*CAP_B_MIMO+:CAP_EN_W]),
+      .cap_bus_in   (cap_bus_dbp),
+      .cap_valid_in (cap_valid_dbp),
+      .cap_bus_out  (cap_bus_mimo),
+      .cap_valid_out(cap_valid_mimo)
+  );
+
+  ldb_capture_tap #(
+      .LANES   (LANES),
+      .SAMPLE_W(SYM_W),
+      .ENTRIES (SYMS)
+  ) u_cap_tap_foe (
+      .clk          (clk),
+      .rst_n        (rst_sync_n[RST_CAPTURE]),
+      .cap_x        (foe_x_out),
+      .cap_y        (foe_y_out),
+      .cap_valid    (foe_valid_out),
+      .cap_en       (cap_tap_en[CAP_EN_W*CAP_B_FOE+:CAP_EN_W]),
+      .cap_bus_in   (cap_bus_mimo),
+      .cap_valid_in (cap_valid_mimo),
+      .cap_bus_out  (cap_bus_foe),
+      .cap_valid_out(cap_valid_foe)
+  );
+
+  ldb_capture_tap #(
+      .LANES   (LANES),
+      .SAMPLE_W(SYM_W),
+      .ENTRIES (SYMS)
+  ) u_cap_tap_cpr (
+      .clk          (clk),
+      .rst_n        (rst_sync_n[RST_CAPTURE]),
+      .cap_x        (cpr_x_out),
+      .cap_y        (cpr_y_out),
+      .cap_valid    (cpr_valid_out),
+      .cap_en       (cap_tap_en[CAP_EN_W*CAP_B_CPR+:CAP_EN_W]),
+      .cap_bus_in   (cap_bus_foe),
+      .cap_valid_in (cap_valid_foe),
+      .cap_bus_out  (cap_bus_cpr),
+      .cap_valid_out(cap_valid_cpr)
+  );
+
+  ldb_capture_llr #(
+      .LANES(LANES)
+  ) u_cap_tap_llr (
+      .clk           (clk),
+      .rst_n         (rst_sync_n[RST_CAPTURE]),
+      .cap_llr       (dmp_llr_out),
+      .cap_llr_format(dmp_format_out),
+      .cap_valid     (dmp_valid_out),
+      .cap_en        (cap_tap_en[CAP_EN_W*CAP_B_LLR+:CAP_EN_W]),
+      .cap_bus_in    (cap_bus_cpr),
+      .cap_valid_in  (cap_valid_cpr),
+      .cap_bus_out   (cap_bus_llr),
+      .cap_valid_out (cap_valid_llr)
+  );
+
   // capture buffer
   ldb_capture #(
       .LANES(LANES)
@@ -822,32 +961,9 @@ module ldb_top #(
       .inc_cma_restart  (inc_cma_restart),
       .inc_slip_x       (inc_slip_x),
       .inc_slip_y       (inc_slip_y),
-      .cap_adc_xi       (adc_xi),
-      .cap_adc_xq       (adc_xq),
-      .cap_adc_yi       (adc_yi),
-      .cap_adc_yq       (adc_yq),
-      .cap_adc_valid    (adc_valid),
-      .cap_ing_x        (ing_x_out),
-      .cap_ing_y        (ing_y_out),
-      .cap_ing_valid    (ing_valid_out),
-      .cap_cdb_x        (cdb_x_out),
-      .cap_cdb_y        (cdb_y_out),
-      .cap_cdb_valid    (cdb_valid_out),
-      .cap_sec_x        (dbp_sec_x_out),
-      .cap_sec_y        (dbp_sec_y_out),
-      .cap_sec_valid    (dbp_sec_valid_out),
-      .cap_mimo_x       (mimo_x_out),
-      .cap_mimo_y       (mimo_y_out),
-      .cap_mimo_valid   (mimo_valid_out),
-      .cap_foe_x        (foe_x_out),
-      .cap_foe_y        (foe_y_out),
-      .cap_foe_valid    (foe_valid_out),
-      .cap_cpr_x        (cpr_x_out),
-      .cap_cpr_y        (cpr_y_out),
-      .cap_cpr_valid    (cpr_valid_out),
-      .cap_llr          (dmp_llr_out),
-      .cap_llr_format   (dmp_format_out),
-      .cap_llr_valid    (dmp_valid_out),
+      .cap_bus          (cap_bus_llr),
+      .cap_bus_valid    (cap_valid_llr),
+      .cap_tap_en       (cap_tap_en),
       .st_cap_busy      (st_cap_busy),
       .st_cap_done      (st_cap_done),
       .st_cap_data      (st_cap_data),

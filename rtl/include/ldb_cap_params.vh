@@ -7,13 +7,8 @@ localparam integer CAP_HALF_W = 12;
 localparam integer CAP_ROW_W = CAP_ENTRY_W * LANES;
 localparam integer CAP_TRIG_W = 4;
 
-// registers from a boundary to the ram write
-localparam integer CAP_TAP_STAGES = 3;
-localparam integer CAP_LAST_STAGE = CAP_TAP_STAGES - 1;
-
-// boundaries in chain order, source 2*b + pol of the tap select
+// boundaries in chain order
 localparam integer CAP_BOUNDARIES = 13;
-localparam integer CAP_SOURCES = 2 * CAP_BOUNDARIES;
 localparam integer CAP_B_ADC = 0;
 localparam integer CAP_B_ING = 1;
 localparam integer CAP_B_CDB = 2;
