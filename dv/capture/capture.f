@@ -2,7 +2,8 @@
 +incdir+dv/capture
 rtl/macros/fakeram7_64x256.v
 rtl/ldb_ram_sp.v
-rtl/ldb_capture_group.v
+rtl/ldb_fanout.v
+rtl/ldb_capture_tap.v
 rtl/ldb_capture_llr.v
 rtl/ldb_capture_read.v
 rtl/ldb_capture.v

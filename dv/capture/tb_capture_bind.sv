@@ -9,6 +9,6 @@ bind ldb_capture ldb_capture_chk #(
     .st_cap_ready(st_cap_ready),
     .st_cap_data (st_cap_data),
     .ev_cap_done (ev_cap_done),
-    .ram_write   (write_q[CAP_LAST_STAGE]),
-    .ram_row     (row_addr_q[CAP_LAST_STAGE])
+    .ram_write   (take),
+    .ram_row     (count)
 );

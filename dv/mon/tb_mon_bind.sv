@@ -19,11 +19,11 @@ bind ldb_pmon tb_pmon_mon #(
     .pmon_snr_low              (pmon_snr_low)
 );
 
-bind ldb_capture tb_cap_mon #(
-    .LANES($bits(cap_adc_xi) / 8)
+bind ldb_top tb_cap_mon #(
+    .LANES(LANES)
 ) u_cap_mon (
     .clk              (clk),
-    .rst_n            (rst_n),
+    .rst_n            (u_capture.rst_n),
     .cap_start        (cap_start),
     .cfg_cap_ctrl_tap (cfg_cap_ctrl_tap),
     .cfg_cap_ctrl_pol (cfg_cap_ctrl_pol),
@@ -35,14 +35,21 @@ bind ldb_capture tb_cap_mon #(
     .inc_cma_restart  (inc_cma_restart),
     .inc_slip_x       (inc_slip_x),
     .inc_slip_y       (inc_slip_y),
-    .cap_adc_valid    (cap_adc_valid),
-    .cap_ing_valid    (cap_ing_valid),
-    .cap_cdb_valid    (cap_cdb_valid),
-    .cap_sec_valid    (cap_sec_valid),
-    .cap_mimo_valid   (cap_mimo_valid),
-    .cap_foe_valid    (cap_foe_valid),
-    .cap_cpr_valid    (cap_cpr_valid),
-    .cap_llr_valid    (cap_llr_valid),
+    .cap_adc_valid    (adc_valid),
+    .cap_ing_valid    (ing_valid_out),
+    .cap_cdb_valid    (cdb_valid_out),
+    .cap_sec_valid    ({
+      u_dbp_chain.dbp_valid_link[6],
+      u_dbp_chain.dbp_valid_link[5],
+      u_dbp_chain.dbp_valid_link[4],
+      u_dbp_chain.dbp_valid_link[3],
+      u_dbp_chain.dbp_valid_link[2],
+      u_dbp_chain.dbp_valid_link[1]
+    }),
+    .cap_mimo_valid   (mimo_valid_out),
+    .cap_foe_valid    (foe_valid_out),
+    .cap_cpr_valid    (cpr_valid_out),
+    .cap_llr_valid    (dmp_valid_out),
     .st_cap_busy      (st_cap_busy),
     .st_cap_done      (st_cap_done),
     .st_cap_data      (st_cap_data),
