@@ -29,15 +29,6 @@ module tb_mon;
   int race_hits;
   int pair_reads;
 
-  wire [5:0] section_valids = {
-    dut.u_dbp_chain.g_section[5].u_section.sec_valid_out,
-    dut.u_dbp_chain.g_section[4].u_section.sec_valid_out,
-    dut.u_dbp_chain.g_section[3].u_section.sec_valid_out,
-    dut.u_dbp_chain.g_section[2].u_section.sec_valid_out,
-    dut.u_dbp_chain.g_section[1].u_section.sec_valid_out,
-    dut.u_dbp_chain.g_section[0].u_section.sec_valid_out
-  };
-
   function automatic void adc_word_sent(
       input bit [ADC_BUS_MAX-1:0] xi, input bit [ADC_BUS_MAX-1:0] xq,
       input bit [ADC_BUS_MAX-1:0] yi, input bit [ADC_BUS_MAX-1:0] yq);
