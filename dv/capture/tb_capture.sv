@@ -62,6 +62,106 @@ module tb_capture #(
   wire st_cap_ready;
   wire ev_cap_done;
 
+  // tap chain in boundary order, ADC input first and demapper output last
+  localparam int CHAIN_TAPS = 13;
+  localparam int ROW_W = 24 * LANES;
+
+  wire [3*CHAIN_TAPS-1:0] cap_tap_en;
+  wire [ROW_W-1:0] chain_bus[CHAIN_TAPS+1];
+  wire chain_valid[CHAIN_TAPS+1];
+
+  assign chain_bus[0] = '0;
+  assign chain_valid[0] = 1'b0;
+
+  // the ADC tap takes each lane as an I and Q pair, I in the lower byte, as the word buses are laid out
+  logic [2*ADC_BUS-1:0] adc_x_pairs;
+  logic [2*ADC_BUS-1:0] adc_y_pairs;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      adc_x_pairs[16*lane+:16] = {adc_xq[8*lane+:8], adc_xi[8*lane+:8]};
+      adc_y_pairs[16*lane+:16] = {adc_yq[8*lane+:8], adc_yi[8*lane+:8]};
+    end
+  end
+
+  ldb_capture_tap #(
+      .LANES(LANES),
+      .SAMPLE_W(8),
+      .ENTRIES(LANES)
+  ) u_tap_adc (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cap_x        (adc_x_pairs),
+      .cap_y        (adc_y_pairs),
+      .cap_valid    (adc_valid),
+      .cap_en       (cap_tap_en[0+:3]),
+      .cap_bus_in   (chain_bus[0]),
+      .cap_valid_in (chain_valid[0]),
+      .cap_bus_out  (chain_bus[1]),
+      .cap_valid_out(chain_valid[1])
+  );
+
+  for (genvar k = 1; k <= 8; k++) begin : g_sample_tap
+    wire [SMP_BUS-1:0] x = (k == 1) ? ing_x : (k == 2) ? cdb_x : sec_x[SMP_BUS*(k-3)+:SMP_BUS];
+    wire [SMP_BUS-1:0] y = (k == 1) ? ing_y : (k == 2) ? cdb_y : sec_y[SMP_BUS*(k-3)+:SMP_BUS];
+    wire valid = (k == 1) ? ing_valid : (k == 2) ? cdb_valid : sec_valid[k-3];
+
+    ldb_capture_tap #(
+        .LANES(LANES),
+        .SAMPLE_W(10),
+        .ENTRIES(LANES)
+    ) u_tap (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .cap_x        (x),
+        .cap_y        (y),
+        .cap_valid    (valid),
+        .cap_en       (cap_tap_en[3*k+:3]),
+        .cap_bus_in   (chain_bus[k]),
+        .cap_valid_in (chain_valid[k]),
+        .cap_bus_out  (chain_bus[k+1]),
+        .cap_valid_out(chain_valid[k+1])
+    );
+  end
+
+  for (genvar k = 9; k <= 11; k++) begin : g_symbol_tap
+    wire [SYM_BUS-1:0] x = (k == 9) ? mimo_x : (k == 10) ? foe_x : cpr_x;
+    wire [SYM_BUS-1:0] y = (k == 9) ? mimo_y : (k == 10) ? foe_y : cpr_y;
+    wire valid = (k == 9) ? mimo_valid : (k == 10) ? foe_valid : cpr_valid;
+
+    ldb_capture_tap #(
+        .LANES(LANES),
+        .SAMPLE_W(12),
+        .ENTRIES(LANES / 2)
+    ) u_tap (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .cap_x        (x),
+        .cap_y        (y),
+        .cap_valid    (valid),
+        .cap_en       (cap_tap_en[3*k+:3]),
+        .cap_bus_in   (chain_bus[k]),
+        .cap_valid_in (chain_valid[k]),
+        .cap_bus_out  (chain_bus[k+1]),
+        .cap_valid_out(chain_valid[k+1])
+    );
+  end
+
+  ldb_capture_llr #(
+      .LANES(LANES)
+  ) u_tap_llr (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cap_llr       (llr),
+      .cap_llr_format(llr_format),
+      .cap_valid     (llr_valid),
+      .cap_en        (cap_tap_en[36+:3]),
+      .cap_bus_in    (chain_bus[12]),
+      .cap_valid_in  (chain_valid[12]),
+      .cap_bus_out   (chain_bus[13]),
+      .cap_valid_out (chain_valid[13])
+  );
+
   ldb_capture #(
       .LANES(LANES)
   ) dut (
@@ -79,32 +179,9 @@ module tb_capture #(
       .inc_cma_restart  (inc_cma_restart),
       .inc_slip_x       (inc_slip_x),
       .inc_slip_y       (inc_slip_y),
-      .cap_adc_xi       (adc_xi),
-      .cap_adc_xq       (adc_xq),
-      .cap_adc_yi       (adc_yi),
-      .cap_adc_yq       (adc_yq),
-      .cap_adc_valid    (adc_valid),
-      .cap_ing_x        (ing_x),
-      .cap_ing_y        (ing_y),
-      .cap_ing_valid    (ing_valid),
-      .cap_cdb_x        (cdb_x),
-      .cap_cdb_y        (cdb_y),
-      .cap_cdb_valid    (cdb_valid),
-      .cap_sec_x        (sec_x),
-      .cap_sec_y        (sec_y),
-      .cap_sec_valid    (sec_valid),
-      .cap_mimo_x       (mimo_x),
-      .cap_mimo_y       (mimo_y),
-      .cap_mimo_valid   (mimo_valid),
-      .cap_foe_x        (foe_x),
-      .cap_foe_y        (foe_y),
-      .cap_foe_valid    (foe_valid),
-      .cap_cpr_x        (cpr_x),
-      .cap_cpr_y        (cpr_y),
-      .cap_cpr_valid    (cpr_valid),
-      .cap_llr          (llr),
-      .cap_llr_format   (llr_format),
-      .cap_llr_valid    (llr_valid),
+      .cap_bus          (chain_bus[13]),
+      .cap_bus_valid    (chain_valid[13]),
+      .cap_tap_en       (cap_tap_en),
       .st_cap_busy      (st_cap_busy),
       .st_cap_done      (st_cap_done),
       .st_cap_data      (st_cap_data),
@@ -337,9 +414,13 @@ module tb_capture #(
     read_all(every_lane);
   endtask
 
+  // the stored fields return to zero with the register block
   task automatic pulse_reset(input int clocks);
     @(negedge clk);
     rst_n <= 1'b0;
+    cfg_tap <= '0;
+    cfg_pol <= 1'b0;
+    cfg_trig <= '0;
     repeat (clocks) @(negedge clk);
     rst_n <= 1'b1;
   endtask
@@ -349,6 +430,8 @@ module tb_capture #(
   endtask
 
   initial begin
+    int abandoned_before;
+
     if (!$value$plusargs("NAME=%s", test_name)) test_name = "capture";
 
     // a falling edge, so the asynchronous resets act before the first clock
@@ -378,9 +461,14 @@ module tb_capture #(
     capture(1, 1'b1, 15, 1'b0);
 
     $display("tb_capture: event in the START clock at clock %0d", cycle);
-    // an event in the clock of the START does not fire, one in the next clock does
+    // an event in the clock of the START does not fire, one in the next clock does, on a chain
+    // settled at the FOE output beforehand
     events_on = 1'b0;
-    @(posedge clk);
+    @(negedge clk);
+    cfg_tap  <= 4'd9;
+    cfg_pol  <= 1'b0;
+    cfg_trig <= 4'(TRIG_LOCK);
+    repeat (CAP_SETTLE + 2) @(posedge clk);
     force_lock = 1'b1;
     @(negedge clk);
     cap_start <= 1'b1;
@@ -406,46 +494,44 @@ module tb_capture #(
     read_all(1'b0);
 
     $display("tb_capture: restarts at clock %0d", cycle);
-    // a new START while running and while armed restarts with the new settings
+    // a new START while running and while armed restarts; the register block refuses a change of
+    // tap or polarization then, so both stay
     valid_percent = 80;
-    start(0, 1'b0, 0);
+    start(TAP_ADC, 1'b1, 0);
     wait_words(20);
-    start(11, 1'b0, 0);
+    start(TAP_ADC, 1'b1, 0);
     wait_words(33);
     start(TAP_ADC, 1'b1, 0);
     check_done_latency();
-    check(m_tap == TAP_ADC && m_pol, "restart did not take the new tap");
+    check(m_tap == TAP_ADC && m_pol, "restart did not keep the tap");
     read_all(1'b1);
     start(3, 1'b0, TRIG_CMA);
     repeat (30) @(posedge clk);
-    start(5, 1'b1, 0);
+    start(3, 1'b0, 0);
     check_done_latency();
     read_all(1'b0);
 
     $display("tb_capture: write without START at clock %0d", cycle);
-    // CAP_CTRL written without START during a capture changes nothing until the next START
+    // TRIG written without START during a capture waits for the next START
     start(2, 1'b0, 0);
     wait_words(10);
     @(negedge clk);
-    cfg_tap  <= 4'd9;
-    cfg_pol  <= 1'b1;
     cfg_trig <= 4'(TRIG_LOS);
     check_done_latency();
-    check(m_tap == 2 && !m_pol, "a write without START changed the capture");
+    check(m_tap == 2 && !m_pol && m_trig == 0, "a write without START changed the capture");
     read_all(1'b0);
 
     $display("tb_capture: START at completion at clock %0d", cycle);
     // a START in the clock of the completion wins
     start(7, 1'b1, 0);
+    abandoned_before = abandoned;
     while (!(m_event_at >= 0 && cycle == m_event_at)) @(negedge clk);
     cap_start <= 1'b1;
     @(negedge clk);
     cap_start <= 1'b0;
-    cfg_tap   <= 4'd6;
-    cfg_pol   <= 1'b0;
     cfg_trig  <= 4'd0;
     check_done_latency();
-    check(m_tap == 6, "START at the completion did not restart");
+    check(m_tap == 7 && abandoned == abandoned_before + 1, "START at the completion did not restart");
     read_all(1'b0);
 
     $display("tb_capture: reset at clock %0d", cycle);
