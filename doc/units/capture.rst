@@ -401,9 +401,11 @@ outputs.
    * - ``cap_x``, ``cap_y``
      - in
      - ``2*SAMPLE_W*ENTRIES``
-     - Boundary words as the boundary has them (ADC I in the lower half
-       and Q in the upper half of each). ``ldb_capture_llr`` has
-       ``cap_llr`` and ``cap_llr_format`` instead.
+     - Boundary words in the layout of the word buses, lane l at
+       ``[2*SAMPLE_W*l +: 2*SAMPLE_W]`` with I in the lower half. The ADC
+       tap takes lane l of ``adc_xi`` and ``adc_xq`` (or ``adc_yi`` and
+       ``adc_yq``) as such a pair. ``ldb_capture_llr`` has ``cap_llr`` and
+       ``cap_llr_format`` instead.
    * - ``cap_valid``
      - in
      - 1
