@@ -256,3 +256,19 @@ known-issues list in the README carries it.
        report. At LANES = 16 the assembled top was timed (``make synth
        LANES=16``). At LANES = 256 three blocks did not fit in memory, so
        the full-width top is not timed yet.
+   * - T3
+     - With the tap select distributed along the chain, the last capture
+       was at the ingress output and the host selects the CPR output and
+       starts a few clocks later. Ingress words still travel the
+       registered OR chain, so the first words captured are the OR of two
+       taps.
+     - medium
+     - The tap enables follow CAP_CTRL.TAP and POL, and a capture starts
+       only 18 clocks after the last change of either, the longest
+       tap-to-RAM delay and the enable latency. A START before then is
+       held, and a change while BUSY is set is refused with PSLVERR
+       (capture page, Settling).
+     - Planned: a tap change followed by START in the next clock at the
+       ADC input (the deepest tap, 14 clocks) and at the CPR output (the
+       shallowest, 3 clocks), every captured word compared with the
+       model.

@@ -818,24 +818,24 @@ because synthesis trades every picosecond to spare for area.
      - ``make synth UNIT=ldb_llr_pack LANES=256``
    * - ``ldb_capture``
      - 16
-     - 10,930
-     - 1,054
-     - ``u_read.keep_q[2]``
-     - ``st_cap_data[0]``
+     - 1,586
+     - 1,068
+     - ``cap_start``
+     - ``ev_cap_done``
      - ``make synth UNIT=ldb_capture LANES=16``
    * - ``ldb_capture``
      - 64
-     - 42,681
-     - 777
-     - ``u_llr.take_y_64qam_s1``
-     - ``u_llr.cap_row_out[1099]``
+     - 5,160
+     - 978
+     - ``cap_start``
+     - ``ev_cap_done``
      - ``make synth UNIT=ldb_capture LANES=64``
    * - ``ldb_capture``
      - 256
-     - 169,481
-     - 611
-     - ``u_llr.take_y_16qam_s1``
-     - ``u_llr.cap_row_out[3088]``
+     - 19,430
+     - 1,052
+     - ``cap_start``
+     - ``ev_cap_done``
      - ``make synth UNIT=ldb_capture LANES=256``
 
 The dispersion FIR of a section adds its 13 tap products as two partial
@@ -855,15 +855,16 @@ not run at 256 lanes, where about four times the memory would be needed.
 The capture buffer keeps its 64 rows of ``24*LANES`` bits in columns of
 fakeram7_64x256 macros with one shared address and enable: 2 macros at 16
 lanes (128 bits of each row unused), 6 at 64 and 24 at 256, where the
-buffer is 64 × 6,144 bits. The cell areas are 4,915, 16,435 and
-65,660 µm², of which the macros take 3,035, 9,104 and 36,418 µm², with
-3,815, 14,932 and 59,388 registers. Most registers are the group rows, the
-OR-tree rows and the write row of the tap select. The run at 256 lanes took
-23 s of CPU and 1.5 GB. With the demapper word and its format taken straight
-from the port into the LLR select, the worst path was the format decode,
-which fans out to every LLR bit of the row, and its slack at 64 lanes moved
-from +457 to +25 ps between two runs that differed only in the RAM read
-enable. The LLR group now registers the word and the decoded format first.
+buffer is 64 × 6,144 bits. The tap select is no longer in the unit. Each
+boundary has its own tap, and the taps form a chain of registered OR stages
+that brings one bus of ``24*LANES`` bits to the unit (capture page, Tap
+chain). The unit therefore has 6,268 port bits at 256 lanes, where it had
+116,322, and its cell areas are 3,307, 9,985 and 39,730 µm², of which the
+macros take 3,035, 9,104 and 36,418 µm². A section tap at 256 lanes has
+19,612 cells and +1,317 ps (``make synth UNIT=ldb_capture_tap LANES=256``),
+and the demapper tap 48,356 cells and +1,272 ps (``make synth
+UNIT=ldb_capture_llr LANES=256``). The taps are not blocks of their own in
+the assembled top and are synthesized with the logic around them.
 
 The worst path of the performance monitor is the product of an error sum
 with PMON_SNR_MIN (a 16x16 multiplier), which does not depend on LANES. At

@@ -425,37 +425,81 @@ Synthesis
 ---------
 
 Synthesis at the slow corner with the constraints of the other units gives
-the figures below. The worst paths run from the decoded format of the
-demapper group to its row (64 and 256 lanes) and from the read-out to
-``st_cap_data`` (16 lanes).
+the figures below. The capture unit holds the control, the RAM and the
+read-out, and its input is the bus of the last tap. Its worst path at every
+width runs from ``cap_start`` to ``ev_cap_done``, a path through the unit
+between two port budgets.
 
 .. list-table::
    :header-rows: 1
 
-   * - LANES
+   * - Module
+     - LANES
      - Cells
      - Registers
      - Area (µm², macros included)
+     - Port bits
      - Worst slack (ps)
      - Measured by
-   * - 16
-     - 10,930
-     - 3,815
-     - 4,915
-     - +1,054
+   * - ``ldb_capture``
+     - 16
+     - 1,586
+     - 632
+     - 3,307
+     - 508
+     - +1,068
      - ``make synth UNIT=ldb_capture LANES=16``
-   * - 64
-     - 42,681
-     - 14,932
-     - 16,435
-     - +777
+   * - ``ldb_capture``
+     - 64
+     - 5,160
+     - 2,173
+     - 9,985
+     - 1,660
+     - +978
      - ``make synth UNIT=ldb_capture LANES=64``
-   * - 256
-     - 169,481
-     - 59,388
-     - 65,660
-     - +611
+   * - ``ldb_capture``
+     - 256
+     - 19,430
+     - 8,325
+     - 39,730
+     - 6,268
+     - +1,052
      - ``make synth UNIT=ldb_capture LANES=256``
+   * - ``ldb_capture_tap``
+     - 16
+     - 1,236
+     - 409
+     - 194
+     - 1,416
+     - +1,400
+     - ``make synth UNIT=ldb_capture_tap LANES=16``
+   * - ``ldb_capture_tap``
+     - 256
+     - 19,612
+     - 6,477
+     - 3,067
+     - 22,536
+     - +1,317
+     - ``make synth UNIT=ldb_capture_tap LANES=256``
+   * - ``ldb_capture_llr``
+     - 16
+     - 3,080
+     - 1,397
+     - 546
+     - 1,258
+     - +1,361
+     - ``make synth UNIT=ldb_capture_llr LANES=16``
+   * - ``ldb_capture_llr``
+     - 256
+     - 48,356
+     - 22,013
+     - 8,575
+     - 19,978
+     - +1,272
+     - ``make synth UNIT=ldb_capture_llr LANES=256``
+
+The tap rows are for a section tap (10-bit samples). The macros take 3,035,
+9,104 and 36,418 µm² of the capture unit at 16, 64 and 256 lanes.
 
 Tests
 -----
