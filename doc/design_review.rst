@@ -268,7 +268,11 @@ known-issues list in the README carries it.
        tap-to-RAM delay and the enable latency. A START before then is
        held, and a change while BUSY is set is refused with PSLVERR
        (capture page, Settling).
-     - Planned: a tap change followed by START in the next clock at the
-       ADC input (the deepest tap, 14 clocks) and at the CPR output (the
-       shallowest, 3 clocks), every captured word compared with the
-       model.
+     - ``mon_cap_settle_l16``: a tap change with START in the same write
+       and with START in the next access, from the ADC input (the deepest
+       tap, 14 clocks) to the CPR output (the shallowest, 3 clocks) and
+       back with the stream running, every captured word compared with the
+       model, and changes of TAP or POL refused while armed and while
+       running. ``mon_cap_reset_l16`` starts a capture in the first clock
+       after reset, and ``capture_top`` checks the PSLVERR of every
+       CAP_CTRL write against the model.

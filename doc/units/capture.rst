@@ -506,7 +506,8 @@ The tap rows are for a section tap (10-bit samples). The macros take 3,035,
 Tests
 -----
 
-``capture`` (LANES = 16) and ``capture_l64`` drive ``ldb_capture`` alone
+``capture`` (LANES = 16) and ``capture_l64`` drive ``ldb_capture`` with its
+tap chain built around it (the 12 boundary taps and ``ldb_capture_llr``),
 with random words and independent random valids on every boundary, random
 LLR formats and random events, and compare it in every clock with a golden
 model of this page written in the testbench (``dv/capture/capture_model.svh``).
@@ -535,7 +536,7 @@ the section instances, with every access over APB. The checker ``ldb_capture_chk
      - ``capture``, ``capture_l64``, ``capture_top`` (while running)
    * - A change of TAP or POL refused while running (PSLVERR)
      - ``capture_top``
-   * - CAP_CTRL written without START during a capture
+   * - TRIG written without START during a capture
      - ``capture``, ``capture_l64``
    * - Reset while running and while armed
      - ``capture``, ``capture_l64``, ``capture_top`` (while running)
