@@ -276,3 +276,25 @@ known-issues list in the README carries it.
        running. ``mon_cap_reset_l16`` starts a capture in the first clock
        after reset, and ``capture_top`` checks the PSLVERR of every
        CAP_CTRL write against the model.
+   * - T5
+     - Synthesis timed data pins only and layout runs at reduced width, so
+       nothing bounds the release skew between the register block and the
+       other units. A COMMIT in the first clock after reset could reach an
+       ingress still in reset, the token never runs, and COMMIT_BUSY stays
+       set.
+     - medium
+     - A registered tree of reset copies with the same depth to every unit
+       and at most 32 loads per copy, timed like data in the full-width
+       synthesis. PREADY stays low until the copies release.
+     - The checker ``ldb_rst_chk``, bound in the top-level testbench: every
+       copy releases in the same clock, four edges after ``rst_n`` rises.
+       ``top_reset``, ``top_reset_first_idle``, ``top_reset_first_busy``
+       and ``top_reset_first_busy_l64``: the first access completes at the
+       fifth edge. ``top_reset_first_commit_idle`` and
+       ``top_reset_first_commit_busy``: a COMMIT held across the release
+       completes in the first clock after reset, idle and in mid-traffic,
+       and its token runs through the chain against the model.
+       ``mon_cap_reset_l16``: a capture START in that clock, idle and after
+       traffic, waits for the chain to settle and every captured word equals
+       the model's. Planned: ``make synth`` times the release in the linked
+       top at LANES = 256.
