@@ -249,18 +249,22 @@ either value. The run fails unless the proof is complete.
    * - ``ldb_capture``
      - 16
      - equivalent
-     - 14 s with synthesis
+     - 4 s with synthesis
      - ``make equiv UNIT=ldb_capture LANES=16``
    * - ``ldb_capture``
      - 64
      - equivalent
-     - 46 s with synthesis
+     - 9 s with synthesis
      - ``make equiv UNIT=ldb_capture LANES=64``
+   * - ``ldb_capture``
+     - 256
+     - equivalent
+     - 36 s with synthesis, 0.75 GB
+     - ``make equiv UNIT=ldb_capture LANES=256``
 
 A netlist with one output inverter of ``ldb_capture`` replaced by a buffer
-was reported as not equivalent, so the check can fail. At 256 lanes the
-synthesis with its stages kept ran out of memory under a limit of 3 GB, so
-the full-width netlist has not been checked.
+was reported as not equivalent, so the check can fail. The figures are for
+the unit with the tap chain, whose taps sit outside it.
 
 Results of the assembled top
 ----------------------------
