@@ -486,7 +486,8 @@ misses the clock by 6,327 ps.
      - ``u_mimo/inc_cma_restart`` to ``u_regs/inc_cma_restart``
 
 The slack is the synthesis estimate of the layout and decides for every
-block but ``ldb_dbp_chain``, which holds wires only. The slack with its units
+block but ``ldb_dbp_chain``, which held wires only in that run and now also
+holds the capture taps of its six sections. The slack with its units
 is that of the netlist linked with the models of its units, with ideal
 clocks and no buffering. It is negative wherever one register or port of the
 parent drives every slice (each active coefficient bit of ``ldb_dbp_fir``
