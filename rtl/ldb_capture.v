@@ -36,7 +36,8 @@ module ldb_capture #(
   localparam [31:0] SETTLE_RESET = CAP_SETTLE + 1;
   localparam integer SETTLE_W = 5;
 
-  // settling after a change of tap or polarization
+  // A change is seen here one clock after its write, while reset counts from its own first
+  // clock, so the two loads differ by two to free the chain CAP_SETTLE clocks after either.
   reg [3:0] tap_q;
   reg pol_q;
   reg [SETTLE_W-1:0] settle_count;
