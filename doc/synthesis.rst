@@ -261,18 +261,22 @@ either value. The run fails unless the proof is complete.
    * - ``ldb_capture``
      - 16
      - equivalent
-     - 14 s with synthesis
+     - 4 s with synthesis
      - ``make equiv UNIT=ldb_capture LANES=16``
    * - ``ldb_capture``
      - 64
      - equivalent
-     - 46 s with synthesis
+     - 9 s with synthesis
      - ``make equiv UNIT=ldb_capture LANES=64``
+   * - ``ldb_capture``
+     - 256
+     - equivalent
+     - 36 s with synthesis, 0.75 GB
+     - ``make equiv UNIT=ldb_capture LANES=256``
 
 A netlist with one output inverter of ``ldb_capture`` replaced by a buffer
-was reported as not equivalent, so the check can fail. At 256 lanes the
-synthesis with its stages kept ran out of memory under a limit of 3 GB, so
-the full-width netlist has not been checked.
+was reported as not equivalent, so the check can fail. The figures are for
+the unit with the tap chain, whose taps sit outside it.
 
 Boundary signals
 ----------------
@@ -520,7 +524,8 @@ misses the clock by 6,327 ps.
      - ``u_mimo/inc_cma_restart`` to ``u_regs/inc_cma_restart``
 
 The slack is the synthesis estimate of the layout and decides for every
-block but ``ldb_dbp_chain``, which holds wires only. The slack with its units
+block but ``ldb_dbp_chain``, which held wires only in that run and now also
+holds the capture taps of its six sections. The slack with its units
 is that of the netlist linked with the models of its units, with ideal
 clocks and no buffering. It is negative wherever one register or port of the
 parent drives every slice (each active coefficient bit of ``ldb_dbp_fir``
