@@ -874,7 +874,8 @@ module tb_seqtop;
       @(posedge clk);
       waited++;
     end while (!pready && waited < 8);
-    check(waited == 4 && pready === 1'b1 && pslverr === 1'b0 && prdata === 32'h0, $sformatf(
+    // two synchronizer stages and two tree stages, then the first clock out of reset
+    check(waited == 5 && pready === 1'b1 && pslverr === 1'b0 && prdata === 32'h0, $sformatf(
           "first access after the release: %0d clocks, STATUS %h, PSLVERR %b", waited, prdata, pslverr));
     @(negedge clk);
     psel <= 1'b0;
