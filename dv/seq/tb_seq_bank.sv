@@ -129,9 +129,8 @@ module tb_seq_bank;
   longint phase_cycle_q[$];
   int phase_value_q[$];
 
-  // The clock can fall at time zero, before the reset, so the first clock is skipped.
   always @(negedge clk) begin
-    if (rst_n && cycle != 0) begin
+    if (rst_n) begin
       if (dut.regs_bank_swap && !swapped) begin
         swapped = 1'b1;
         swap_cycle = cycle;
