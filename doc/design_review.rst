@@ -281,6 +281,26 @@ known-issues list in the README carries it.
        report. At LANES = 16 the assembled top was timed (``make synth
        LANES=16``). At LANES = 256 three blocks did not fit in memory, so
        the full-width top is not timed yet.
+   * - T3
+     - With the tap select distributed along the chain, the last capture
+       was at the ingress output and the host selects the CPR output and
+       starts a few clocks later. Ingress words still travel the
+       registered OR chain, so the first words captured are the OR of two
+       taps.
+     - medium
+     - The tap enables follow CAP_CTRL.TAP and POL, and a capture starts
+       only 18 clocks after the last change of either, the longest
+       tap-to-RAM delay and the enable latency. A START before then is
+       held, and a change while BUSY is set is refused with PSLVERR
+       (capture page, Settling).
+     - ``mon_cap_settle_l16``: a tap change with START in the same write
+       and with START in the next access, from the ADC input (the deepest
+       tap, 14 clocks) to the CPR output (the shallowest, 3 clocks) and
+       back with the stream running, every captured word compared with the
+       model, and changes of TAP or POL refused while armed and while
+       running. ``mon_cap_reset_l16`` starts a capture in the first clock
+       after reset, and ``capture_top`` checks the PSLVERR of every
+       CAP_CTRL write against the model.
    * - T5
      - Synthesis timed data pins only and layout runs at reduced width, so
        nothing bounds the release skew between the register block and the
@@ -295,9 +315,14 @@ known-issues list in the README carries it.
        copy releases in the same clock, four edges after ``rst_n`` rises.
        ``top_reset``, ``top_reset_first_idle``, ``top_reset_first_busy``
        and ``top_reset_first_busy_l64``: the first access completes at the
-       fifth edge. Planned: COMMIT and capture START in the first clock after
-       each reset, idle and in mid-traffic. ``make synth`` times the release
-       in the linked top at LANES = 256.
+       fifth edge. ``top_reset_first_commit_idle`` and
+       ``top_reset_first_commit_busy``: a COMMIT held across the release
+       completes in the first clock after reset, idle and in mid-traffic,
+       and its token runs through the chain against the model.
+       ``mon_cap_reset_l16``: a capture START in that clock, idle and after
+       traffic, waits for the chain to settle and every captured word equals
+       the model's. Planned: ``make synth`` times the release in the linked
+       top at LANES = 256.
    * - T1
      - Locked in automatic mode with the sections bypassed, the host commits
        sections summing to +600 ps/nm. The bulk was set from the estimate

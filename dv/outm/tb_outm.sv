@@ -52,8 +52,8 @@ module tb_outm;
     input int which
   );
 
-  logic clk;
-  logic rst_n;
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
   always #1 clk = ~clk;
 
   logic commit_now;
@@ -305,8 +305,6 @@ module tb_outm;
   endtask
 
   initial begin
-    clk = 1'b0;
-    rst_n = 1'b0;
     bench = "output";
     demap_sb = new("demapper", "format and token");
     demap_sb.sample_name = "llr";

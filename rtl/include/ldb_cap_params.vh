@@ -7,13 +7,8 @@ localparam integer CAP_HALF_W = 12;
 localparam integer CAP_ROW_W = CAP_ENTRY_W * LANES;
 localparam integer CAP_TRIG_W = 4;
 
-// registers from a boundary to the ram write
-localparam integer CAP_TAP_STAGES = 3;
-localparam integer CAP_LAST_STAGE = CAP_TAP_STAGES - 1;
-
-// boundaries in chain order, source 2*b + pol of the tap select
+// boundaries in chain order
 localparam integer CAP_BOUNDARIES = 13;
-localparam integer CAP_SOURCES = 2 * CAP_BOUNDARIES;
 localparam integer CAP_B_ADC = 0;
 localparam integer CAP_B_ING = 1;
 localparam integer CAP_B_CDB = 2;
@@ -38,3 +33,18 @@ localparam [1:0] CAP_IDLE = 2'd0;
 localparam [1:0] CAP_PENDING = 2'd1;
 localparam [1:0] CAP_ARMED = 2'd2;
 localparam [1:0] CAP_RUN = 2'd3;
+
+// tap chain, tap k at cap_tap_en[3*k +: 3] in the order of the boundaries above
+localparam integer CAP_EN_W = 3;
+localparam integer CAP_TAP_EN_W = CAP_EN_W * CAP_BOUNDARIES;
+localparam integer CAP_EN_X = 0;
+localparam integer CAP_EN_Y = 1;
+localparam integer CAP_EN_VALID = 2;
+localparam integer CAP_EN_DEPTH = 2;
+
+// clocks from a word on its boundary to its ram write
+localparam integer CAP_DELAY_MAX = 14;
+localparam integer CAP_DELAY_LLR = 4;
+
+// clocks from a change of tap or polarization until a capture may start
+localparam integer CAP_SETTLE = 18;
