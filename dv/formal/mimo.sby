@@ -8,7 +8,7 @@ depth 6
 smtbmc bitwuzla
 
 [script]
-read_slang -I include ldb_mimo_update.v ram_msb.sv ldb_mimo_err.v ldb_mimo_grad.v ldb_mimo_check.v mimo_formal.sv --top mimo_formal
+read_slang -I include ldb_mimo_update.v ram_msb.sv ldb_mimo_err.v ldb_mimo_grad.v ldb_mimo_check.v ldb_fanout.v mimo_formal.sv --top mimo_formal
 prep -top mimo_formal
 flatten
 memory_map
@@ -19,6 +19,7 @@ setundef -anyseq
 
 [files]
 rtl/include
+rtl/ldb_fanout.v
 rtl/ldb_mimo_update.v
 formal/ram_msb.sv
 stubs/ldb_mimo_err.v
