@@ -20,9 +20,9 @@ SYN_TREE := ldb_dbp_fir_lane ldb_dbp_fir:ldb_dbp_fir_lane ldb_dbp_nl_lane ldb_db
             ldb_fft_engine ldb_fft:ldb_fft_engine ldb_ifft_engine ldb_ifft:ldb_ifft_engine \
             ldb_cd_mult_lane ldb_cd_bulk:ldb_fft,ldb_ifft,ldb_cd_mult_lane \
             ldb_mimo_sym ldb_mimo_grad ldb_mimo_eq:ldb_mimo_sym,ldb_mimo_grad \
-            ldb_capture_group ldb_capture_llr ldb_capture_read \
+            ldb_capture_llr ldb_capture \
             ldb_regs ldb_foe ldb_demap ldb_llr_pack ldb_pmon ldb_timing ldb_cd_scan ldb_seq \
-            ldb_top:ldb_regs,ldb_ingress,ldb_cd_bulk,ldb_timing,ldb_dbp_nl,ldb_dbp_fir,ldb_mimo_eq,ldb_foe,ldb_cpr,ldb_demap,ldb_llr_pack,ldb_pmon,ldb_capture_group,ldb_capture_llr,ldb_capture_read,ldb_cd_scan,ldb_seq
+            ldb_top:ldb_regs,ldb_ingress,ldb_cd_bulk,ldb_timing,ldb_dbp_nl,ldb_dbp_fir,ldb_mimo_eq,ldb_foe,ldb_cpr,ldb_demap,ldb_llr_pack,ldb_pmon,ldb_capture_llr,ldb_capture,ldb_cd_scan,ldb_seq
 
 # slices without a LANES parameter
 export SYN_NO_LANES := ldb_cpr_dist ldb_ing_skew_sample
