@@ -65,7 +65,7 @@ check: lint elab test mutants
 	@tail -n 1 $(BUILD)/test/summary.txt
 	@tail -n 1 $(BUILD)/mutants/summary.txt
 
-# deliberate test bugs of dv/mutants/table; ALL=1 also runs the units being rebuilt
+# deliberate test bugs of dv/mutants/table; ALL=1 also runs rows marked all
 mutants: cases
 	@dv/mutants/run.sh $(SIM_HOOK) $(BUILD)/mutants $(if $(ALL),all,ci)
 

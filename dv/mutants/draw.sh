@@ -1,8 +1,11 @@
 #!/usr/bin/env bash
-# usage: dv/mutants/draw.sh COUNT [SEED]
-# draws COUNT new rows for dv/mutants/table, half of them on control lines
+# usage: dv/mutants/draw.sh COUNT [SEED [FILE_PATTERN...]]
+# draws COUNT new rows for dv/mutants/table, half of them on control lines;
+# file patterns limit the draw to those files, such as 'rtl/ldb_fft*.v'
 set -euo pipefail
 count=$1 seed=${2:-1}
+shift $(($# < 2 ? $# : 2))
+patterns=("$@")
 here=dv/mutants
 table=$here/table
 operators="add_to_sub sub_to_add eq_to_ne ne_to_eq lt_to_le ge_to_gt gt_to_ge and_to_or or_to_and
@@ -10,6 +13,16 @@ bitand_to_bitor not_dropped invert_dropped one_to_zero zero_to_one shift_less"
 control='valid|token|state|commit|busy|count|_cnt|enable|_en\b|ready|init|start|done|_sel|mode|bypass|_wr|_rd|addr|ptr|flag|freeze|hold|lock|drop|full|empty|reset|rst'
 
 random() { yes "$seed" 2>/dev/null; }
+
+in_patterns() {
+  local file=$1 pattern
+  ((${#patterns[@]})) || return 0
+  for pattern in "${patterns[@]}"; do
+    # shellcheck disable=SC2053
+    [[ $file == $pattern ]] && return 0
+  done
+  return 1
+}
 
 unit_of() {
   local file=$1 pattern test share
@@ -26,6 +39,7 @@ unit_of() {
 # lines that hold an operator, are no declaration and are unique in their file
 candidates=$(mktemp)
 for file in rtl/ldb_*.v; do
+  in_patterns "$file" || continue
   grep -nE "(\+|-|==|!=| < | >= | > |&&|\|\||&|!|~|1'b[01]|>>)" "$file" \
     | grep -vE "^[0-9]+:\s*(//|input|output|wire|reg|localparam|parameter|genvar|integer|module|for \(|\.\w+\s*\()" \
     | while IFS=: read -r number text; do
