@@ -55,7 +55,9 @@ known-issues list in the README carries it.
        write two clocks after a commit, a commit during an input stall.
        Top-level test ``top_swap``: four commits of new bulk and section
        banks under traffic with input gaps, every boundary word and LLR
-       compared with the model.
+       compared with the model. Mutants m12 (ingress valid), m26 (token
+       kept through ``commit_now``) and m49 (monitor restart at
+       ``commit_now``).
    * - R4
      - CMA converged to x = s_x(n) and y = s_x(n−1). The zero-lag
        cross-correlation stays small, so a correlation test takes no
@@ -126,7 +128,7 @@ known-issues list in the README carries it.
        ``top_qpsk`` and ``top_bp_16qam`` run at the minimum duty with no
        drop, and ``top_bp_64qam_sparse`` matches every beat taken with the
        model and counts the dropped ones against CNT_OVERFLOW and the
-       interrupt.
+       interrupt. Mutant m17 (partial beat count).
    * - R9
      - Look-ahead units switching at their input filter old word n with new
        coefficients.
@@ -135,7 +137,9 @@ known-issues list in the README carries it.
      - Unit tests of a commit under traffic in every unit with settings
        (``ing_commit``, ``dbp_commit``, ``mimo_t15``, ``cpr``, ``output``).
        Top-level test ``top_swap``: bank swaps under traffic, every unit
-       compared word by word with the model.
+       compared word by word with the model. Mutants m22 (CPR format loaded
+       by the token) and m23 (IFFT block token) are killed, and m71 (FIR
+       token pipe at ``commit_now``) is proved equivalent.
    * - R10
      - Two 20-bit adder levels take about 2.2 ns, over the 2.08 ns clock,
        and the section latency grew past its budget.
@@ -151,7 +155,8 @@ known-issues list in the README carries it.
      - Decision-aided refinement by the angle of the window sum of z·â*.
      - ``cpr_windows``, ``cpr_boundary`` and ``cpr_walk``, exact against
        the unit model, and ``cprm_q64`` and ``cprm_q64_l64``, exact against
-       the bit-true model. With the refinement, 64QAM is within 0.10 dB of
+       the bit-true model. ``cprm_q64_l64`` kills mutants m52, m53 and
+       m54. With the refinement, 64QAM is within 0.10 dB of
        double precision at 15 dB and 0.33 dB at 20 dB, which misses the
        0.3 dB target (``make accuracy``).
    * - R12
@@ -203,7 +208,8 @@ known-issues list in the README carries it.
      - The first-pass phases are unwrapped before the refinement sums over
        the window.
      - ``cpr_drift45``: a drift from 30° to 60° with W = 64 counts no
-       slip and keeps the quarter turn.
+       slip and keeps the quarter turn. Mutants m55, m56 and m57 (slip
+       count, slip threshold and last index) are killed by ``cprm_q64``.
    * - D2
      - A format commit accepted while LLRs are off is followed by lock,
        which enables LLRs in the old format before the token arrives, so a
