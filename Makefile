@@ -9,7 +9,7 @@ LINT_LANES := 64 256
 space := $(subst ,, )
 SLANG := slang --top ldb_top -q
 
-.PHONY: all check lint cases test-cases pyselftest test elab mutants sweep dbp-gain dbp-gain-fixed accuracy rde-scale jones jones-top acq acq-model scan-sweep vl-top vl-cov clean
+.PHONY: all check lint cases test-cases pyselftest test elab mutants coverage sweep dbp-gain dbp-gain-fixed accuracy rde-scale jones jones-top acq acq-model scan-sweep vl-top vl-cov clean
 
 # test inputs are generated into build/cases, never kept in git
 CASE_GENERATORS := $(sort $(wildcard dv/*/gen_*.py))
@@ -60,14 +60,20 @@ pyselftest:
 test: $(if $(T),test-cases,cases pyselftest)
 	@dv/run_tests.sh $(SIM_HOOK) $(BUILD)/test $(T)
 
-# the CI entry: everything in parallel, the test and mutant summaries repeated last
-check: lint elab test mutants
+# the CI entry: everything in parallel, the test, mutant and coverage summaries repeated last
+check: lint elab test mutants coverage
 	@tail -n 1 $(BUILD)/test/summary.txt
 	@tail -n 1 $(BUILD)/mutants/summary.txt
+	@grep -h "^line coverage" $(BUILD)/coverage/coverage.txt
 
 # deliberate test bugs of dv/mutants/table; ALL=1 also runs rows marked all
 mutants: cases
 	@dv/mutants/run.sh $(SIM_HOOK) $(BUILD)/mutants $(if $(ALL),all,ci)
+
+# line, branch and covergroup coverage of dv/vl/coverage.list in Verilator at LANES = 16; fails under 90 %,
+# on a bin neither hit nor left out in dv/vl/coverage.exclude, and on a missing or unreadable report
+coverage: cases
+	@dv/vl/coverage.sh $(BUILD)/coverage
 
 elab:
 	@for l in $(LINT_LANES); do \

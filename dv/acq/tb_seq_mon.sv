@@ -52,7 +52,11 @@ module tb_seq_mon #(
     input logic                     st_locked,
     input logic                     inc_reacq,
     input logic                     ev_lock_lost,
-    input logic                     ev_locked
+    input logic                     ev_locked,
+    input logic                     loss_clip,
+    input logic                     loss_slip,
+    input logic                     loss_timing,
+    input logic                     timed_out
 );
 
   import ldb_tb_pkg::*;
@@ -84,6 +88,60 @@ module tb_seq_mon #(
   );
 
   localparam int CLIP_W = $clog2(LANES) + 1;
+
+  // state changes, and what ended the lock or the acquisition
+  covergroup cg_seq @(posedge clk);
+    cp_change: coverpoint st_seq_state iff (rst_n) {
+      bins idle_signal = (0 => 1);
+      bins signal_scan = (1 => 2);
+      bins scan_timing = (2 => 3);
+      bins timing_cma = (3 => 4);
+      bins cma_freq = (4 => 5);
+      bins freq_radius = (5 => 6);
+      bins freq_dd = (5 => 7);
+      bins radius_dd = (6 => 7);
+      bins dd_locked = (7 => 8);
+      bins locked_signal = (8 => 1);
+      bins scan_signal = (2 => 1);
+      bins timing_signal = (3 => 1);
+      bins cma_signal = (4 => 1);
+      bins freq_signal = (5 => 1);
+      bins radius_signal = (6 => 1);
+      bins dd_signal = (7 => 1);
+      bins freq_cma = (5 => 4);
+      bins radius_cma = (6 => 4);
+      bins dd_cma = (7 => 4);
+      bins locked_cma = (8 => 4);
+      bins signal_idle = (1 => 0);
+      bins scan_idle = (2 => 0);
+      bins timing_idle = (3 => 0);
+      bins cma_idle = (4 => 0);
+      bins freq_idle = (5 => 0);
+      bins radius_idle = (6 => 0);
+      bins dd_idle = (7 => 0);
+      bins locked_idle = (8 => 0);
+    }
+    cp_lock_loss: coverpoint {st_los, regs_stall, loss_clip, loss_slip, loss_timing, pmon_snr_low}
+        iff (rst_n && ev_lock_lost) {
+      wildcard bins signal = {6'b1?????};
+      wildcard bins stall = {6'b01????};
+      wildcard bins clipping = {6'b001???};
+      wildcard bins slips = {6'b0001??};
+      wildcard bins timing = {6'b00001?};
+      wildcard bins snr = {6'b000001};
+    }
+    cp_time_out: coverpoint st_seq_state iff (rst_n && cfg_ctrl_auto && timed_out && !st_los && !regs_stall) {
+      bins signal = {1};
+      bins scan = {2};
+      bins timing = {3};
+      bins cma = {4};
+      bins freq = {5};
+      bins radius = {6};
+      bins dd = {7};
+    }
+  endgroup
+
+  cg_seq seq_cover = new;
 
   chandle seq;
   longint cycle;

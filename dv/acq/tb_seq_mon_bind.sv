@@ -52,5 +52,9 @@ bind ldb_seq tb_seq_mon #(
     .st_locked               (st_locked),
     .inc_reacq               (inc_reacq),
     .ev_lock_lost            (ev_lock_lost),
-    .ev_locked               (ev_locked)
+    .ev_locked               (ev_locked),
+    .loss_clip               (loss_clip),
+    .loss_slip               (loss_slip),
+    .loss_timing             (loss_timing),
+    .timed_out               (timed_out)
 );

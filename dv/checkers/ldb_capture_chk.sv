@@ -10,10 +10,44 @@ module ldb_capture_chk #(
     input logic [23:0] st_cap_data,
     input logic        ev_cap_done,
     input logic        ram_write,
-    input logic [ 5:0] ram_row
+    input logic [ 5:0] ram_row,
+    input logic [ 3:0] cfg_cap_ctrl_tap,
+    input logic        cfg_cap_ctrl_pol,
+    input logic [ 3:0] cfg_cap_ctrl_trig,
+    input logic        fire,
+    input logic [ 3:0] fired_events
 );
 
   int rows_written;
+
+  // taps started and the events that fired an armed capture
+  covergroup cg_capture @(posedge clk);
+    cp_tap: coverpoint cfg_cap_ctrl_tap iff (rst_n && cap_start) {
+      bins adc = {12};
+      bins ingress = {0};
+      bins bulk_cd = {1};
+      bins sections[] = {[2:7]};
+      bins mimo = {8};
+      bins foe = {9};
+      bins cpr = {10};
+      bins llr = {11};
+      bins reserved = {[13:15]};
+    }
+    cp_pol: coverpoint cfg_cap_ctrl_pol iff (rst_n && cap_start);
+    cp_trigger: coverpoint cfg_cap_ctrl_trig iff (rst_n && cap_start) {
+      bins immediate = {0};
+      bins single[] = {1, 2, 4, 8};
+      bins several = {3, [5:7], [9:15]};
+    }
+    cp_fired: coverpoint fired_events iff (rst_n && fire) {
+      wildcard bins los = {4'b???1};
+      wildcard bins lock_lost = {4'b??1?};
+      wildcard bins cma_restart = {4'b?1??};
+      wildcard bins slip = {4'b1???};
+    }
+  endgroup
+
+  cg_capture capture_cover = new;
 
   // status
   busy_or_done :

@@ -32,6 +32,8 @@ dv/acq/tb_auto_pkg.sv
 dv/mon/tb_mon_pkg.sv
 dv/top/tb_top_mon.sv
 dv/top/tb_top_mon_bind.sv
+dv/top/tb_top_cov.sv
+dv/top/tb_top_cov_bind.sv
 dv/acq/tb_scan_mon.sv
 dv/acq/tb_seq_mon.sv
 dv/acq/tb_auto_tap.sv

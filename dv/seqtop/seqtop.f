@@ -28,6 +28,8 @@ dv/acq/tb_auto_pkg.sv
 dv/seqtop/tb_eff_pkg.sv
 dv/top/tb_top_mon.sv
 dv/top/tb_top_mon_bind.sv
+dv/top/tb_top_cov.sv
+dv/top/tb_top_cov_bind.sv
 dv/acq/tb_scan_mon.sv
 dv/acq/tb_seq_mon.sv
 dv/acq/tb_auto_tap.sv

@@ -24,4 +24,6 @@ dv/acq/tb_acq_pkg.sv
 dv/acq/tb_auto_pkg.sv
 dv/top/tb_top_mon.sv
 dv/top/tb_top_mon_bind.sv
+dv/top/tb_top_cov.sv
+dv/top/tb_top_cov_bind.sv
 dv/top/tb_top.sv

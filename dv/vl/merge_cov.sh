@@ -22,5 +22,6 @@ fi
 verilator_coverage --write "$build/coverage.dat" "${dats[@]}" || exit 1
 verilator_coverage --write-info "$build/coverage.info" "$build/coverage.dat" || exit 1
 echo "coverage of $# tests: $*"
-python3 dv/vl/coverage_summary.py "$build/coverage.dat" rtl/ --groups "${VL_GROUPS:-30}" | tee "$build/coverage.txt"
+python3 dv/vl/coverage_summary.py "$build/coverage.dat" rtl/ --groups "${VL_GROUPS:-30}" \
+  --exclude dv/vl/coverage.exclude | tee "$build/coverage.txt"
 exit "${PIPESTATUS[0]}"

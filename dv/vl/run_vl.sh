@@ -2,7 +2,8 @@
 # usage: dv/vl/run_vl.sh BUILD_DIR COVERAGE(0|1) THREADS TEST_NAME...
 # builds the named top-level tests of dv/tests.list (or TEST_LIST) in Verilator and runs them;
 # VL_TIMEOUT stops a run after that many seconds, VL_JOBS sets the compile jobs (4), and
-# VL_TOP_FLIST builds every tb_top test from one file list, so that they share one model
+# VL_TOP_FLIST builds every tb_top test from one file list, so that they share one model;
+# VL_REPORT=0 leaves out the SNR report and the coverage merge
 set -uo pipefail
 build=$1 coverage=$2 threads=$3
 shift 3
@@ -106,6 +107,8 @@ done
 
 echo "known failures: $known_fail"
 echo "verilator tests: $passed passed, $failed failed" | tee "$build/summary.txt"
+
+[[ ${VL_REPORT:-1} == 0 ]] && exit $((failed > 0))
 
 python3 dv/vl/top_report.py --logs "$build" "$@" | tee "$build/report.txt"
 [[ ${PIPESTATUS[0]} -eq 0 ]] || failed=$((failed + 1))
