@@ -43,7 +43,9 @@ known-issues list in the README carries it.
        token. The CD bank has its own select, toggled only for a commit that
        wrote a new bank.
      - Bulk CD unit test (``cd_bulk``): a commit of an unrelated field
-       keeps the bank.
+       keeps the bank. Covergroup ``cg_bank_swap`` (``make coverage``):
+       bank select changes under 256, up to 4,095 and from 4,096 words
+       apart, with a streaming input, with gaps and at a stall.
    * - R3
      - A shadow write or a second commit while a token travels is loaded
        by some units and not others.
@@ -73,7 +75,9 @@ known-issues list in the README carries it.
        against the model (zero-lag, one-symbol delayed and in-band singular
        starts, the restart taken and pulsed), and ``top_sing0``,
        ``top_sing1``, ``top_sing_delay_l16`` and ``top_sing_band_l16`` at
-       the top level (restart counted, both polarizations recovered).
+       the top level (restart counted, both polarizations recovered). Bin
+       ``cg_tracking.cp_restart`` counts the restarts at the top level
+       (``make coverage``).
    * - R5
      - The decision-directed error returned with the same rotation as the
        derotator leaves a residual of twice the phase, and LMS diverges.
@@ -128,7 +132,9 @@ known-issues list in the README carries it.
        ``top_qpsk`` and ``top_bp_16qam`` run at the minimum duty with no
        drop, and ``top_bp_64qam_sparse`` matches every beat taken with the
        model and counts the dropped ones against CNT_OVERFLOW and the
-       interrupt. Mutant m17 (partial beat count).
+       interrupt. Mutant m17 (partial beat count). Covergroup
+       ``cg_backpressure`` (``make coverage``) counts TREADY stalls of one
+       clock, 2 to 7 and 8 to 63 clocks with a beat waiting.
    * - R9
      - Look-ahead units switching at their input filter old word n with new
        coefficients.
@@ -184,7 +190,9 @@ known-issues list in the README carries it.
        and the packer restarts whenever LLRs are enabled.
      - Register test of the refusal (``regs``). Packer unit test of the
        restart (``output``). In automatic mode, ``seq_top`` commits a
-       format before lock and checks the refusal while locked.
+       format before lock and checks the refusal while locked. Bins
+       ``cg_settings.cp_format`` cover commits of all three formats
+       (``make coverage``).
    * - L1
      - The text had the bulk absorb the first half step of the last
        section.
@@ -198,7 +206,8 @@ known-issues list in the README carries it.
      - ``mimo_centre_late`` and ``mimo_centre_early``, compared word by word
        with the discards and the hold-off checked by ``ldb_mimo_chk``, and
        ``mimom_centre_late`` and ``mimom_centre_early``, exact against the
-       model.
+       model. Covergroup ``cg_mimo_actions`` of ``ldb_mimo_chk`` counts the
+       drops and repeats (``make coverage``).
    * - D1
      - In 64QAM, first phases cover a quarter turn, so a window across the
        ±45° wrap sums z·â* of +45° and −45° groups. The refined phase walks
@@ -210,6 +219,8 @@ known-issues list in the README carries it.
      - ``cpr_drift45``: a drift from 30° to 60° with W = 64 counts no
        slip and keeps the quarter turn. Mutants m55, m56 and m57 (slip
        count, slip threshold and last index) are killed by ``cprm_q64``.
+       Bins ``cg_tracking.cp_slip`` count slips of X, of Y and of both in
+       one word at the top level (``make coverage``).
    * - D2
      - A format commit accepted while LLRs are off is followed by lock,
        which enables LLRs in the old format before the token arrives, so a
@@ -248,7 +259,9 @@ known-issues list in the README carries it.
        TIMING_LOCK, CMA, FREQ_ACQ, DD and LOCKED. ``seqtop_stall_l16`` does
        the same on 16QAM in every automatic state including RADIUS and in
        manual mode with and without a bank, and ``seqtop_bank_stall_l16``
-       completes a sequencer bank update at a stall.
+       completes a sequencer bank update at a stall. Covergroup
+       ``cg_commit`` (``make coverage``) holds a host commit accepted in
+       each of the nine sequencer states.
    * - D5
      - Synthesizing units one at a time at the largest width that fits
        hides the widest fan-out paths and never times the paths between

@@ -56,7 +56,8 @@ module tb_seq_mon #(
     input logic                     loss_clip,
     input logic                     loss_slip,
     input logic                     loss_timing,
-    input logic                     timed_out
+    input logic                     timed_out,
+    input logic                     lost
 );
 
   import ldb_tb_pkg::*;
@@ -121,8 +122,10 @@ module tb_seq_mon #(
       bins dd_idle = (7 => 0);
       bins locked_idle = (8 => 0);
     }
+    // The causes are sampled in the clock that leaves LOCKED, because entering SIGNAL clears the
+    // run counts behind them before ev_lock_lost is raised.
     cp_lock_loss: coverpoint {st_los, regs_stall, loss_clip, loss_slip, loss_timing, pmon_snr_low}
-        iff (rst_n && ev_lock_lost) {
+        iff (rst_n && lost) {
       wildcard bins signal = {6'b1?????};
       wildcard bins stall = {6'b01????};
       wildcard bins clipping = {6'b001???};

@@ -56,5 +56,6 @@ bind ldb_seq tb_seq_mon #(
     .loss_clip               (loss_clip),
     .loss_slip               (loss_slip),
     .loss_timing             (loss_timing),
-    .timed_out               (timed_out)
+    .timed_out               (timed_out),
+    .lost                    (lost)
 );

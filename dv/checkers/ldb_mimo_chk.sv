@@ -15,6 +15,16 @@ module ldb_mimo_chk #(
 
   int words_since;
 
+  // centering shifts
+  covergroup cg_mimo_actions @(posedge clk);
+    cp_shift: coverpoint {drop, repeat_symbol} iff (rst_n) {
+      bins drop = {2'b10};
+      bins repeat_symbol = {2'b01};
+    }
+  endgroup
+
+  cg_mimo_actions action_cover = new;
+
   // actions
   one_action :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({restart, drop, repeat_symbol, apply}))

@@ -24,9 +24,7 @@ module tb_top_cov #(
     input logic                  m_axis_tready,
     input logic [           8:0] inc_slip_x,
     input logic [           8:0] inc_slip_y,
-    input logic                  inc_cma_restart,
-    input logic                  inc_mimo_drop,
-    input logic                  inc_mimo_repeat
+    input logic                  inc_cma_restart
 );
 
   localparam logic [15:0] COMMIT_ADDR = 16'h000C;
@@ -88,10 +86,9 @@ module tb_top_cov #(
     }
   endgroup
 
-  // words between select changes, and idle input clocks just before one
+  // words since the last select change, and idle input clocks just before one
   covergroup cg_bank_swap with function sample (longint words, int idle_clocks);
     cp_words: coverpoint words {
-      bins first = {-1};
       bins close = {[0:255]};
       bins apart = {[256:4095]};
       bins far = {[4096:$]};
@@ -123,10 +120,6 @@ module tb_top_cov #(
       bins several = {[2:$]};
     }
     cp_restart: coverpoint inc_cma_restart iff (rst_n) {bins restart = {1};}
-    cp_centre: coverpoint {inc_mimo_repeat, inc_mimo_drop} iff (rst_n) {
-      bins drop = {2'b01};
-      bins repeat_word = {2'b10};
-    }
   endgroup
 
   cg_settings     settings = new;
@@ -180,7 +173,7 @@ module tb_top_cov #(
         int idle;
         idle = 0;
         for (int clock = 0; clock < 8; clock++) if (!valid_history[clock]) idle++;
-        bank_swap.sample(words_since_swap, idle);
+        if (words_since_swap >= 0) bank_swap.sample(words_since_swap, idle);
         words_since_swap <= 0;
       end else if (ing_valid_out && words_since_swap >= 0) begin
         words_since_swap <= words_since_swap + 1;

@@ -24,7 +24,5 @@ bind ldb_top tb_top_cov #(
     .m_axis_tready      (m_axis_tready),
     .inc_slip_x         (inc_slip_x),
     .inc_slip_y         (inc_slip_y),
-    .inc_cma_restart    (inc_cma_restart),
-    .inc_mimo_drop      (inc_mimo_drop),
-    .inc_mimo_repeat    (inc_mimo_repeat)
+    .inc_cma_restart    (inc_cma_restart)
 );

@@ -2,10 +2,10 @@
 # usage: dv/vl/coverage.sh BUILD_DIR
 # runs the tests of dv/vl/coverage.list in Verilator with line, branch and covergroup coverage,
 # merges them and checks the totals and bins against dv/vl/coverage.exclude;
-# VL_BUILDS models are built and VL_RUNS tests run at a time
+# VL_BUILDS models are built and VL_RUNS tests run at a time, COVERAGE_LIST names another list
 set -uo pipefail
 build=$1
-list=dv/vl/coverage.list
+list=${COVERAGE_LIST:-dv/vl/coverage.list}
 builds=${VL_BUILDS:-3}
 runs=${VL_RUNS:-4}
 mkdir -p "$build"
