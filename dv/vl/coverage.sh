@@ -57,7 +57,7 @@ echo "coverage: ${#names[@]} tests in $((SECONDS - start)) s"
 
 failed=0
 for name in "${names[@]}"; do
-  result=$(grep -E "^(pass|known|FAIL) " "$build/$name.out" | tail -n 1)
+  result=$(grep -E "^(pass|known|FAIL) +$name[ :]" "$build/$name.out" | tail -n 1)
   echo "${result:-FAIL  $name: no result}"
   [[ $result == pass* || $result == known* ]] || failed=1
 done
