@@ -47,6 +47,9 @@ known-issues list in the README carries it.
        Proof ``cdb`` (``make formal``): at LANES = 16 the bank select never
        changes between the two bin clocks of a block, with the transforms,
        the generator and the lane multipliers cut.
+       Covergroup ``cg_bank_swap`` (``make coverage``): bank select changes
+       under 256, up to 4,095 and from 4,096 words apart, with a streaming
+       input, with gaps and at a stall.
    * - R3
      - A shadow write or a second commit while a token travels is loaded
        by some units and not others.
@@ -58,7 +61,9 @@ known-issues list in the README carries it.
        write two clocks after a commit, a commit during an input stall.
        Top-level test ``top_swap``: four commits of new bulk and section
        banks under traffic with input gaps, every boundary word and LLR
-       compared with the model.
+       compared with the model. Mutants m12 (ingress valid), m26 (token
+       kept through ``commit_now``) and m49 (monitor restart at
+       ``commit_now``).
        Proof ``regs`` (bounded to 8 clocks): no shadow field changes while
        a host commit is busy.
        Proof ``commit``: one token per commit, placed only in a commit on a
@@ -83,7 +88,9 @@ known-issues list in the README carries it.
        against the model (zero-lag, one-symbol delayed and in-band singular
        starts, the restart taken and pulsed), and ``top_sing0``,
        ``top_sing1``, ``top_sing_delay_l16`` and ``top_sing_band_l16`` at
-       the top level (restart counted, both polarizations recovered).
+       the top level (restart counted, both polarizations recovered). Bin
+       ``cg_tracking.cp_restart`` counts the restarts at the top level
+       (``make coverage``).
    * - R5
      - The decision-directed error returned with the same rotation as the
        derotator leaves a residual of twice the phase, and LMS diverges.
@@ -147,6 +154,9 @@ known-issues list in the README carries it.
        Proofs ``pack`` and ``fifo``: at LANES = 1 the packer and its skid
        FIFO match a reference queue beat for beat, every drop is counted
        once, and TVALID, TDATA and TUSER hold until TREADY.
+       Mutant m17 (partial beat count). Covergroup ``cg_backpressure``
+       (``make coverage``) counts TREADY stalls of one clock, 2 to 7 and 8 to
+       63 clocks with a beat waiting.
    * - R9
      - Look-ahead units switching at their input filter old word n with new
        coefficients.
@@ -155,7 +165,9 @@ known-issues list in the README carries it.
      - Unit tests of a commit under traffic in every unit with settings
        (``ing_commit``, ``dbp_commit``, ``mimo_t15``, ``cpr``, ``output``).
        Top-level test ``top_swap``: bank swaps under traffic, every unit
-       compared word by word with the model.
+       compared word by word with the model. Mutants m22 (CPR format loaded
+       by the token) and m23 (IFFT block token) are killed, and m71 (FIR
+       token pipe at ``commit_now``) is proved equivalent.
    * - R10
      - Two 20-bit adder levels take about 2.2 ns, over the 2.08 ns clock,
        and the section latency grew past its budget.
@@ -171,7 +183,8 @@ known-issues list in the README carries it.
      - Decision-aided refinement by the angle of the window sum of z·â*.
      - ``cpr_windows``, ``cpr_boundary`` and ``cpr_walk``, exact against
        the unit model, and ``cprm_q64`` and ``cprm_q64_l64``, exact against
-       the bit-true model. With the refinement, 64QAM is within 0.10 dB of
+       the bit-true model. ``cprm_q64_l64`` kills mutants m52, m53 and
+       m54. With the refinement, 64QAM is within 0.10 dB of
        double precision at 15 dB and 0.33 dB at 20 dB, which misses the
        0.3 dB target (``make accuracy``).
    * - R12
@@ -199,7 +212,9 @@ known-issues list in the README carries it.
        and the packer restarts whenever LLRs are enabled.
      - Register test of the refusal (``regs``). Packer unit test of the
        restart (``output``). In automatic mode, ``seq_top`` commits a
-       format before lock and checks the refusal while locked.
+       format before lock and checks the refusal while locked. Bins
+       ``cg_settings.cp_format`` cover commits of all three formats
+       (``make coverage``).
    * - L1
      - The text had the bulk absorb the first half step of the last
        section.
@@ -213,7 +228,8 @@ known-issues list in the README carries it.
      - ``mimo_centre_late`` and ``mimo_centre_early``, compared word by word
        with the discards and the hold-off checked by ``ldb_mimo_chk``, and
        ``mimom_centre_late`` and ``mimom_centre_early``, exact against the
-       model.
+       model. Covergroup ``cg_mimo_actions`` of ``ldb_mimo_chk`` counts the
+       drops and repeats (``make coverage``).
    * - D1
      - In 64QAM, first phases cover a quarter turn, so a window across the
        ±45° wrap sums z·â* of +45° and −45° groups. The refined phase walks
@@ -223,7 +239,10 @@ known-issues list in the README carries it.
      - The first-pass phases are unwrapped before the refinement sums over
        the window.
      - ``cpr_drift45``: a drift from 30° to 60° with W = 64 counts no
-       slip and keeps the quarter turn.
+       slip and keeps the quarter turn. Mutants m55, m56 and m57 (slip
+       count, slip threshold and last index) are killed by ``cprm_q64``.
+       Bins ``cg_tracking.cp_slip`` count slips of X, of Y and of both in
+       one word at the top level (``make coverage``).
    * - D2
      - A format commit accepted while LLRs are off is followed by lock,
        which enables LLRs in the old format before the token arrives, so a
@@ -268,6 +287,8 @@ known-issues list in the README carries it.
        completes a sequencer bank update at a stall.
        Proof ``commit``: a commit placed in a stall ends through
        ``commit_now`` within the bound of R3.
+       Covergroup ``cg_commit`` (``make coverage``) holds a host commit
+       accepted in each of the nine sequencer states.
    * - D5
      - Synthesizing units one at a time at the largest width that fits
        hides the widest fan-out paths and never times the paths between

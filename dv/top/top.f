@@ -28,4 +28,6 @@ dv/top/tb_top_mon.sv
 dv/top/tb_top_mon_bind.sv
 dv/top/tb_flow_mon.sv
 dv/top/tb_flow_mon_bind.sv
+dv/top/tb_top_cov.sv
+dv/top/tb_top_cov_bind.sv
 dv/top/tb_top.sv
