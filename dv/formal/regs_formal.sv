@@ -124,11 +124,11 @@ module regs_formal #(
 
   always_ff @(posedge clk) shadow_q <= shadow;
 
-  // capture read-out wait states
+  // capture read-out wait states, counted once the access logic has left reset
   logic [3:0] wait_clocks;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !(psel && penable && !pready)) wait_clocks <= 4'd0;
+    if (!rst_n || !(dut.access && !pready)) wait_clocks <= 4'd0;
     else if (wait_clocks != 4'hF) wait_clocks <= wait_clocks + 4'd1;
   end
 
