@@ -165,9 +165,9 @@ known-issues list in the README carries it.
      - Unit tests of a commit under traffic in every unit with settings
        (``ing_commit``, ``dbp_commit``, ``mimo_t15``, ``cpr``, ``output``).
        Top-level test ``top_swap``: bank swaps under traffic, every unit
-       compared word by word with the model. Mutants m22 (CPR format loaded
-       by the token) and m23 (IFFT block token) are killed, and m71 (FIR
-       token pipe at ``commit_now``) is proved equivalent.
+       compared word by word with the model. Mutant m23 (IFFT block token) is
+       killed, and m71 (FIR token pipe at ``commit_now``) is proved
+       equivalent.
    * - R10
      - Two 20-bit adder levels take about 2.2 ns, over the 2.08 ns clock,
        and the section latency grew past its budget.
