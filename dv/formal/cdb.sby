@@ -7,7 +7,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -I include ldb_cd_bulk.v ldb_fft.v ldb_ifft.v ldb_cd_bank.v ldb_cd_mult.v ldb_round_sat.v ldb_fft_engine.v ldb_fft_bfly.v ldb_fft_twiddle.v ldb_ifft_engine.v ldb_cd_coef.v ldb_cd_mult_lane.v cdb_formal.sv --top cdb_formal
+read_slang -I include ldb_cd_bulk.v ldb_fft.v ldb_ifft.v ldb_cd_bank.v ldb_cd_mult.v ldb_fanout.v ldb_round_sat.v ldb_fft_engine.v ldb_fft_bfly.v ldb_fft_twiddle.v ldb_ifft_engine.v ldb_cd_coef.v ldb_cd_mult_lane.v cdb_formal.sv --top cdb_formal
 prep -top cdb_formal
 flatten
 memory_map
@@ -23,6 +23,7 @@ rtl/ldb_fft.v
 rtl/ldb_ifft.v
 rtl/ldb_cd_bank.v
 rtl/ldb_cd_mult.v
+rtl/ldb_fanout.v
 rtl/ldb_round_sat.v
 stubs/ldb_fft_engine.v
 stubs/ldb_fft_bfly.v
