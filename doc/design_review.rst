@@ -66,8 +66,8 @@ known-issues list in the README carries it.
        within 2 + G + 1 + 2·STALL_CLOCKS + 3 + F clocks for a generator of
        G clocks and a chain of F clocks (bounded to 30 clocks, with G = 2,
        F = 3 and STALL_CLOCKS = 3). Proof
-       ``cdb_token`` fails (listed known failure): a token held in the FFT
-       over a stall leaves after ``commit_now``.
+       ``cdb_token``: after ``commit_now`` no token leaves the FFT or the
+       bulk CD unit, including a token that waits in the FFT over a stall.
    * - R4
      - CMA converged to x = s_x(n) and y = s_x(n−1). The zero-lag
        cross-correlation stays small, so a correlation test takes no

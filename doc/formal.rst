@@ -97,7 +97,7 @@ Proofs
      - unbounded (PDR)
      - After ``commit_now`` no token leaves the FFT or the unit until a new
        token enters.
-     - As ``cdb``. Fails, see below.
+     - As ``cdb``.
    * - ``mimo``
      - ``ldb_mimo_update``, LANES = 16, with the error, gradient and tap
        check modules cut and the RAMs storing the top bit of each row
@@ -109,42 +109,3 @@ Proofs
        n + 103. Rows read before input word 95 are never applied.
      - The filter is modelled as giving output word n 10 clocks after input
        word n + 1. The tap values.
-
-Known failure
--------------
-
-``cdb_token`` fails. The register block places a token on word 2b, and the
-FFT holds it with the even word until word 2b + 1 arrives. When the input
-stalls between the two words, ``commit_now`` ends the commit and loads the
-active copies, but the token is not dropped in the FFT. It leaves with the
-bins of block b after the stall, so the bank multiply loads CD_TRIM and
-CD_EDGE again and swaps to any bank written meanwhile, and the token
-travels on to the packer.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Clock
-     - Stimulus
-     - Expected
-     - Seen
-   * - 1
-     - Word 0 with the token
-     -
-     -
-   * - 2 to 41
-     - No valid word
-     -
-     -
-   * - 42
-     - ``commit_now``
-     - Token dropped
-     -
-   * - 43
-     - Word 1
-     -
-     -
-   * - 54
-     -
-     - No token at the bins
-     - ``cdb_bin_token`` high with clock 0 of block 0

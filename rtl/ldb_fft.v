@@ -6,6 +6,7 @@ module ldb_fft (
     fft_x_in,
     fft_valid_in,
     fft_token_in,
+    commit_now,
     fft_bins0_out,
     fft_bins1_out,
     fft_valid_out,
@@ -44,6 +45,7 @@ module ldb_fft (
   input wire [SMP_BUS_W-1:0] fft_x_in;
   input wire fft_valid_in;
   input wire fft_token_in;
+  input wire commit_now;
   output wire [BIN_BUS_W-1:0] fft_bins0_out;
   output wire [BIN_BUS_W-1:0] fft_bins1_out;
   output wire fft_valid_out;
@@ -169,7 +171,10 @@ module ldb_fft (
       even_token_q <= 1'b0;
       second_q <= 1'b0;
     end else begin
-      if (s0_valid_q && !s0_odd_q) even_token_q <= s0_token_q;
+      // Drop the even token at commit_now, because it can wait across the input stall and would
+      // otherwise leave with its block afterwards and reload the bank multiply.
+      if (commit_now) even_token_q <= 1'b0;
+      else if (s0_valid_q && !s0_odd_q) even_token_q <= s0_token_q;
       second_q <= first;
     end
   end

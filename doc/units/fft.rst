@@ -275,7 +275,8 @@ Timing
 
 Every register that holds a word across words (the two overlap words, the
 stage 0 results of the even word and the token of the even word) advances on
-valid words only. All other registers are pipeline registers that advance in
+valid words only. The token of the even word is also cleared by
+``commit_now``. All other registers are pipeline registers that advance in
 every clock.
 
 The bins of block b leave ``ldb_fft`` in two consecutive clocks. Clock 0
@@ -293,7 +294,11 @@ clock, with ``ifft_valid_out`` high in both.
 The commit token of a block is ``fft_token_in`` of word 2b or word 2b + 1
 (the register block places it on even words only). It leaves ``ldb_fft`` on
 clock 0 of the block, enters ``ldb_ifft`` on clock 0 and leaves on output word
-2b. Neither unit has shadow settings, so neither uses ``commit_now``.
+2b. Neither unit has shadow settings. A token on word 2b waits in
+``ldb_fft`` until word 2b + 1 arrives, which can be after an input stall, so
+``commit_now`` drops it there as the commit rules require. Elsewhere in both
+units a token only moves along the pipeline, which is empty by the time
+``commit_now`` is issued.
 
 Latency
 ~~~~~~~
@@ -373,6 +378,10 @@ Ports
      - in
      - 1
      - Valid word and commit token.
+   * - ``commit_now``
+     - in
+     - 1
+     - Drops the token of a waiting even word.
    * - ``fft_bins0_out``, ``fft_bins1_out``
      - out
      - 32·L

@@ -84,6 +84,7 @@ module tb_fft;
     .fft_x_in(fft_x_in),
     .fft_valid_in(fft_valid_in),
     .fft_token_in(fft_token_in),
+    .commit_now(1'b0),
     .fft_bins0_out(fft_bins0_out),
     .fft_bins1_out(fft_bins1_out),
     .fft_valid_out(fft_valid_out),

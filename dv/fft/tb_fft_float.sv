@@ -72,6 +72,7 @@ module tb_fft_float_body #(
       .fft_x_in     (x_in),
       .fft_valid_in (valid_in),
       .fft_token_in (token_in),
+      .commit_now   (1'b0),
       .fft_bins0_out(bins0),
       .fft_bins1_out(bins1),
       .fft_valid_out(fft_valid),

@@ -102,6 +102,10 @@ void ldbm_cd_commit_now(ldbm_cd *cd, const ldbm_cd_shadow *shadow)
     }
     cd->trim = shadow->trim;
     cd->edge = shadow->edge;
+
+    /* a token waiting with an even word is dropped */
+    cd->fft_x.even_token = 0;
+    cd->fft_y.even_token = 0;
 }
 
 /* a bank update swaps a written bank at the next block and keeps trim and edge */
