@@ -277,11 +277,14 @@ bank value with an independent closed-form model for dispersion zero, both
 range ends, half range, one ps/nm of either sign, the 16-bit extremes and
 random values, check the done timing and restart the generator in each
 clock of a run. ``cd_bulk`` runs one stream through two units, one of them
-with random input gaps, over twelve settings: the all-pass response, both
+with random input gaps, over thirteen settings: the all-pass response, both
 range ends with and without a 2.5 GHz offset, half range of either sign with
 and without the offset, a commit without a bank, a restarted generation,
-dispersion zero with a trim, a bank loaded by ``commit_now``, and a reset
-with words in flight followed by a word in the first clock after it. The trim
+dispersion zero with a trim, a bank loaded by ``commit_now``, a token on
+word 2b followed by a stall that ``commit_now`` ends before word 2b + 1,
+and a reset with words in flight followed by a word in the first clock
+after it. In the stalled token case the shadow trim and edge change after
+``commit_now``, and no token may leave the unit. The trim
 and band edge of each setting are those with the smallest overlap-save
 error. Both units must give the same output word for word, with the tokens
 on the right words and the stated latency. The reset may drop only the words
@@ -359,7 +362,8 @@ the sine and cosine table.
    * - ``commit_now``
      - in
      - 1
-     - Loads the active copy and toggles a written bank at once.
+     - Loads the active copy and toggles a written bank at once. Also drops
+       a token waiting in the forward FFTs.
    * - ``seq_swap``
      - in
      - 1

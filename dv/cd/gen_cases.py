@@ -43,7 +43,8 @@ SIGNAL_BAND = 0.275
 SIGMA = 100.0
 
 # kind: 0 no commit (all-pass), 1 generated bank, 2 commit without a bank, 3 generator restarted,
-# 4 generated bank loaded by commit_now while the input is stalled, 5 reset in mid-traffic (last)
+# 4 generated bank loaded by commit_now while the input is stalled, 5 reset in mid-traffic (last),
+# 6 token on the first word and a stall ended by commit_now before the second word
 def bulk_segments(lanes):
     full = 7500 * lanes // 256
     mid = full // 2
@@ -58,6 +59,7 @@ def bulk_segments(lanes):
         dict(kind=3, disp=-full, first=-full // 5, offset=-OFFSET, edge=None, trim=None),
         dict(kind=1, disp=0, first=0, offset=0.0, edge=int(0.3 * 4 * lanes), trim=3),
         dict(kind=4, disp=mid, first=0, offset=0.0, edge=None, trim=None),
+        dict(kind=6, disp=-full, first=0, offset=-OFFSET, edge=None, trim=None),
         dict(kind=1, disp=-mid, first=0, offset=0.0, edge=None, trim=None),
         dict(kind=5, disp=0, first=0, offset=0.0, edge=2 * lanes, trim=0),
     ]
@@ -77,9 +79,13 @@ def write_bulk(lanes, seed):
     size = 1 << int(math.ceil(math.log2(samples + 64 * lanes)))
 
     # input stream, one band-limited signal per segment
+    # The stalled token segment draws from a generator of its own, so the other segments keep the
+    # signals they had before it was added.
+    extra = np.random.default_rng(seed + 1)
     streams = []
     for pol in range(2):
-        parts = [cd_model.band_noise(SEGMENT_WORDS * lanes, SIGMA, SIGNAL_BAND, seg["offset"], rng)
+        parts = [cd_model.band_noise(SEGMENT_WORDS * lanes, SIGMA, SIGNAL_BAND, seg["offset"],
+                                     extra if seg["kind"] == 6 else rng)
                  for seg in segments]
         streams.append(cd_model.quantize(np.concatenate(parts), 10))
 
@@ -93,7 +99,7 @@ def write_bulk(lanes, seed):
     for index, seg in enumerate(segments):
         first = index * SEGMENT_WORDS * lanes
         last = first + SEGMENT_WORDS * lanes
-        if seg["kind"] in (1, 3, 4):
+        if seg["kind"] in (1, 3, 4, 6):
             disp = seg["disp"]
             bank_values = cd_model.bank(disp, lanes)
             all_pass = False

@@ -13,6 +13,7 @@ module tb_cd_bulk_body #(
   localparam integer PRE_START = 24;
   localparam integer RESTART_DELAY = 5;
   localparam integer LOSS_MAX = LATENCY + 2;
+  localparam integer HOLD_IDLE = LATENCY;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -190,7 +191,9 @@ module tb_cd_bulk_body #(
   task automatic drive(input integer unit, input integer gap_percent, input integer seed);
     integer state;
     integer next_seg;
+    logic hold_stall;
     state = seed;
+    hold_stall = 1'b0;
     next_seg = 1;
     waited[unit] = 0;
     for (int w = 0; w < words; w++) begin
@@ -235,6 +238,9 @@ module tb_cd_bulk_body #(
           idle_clock(unit);
           now[unit] = 1'b0;
           token_in[unit] = 1'b0;
+        end else if (seg_kind(next_seg) == 6) begin
+          hold_stall = 1'b1;
+          token_in[unit] = 1'b1;
         end else begin
           token_in[unit] = 1'b1;
         end
@@ -247,6 +253,21 @@ module tb_cd_bulk_body #(
       y_in[unit] = stim_word(w, 1);
       valid_in[unit] = 1'b1;
       @(negedge clk);
+
+      // token word held in the FFT over a stall that commit_now ends
+      if (hold_stall) begin
+        while (out_count[unit] < w) idle_clock(unit);
+        repeat (HOLD_IDLE) idle_clock(unit);
+        now[unit] = 1'b1;
+        idle_clock(unit);
+        now[unit] = 1'b0;
+
+        // The shadow may change once commit_now has ended the commit. A token that survived the
+        // stall would load these values into the segment.
+        trim_sh[unit] = seg_trim(0);
+        edge_sh[unit] = seg_edge(0);
+        hold_stall = 1'b0;
+      end
     end
     valid_in[unit] = 1'b0;
     token_in[unit] = 1'b0;
