@@ -275,8 +275,7 @@ Timing
 
 Every register that holds a word across words (the two overlap words, the
 stage 0 results of the even word and the token of the even word) advances on
-valid words only. The token of the even word is also cleared by
-``commit_now``. All other registers are pipeline registers that advance in
+valid words only. All other registers are pipeline registers that advance in
 every clock.
 
 The bins of block b leave ``ldb_fft`` in two consecutive clocks. Clock 0
