@@ -293,7 +293,11 @@ clock, with ``ifft_valid_out`` high in both.
 The commit token of a block is ``fft_token_in`` of word 2b or word 2b + 1
 (the register block places it on even words only). It leaves ``ldb_fft`` on
 clock 0 of the block, enters ``ldb_ifft`` on clock 0 and leaves on output word
-2b. Neither unit has shadow settings, so neither uses ``commit_now``.
+2b. Neither unit has shadow settings. A token on word 2b waits in
+``ldb_fft`` until word 2b + 1 arrives, which can be after an input stall, so
+``commit_now`` drops it there as the commit rules require. Elsewhere in both
+units a token only moves along the pipeline, which is empty by the time
+``commit_now`` is issued.
 
 Latency
 ~~~~~~~
@@ -373,6 +377,10 @@ Ports
      - in
      - 1
      - Valid word and commit token.
+   * - ``commit_now``
+     - in
+     - 1
+     - Drops the token of a waiting even word.
    * - ``fft_bins0_out``, ``fft_bins1_out``
      - out
      - 32·L

@@ -24,6 +24,7 @@ rtl/ldb_fft.v
 rtl/ldb_ifft.v
 rtl/ldb_cd_bank.v
 rtl/ldb_cd_mult.v
+rtl/ldb_fanout.v
 rtl/ldb_round_sat.v
 stubs/ldb_fft_engine.v
 stubs/ldb_fft_bfly.v
