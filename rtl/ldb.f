@@ -2,6 +2,7 @@
 rtl/ldb_rst_sync.v
 rtl/ldb_fanout.v
 rtl/ldb_round_sat.v
+rtl/ldb_floor_sat.v
 rtl/ldb_cmul.v
 rtl/ldb_fifo.v
 rtl/ldb_ram_sp.v

@@ -119,9 +119,6 @@ module ldb_mimo_bin (
   localparam [5*EVEN_TERMS-1:0] EVEN_RE = (CONJ != 0) ? EVEN_RE_MINUS : EVEN_RE_PLUS;
   localparam [5*EVEN_TERMS-1:0] EVEN_IM = (CONJ != 0) ? EVEN_IM_MINUS : EVEN_IM_PLUS;
 
-  localparam signed [SUM_W-1:0] S_MAX = (1 << (MIMO_TAP_W - 1)) - 1;
-  localparam signed [SUM_W-1:0] S_MIN = -S_MAX;
-
   input wire clk;
   input wire advance;
   input wire [FILTER_W-1:0] taps;
@@ -228,6 +225,25 @@ module ldb_mimo_bin (
 
   wire signed [SUM_W-1:0] bin_part_re = bin_prod_re[PROD_W-1:11];
   wire signed [SUM_W-1:0] bin_part_im = bin_prod_im[PROD_W-1:11];
+  wire [MIMO_TAP_W-1:0] bin_limit_re, bin_limit_im;
+
+  ldb_floor_sat #(
+      .IN_W (SUM_W),
+      .SHIFT(0),
+      .OUT_W(MIMO_TAP_W)
+  ) u_limit_re (
+      .din (bin_sum_re),
+      .dout(bin_limit_re)
+  );
+
+  ldb_floor_sat #(
+      .IN_W (SUM_W),
+      .SHIFT(0),
+      .OUT_W(MIMO_TAP_W)
+  ) u_limit_im (
+      .din (bin_sum_im),
+      .dout(bin_limit_im)
+  );
 
   always @(posedge clk) begin
     if (advance) begin
@@ -242,18 +258,9 @@ module ldb_mimo_bin (
       bin_sum_re <= {{(SUM_W - EVEN_W + 1) {bin_half_re[EVEN_W-2]}}, bin_half_re} + bin_part_re;
       bin_sum_im <= {{(SUM_W - EVEN_W + 1) {bin_half_im[EVEN_W-2]}}, bin_half_im} + bin_part_im;
 
-      bin_resp <= {limit(bin_sum_im), limit(bin_sum_re)};
+      bin_resp <= {bin_limit_im, bin_limit_re};
     end
   end
-
-  function [MIMO_TAP_W-1:0] limit;
-    input signed [SUM_W-1:0] value;
-    begin
-      if (value > S_MAX) limit = S_MAX[MIMO_TAP_W-1:0];
-      else if (value < S_MIN) limit = S_MIN[MIMO_TAP_W-1:0];
-      else limit = value[MIMO_TAP_W-1:0];
-    end
-  endfunction
 
 endmodule
 

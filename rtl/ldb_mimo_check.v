@@ -28,9 +28,6 @@ module ldb_mimo_check (
   localparam integer FILTER_W = 2 * MIMO_TAP_W * MIMO_NTAPS;
   localparam integer BINS = 3;
 
-  localparam signed [SUM_W-2:0] S_MAX = (1 << (NORM_W - 1)) - 1;
-  localparam signed [SUM_W-2:0] S_MIN = -S_MAX;
-
   input wire clk;
   input wire rst_n;
   input wire advance;
@@ -196,14 +193,25 @@ module ldb_mimo_check (
   endgenerate
 
   // response at DC, halved and limited to 16 bits
+  wire [8*NORM_W-1:0] chk_dc_limited;
   reg [8*NORM_W-1:0] chk_dc;
-  integer index;
+  genvar index;
+
+  generate
+    for (index = 0; index < 8; index = index + 1) begin : g_dc
+      ldb_floor_sat #(
+          .IN_W (SUM_W),
+          .SHIFT(1),
+          .OUT_W(NORM_W)
+      ) u_limit (
+          .din (chk_sum_bus[SUM_W*index+:SUM_W]),
+          .dout(chk_dc_limited[NORM_W*index+:NORM_W])
+      );
+    end
+  endgenerate
 
   always @(posedge clk) begin
-    if (advance) begin
-      for (index = 0; index < 8; index = index + 1)
-      chk_dc[NORM_W*index+:NORM_W] <= limit_sum(chk_sum_bus[SUM_W*index+:SUM_W]);
-    end
+    if (advance) chk_dc <= chk_dc_limited;
   end
 
   // response at +1/8 and -1/8 of the sample rate, two valid words behind the DC bin
@@ -263,19 +271,6 @@ module ldb_mimo_check (
       chk_early <= chk_moment_neg_c13 && chk_off_centre;
     end
   end
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  function [NORM_W-1:0] limit_sum;
-    input [SUM_W-1:0] value;
-    reg signed [SUM_W-2:0] half;
-    begin
-      half = value[SUM_W-1:1];
-      if (half > S_MAX) limit_sum = S_MAX[NORM_W-1:0];
-      else if (half < S_MIN) limit_sum = S_MIN[NORM_W-1:0];
-      else limit_sum = half[NORM_W-1:0];
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
 

@@ -14,9 +14,7 @@ module ldb_mimo_det (
   localparam integer DET_W = PROD_W + 2;
   localparam integer POWER_W = PROD_W + 1;
 
-  localparam signed [DET_W-13:0] D_MAX = (1 << (NORM_W - 1)) - 1;
-  localparam signed [DET_W-13:0] D_MIN = -D_MAX;
-  localparam [POWER_W-12:0] Q_MAX = (1 << NORM_W) - 1;
+  localparam integer DET_SHIFT = 12;
 
   input wire clk;
   input wire rst_n;
@@ -74,6 +72,48 @@ module ldb_mimo_det (
   end
 
   // scaled to 16 bits, then |det|^2 against the threshold times the energy product
+  wire [NORM_W-1:0] det_d_re_limited, det_d_im_limited;
+  // the energies are never negative, so they take a sign bit into the limiter and drop it after
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NORM_W:0] det_q_x_limited, det_q_y_limited;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ldb_floor_sat #(
+      .IN_W (DET_W),
+      .SHIFT(DET_SHIFT),
+      .OUT_W(NORM_W)
+  ) u_limit_d_re (
+      .din (det_re),
+      .dout(det_d_re_limited)
+  );
+
+  ldb_floor_sat #(
+      .IN_W (DET_W),
+      .SHIFT(DET_SHIFT),
+      .OUT_W(NORM_W)
+  ) u_limit_d_im (
+      .din (det_im),
+      .dout(det_d_im_limited)
+  );
+
+  ldb_floor_sat #(
+      .IN_W (POWER_W + 2),
+      .SHIFT(DET_SHIFT),
+      .OUT_W(NORM_W + 1)
+  ) u_limit_q_x (
+      .din ({1'b0, det_p_x}),
+      .dout(det_q_x_limited)
+  );
+
+  ldb_floor_sat #(
+      .IN_W (POWER_W + 2),
+      .SHIFT(DET_SHIFT),
+      .OUT_W(NORM_W + 1)
+  ) u_limit_q_y (
+      .din ({1'b0, det_p_y}),
+      .dout(det_q_y_limited)
+  );
+
   reg signed [NORM_W-1:0] det_d_re, det_d_im;
   reg [NORM_W-1:0] det_q_x, det_q_y;
   reg [2*NORM_W-1:0] det_n_re, det_n_im;
@@ -86,10 +126,10 @@ module ldb_mimo_det (
 
   always @(posedge clk) begin
     if (advance) begin
-      det_d_re <= limit_det(det_re);
-      det_d_im <= limit_det(det_im);
-      det_q_x <= limit_power(det_p_x);
-      det_q_y <= limit_power(det_p_y);
+      det_d_re <= det_d_re_limited;
+      det_d_im <= det_d_im_limited;
+      det_q_x <= det_q_x_limited[NORM_W-1:0];
+      det_q_y <= det_q_y_limited[NORM_W-1:0];
 
       det_n_re <= det_d_re * det_d_re;
       det_n_im <= det_d_im * det_d_im;
@@ -108,27 +148,6 @@ module ldb_mimo_det (
     if (!rst_n) det_singular <= 1'b0;
     else if (advance) det_singular <= det_n_late < det_limit;
   end
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  function [NORM_W-1:0] limit_det;
-    input [DET_W-1:0] value;
-    reg signed [DET_W-13:0] scaled;
-    begin
-      scaled = value[DET_W-1:12];
-      if (scaled > D_MAX) limit_det = D_MAX[NORM_W-1:0];
-      else if (scaled < D_MIN) limit_det = D_MIN[NORM_W-1:0];
-      else limit_det = scaled[NORM_W-1:0];
-    end
-  endfunction
-
-  function [NORM_W-1:0] limit_power;
-    input [POWER_W:0] value;
-    begin
-      if (value[POWER_W:12] > Q_MAX) limit_power = Q_MAX[NORM_W-1:0];
-      else limit_power = value[NORM_W+11:12];
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
 

@@ -4,6 +4,7 @@ rtl/macros/fakeregfile_64x64.v
 rtl/macros/fakeregfile_128x64.v
 rtl/ldb_ram_1r1w.v
 rtl/ldb_round_sat.v
+rtl/ldb_floor_sat.v
 rtl/ldb_mimo_tree.v
 rtl/ldb_mimo_sym.v
 rtl/ldb_mimo_filter.v
