@@ -22,133 +22,78 @@ module ldb_mimo_bin (
   localparam integer SCALED_W = 16;
   localparam integer PROD_W = SCALED_W + 16;
   localparam integer SUM_W = ODD_W + 1;
-  localparam integer ZERO_CODE = 31;
+  localparam integer ODD_PAIRS = ODD_TERMS / 2;
+  localparam integer EVEN_PAIRS = EVEN_TERMS / 2;
 
   // 1/sqrt(2) in 2^-15
   localparam signed [15:0] HALF_ROOT = 16'sd23170;
-
-  // Each code picks one tap part (2*tap + part, 31 for zero). The trees subtract every odd
-  // entry from the even entry before it.
-  localparam [5*ODD_TERMS-1:0] ODD_RE_PLUS = {
-    5'd24,
-    5'd28,
-    5'd8,
-    5'd12,
-    5'd29,
-    5'd21,
-    5'd13,
-    5'd5,
-    5'd25,
-    5'd17,
-    5'd9,
-    5'd1,
-    5'd20,
-    5'd16,
-    5'd4,
-    5'd0
-  };
-  localparam [5*ODD_TERMS-1:0] ODD_IM_PLUS = {
-    5'd21,
-    5'd29,
-    5'd5,
-    5'd13,
-    5'd25,
-    5'd24,
-    5'd9,
-    5'd8,
-    5'd20,
-    5'd28,
-    5'd4,
-    5'd12,
-    5'd16,
-    5'd17,
-    5'd0,
-    5'd1
-  };
-  localparam [5*ODD_TERMS-1:0] ODD_RE_MINUS = {
-    5'd20,
-    5'd28,
-    5'd4,
-    5'd12,
-    5'd24,
-    5'd25,
-    5'd8,
-    5'd9,
-    5'd21,
-    5'd29,
-    5'd5,
-    5'd13,
-    5'd17,
-    5'd16,
-    5'd1,
-    5'd0
-  };
-  localparam [5*ODD_TERMS-1:0] ODD_IM_MINUS = {
-    5'd21,
-    5'd29,
-    5'd5,
-    5'd13,
-    5'd28,
-    5'd20,
-    5'd12,
-    5'd4,
-    5'd25,
-    5'd17,
-    5'd9,
-    5'd1,
-    5'd24,
-    5'd16,
-    5'd8,
-    5'd0
-  };
-  localparam [5*EVEN_TERMS-1:0] EVEN_RE_PLUS = {
-    5'd22, 5'd31, 5'd27, 5'd19, 5'd11, 5'd3, 5'd6, 5'd14
-  };
-  localparam [5*EVEN_TERMS-1:0] EVEN_IM_PLUS = {
-    5'd23, 5'd31, 5'd7, 5'd26, 5'd18, 5'd10, 5'd2, 5'd15
-  };
-  localparam [5*EVEN_TERMS-1:0] EVEN_RE_MINUS = {
-    5'd22, 5'd31, 5'd6, 5'd27, 5'd19, 5'd11, 5'd3, 5'd14
-  };
-  localparam [5*EVEN_TERMS-1:0] EVEN_IM_MINUS = {
-    5'd26, 5'd31, 5'd10, 5'd18, 5'd23, 5'd2, 5'd7, 5'd15
-  };
-
-  localparam [5*ODD_TERMS-1:0] ODD_RE = (CONJ != 0) ? ODD_RE_MINUS : ODD_RE_PLUS;
-  localparam [5*ODD_TERMS-1:0] ODD_IM = (CONJ != 0) ? ODD_IM_MINUS : ODD_IM_PLUS;
-  localparam [5*EVEN_TERMS-1:0] EVEN_RE = (CONJ != 0) ? EVEN_RE_MINUS : EVEN_RE_PLUS;
-  localparam [5*EVEN_TERMS-1:0] EVEN_IM = (CONJ != 0) ? EVEN_IM_MINUS : EVEN_IM_PLUS;
 
   input wire clk;
   input wire advance;
   input wire [FILTER_W-1:0] taps;
   output reg [2*MIMO_TAP_W-1:0] bin_resp;
 
-  // tap parts in tree order
-  wire [ODD_TERMS*MIMO_TAP_W-1:0] bin_odd_re_terms, bin_odd_im_terms;
-  wire [EVEN_TERMS*MIMO_TAP_W-1:0] bin_even_re_terms, bin_even_im_terms;
-  genvar term;
-
-  generate
-    for (term = 0; term < ODD_TERMS; term = term + 1) begin : g_odd
-      localparam integer RE_CODE = {27'd0, ODD_RE[5*term+:5]};
-      localparam integer IM_CODE = {27'd0, ODD_IM[5*term+:5]};
-      assign bin_odd_re_terms[MIMO_TAP_W*term+:MIMO_TAP_W] = taps[MIMO_TAP_W*RE_CODE+:MIMO_TAP_W];
-      assign bin_odd_im_terms[MIMO_TAP_W*term+:MIMO_TAP_W] = taps[MIMO_TAP_W*IM_CODE+:MIMO_TAP_W];
+  // Sign of the weight that a tap part carries into one part of the response, from the tap
+  // angle in eighths of a turn. The O weights are taken at sqrt(2) times their size.
+  function integer weight;
+    input integer tap;
+    input integer tap_part;
+    input integer resp_part;
+    integer angle, cosine, sine;
+    begin
+      angle = ((CONJ != 0) ? tap - MIMO_CENTRE : MIMO_CENTRE - tap) & 7;
+      cosine = (angle == 2 || angle == 6) ? 0 : (angle >= 3 && angle <= 5) ? -1 : 1;
+      sine = (angle == 0 || angle == 4) ? 0 : (angle <= 3) ? 1 : -1;
+      if (tap_part == resp_part) weight = cosine;
+      else if (resp_part == 1) weight = sine;
+      else weight = -sine;
     end
+  endfunction
 
-    for (term = 0; term < EVEN_TERMS; term = term + 1) begin : g_even
-      localparam integer RE_CODE = {27'd0, EVEN_RE[5*term+:5]};
-      localparam integer IM_CODE = {27'd0, EVEN_IM[5*term+:5]};
-      if (RE_CODE == ZERO_CODE) begin : g_re_zero
-        assign bin_even_re_terms[MIMO_TAP_W*term+:MIMO_TAP_W] = {MIMO_TAP_W{1'b0}};
-      end else begin : g_re_tap
-        assign bin_even_re_terms[MIMO_TAP_W*term+:MIMO_TAP_W] = taps[MIMO_TAP_W*RE_CODE+:MIMO_TAP_W];
+  // tap parts in tree order, real part of the response low
+  wire [2*ODD_TERMS*MIMO_TAP_W-1:0] bin_odd_terms;
+  wire [2*EVEN_TERMS*MIMO_TAP_W-1:0] bin_even_terms;
+  genvar resp_part, pair;
+
+  // Each tree pair takes taps j and j+4, whose weights are opposite, with the positive one
+  // first because the tree subtracts the second. Tap 15 does not exist and reads as zero.
+  generate
+    for (resp_part = 0; resp_part < 2; resp_part = resp_part + 1) begin : g_part
+      for (pair = 0; pair < ODD_PAIRS; pair = pair + 1) begin : g_odd
+        localparam integer TAP_PART = pair / 4;
+        localparam integer TAP = 2 * (pair % 2) + 8 * ((pair / 2) % 2);
+        localparam integer PLUS = (weight(TAP, TAP_PART, resp_part) > 0) ? TAP : TAP + 4;
+        localparam integer MINUS = (weight(TAP, TAP_PART, resp_part) > 0) ? TAP + 4 : TAP;
+        localparam integer SLOT = ODD_TERMS * resp_part + 2 * pair;
+
+        assign bin_odd_terms[MIMO_TAP_W*SLOT+:MIMO_TAP_W] =
+            taps[MIMO_TAP_W*(2*PLUS+TAP_PART)+:MIMO_TAP_W];
+        assign bin_odd_terms[MIMO_TAP_W*(SLOT+1)+:MIMO_TAP_W] =
+            taps[MIMO_TAP_W*(2*MINUS+TAP_PART)+:MIMO_TAP_W];
       end
-      if (IM_CODE == ZERO_CODE) begin : g_im_zero
-        assign bin_even_im_terms[MIMO_TAP_W*term+:MIMO_TAP_W] = {MIMO_TAP_W{1'b0}};
-      end else begin : g_im_tap
-        assign bin_even_im_terms[MIMO_TAP_W*term+:MIMO_TAP_W] = taps[MIMO_TAP_W*IM_CODE+:MIMO_TAP_W];
+
+      // a weight of +-1 takes the same part of the tap, +-i the other part
+      for (pair = 0; pair < EVEN_PAIRS; pair = pair + 1) begin : g_even
+        localparam integer TAP = 1 + 2 * (pair % 2) + 8 * (pair / 2);
+        localparam integer TAP_PART = (weight(TAP, resp_part, resp_part) != 0) ?
+            resp_part : 1 - resp_part;
+        localparam integer PLUS = (weight(TAP, TAP_PART, resp_part) > 0) ? TAP : TAP + 4;
+        localparam integer MINUS = (weight(TAP, TAP_PART, resp_part) > 0) ? TAP + 4 : TAP;
+        localparam integer SLOT = EVEN_TERMS * resp_part + 2 * pair;
+
+        if (PLUS < MIMO_NTAPS) begin : g_plus_tap
+          assign bin_even_terms[MIMO_TAP_W*SLOT+:MIMO_TAP_W] =
+              taps[MIMO_TAP_W*(2*PLUS+TAP_PART)+:MIMO_TAP_W];
+        end else begin : g_plus_zero
+          assign bin_even_terms[MIMO_TAP_W*SLOT+:MIMO_TAP_W] = {MIMO_TAP_W{1'b0}};
+        end
+
+        if (MINUS < MIMO_NTAPS) begin : g_minus_tap
+          assign bin_even_terms[MIMO_TAP_W*(SLOT+1)+:MIMO_TAP_W] =
+              taps[MIMO_TAP_W*(2*MINUS+TAP_PART)+:MIMO_TAP_W];
+        end else begin : g_minus_zero
+          assign bin_even_terms[MIMO_TAP_W*(SLOT+1)+:MIMO_TAP_W] = {MIMO_TAP_W{1'b0}};
+        end
       end
     end
   endgenerate
@@ -168,7 +113,7 @@ module ldb_mimo_bin (
   ) u_odd_re (
       .clk    (clk),
       .advance(advance),
-      .terms  (bin_odd_re_terms),
+      .terms  (bin_odd_terms[0+:ODD_TERMS*MIMO_TAP_W]),
       .half   ({ODD_W{1'b0}}),
       .sum    (bin_odd_re)
   );
@@ -181,7 +126,7 @@ module ldb_mimo_bin (
   ) u_odd_im (
       .clk    (clk),
       .advance(advance),
-      .terms  (bin_odd_im_terms),
+      .terms  (bin_odd_terms[ODD_TERMS*MIMO_TAP_W+:ODD_TERMS*MIMO_TAP_W]),
       .half   ({ODD_W{1'b0}}),
       .sum    (bin_odd_im)
   );
@@ -194,7 +139,7 @@ module ldb_mimo_bin (
   ) u_even_re (
       .clk    (clk),
       .advance(advance),
-      .terms  (bin_even_re_terms),
+      .terms  (bin_even_terms[0+:EVEN_TERMS*MIMO_TAP_W]),
       .half   ({EVEN_W{1'b0}}),
       .sum    (bin_even_re)
   );
@@ -207,7 +152,7 @@ module ldb_mimo_bin (
   ) u_even_im (
       .clk    (clk),
       .advance(advance),
-      .terms  (bin_even_im_terms),
+      .terms  (bin_even_terms[EVEN_TERMS*MIMO_TAP_W+:EVEN_TERMS*MIMO_TAP_W]),
       .half   ({EVEN_W{1'b0}}),
       .sum    (bin_even_im)
   );
