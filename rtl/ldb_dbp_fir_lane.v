@@ -76,10 +76,10 @@ module ldb_dbp_fir_lane (
           yi_s2 <= {yi_early[SMP_W-1], yi_early};
           yq_s2 <= {yq_early[SMP_W-1], yq_early};
         end else begin
-          xi_s2 <= {xi_early[SMP_W-1], xi_early} + {xi_late[SMP_W-1], xi_late};
-          xq_s2 <= {xq_early[SMP_W-1], xq_early} + {xq_late[SMP_W-1], xq_late};
-          yi_s2 <= {yi_early[SMP_W-1], yi_early} + {yi_late[SMP_W-1], yi_late};
-          yq_s2 <= {yq_early[SMP_W-1], yq_early} + {yq_late[SMP_W-1], yq_late};
+          xi_s2 <= xi_early + xi_late;
+          xq_s2 <= xq_early + xq_late;
+          yi_s2 <= yi_early + yi_late;
+          yq_s2 <= yq_early + yq_late;
         end
       end
 
