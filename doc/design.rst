@@ -91,7 +91,8 @@ Units
      - ``interface.rst``
    * - Shared pieces
      - ``ldb_rst_sync``, ``ldb_ram_sp``, ``ldb_ram_1r1w``, ``ldb_cmul``,
-       ``ldb_round_sat``, ``ldb_fifo``
+       ``ldb_round_sat``, ``ldb_floor_sat``, ``ldb_fifo``,
+       ``ldb_fanout``
      - none
      - ``units/common.rst``
 

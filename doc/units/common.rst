@@ -632,6 +632,42 @@ when the first stage goes metastable.
      - COPIES
      - Synchronized reset, active low, one bit per copy.
 
+Fan-out tree
+~~~~~~~~~~~~
+
+``ldb_fanout`` carries a setting or select from one register to many slice
+inputs. It holds DEPTH register stages. The last stage has LEAVES copies of
+``din``, and each earlier stage has one copy per BRANCH copies of the next,
+so no register drives more than BRANCH loads (32 in every use). Every copy is
+reset to RESET_VALUE, and the copies are kept apart in synthesis. ``dout``
+follows ``din`` by exactly DEPTH clocks, so a unit forms the value DEPTH
+clocks before the slices use it, or delays its data to match.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port or parameter
+     - Dir
+     - Width
+     - Description
+   * - WIDTH, LEAVES, DEPTH, BRANCH, RESET_VALUE
+     - param
+     -
+     - Value width, copies in the last stage, stages, copies fed by one
+       register, and the reset value. Defaults 1, 16, 2, 32 and 0.
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - Clock and asynchronous reset, active low.
+   * - ``din``
+     - in
+     - WIDTH
+     - Value to copy.
+   * - ``dout``
+     - out
+     - LEAVES·WIDTH
+     - Copy k in bits WIDTH·k and up.
+
 Round and saturate
 ~~~~~~~~~~~~~~~~~~
 
@@ -658,6 +694,11 @@ by SHIFT and saturates to ``-(2^(OUT_W-1)-1)`` to ``2^(OUT_W-1)-1``.
      - out
      - OUT_W
      - Signed result.
+
+``ldb_floor_sat`` has the same ports and parameters and the same symmetric
+limit, but truncates: it shifts the signed input right arithmetically by
+SHIFT with no rounding term. The singularity test of the equalizer uses it
+for its tree sums, determinants and row energies.
 
 Complex multiplier
 ~~~~~~~~~~~~~~~~~~
