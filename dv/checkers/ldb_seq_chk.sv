@@ -21,6 +21,7 @@ module ldb_seq_chk (
   int words_q;
   int words;
   int timeout;
+  int timeout_q;
 
   assign words = (st_seq_state != state_q || inc_reacq || seq_mimo_init) ? 0 : words_q;
 
@@ -41,9 +42,11 @@ module ldb_seq_chk (
     if (!rst_n) begin
       state_q <= 4'd0;
       words_q <= 0;
+      timeout_q <= 0;
     end else begin
       state_q <= st_seq_state;
       words_q <= words + int'(adc_valid);
+      timeout_q <= timeout;
     end
   end
 
@@ -51,8 +54,10 @@ module ldb_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n) seq_llr_en == st_locked)
   else $error("ldb_seq_chk: LLR enable %b in state %0d", $sampled(seq_llr_en), $sampled(st_seq_state));
 
+  // a SEQ_TO written at or below the running count times the state out in the next clock
   state_left_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n) timeout == 0 || words <= timeout)
+  assert property (@(posedge clk) disable iff (!rst_n) timeout == 0 || words <= timeout ||
+                   timeout != timeout_q)
   else $error("ldb_seq_chk: state %0d held for %0d words, time-out %0d", $sampled(st_seq_state),
              $sampled(words), $sampled(timeout));
 

@@ -6,6 +6,7 @@ rtl/ldb_dbp_nl.v
 rtl/ldb_dbp_fir_lane.v
 rtl/ldb_dbp_fir.v
 rtl/ldb_dbp_section.v
+rtl/ldb_capture_tap.v
 rtl/ldb_dbp_chain.v
 dv/checkers/ldb_dbp_nl_chk.sv
 dv/checkers/ldb_dbp_fir_chk.sv

@@ -15,6 +15,8 @@ module tb_seq_top;
   `include "ldb_tb_top.svh"
   `include "tb_seq_host.svh"
 
+  localparam int BULK_LIMIT = 7500 * LANES / 256;
+
   typedef enum int {
     SRC_RANDOM,
     SRC_ZERO,
@@ -89,6 +91,7 @@ module tb_seq_top;
     logic [31:0] partial_before;
     logic err;
     int reacq;
+    int bulk_expected;
     if (!$value$plusargs("NAME=%s", name)) name = "seq_top";
     bench = name;
     watchdog_limit = WATCHDOG_CLOCKS;
@@ -98,12 +101,16 @@ module tb_seq_top;
     write_reg(ADDR_IRQ_ENABLE, 32'h1FF);
     write_reg(ADDR_CTRL, 32'd1);
 
-    // walk to lock; the bank update puts the estimate less the section sum in use, without a commit
+    // walk to lock; the bank update puts the estimate less the section sum in use, without a
+    // commit, saturated to the bulk range
     wait_state(SEQ_TIMING, LOCK_LIMIT, "no TIMING_LOCK");
     read_reg(ADDR_CD_ACTIVE, value);
-    check(value[15:0] == dut.u_cd_scan.scan_est, $sformatf(
-          "CD_ACTIVE %0d, scan estimate %0d", $signed(value[15:0]), $signed(dut.u_cd_scan.scan_est)
-          ));
+    bulk_expected = $signed(dut.u_cd_scan.scan_est);
+    if (bulk_expected > BULK_LIMIT) bulk_expected = BULK_LIMIT;
+    if (bulk_expected < -BULK_LIMIT) bulk_expected = -BULK_LIMIT;
+    check($signed(value[15:0]) == bulk_expected, $sformatf(
+          "CD_ACTIVE %0d, scan estimate %0d, bulk range %0d", $signed(value[15:0]),
+          $signed(dut.u_cd_scan.scan_est), BULK_LIMIT));
     read_reg(ADDR_IRQ_STATUS, value);
     check(!value[IRQ_COMMIT_DONE], "bank update set COMMIT_DONE");
     wait_state(SEQ_LOCKED, LOCK_LIMIT, "no first lock");
