@@ -433,9 +433,13 @@ which it is at ``mimo_x_out`` with ``mimo_valid_out`` high. A setting taken in
 a clock is the value sampled at the rising edge that ends that clock, here as
 elsewhere on this page. A change of MIMO_MODE or MIMO_CMA_R2 that arrives in
 the clock after word n leaves therefore already applies to row n. The format
-is the unit's own active copy of FORMAT, which is loaded when the output word
-that carries the token leaves, and by ``commit_now``, so the word with the
-token and every later word use the new format.
+is the unit's own active copy of FORMAT. It is loaded from ``sh_format`` as
+taken in the clock in which the output word that carries the token leaves, and
+in the clock of ``commit_now``, so the word with the token and every later
+word use the new format. The tap count of the same token is loaded 10 clocks
+earlier, when the window is formed. A FORMAT written between those two clocks
+is therefore taken by the format, while a MIMO_TAPS written then is not taken
+by the tap count.
 
 Gradient and tap update
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -717,6 +721,7 @@ Commit token
 MIMO_TAPS is the only shadow field. The token enters with input word n,
 waits in the look-ahead register, and the active tap count is loaded in the
 clock that forms the window of output word n, which leaves with the token.
+The active format is loaded when that word leaves (see `Error`_).
 ``commit_now`` loads the active count from ``sh_mimo_taps`` at once and
 clears the token of every word inside the unit.
 
