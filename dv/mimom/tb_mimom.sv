@@ -35,6 +35,11 @@ module tb_mimom;
     input int mode,
     input int cma_r2
   );
+  import "DPI-C" function void ldbm_dpi_mimo_leave(
+    input chandle handle,
+    input int word,
+    input int format
+  );
   import "DPI-C" function int ldbm_dpi_mimo_events(
     input chandle handle,
     input int which
@@ -544,7 +549,9 @@ module tb_mimom;
         ldbm_dpi_mimo_row_cfg(model, row_word, cfg_eff_mimo_mode, cfg_mimo_cma_r2);
         row_pending = 1'b0;
       end
+      // the active format loads with the FORMAT sampled at the end of the clock in which the word leaves
       if (row_due) begin
+        ldbm_dpi_mimo_leave(model, left_word, sh_format);
         row_word = left_word;
         row_pending = 1'b1;
         row_due = 1'b0;

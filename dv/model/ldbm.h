@@ -350,6 +350,7 @@ typedef struct {
     int radius_kind;
     uint32_t r2;
     int format;
+    int token;
     int mode;
     int mu_shift;
 } ldbm_mimo_row;
@@ -402,6 +403,7 @@ void ldbm_mimo_dd_error(ldbm_mimo *mimo, const ldbm_cplx *err_x, const ldbm_cplx
 int ldbm_mimo_step(ldbm_mimo *mimo, const ldbm_mimo_cfg *cfg, const ldbm_word *in, ldbm_cplx *x_out,
                    ldbm_cplx *y_out, int *token_out);
 void ldbm_mimo_row_cfg(ldbm_mimo *mimo, long word, int mode, uint32_t r2);
+void ldbm_mimo_leave(ldbm_mimo *mimo, long word, int format);
 void ldbm_mimo_clock(ldbm_mimo *mimo);
 uint32_t ldbm_mimo_ring(uint32_t power, int format);
 uint32_t ldbm_mimo_target(uint32_t power, int format);

@@ -223,6 +223,7 @@ int ldbm_chain_step(ldbm_chain *chain, const int32_t raw[LDBM_ADC_LANES][LDBM_MA
         }
         if (!ldbm_mimo_step(&chain->mimo, &mimo, sections, symbols->x, symbols->y, &symbols->token))
             continue;
+        ldbm_mimo_leave(&chain->mimo, chain->mimo.outputs - 1, mimo.format);
         symbols->valid = 1;
         chain->mimo_out.count++;
 

@@ -591,6 +591,12 @@ void ldbm_dpi_mimo_row_cfg(void *handle, int word, int mode, int cma_r2)
     ldbm_mimo_row_cfg(&((dpi_mimo *)handle)->mimo, word, mode, (uint32_t)cma_r2);
 }
 
+/* FORMAT at the end of the clock in which output word n leaves */
+void ldbm_dpi_mimo_leave(void *handle, int word, int format)
+{
+    ldbm_mimo_leave(&((dpi_mimo *)handle)->mimo, word, format);
+}
+
 /* restart, drop and repeat bits of the last input word, the three counts of actions, the pulses of the
    current clock, then CNT_CMA_RESTART, CNT_MIMO_DROP and CNT_MIMO_REPEAT as the register block holds them */
 int ldbm_dpi_mimo_events(void *handle, int which)

@@ -140,6 +140,17 @@ void ldbm_mimo_row_cfg(ldbm_mimo *mimo, long word, int mode, uint32_t r2)
     row->r2 = r2;
 }
 
+/* output word n leaves: the token loads the active format from FORMAT of that clock, and the row takes the
+   active format */
+void ldbm_mimo_leave(ldbm_mimo *mimo, long word, int format)
+{
+    ldbm_mimo_row *row = &mimo->rows[word % LDBM_MIMO_DEPTH];
+
+    if (row->token)
+        mimo->format = format;
+    row->format = mimo->format;
+}
+
 static int32_t saturate_acc(int64_t value)
 {
     if (value > ACC_LIMIT)
@@ -469,11 +480,9 @@ int ldbm_mimo_step(ldbm_mimo *mimo, const ldbm_mimo_cfg *cfg, const ldbm_word *i
         return 0;
     }
 
-    /* taps, tap count and format in the clock that forms the window */
-    if (cur->token) {
+    /* taps and tap count in the clock that forms the window */
+    if (cur->token)
         mimo->taps = ldbm_mimo_tap_count(cfg->taps);
-        mimo->format = cfg->format;
-    }
     if (mimo->init_pending) {
         load_taps(mimo, cfg);
         mimo->init_pending = 0;
@@ -531,7 +540,8 @@ int ldbm_mimo_step(ldbm_mimo *mimo, const ldbm_mimo_cfg *cfg, const ldbm_word *i
         }
     }
 
-    /* update row of this output word, its kind and radius taken from this word's settings */
+    /* update row of this output word, its kind and radius taken from this word's settings, its format when
+       the word leaves */
     row = &mimo->rows[word % LDBM_MIMO_DEPTH];
     for (pol = 0; pol < 2; pol++) {
         for (lane = 0; lane < 2 * mimo->upd + 13; lane++)
@@ -541,7 +551,7 @@ int ldbm_mimo_step(ldbm_mimo *mimo, const ldbm_mimo_cfg *cfg, const ldbm_word *i
     }
     row->radius_kind = cfg->mode == 2;
     row->r2 = cfg->cma_r2;
-    row->format = mimo->format;
+    row->token = cur->token;
 
     *token_out = cur->token;
     ldbm_lookahead_advance(&mimo->hold, in);
