@@ -7,7 +7,6 @@ module ldb_capture_tap #(
     parameter integer SPLIT = 0
 ) (
     input  wire                          clk,
-    input  wire                          rst_n,
     input  wire [2*SAMPLE_W*ENTRIES-1:0] cap_x,
     input  wire [2*SAMPLE_W*ENTRIES-1:0] cap_y,
     input  wire                          cap_valid,
@@ -26,16 +25,20 @@ module ldb_capture_tap #(
   localparam integer LEAVES = (WORD_W + LEAF_LOADS - 1) / LEAF_LOADS;
 
   // enable trees
+  // The chain is not reset. Its registers carry the enables of the capture unit, which are reset,
+  // and they have settled when the capture unit takes its first word after a reset. This keeps
+  // the thousands of tap registers off the reset tree.
   wire [2*LEAVES-1:0] word_en;
   wire valid_en;
 
   ldb_fanout #(
       .WIDTH (2),
       .LEAVES(LEAVES),
-      .DEPTH (CAP_EN_DEPTH)
+      .DEPTH (CAP_EN_DEPTH),
+      .RESET (0)
   ) u_word_en (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(1'b1),
       .din  (cap_en[CAP_EN_Y:CAP_EN_X]),
       .dout (word_en)
   );
@@ -43,10 +46,11 @@ module ldb_capture_tap #(
   ldb_fanout #(
       .WIDTH (1),
       .LEAVES(1),
-      .DEPTH (CAP_EN_DEPTH)
+      .DEPTH (CAP_EN_DEPTH),
+      .RESET (0)
   ) u_valid_en (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(1'b1),
       .din  (cap_en[CAP_EN_VALID]),
       .dout (valid_en)
   );
@@ -102,12 +106,8 @@ module ldb_capture_tap #(
     cap_bus_out <= row | cap_bus_in;
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cap_valid_out <= 1'b0;
-    end else begin
-      cap_valid_out <= (cap_valid & valid_en) | cap_valid_in;
-    end
+  always @(posedge clk) begin
+    cap_valid_out <= (cap_valid & valid_en) | cap_valid_in;
   end
 
 endmodule

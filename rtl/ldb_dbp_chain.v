@@ -110,7 +110,6 @@ module ldb_dbp_chain (
           .ENTRIES (LANES)
       ) u_cap_tap (
           .clk          (clk),
-          .rst_n        (rst_n),
           .cap_x        (dbp_x_link[section+1]),
           .cap_y        (dbp_y_link[section+1]),
           .cap_valid    (dbp_valid_link[section+1]),

@@ -5,10 +5,13 @@ module ldb_fanout #(
     parameter integer LEAVES = 16,
     parameter integer DEPTH = 2,
     parameter integer BRANCH = 32,
+    parameter integer RESET = 1,
     parameter [WIDTH-1:0] RESET_VALUE = {WIDTH{1'b0}}
 ) (
     input  wire                    clk,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                    rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [       WIDTH-1:0] din,
     output wire [LEAVES*WIDTH-1:0] dout
 );
@@ -46,10 +49,16 @@ module ldb_fanout #(
           assign parent = g_stage[stage-1].value[(copy/BRANCH)*WIDTH+:WIDTH];
         end
 
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            copy_q <= RESET_VALUE;
-          end else begin
+        if (RESET != 0) begin : g_reset
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              copy_q <= RESET_VALUE;
+            end else begin
+              copy_q <= parent;
+            end
+          end
+        end else begin : g_plain
+          always @(posedge clk) begin
             copy_q <= parent;
           end
         end

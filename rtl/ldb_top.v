@@ -839,7 +839,6 @@ module ldb_top #(
       .SPLIT   (1)
   ) u_cap_tap_adc (
       .clk          (clk),
-      .rst_n        (rst_sync_n[RST_CAPTURE]),
       .cap_x        ({adc_xq, adc_xi}),
       .cap_y        ({adc_yq, adc_yi}),
       .cap_valid    (adc_valid),
@@ -856,7 +855,6 @@ module ldb_top #(
       .ENTRIES (LANES)
   ) u_cap_tap_ing (
       .clk          (clk),
-      .rst_n        (rst_sync_n[RST_CAPTURE]),
       .cap_x        (ing_x_out),
       .cap_y        (ing_y_out),
       .cap_valid    (ing_valid_out),
@@ -873,7 +871,6 @@ module ldb_top #(
       .ENTRIES (LANES)
   ) u_cap_tap_cdb (
       .clk          (clk),
-      .rst_n        (rst_sync_n[RST_CAPTURE]),
       .cap_x        (cdb_x_out),
       .cap_y        (cdb_y_out),
       .cap_valid    (cdb_valid_out),
@@ -890,7 +887,6 @@ module ldb_top #(
       .ENTRIES (SYMS)
   ) u_cap_tap_mimo (
       .clk          (clk),
-      .rst_n        (rst_sync_n[RST_CAPTURE]),
       .cap_x        (mimo_x_out),
       .cap_y        (mimo_y_out),
       .cap_valid    (mimo_valid_out),
@@ -907,7 +903,6 @@ module ldb_top #(
       .ENTRIES (SYMS)
   ) u_cap_tap_foe (
       .clk          (clk),
-      .rst_n        (rst_sync_n[RST_CAPTURE]),
       .cap_x        (foe_x_out),
       .cap_y        (foe_y_out),
       .cap_valid    (foe_valid_out),
@@ -924,7 +919,6 @@ module ldb_top #(
       .ENTRIES (SYMS)
   ) u_cap_tap_cpr (
       .clk          (clk),
-      .rst_n        (rst_sync_n[RST_CAPTURE]),
       .cap_x        (cpr_x_out),
       .cap_y        (cpr_y_out),
       .cap_valid    (cpr_valid_out),

@@ -90,7 +90,6 @@ module tb_capture #(
       .ENTRIES(LANES)
   ) u_tap_adc (
       .clk          (clk),
-      .rst_n        (rst_n),
       .cap_x        (adc_x_pairs),
       .cap_y        (adc_y_pairs),
       .cap_valid    (adc_valid),
@@ -112,7 +111,6 @@ module tb_capture #(
         .ENTRIES(LANES)
     ) u_tap (
         .clk          (clk),
-        .rst_n        (rst_n),
         .cap_x        (x),
         .cap_y        (y),
         .cap_valid    (valid),
@@ -135,7 +133,6 @@ module tb_capture #(
         .ENTRIES(LANES / 2)
     ) u_tap (
         .clk          (clk),
-        .rst_n        (rst_n),
         .cap_x        (x),
         .cap_y        (y),
         .cap_valid    (valid),
