@@ -108,12 +108,16 @@ module tb_seq_bank;
   localparam int BULK_MAX = 7500 * LANES / 256;
 
   // the bulk is saturated to its range, and the sections keep their own sum
-  function automatic int link_of(input int estimate, input int secsum);
+  function automatic int bulk_of(input int estimate, input int secsum);
     int target;
     target = estimate - secsum;
     if (target > BULK_MAX) target = BULK_MAX;
     if (target < -BULK_MAX) target = -BULK_MAX;
-    return target + secsum;
+    return target;
+  endfunction
+
+  function automatic int link_of(input int estimate, input int secsum);
+    return bulk_of(estimate, secsum) + secsum;
   endfunction
 
   function automatic int bank_link(input int estimate);
@@ -125,9 +129,12 @@ module tb_seq_bank;
   bit compare_on = 1'b0;
   bit swapped = 1'b0;
   longint swap_cycle = -1;
+  bit bank_done = 1'b0;
+  longint bank_busy_cycle = -1;
+  longint bank_done_cycle = -1;
   int blocks_compared = 0;
   int updates_compared = 0;
-  int tr_valid_before_swap = 0;
+  int tr_valid_before_done = 0;
   bit [BAND_W-1:0] band_x0;
   bit [BAND_W-1:0] band_y0;
   longint block_start;
@@ -143,7 +150,12 @@ module tb_seq_bank;
         swap_cycle = cycle;
         ldbm_dpi_tr_load(model, bank_link(int'($signed(dut.seq_scan_est))));
       end
-      if (tr_valid && !swapped) tr_valid_before_swap++;
+      if (dut.regs_bank_busy && bank_busy_cycle < 0) bank_busy_cycle = cycle;
+      if (dut.regs_bank_busy && dut.regs_bank_done && !bank_done) begin
+        bank_done = 1'b1;
+        bank_done_cycle = cycle;
+      end
+      if (tr_valid && !bank_done) tr_valid_before_done++;
 
       // blocks: clock 0 then clock 1 of the same block
       if (dut.cdb_bin_valid && !dut.cdb_bin_half) begin
@@ -193,6 +205,7 @@ module tb_seq_bank;
   initial begin
     logic [31:0] value;
     int link;
+    int bulk_before;
     int scan_est;
     int writes_in_bank;
     if (!$value$plusargs("NAME=%s", name)) name = "seq_bank_hold";
@@ -215,6 +228,7 @@ module tb_seq_bank;
           "CD_SECSUM %0d after the manual commit", sext16(value)));
     check_correction("after the manual commit", link);
     check(link == ACTIVE_SECSUM, "manual commit link dispersion");
+    bulk_before = link - ACTIVE_SECSUM;
 
     // host edits in the shadow while the sequencer scans, never committed
     write_reg(ADDR_CTRL, 32'd1);
@@ -240,14 +254,28 @@ module tb_seq_bank;
     check(writes_in_bank > 0, "no access inside the bank update");
     wait (!dut.regs_bank_busy);
     repeat (2) @(posedge clk);
-    check(swapped, "bank update ended without a swap");
+    check(bank_done, "bank update ended without regs_bank_done");
+
+    // a target equal to CD_ACTIVE writes no bank and ends two clocks after the request is taken
+    scan_est = int'($signed(dut.seq_scan_est));
+    if (bulk_of(scan_est, ACTIVE_SECSUM) != bulk_before) begin
+      check(swapped, "bank update ended without a swap");
+      check(swap_cycle == bank_done_cycle, $sformatf(
+            "swap in clock %0d, regs_bank_done in clock %0d", swap_cycle, bank_done_cycle));
+    end else begin
+      check(!swapped, $sformatf("bank swapped for a target equal to CD_ACTIVE %0d", bulk_before));
+      check(bank_done_cycle == bank_busy_cycle + 1, $sformatf(
+            "target equal to CD_ACTIVE: busy from clock %0d, regs_bank_done in clock %0d",
+            bank_busy_cycle,
+            bank_done_cycle
+            ));
+    end
     read_reg(ADDR_SEC_BASE + 4, value);
     check(value == 32'd300, "shadow edit of section 0 lost");
     read_reg(ADDR_SEC_BASE + SEC_STRIDE, value);
     check(value == 32'h1900, "shadow edit of section 1 lost");
 
     // the correction is that of SCAN_EST, the bank target plus the active sections
-    scan_est = int'($signed(dut.seq_scan_est));
     read_reg(ADDR_CD_SECSUM, value);
     check(sext16(value) == ACTIVE_SECSUM, "CD_SECSUM changed by the bank update");
     check_correction("after the bank update", link);
@@ -274,10 +302,10 @@ module tb_seq_bank;
     check_correction("after the host commit", link);
     check(link == link_of(scan_est, 300 - 200 + 500 + 777), "link dispersion after the host commit");
 
-    check(tr_valid_before_swap == 0, "loop updated before the bank swap");
+    check(tr_valid_before_done == 0, "loop updated before the bank update ended");
     check(updates_compared > 100, $sformatf("only %0d loop updates compared", updates_compared));
-    $display("%s: SCAN_EST %0d, swap in clock %0d, %0d blocks and %0d loop updates compared", name,
-             scan_est, swap_cycle, blocks_compared, updates_compared);
+    $display("%s: SCAN_EST %0d, bank done in clock %0d, swap in clock %0d, %0d blocks and %0d loop updates compared",
+             name, scan_est, bank_done_cycle, swap_cycle, blocks_compared, updates_compared);
     finish_run(name);
   end
 
