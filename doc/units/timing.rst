@@ -265,7 +265,11 @@ every ``tr_phase`` update with the bit-true detector and loop, loaded with the
 dispersion in effect that the testbench forms itself (bank target plus the
 active section sum, or the committed fields). ``seq_bank_hold`` also compares
 the active correction with c(δ) computed from CD_ACTIVE plus CD_SECSUM, and
-checks that the next host commit brings the edits into use.
+checks that the next host commit brings the edits into use. On its seed the
+scan estimate gives a bank target equal to CD_ACTIVE, so the update writes no
+bank and must end two clocks after its request is taken, without a swap.
+``seq_bank_swap`` runs the same testbench on a seed whose update swaps, and
+there ``regs_bank_done`` must come in the clock of the swap.
 ``tr_commit_now_late`` changes the settings three clocks before each
 ``commit_now`` and holds the stall for ten clocks after it.
 
