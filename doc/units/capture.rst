@@ -263,7 +263,11 @@ Reset
 
 Reset clears BUSY, DONE, the armed state, a held START and the in-flight
 writes, and no CAP_DONE event is raised for a capture cut by reset. The
-chain settles again after reset (Settling). The RAM is not reset,
+chain settles again after reset (Settling). The registers of the tap
+chain (the enable copies, the OR stages and their valid) are not reset,
+because they only carry the enables of the capture unit, which are reset,
+and they hold the words of the chosen tap by the time the chain is settled.
+This keeps them off the reset tree. The RAM is not reset,
 and CAP_DATA reads zero until a capture completes. The stored TAP, POL,
 TRIG and CAP_ADDR return to zero with the register block.
 

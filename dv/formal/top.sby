@@ -1,4 +1,4 @@
-# stubs: ldb_ingress ldb_cd_bulk ldb_cd_scan ldb_timing ldb_dbp_chain ldb_mimo_eq ldb_foe ldb_cpr ldb_demap ldb_pmon ldb_capture
+# stubs: ldb_ingress ldb_cd_bulk ldb_cd_scan ldb_timing ldb_dbp_chain ldb_mimo_eq ldb_foe ldb_cpr ldb_demap ldb_pmon ldb_capture ldb_capture_tap ldb_capture_llr
 
 [options]
 mode prove
@@ -8,7 +8,7 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang -I include ldb_top.v ldb_rst_sync.v ldb_regs.v ldb_regs_cd.v ldb_regs_commit.v ldb_regs_counter.v ldb_regs_ctrl.v ldb_regs_events.v ldb_regs_ingress.v ldb_regs_monitor.v ldb_regs_read.v ldb_regs_recovery.v ldb_regs_sections.v ldb_round_sat.v ldb_seq.v ldb_llr_pack.v ldb_fifo.v ldb_ingress.v ldb_cd_bulk.v ldb_cd_scan.v ldb_timing.v ldb_dbp_chain.v ldb_mimo_eq.v ldb_foe.v ldb_cpr.v ldb_demap.v ldb_pmon.v ldb_capture.v ldb_fanout.v top_formal.sv --top top_formal
+read_slang -I include ldb_top.v ldb_rst_sync.v ldb_regs.v ldb_regs_cd.v ldb_regs_commit.v ldb_regs_counter.v ldb_regs_ctrl.v ldb_regs_events.v ldb_regs_ingress.v ldb_regs_monitor.v ldb_regs_read.v ldb_regs_recovery.v ldb_regs_sections.v ldb_round_sat.v ldb_seq.v ldb_llr_pack.v ldb_fifo.v ldb_ingress.v ldb_cd_bulk.v ldb_cd_scan.v ldb_timing.v ldb_dbp_chain.v ldb_mimo_eq.v ldb_foe.v ldb_cpr.v ldb_demap.v ldb_pmon.v ldb_capture.v ldb_capture_tap.v ldb_capture_llr.v ldb_fanout.v top_formal.sv --top top_formal
 prep -top top_formal
 flatten
 memory_map
@@ -47,4 +47,6 @@ stubs/ldb_cpr.v
 stubs/ldb_demap.v
 stubs/ldb_pmon.v
 stubs/ldb_capture.v
+stubs/ldb_capture_tap.v
+stubs/ldb_capture_llr.v
 formal/top_formal.sv
