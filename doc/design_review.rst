@@ -1,5 +1,5 @@
 Design review
-======
+=============
 The architecture was reviewed before design work by working concrete cases
 through it: operations that meet on the same state, full queues, errors and
 resets in mid-operation, and a recomputation of the budgets. A second review
@@ -195,15 +195,13 @@ known-issues list in the README carries it.
        short records, synthesis unit by unit.
      - ``make acq`` holds the LANES = 256 acquisition records, streamed in
        chunks, and runs them in a Verilator build, because the event
-       simulator is too slow at that width. The build takes about an hour
-       and 9.7 GB with one model thread and runs about 47 clocks per second.
-       ``acq_qpsk_pp`` and ``acq_qpsk_mm`` lock in 9,314 and 9,186 clocks
-       and match the model at every boundary, but both outputs carry one
-       polarization. ``acq_cd_p7500`` does not lock, and the other cases
-       have not been run to the end. These runs used the RTL before
-       FOE_CTRL.ACQ followed the sequencer. ``make synth`` builds the top from blocks
-       synthesized one at a time, and three blocks did not fit in memory at
-       full width (see the synthesis page).
+       simulator is too slow at that width. The build takes about 50 minutes
+       and 12.2 GB with one model thread. All eight cases locked within
+       18,000 clocks and matched the model at every boundary in the last
+       run, which was made before the fan-out trees, the reset tree and the
+       capture tap chain were built. ``make synth LANES=256`` builds
+       the top from blocks synthesized one at a time within 7 GB each and
+       times the linked top (synthesis page).
    * - R13
      - A format commit at a block boundary inside a QPSK beat gives one beat
        of two formats.
@@ -300,8 +298,8 @@ known-issues list in the README carries it.
        the netlists and times the top from port models of the units. It
        fails when a block is missing, narrower than the top or without a
        report. At LANES = 16 the assembled top was timed (``make synth
-       LANES=16``). At LANES = 256 three blocks did not fit in memory, so
-       the full-width top is not timed yet.
+       LANES=16``). ``make synth LANES=256`` times the full-width linked top
+       and passes.
    * - T3
      - With the tap select distributed along the chain, the last capture
        was at the ingress output and the host selects the CPR output and
@@ -342,8 +340,8 @@ known-issues list in the README carries it.
        and its token runs through the chain against the model.
        ``mon_cap_reset_l16``: a capture START in that clock, idle and after
        traffic, waits for the chain to settle and every captured word equals
-       the model's. Planned: ``make synth`` times the release in the linked
-       top at LANES = 256.
+       the model's. ``make synth LANES=256`` times the release in the linked
+       top (worst recovery +1,682 ps).
    * - T1
      - Locked in automatic mode with the sections bypassed, the host commits
        sections summing to +600 ps/nm. The bulk was set from the estimate

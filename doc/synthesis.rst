@@ -92,24 +92,23 @@ the slice is synthesized once and instanced across the word.
    * - ``ldb_top``
      - the units of the chain, with the six ``ldb_dbp_nl`` and six
        ``ldb_dbp_fir`` in place of ``ldb_dbp_chain``, ``ldb_pmon``,
-       ``ldb_cd_scan``, ``ldb_seq`` and the three parts of the capture unit
-       (``ldb_capture_group``, ``ldb_capture_llr``, ``ldb_capture_read``)
+       ``ldb_cd_scan``, ``ldb_seq``, ``ldb_capture`` and its LLR tap
+       ``ldb_capture_llr``
      - one
    * - ``ldb_regs``, ``ldb_timing``, ``ldb_foe``, ``ldb_demap``,
        ``ldb_llr_pack``, ``ldb_pmon``, ``ldb_cd_scan``, ``ldb_seq``,
-       ``ldb_capture_group``, ``ldb_capture_llr``, ``ldb_capture_read``
+       ``ldb_capture``, ``ldb_capture_llr``
      - none
-     - one each, seven groups
+     - one each
 
 The synthesis tool refuses a Liberty cell of 65,000 pins or more, which was
-found by reading cells of made-up pins. The models of ``ldb_dbp_chain``
-(83,817 pins) and ``ldb_capture`` (116,322 pins) are over that limit at
-LANES = 256, so the glue logic of the chain and of the capture unit (the
-section sequence, the tap rows, the OR tree and the capture control) is
-synthesized with the top, and their parts are its blocks. The largest model
-is then that of ``ldb_capture_group`` (30,720 pins at LANES = 256), which is
-built with ``ROW_W`` set to 24·LANES. ``ldb_seq`` is a block of its own so
-that its 156 reset registers hang on its own reset input.
+found by reading cells of made-up pins. The model of the whole chain is over
+that limit at LANES = 256, so the glue logic of ``ldb_dbp_chain`` (the
+section sequence and its capture taps) is synthesized with the top, and the
+six ``ldb_dbp_nl`` and six ``ldb_dbp_fir`` are its blocks. The capture taps
+(``ldb_capture_tap``) take their parameters from each boundary, so they are
+synthesized with their parent rather than as blocks. ``ldb_seq`` is a block
+of its own so that its reset registers hang on its own reset input.
 
 ``ldb_cpr_dist`` and ``ldb_ing_skew_sample`` have no LANES parameter and are
 read without one (``SYN_NO_LANES``). The multiplier slice takes its bin
@@ -485,15 +484,15 @@ since.
 Results of the assembled top
 ----------------------------
 
-At LANES = 256 (``make synth LANES=256 SYN_THREADS=4``) every block of the
-tree was synthesized at full width within the 7 GB limit, the top read the
-models of all its blocks, and the linked top was timed. A full run took
-3,966 s of block synthesis and timing on a shared machine, and the largest
-peak was 3.5 GB resident (``ldb_foe``). The design holds 95,308,214 cells in
-an area of 13,843,843 µm². Every block but the top meets the clock by its own
-synthesis, with 0 ps to spare in the worst case (``ldb_ing_skew_sample``).
-The run fails, because the synthesis of the top and the linked top both miss
-the clock by 2,653 ps on the selects of the CD multiplier.
+``make synth LANES=256 SYN_THREADS=4`` passes. Every block of the tree was
+synthesized at full width within the 7 GB limit, the top read the models of
+all its blocks, and the linked top was timed at the slow corner, reset
+release included. The design holds 95,753,083 cells in an area of
+13,946,670 µm². Every block meets the clock by its own synthesis, with 0 ps
+to spare in the worst case (``ldb_ing_skew_sample``), and the linked top
+meets it by 312 ps. The run reused the blocks of an earlier run of the same
+tree whose sources had not changed. A full run of every block took 3,966 s
+on a shared machine, with a peak of 3.5 GB resident (``ldb_foe``).
 
 .. list-table::
    :header-rows: 1
@@ -512,10 +511,10 @@ the clock by 2,653 ps on the selects of the CD multiplier.
      - ``g_tap[12].xq_s2[1]`` to ``g_tap[12].x_ri_s3[19]``
    * - ``ldb_dbp_fir``
      - 6
-     - 64,143
-     - 563
-     - -888
-     - ``fir_valid_in`` to ``fir_y_center[4407]``
+     - 99,087
+     - 687
+     - 722
+     - ``u_coef_fanout.g_stage[2].g_copy[6].copy_q[232]`` to ``g_lane[24].u_lane/fir_coef[232]``
    * - ``ldb_dbp_nl_lane``
      - 1,536
      - 5,816
@@ -524,10 +523,10 @@ the clock by 2,653 ps on the selects of the CD multiplier.
      - ``nl_c0[2]`` to ``product0_s5[24]``
    * - ``ldb_dbp_nl``
      - 6
-     - 127,816
-     - 243
-     - -1,245
-     - ``nl_c1_active[3]`` to ``g_lane[0].u_lane/nl_c1[3]``
+     - 153,077
+     - 357
+     - 386
+     - ``u_settings_fanout.g_stage[2].g_copy[122].copy_q[12]`` to ``g_lane[122].u_lane/nl_c1[2]``
    * - ``ldb_cpr_dist``
      - 256
      - 15,071
@@ -536,10 +535,10 @@ the clock by 2,653 ps on the selects of the CD multiplier.
      - ``format_s2[0]`` to ``g_phase[30].err_q_s3[3]``
    * - ``ldb_cpr_est``
      - 2
-     - 441,043
-     - 2
-     - 269
-     - ``term_en_s6[4]`` to ``g_window[14].g_phase[7].pair_s7[2][16]``
+     - 437,142
+     - 83
+     - 527
+     - ``u_setting_tree.g_stage[1].g_copy[15].copy_q[9]`` to ``g_window[15].g_phase[15].pair_s7[2][15]``
    * - ``ldb_cpr_refine``
      - 2
      - 167,924
@@ -548,10 +547,10 @@ the clock by 2,653 ps on the selects of the CD multiplier.
      - ``term_en_s28[1]`` to ``g_window[0].pair_q_s29[0][18]``
    * - ``ldb_cpr``
      - 1
-     - 934,061
-     - 54
-     - -8,059
-     - ``u_first_line.g_macros.rrow_sel_q`` to ``u_first_y.g_sym[83].qc_s2[23]``
+     - 928,827
+     - 30
+     - 219
+     - ``u_first_y.sin_s1[15][2]`` to ``u_first_y.g_sym[127].is_s2[23]``
    * - ``ldb_ing_skew_sample``
      - 1,024
      - 2,382
@@ -560,10 +559,10 @@ the clock by 2,653 ps on the selects of the CD multiplier.
      - ``skew_taps[23]`` to ``pair[70]``
    * - ``ldb_ing_skew``
      - 1
-     - 107,484
-     - 110
-     - -1,035
-     - ``delay_act[6]`` to ``window[3858]``
+     - 115,236
+     - 227
+     - 378
+     - ``g_lane[2].u_delay_tree.g_stage[2].g_copy[1].copy_q[2]`` to ``window[6151]``
    * - ``ldb_ing_stats``
      - 1
      - 175,915
@@ -578,10 +577,10 @@ the clock by 2,653 ps on the selects of the CD multiplier.
      - ``g_pol[0].phase_acc[17]`` to ``g_pol[0].g_sample[223].phase_prod_r6[23]``
    * - ``ldb_ingress``
      - 1
-     - 53,254
-     - 8
-     - 47
-     - ``cfg_ing_ctrl_dc_shift[0]`` to ``g_dc[3].dc_state[31]``
+     - 53,239
+     - 17
+     - 65
+     - ``cfg_ing_ctrl_dc_shift[3]`` to ``g_dc[2].dc_state[31]``
    * - ``ldb_fft_engine``
      - 4
      - 694,097
@@ -590,10 +589,10 @@ the clock by 2,653 ps on the selects of the CD multiplier.
      - ``g_forward.g_stage[1].g_position[179].g_bfly.u_bfly.bot[20]`` to ``g_forward.g_stage[1].g_position[243].g_twiddle.u_twiddle.g_multiply.im_re_q[29]``
    * - ``ldb_fft``
      - 2
-     - 624,093
-     - 5
-     - 39
-     - ``g_stage1[113].u_bfly.bot[3]`` to ``g_stage1[113].u_twiddle_bot.g_multiply.re_im_q[28]``
+     - 624,600
+     - 11
+     - 4
+     - ``s1_twiddle_half_q[186]`` to ``g_stage1[186].u_twiddle_bot.g_multiply.re_im_q[28]``
    * - ``ldb_ifft_engine``
      - 4
      - 726,459
@@ -608,16 +607,16 @@ the clock by 2,653 ps on the selects of the CD multiplier.
      - ``twiddle_half_q[171]`` to ``g_stage1[171].u_twiddle1.g_multiply.re_im_q[29]``
    * - ``ldb_cd_mult_lane``
      - 512
-     - 6,702
-     - 4
+     - 6,914
+     - 45
      -
-     - ``mul_half_in`` to ``trim_re_q[8]``
+     - ``coef_re_y_b[1]`` to ``u_mul_y.prod_ir[26]``
    * - ``ldb_cd_bulk``
      - 1
-     - 96,719
-     - 37
-     - -2,965
-     - ``u_coef.a_twice_gg[11]`` to ``u_coef.delta[2][43]``
+     - 98,845
+     - 6
+     - 234
+     - ``u_coef.a_twice_gg[11]`` to ``u_coef.init_v[43]``
    * - ``ldb_mimo_sym``
      - 128
      - 90,025
@@ -632,46 +631,40 @@ the clock by 2,653 ps on the selects of the CD multiplier.
      - ``smp[181]`` to ``g_sym[9].rr[24]``
    * - ``ldb_mimo_eq``
      - 1
-     - 370,075
-     - 2
-     - -461
-     - ``u_update.u_check.g_bin[3].u_minus.bin_resp[17]`` to ``u_update.u_check.g_det[2].u_det.det_a_ii[30]``
-   * - ``ldb_capture_group``
-     - 6
-     - 24,648
-     - 1,225
-     -
-     - ``cap_sel[3]`` to ``cap_row_out[4629]``
+     - 364,402
+     - 23
+     - −75
+     - ``u_update.u_check.g_det[0].u_det.det_q[3]`` to ``u_update.u_check.g_det[0].u_det.det_limit[30]``
    * - ``ldb_capture_llr``
      - 1
-     - 36,977
-     - 508
+     - 48,356
+     - 1272
      -
-     - ``take_y_qpsk_s1`` to ``cap_row_out[1716]``
-   * - ``ldb_capture_read``
+     - ``cap_bus_out[1779]`` to ``cap_bus_out[1779]``
+   * - ``ldb_capture``
      - 1
-     - 6,804
-     - 910
+     - 19,430
+     - 1052
      -
-     - ``cap_lane[1]`` to ``cap_fetch``
+     - ``cap_start`` to ``ev_cap_done``
    * - ``ldb_regs``
      - 1
-     - 15,080
+     - 15,051
      - 11
      -
-     - ``paddr[15]`` to ``mimo_init``
+     - ``paddr[15]`` to ``cap_addr_wr``
    * - ``ldb_foe``
      - 1
-     - 1,567,544
-     - 6
+     - 1,563,971
+     - 9
      -
-     - ``u_est.level3_re[1][1]`` to ``u_est.word_re[26]``
+     - ``u_est.g_pol[0].g_sym[53].u_power.square_im[3]`` to ``u_est.g_pol[0].g_sym[53].u_power.ss_ri[30]``
    * - ``ldb_demap``
      - 1
-     - 706,231
-     - 27
+     - 692,123
+     - 44
      -
-     - ``scale_s2[2]`` to ``g_axis[174].g_bit[0].product[24]``
+     - ``u_scale_tree.g_stage[1].g_copy[6].copy_q[2]`` to ``g_axis[212].g_bit[0].product[24]``
    * - ``ldb_llr_pack``
      - 1
      - 165,642
@@ -698,62 +691,50 @@ the clock by 2,653 ps on the selects of the CD multiplier.
      - ``u_corr.front_tag[3][1]`` to ``u_corr.gen_cand[2].gen_term[20].prod_ii[27]``
    * - ``ldb_seq``
      - 1
-     - 1,141
-     - 309
+     - 1,149
+     - 327
      -
-     - ``cfg_seq_slip_max[1]`` to ``state_words[11]``
+     - ``state[2]`` to ``state_words[11]``
    * - ``ldb_top``
      - 1
-     - 61,839
-     - -2,653
-     - -2,653
-     - ``u_regs/sh_cd_trim[1]`` to ``u_cd_bulk/sh_cd_trim[1]``
+     - 186,345
+     - 67
+     - 312
+     - ``u_regs/prdata[10]`` to ``prdata[10]``
 
 The slack is the synthesis estimate of the layout and decides for every
-block but ``ldb_dbp_chain``, which held wires only in that run and now also
-holds the capture taps of its six sections. The slack with its units
-is that of the netlist linked with the models of its units, with ideal
-clocks and no buffering. It is negative wherever one register or port of the
-parent drives every slice (each active coefficient bit of ``ldb_dbp_fir``
-reaches its 256 lane slices through one inverter), and layout buffers those
-nets.
+block. The slack with its units is that of the netlist linked with the
+models of its units, with ideal clocks and no buffering, and is kept for
+reference. It is negative only in ``ldb_mimo_eq`` (−75 ps, in the
+singularity test of the tap check, ``u_update.u_check``).
 
-The linked top is timed from the models of its blocks in the same way. Its
-worst paths are listed below. The 18 endpoints that miss the clock are all
-inputs of ``ldb_cd_bulk``.
+The linked top is timed from the models of its blocks in the same way.
 
 .. list-table::
    :header-rows: 1
 
    * - Path in the linked top at LANES = 256
      - Slack (ps)
-     - Cause
-   * - ``u_regs/sh_cd_trim``, ``commit_now`` and ``seq_swap`` into
-       ``ldb_cd_bulk``
-     - -2,653 to -2,518
-     - The model of ``ldb_cd_bulk`` carries the unbuffered fan-out of these
-       inputs to its 512 multiplier slices, which use them in the clock in
-       which they arrive.
-   * - ``u_regs/sh_cd_edge`` into ``ldb_cd_bulk``
-     - -1,670 to -1,463
-     - The same fan-out, for the band edge.
-   * - Worst endpoint outside ``ldb_cd_bulk``, the address of the capture
-       RAM (``u_capture.u_ram``)
-     - 81
-     - Capture control, synthesized with the top.
-   * - Worst endpoint in ``ldb_regs`` (``u_ingress/inc_clip_yq[0]`` to
-       ``u_regs``)
-     - 329
-     -
+   * - Worst endpoint, ``tr_band_y`` into ``u_timing`` (and ``scan_band_y``
+       into ``u_cd_scan``)
+     - 312
+   * - Worst endpoint in ``ldb_regs`` (``inc_clip_yq[0]``)
+     - 317
    * - The decision-directed error, ``u_cpr`` to ``u_mimo``
+       (``blocks/ldb_top/sta/through.txt``)
      - 1,674
-     - Reported on its own in ``blocks/ldb_top/sta/through.txt``.
-   * - Reset release, worst recovery check (the leaf of the capture unit to
-       ``u_capture.boundary_sel``)
-     - 1,608
-     - This leaf reaches the 83 reset registers of the capture control,
-       which is synthesized with the top, so it has more than 32 loads.
-       Every other leaf drives block inputs only.
+   * - Reset release, worst recovery check (``rst_n`` to the first stage of
+       the reset tree)
+     - 1,682
+
+An earlier run of the same tree missed by 7,985 ps on reset recovery. The
+capture taps inside ``ldb_dbp_chain`` and in the top were reset from the
+leaves of the chain and of the capture unit, which then drove several
+thousand tap registers each. The tap chain now has no reset (capture page,
+Reset), and every leaf drives block inputs only. A run made before the
+fan-out trees of the units missed by 2,653 ps on the selects of the CD
+multiplier (``sh_cd_trim``, ``sh_cd_edge``, ``commit_now`` and ``seq_swap``
+into ``ldb_cd_bulk``), which the select tree of the bulk CD page removed.
 
 At LANES = 16 the tree was built completely and ``make synth LANES=16``
 passes. The design holds 6,192,145 cells in an area of 912,839 µm². Every
