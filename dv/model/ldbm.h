@@ -273,6 +273,13 @@ typedef struct {
 void ldbm_skid_init(ldbm_skid *skid);
 int ldbm_skid_clock(ldbm_skid *skid, int ready, const int8_t *beat, int user, int complete);
 
+/* packer and skid FIFO clocked by the top-level testbench */
+void *ldbm_flow_new(int lanes);
+void ldbm_flow_reset(void *handle);
+int ldbm_flow_head(void *handle, int *number, int *overflow);
+void ldbm_flow_clock(void *handle, int enable, int valid, int format, int ready);
+int ldbm_flow_dropped(void *handle);
+
 /* frequency offset */
 #define LDBM_FOE_DELAY 35
 #define LDBM_FOE_QUEUE 64
