@@ -305,7 +305,7 @@ def forward(module, bit, cells):
                 net = child_output_net(module, index, out)
                 if net is None:
                     continue
-                sub_inner, sub_exits = forward_step(module, net, cells, depth)
+                sub_inner, sub_exits = walk_step(forward, module, net, cells, depth)
                 inner = max(inner, sub_inner)
                 merge(exits, sub_exits)
             continue
@@ -316,20 +316,22 @@ def forward(module, bit, cells):
         step = 0 if what == "buffer" else 1
         for out_pin in output_pins(kind, pins, cells):
             for net in pins[out_pin]:
-                sub_inner, sub_exits = forward_step(module, net, cells, step)
+                sub_inner, sub_exits = walk_step(forward, module, net, cells, step)
                 inner = max(inner, sub_inner)
                 merge(exits, sub_exits)
     memo[bit] = (inner, exits)
     return memo[bit]
 
 
-def forward_step(module, net, cells, step):
+def walk_step(walk, module, net, cells, step):
+    """One walk (forward or backward) from a net, with step levels added on the way, capped at
+    LIMIT."""
     if step >= LIMIT:
         return LIMIT, {}
-    inner, exits = forward(module, net, cells)
+    inner, ends = walk(module, net, cells)
     if inner >= 0:
         inner = min(LIMIT, inner + step)
-    return inner, {port: min(LIMIT, depth + step) for port, depth in exits.items()}
+    return inner, {port: min(LIMIT, depth + step) for port, depth in ends.items()}
 
 
 def backward(module, bit, cells):
@@ -356,7 +358,7 @@ def backward(module, bit, cells):
             inner = child_inner
             for port, depth in child_entries.items():
                 net = child_input_net(module, index, port)
-                sub_inner, sub_entries = backward_step(module, net, cells, depth)
+                sub_inner, sub_entries = walk_step(backward, module, net, cells, depth)
                 inner = max(inner, sub_inner)
                 merge(entries, sub_entries)
         else:
@@ -367,20 +369,11 @@ def backward(module, bit, cells):
                 step = 0 if what == "buffer" else 1
                 for in_pin in input_pins(kind, pins, cells):
                     for net in pins[in_pin]:
-                        sub_inner, sub_entries = backward_step(module, net, cells, step)
+                        sub_inner, sub_entries = walk_step(backward, module, net, cells, step)
                         inner = max(inner, sub_inner)
                         merge(entries, sub_entries)
     memo[bit] = (inner, entries)
     return memo[bit]
-
-
-def backward_step(module, net, cells, step):
-    if step >= LIMIT:
-        return LIMIT, {}
-    inner, entries = backward(module, net, cells)
-    if inner >= 0:
-        inner = min(LIMIT, inner + step)
-    return inner, {port: min(LIMIT, depth + step) for port, depth in entries.items()}
 
 
 def merge(into, other):
@@ -456,7 +449,7 @@ def check_top(top, cells):
                         out_net = child_output_net(top, index, out)
                         if out_net is None:
                             continue
-                        onward, top_exits = forward_step(top, out_net, cells, depth)
+                        onward, top_exits = walk_step(forward, top, out_net, cells, depth)
                         after = max(after, onward, *[d for d in top_exits.values()] or [-1])
                     if max(before, 0) + max(after, 0) > 1:
                         problems.append((name, port_bit, "input", max(before, 0) + max(after, 0)))
