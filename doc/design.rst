@@ -144,7 +144,8 @@ has a fixed latency in clocks from a valid input word to the output word that
 depends on it last, and a fixed delay in valid words, both independent of tap
 counts, bypass and format. A unit whose window reaches past the end of a word
 holds one word of look-ahead, so its output word n leaves with input word
-n+1 and its delay is one valid word.
+n+1 and its delay is one valid word. The carrier phase recovery holds a
+second word for its 64QAM refinement, so its delay is two valid words.
 
 Every feedback path is defined in valid words. An update computed from word n
 takes effect on word n + D, where D is given for each loop on its unit page.

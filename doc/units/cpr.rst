@@ -15,8 +15,10 @@ conjugate of the FOE and CPR rotations applied to them.
 The two polarizations are estimated independently with the same
 arithmetic. A word holds SYMS = LANES/2 symbols per polarization, so it
 holds GROUPS = SYMS/8 groups. Group k of a word is symbols 8k to 8k+7. The
-window of a group reaches into the next word, so the unit holds one word of
-look-ahead and output word n leaves with input word n+1.
+window of a group reaches into the next word in both passes. The first pass
+holds one word of look-ahead, and the refinement needs the first-pass phases
+of the next word, so it holds one more. Output word n leaves with input word
+n+2.
 
 Ports
 -----
@@ -242,8 +244,7 @@ carried phase becomes ``theta_(GROUPS-1)`` and ``b_(−1)`` becomes
 After reset ``theta_c`` is 0 and ``b_(−1)`` is 16 (phase zero), so the first
 group takes its own first phase. ``st_cpr_phase_x`` and ``st_cpr_phase_y``
 show ``theta_c``. The carried phase of word n is shown from 20 clocks after
-input word n+1, which is 29 clocks before output word n leaves. The
-refinement never changes ``theta_c`` or ``b_(−1)``.
+input word n+1. The refinement never changes ``theta_c`` or ``b_(−1)``.
 
 Refinement
 ----------
@@ -285,13 +286,20 @@ signed per part). The refinement sum of group k is
    R_k = sum of C_j for j = k - floor((m-1)/2) ... k - floor((m-1)/2) + m - 1
 
 over the groups of the first-pass window (22 bits signed per part, exact).
-A group of that window is left out of R_k when it lies in the next word,
-when its word has a different format from the output word, or when it lies
-in a word before the first valid word after reset. Groups in the next word
-are left out because their first-pass phases are not yet known when the
-output word is formed. The last groups of a word therefore use a shorter
-window. For example, at LANES = 64 with m = 8 groups 0 to 3 sum 7, 6, 5 and
-4 groups, and at LANES = 16 the refinement always uses its own group alone.
+The window is the same as in `Phase search`_ at every position in the word,
+so it reaches into the previous and the next word in the same way. A group
+of that window is left out of R_k when its word has a different format from
+the output word, or when it lies in a word before the first valid word after
+reset. The products of a group in the next word are formed with that word's
+own first-pass phases. For example, at LANES = 64 with m = 8 group 3 sums
+group 0 of its own word and groups 0 to 3 of the next word, and at
+LANES = 16 with m = 2 the refinement sums its own group and the group of
+the next word.
+
+The sums of output word n are formed when word n+1 has passed the group
+sums. Because the first pass of word n+1 waits for input word n+2, the
+refinement holds one word of look-ahead of its own. The history of group
+sums advances only on valid words, so a gap does not change R_k.
 
 The angle of R_k is taken by a CORDIC in vectoring mode with 24-bit signed
 registers X and Y and a 16-bit angle A in 2^-16 turn. It starts with a half
@@ -371,10 +379,11 @@ with ``|delta_k|`` from 0 to 16 (a step of −16 counts as 16) and THRESH the
 unsigned CPR_SLIP.THRESH. At the reset value 0x1C00 steps of 14 to 16
 (39.4° to 45°) count. A THRESH of 0 counts every group, and one above
 0x2000 counts none. The step of group 0 of the first output word after
-reset is not tested, because it starts from ``b_(−1)`` = 16. THRESH is
-sampled 35 clocks before the output word leaves, in the clock in which the
-steps of its groups are formed. Slips are counted whether CPR_EN is set or
-not, because the phase search runs in both cases.
+reset is not tested, because it starts from ``b_(−1)`` = 16. THRESH for
+word n is sampled in the clock in which the steps of its groups are formed,
+14 clocks after input word n+1. The count then waits with the word for the
+refinement. Slips are counted whether CPR_EN is set or not, because the
+phase search runs in both cases.
 
 The refined phase is not tested. It lies within an eighth of a turn of
 ``theta_k`` and cannot change the branch, so any slip already shows in the
@@ -494,10 +503,11 @@ and both rotations are those of the refined phase that was applied to the
 output word. The error of output word n leaves on ``cpr_err_x`` and
 ``cpr_err_y`` six clocks after output word n, with ``cpr_err_valid`` high,
 in the layout of the MIMO error port. That is 55 clocks after input word
-n+1 and, with the 6 clocks of the FOE, 61 clocks after the MIMO output word
-n+1, inside the 82 clocks that the MIMO update allows. The update delay of
-the MIMO therefore stays at D_UPD = 103 valid words. With CPR_EN clear the CPR part is
-the identity (q = 0, C = 2048, S = 0), so only the FOE rotation is undone.
+n+2 and, with the 6 clocks of the FOE, 61 clocks after the MIMO output word
+n+2, inside the 81 clocks that the MIMO update allows. The update delay of
+the MIMO therefore stays at D_UPD = 103 valid words. With CPR_EN clear the
+CPR part is the identity (q = 0, C = 2048, S = 0), so only the FOE rotation
+is undone.
 
 Commit token
 ------------
@@ -511,13 +521,15 @@ mixes formats (see `Phase search`_), the output word that carries the
 token, and every later one, is computed entirely with the new format. The
 refinement of an output word uses the m of its own first-pass window.
 
-``commit_now`` loads both active copies at once, gives every word inside
-the unit the new m, and clears the token of any word inside the unit. A
-word held for look-ahead keeps the format it was sliced with. The window
-copies of the estimator groups (see `Fan-out`_) take the new m one clock
-after ``commit_now``. This is exact because the register block issues
+``commit_now`` loads both active copies at once, gives every word that
+has not reached the window sums the new m, and clears the token of every
+word inside the unit. A word held for look-ahead keeps the format it was
+sliced with. The word held for the refinement has already passed its
+first-pass window, so it also keeps its m. The window copies of the
+estimator groups (see `Fan-out`_) take the new m one clock after
+``commit_now``. This is exact because the register block issues
 ``commit_now`` only while the input is stalled, when the unit holds no
-valid word but the one held for look-ahead, and the next word reaches the
+valid word but the two held for look-ahead, and the next word reaches the
 window stage at least 7 clocks later.
 
 Delay line and latency
@@ -528,7 +540,7 @@ the next address of a 6-bit counter. The first holds 32 words of
 ``48*SYMS`` bits at the low five bits of the address and is read for the
 first-pass derotation, at most 20 words after the write. The second holds
 64 words of ``48*SYMS + 2*ROT_W*UPD`` bits, the FOE rotation values
-included, and is read for the output derotation, at most 45 words after the
+included, and is read for the output derotation, at most 46 words after the
 write. Neither wraps. The address counter is reset to 0 and advances on
 valid words.
 
@@ -538,6 +550,12 @@ values. Each RAM has its own registered copy of the write enable, write
 address, read enable and read address. The read takes place one clock
 before the data is used, and the read data is registered, so the row select
 inside the RAM wrapper does not lead into the derotation products.
+
+Stages are counted in clocks from the arriving input word, which is on
+``cpr_x_in`` in the clock before stage 0. Stages 0 to 6 work on that word,
+stages 7 to 28 on the word held for look-ahead before it, and stages 29 to
+54 on the word held for the refinement. For output word n, stages 7 to 28
+therefore follow input word n+1, and stages 29 to 54 follow input word n+2.
 
 .. list-table::
    :header-rows: 1
@@ -581,9 +599,11 @@ inside the RAM wrapper does not lead into the derotation products.
    * - 26
      - Products p.
    * - 27, 28
-     - Group sums C, then the refinement history advances.
+     - Group sums C, then the refinement history advances and the word is
+       held for the refinement.
    * - 29, 30
-     - Refinement sums R.
+     - Refinement sums R of the held word, with the group sums C of the
+       word behind it as the next word.
    * - 31
      - CORDIC half turn.
    * - 32 to 43
@@ -603,16 +623,17 @@ inside the RAM wrapper does not lead into the derotation products.
    * - 49 to 54
      - Decision-directed error.
 
-The latency is 49 clocks from input word n+1 to output word n, and the
-delay is one valid word, for every LANES, format and window. The
+The latency is 49 clocks from input word n+2 to output word n, and the
+delay is two valid words, for every LANES, format and window. With
+back-to-back words output word n leaves 51 clocks after input word n. The
 decision-directed error of output word n follows 6 clocks later. The budget
 at LANES = 256 is 56 clocks.
 
-After reset no word leaves until the second valid input word has arrived.
+After reset no word leaves until the third valid input word has arrived.
 Gaps in ``cpr_valid_in`` do not change the output words. Reset clears the
-valid and token tags, the word history, the active copies (QPSK and M1 = 7),
-the delay-line address, ``theta_c``, ``b_(−1)`` and the mark of the first
-step.
+valid and token tags, the word history, the presence marks of both held
+words, the active copies (QPSK and M1 = 7), the delay-line address,
+``theta_c``, ``b_(−1)`` and the mark of the first step.
 
 Fan-out
 -------

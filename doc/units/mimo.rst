@@ -708,11 +708,14 @@ update symbol k of a polarization is at bits ``[24*k +: 12]`` (I) and
 symbol. The unit counts these words from reset and writes word n into the
 error queue at address n mod 128.
 
-The error of output word n must be presented at most 82 clocks after the
-clock in which output word n+1 leaves the equalizer
-(``mimo_valid_out``). The queue is read at input word n + 95, and with
-back-to-back words that is 83 clocks after output word n+1. A word presented
-later is read stale. The words must also be sent while the mode is not 3,
+The error of output word n must be presented before the queue is read at
+input word n + 95. That holds when it is presented at most 82 clocks after
+the clock in which output word n+1 leaves the equalizer
+(``mimo_valid_out``), or at most 81 clocks after output word n+2 leaves,
+because with back-to-back words the read comes 83 clocks after output word
+n+1 and 82 clocks after output word n+2. The carrier phase recovery holds
+two words of look-ahead and uses the second rule. A word presented later is
+read stale. The words must also be sent while the mode is not 3,
 because the count follows the words and not the mode.
 
 Commit token
