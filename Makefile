@@ -101,7 +101,7 @@ accuracy:
 	@python3 dv/acc/accuracy.py $(ACC_ARGS)
 
 # stable output scales of the radius-directed error (RDE_ARGS="--format 16qam" for 16QAM); fails when the
-# 64QAM ring include differs from the rule analysed
+# ring include differs from the rule analysed, and for 16QAM when a stable scale misses 2.2 % or a second exists
 rde-scale:
 	@python3 dv/py/rde_scale.py $(RDE_ARGS)
 

@@ -313,7 +313,8 @@ is the returned error â − z for the decision-directed mode.
      - 21 bits, unsigned
    * - Radius error
      - ``round_sat(ρ − p, 8, 16)``, or 0 for a radius-directed 64QAM row
-       with ``p ≥ CUT64``
+       with ``p ≥ CUT64``, or ``PULL16`` = −256 for a radius-directed 16QAM
+       row with ``p ≥ CUT16``
      - d, 16 bits
    * - CMA or radius-directed error
      - ``round_sat(z_re·d, 10, 16)`` and ``round_sat(z_im·d, 10, 16)``
@@ -329,20 +330,27 @@ LSB². The ring index i is the number of thresholds ``THR`` that p reaches
 the outer ring. ``THR[t]`` is the smallest integer at or above the square of
 the mean of the radii of rings t and t+1.
 
-For QPSK and 16QAM the target is the ring itself, ``TARGET[i] = RING[i]``.
-QPSK has one ring, so its radius-directed error equals the CMA error with
-R2 = 524,288. For 64QAM the target lies a fifth of the way from the ring
-towards the nominal CMA radius of the format, R64 = 950,272 (58·g² with the
-grid step g = 128):
+For QPSK the target is the ring itself, ``TARGET[0] = RING[0]``. QPSK has
+one ring, so its radius-directed error equals the CMA error with
+R2 = 524,288. For 16QAM and 64QAM the target is blended towards the nominal
+CMA radius of the format, ``E|a|⁴ / E|a|²`` of the constellation. For 64QAM
+it lies a fifth of the way from the ring towards R64 = 950,272 (58·g² with
+the grid step g = 128), and for 16QAM three quarters of the way towards
+R16 = 865,075 (13.2·g² with g = 256, rounded to the nearest integer):
 
 .. code-block:: text
 
    TARGET[i] = floor((4·RING[i] + R64 + 2) / 5)      64QAM, i = 0 .. 8
-   CUT64     = 106·g² = 1,736,704
+   CUT64     = 106·g² = 1,736,704                    64QAM, g = 128
+   TARGET[i] = floor((RING[i] + 3·R16 + 2) / 4)      16QAM, i = 0 .. 2
+   CUT16     = 21.5·g² = 1,409,024                   16QAM, g = 256
+   PULL16    = -256                                  16QAM, d in place of round_sat(ρ − p, 8, 16)
 
 A 64QAM sample whose power reaches CUT64 gives a zero radius error, so it
-does not move the taps. The cut applies to radius-directed rows only. A CMA
-row never uses it.
+does not move the taps. A 16QAM sample whose power reaches CUT16 gives the
+fixed radius error ``PULL16``, which is the rounded error of a power one g²
+above its target. The cut and the fixed pull apply to radius-directed rows
+only. A CMA row never uses them.
 
 .. list-table::
    :header-rows: 1
@@ -357,7 +365,7 @@ row never uses it.
      - none
    * - 16QAM (1)
      - 131072, 655360, 1179648
-     - 131072, 655360, 1179648
+     - 681574, 812646, 943718
      - 343151, 898381
    * - 64QAM (2)
      - 32768, 163840, 294912, 425984, 557056, 819200, 950272, 1212416,
@@ -423,6 +431,61 @@ The blended error therefore brings the output to within 2.2 % of nominal from
 nominal the outer ring lies past the cut, and at 28 dB and above a start
 above 1.08 settles near 1.11. Note that CMA with R2 = R64 leaves the output
 at or below nominal, so acquisition does not start there.
+
+For 16QAM the rings as targets hold the output 13 % below nominal at 10 dB
+and have a second stable scale near 0.39 at every SNR. The blend alone
+leaves the scale 9 % low at 10 dB, and a zero error past a cut, as for
+64QAM, gives further stable scales near 1.25 from 20 dB on, because the
+outer ring then stops pulling the scale down. The fixed pull keeps a
+bounded inward error past the cut, so the noisy samples beyond the outer
+ring cannot hold the output low and a scale above nominal is still pulled
+back. ``make rde-scale RDE_ARGS="--format 16qam"`` gives these stable scales
+and fails when the nearest is more than 2.2 % from nominal or a second one
+exists between 0.3 and 1.5:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0
+     - Rings as targets
+     - Blended targets with the fixed pull
+   * - 10 dB
+     - 0.357, 0.873
+     - 0.995
+   * - 12 dB
+     - 0.367, 0.918
+     - 1.004
+   * - 14 dB
+     - 0.375, 0.950
+     - 1.006
+   * - 16 dB
+     - 0.380, 0.970
+     - 1.001
+   * - 18 dB
+     - 0.383, 0.982
+     - 0.996
+   * - 20 dB
+     - 0.385, 0.989
+     - 0.995
+   * - 22 dB
+     - 0.387, 0.658, 0.993
+     - 0.995
+   * - 24 dB
+     - 0.388, 0.650, 0.996
+     - 0.996
+   * - 26 dB
+     - 0.388, 0.650, 0.997
+     - 0.997
+   * - 28 dB
+     - 0.389, 0.650, 0.998
+     - 0.998
+   * - 30 dB
+     - 0.389, 0.651, 0.999
+     - 0.999
+
+The 16QAM error therefore settles within 0.6 % of nominal from any start
+between 0.3 and 1.5 of nominal. For acquisition the host programs R2 =
+R16 = 865,075 for the CMA of 16QAM.
 
 Every row of the delay line holds the CMA or the radius-directed error of
 its output word, never both, and a kind bit that says which. The kind, R2

@@ -12,6 +12,10 @@ UNIT2 = {"16qam": 256 * 256, "64qam": 128 * 128}
 GRID_LEVELS = {"16qam": 4, "64qam": 8}
 CMA_R2_64 = 58 * UNIT2["64qam"]
 CUT_64 = 106 * UNIT2["64qam"]
+CMA_R2_16 = 865075
+CUT_16 = 1409024
+PULL_16 = 65536
+LIMIT = 0.022
 STEP = 0.01
 
 
@@ -31,6 +35,10 @@ def integer_targets(rings):
     return [(4 * int(round(r)) * UNIT2["64qam"] + CMA_R2_64 + 2) // 5 for r in rings]
 
 
+def integer_targets_16(rings):
+    return [(int(round(r)) * UNIT2["16qam"] + 3 * CMA_R2_16 + 2) // 4 for r in rings]
+
+
 def power_density(rings, weights, snr_db, power):
     """Density of |a + n|^2 over the constellation, n complex Gaussian of Es/N0 = snr_db."""
     noise = np.sum(weights * rings) / 10 ** (snr_db / 10)
@@ -39,15 +47,16 @@ def power_density(rings, weights, snr_db, power):
 
 
 class Rule:
-    def __init__(self, name, thr, targets, cut):
+    def __init__(self, name, thr, targets, cut, pull=0.0):
         self.name = name
         self.thr = np.asarray(thr, dtype=float)
         self.targets = np.asarray(targets, dtype=float)
         self.cut = cut
+        self.pull = pull
 
     def distance(self, p):
         d = self.targets[np.searchsorted(self.thr, p, side="right")] - p
-        return np.where(p >= self.cut, 0.0, d)
+        return np.where(p >= self.cut, -self.pull, d)
 
 
 def drive(rule, density, power, gain):
@@ -91,10 +100,15 @@ def main():
     if args.format == "64qam":
         failures = check_include(args.include, rings, thr)
         rules.append(Rule("blended targets, cut", thr, np.array(integer_targets(rings)) / unit2, CUT_64 / unit2))
+    else:
+        failures = check_include_16(args.include, rings, thr)
+        rules.append(Rule("blended targets, fixed pull", thr, np.array(integer_targets_16(rings)) / unit2,
+                          CUT_16 / unit2, PULL_16 / unit2))
 
     power = np.arange(0.0, 4.0 * rings[-1], STEP)
     lines = ["SNR dB  " + "  ".join(f"{r.name:>28}" for r in rules)]
     worst = 0.0
+    false_scales = 0
     for snr in args.snr:
         density = power_density(rings, weights, snr, power)
         cells = []
@@ -103,8 +117,14 @@ def main():
             cells.append(" ".join(f"{g:.3f}" for g in found) or "none")
             if index == len(rules) - 1:
                 worst = max(worst, min((abs(g - 1) for g in found), default=1.0))
+                false_scales += max(len(found) - 1, 0)
         lines.append(f"{snr:6.1f}  " + "  ".join(f"{c:>28}" for c in cells))
     lines.append(f"largest distance of the nearest stable scale of the {rules[-1].name} rule from nominal: {worst:.4f}")
+    if args.format == "16qam":
+        lines.append(f"further stable scales of the {rules[-1].name} rule: {false_scales}")
+        # the 64QAM rule keeps a second scale above 1.1 at 28 dB and above, which its page accepts
+        if worst > LIMIT or false_scales:
+            failures += 1
 
     os.makedirs(os.path.dirname(out), exist_ok=True)
     with open(out, "w") as handle:
@@ -112,6 +132,21 @@ def main():
     print("\n".join(lines))
     if failures:
         sys.exit(1)
+
+
+def check_include_16(path, rings, thr):
+    """The include file must hold the 16QAM table that is analysed here."""
+    unit2 = UNIT2["16qam"]
+    constants = include_values(path)
+    expected = {f"TARGET16_{i}": value for i, value in enumerate(integer_targets_16(rings))}
+    expected.update({f"THR16_{t}": int(round(value * unit2)) for t, value in enumerate(thr)})
+    expected["CUT16"] = CUT_16
+    failures = 0
+    for name, value in expected.items():
+        if constants.get(name) != value:
+            print(f"rde_scale: {name} is {constants.get(name)}, expected {value}")
+            failures += 1
+    return failures
 
 
 def check_include(path, rings, thr):

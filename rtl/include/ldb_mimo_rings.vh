@@ -8,6 +8,13 @@ localparam [20:0] RING16_2 = 21'd1179648;
 localparam [23:0] THR16_0 = 24'd343151;
 localparam [23:0] THR16_1 = 24'd898381;
 
+// 16qam targets sit three quarters of the way from the ring towards the cma radius
+localparam [20:0] TARGET16_0 = 21'd681574;
+localparam [20:0] TARGET16_1 = 21'd812646;
+localparam [20:0] TARGET16_2 = 21'd943718;
+localparam [23:0] CUT16 = 24'd1409024;
+localparam signed [15:0] PULL16 = -16'sd256;
+
 localparam [23:0] THR64_0 = 24'd85788;
 localparam [23:0] THR64_1 = 24'd224596;
 localparam [23:0] THR64_2 = 24'd357445;
