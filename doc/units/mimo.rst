@@ -607,15 +607,16 @@ Tap checks
 
 Both checks work on a snapshot of the 60 stored taps (``a >>> 8``, all 15
 positions whatever the tap count) taken in the clock of every valid input
-word m, before the change of that clock. The check of snapshot m acts in the
-clock of valid input word w = m + 14. The stages between advance only on
-valid words, so gaps do not change the pairing. MIMO_SING.THRESH and
-MIMO_CENTRE.THRESH are taken in the clock of valid word m + 11. The two
-singularity bins off DC (see below) take two stages more, so the result of
-snapshot m for those bins acts at w = m + 16, and the check that acts at w
-combines the DC bin of snapshot w − 14 with the other bins of snapshot
-w − 16. Their threshold is taken in the clock of valid word m + 13, so every
-bin that acts at w uses the THRESH of the clock of word w − 3.
+word m, before the change of that clock. The centering check of snapshot m
+acts in the clock of valid input word w = m + 14, and MIMO_CENTRE.THRESH is
+taken in the clock of valid word m + 11. The stages between advance only on
+valid words, so gaps do not change the pairing. The singularity test of the
+DC bin (see below) acts at w = m + 16, and the two bins off DC take two
+stages more and act at w = m + 18. The check that acts at w therefore
+combines the centering of snapshot w − 14, the DC bin of snapshot w − 16 and
+the other bins of snapshot w − 18. MIMO_SING.THRESH is taken in the clock of
+valid word m + 13 for the DC bin and m + 15 for the others, so every bin
+that acts at w uses the THRESH of the clock of word w − 3.
 
 A check acts only when, in the clock of word w, no INIT is served and no
 discard is pending, that is the count of valid words left before updates are
@@ -680,35 +681,60 @@ applied once to the sum.
      - 0, 2, 4, 6, 8, 10, 12, 14
      - 1−i, −1−i, −1+i, 1+i, 1−i, −1−i, −1+i, 1+i
 
-Each bin then reduces to four complex values s_f of 16-bit parts:
+Each bin first forms the four complex responses v_f at full width
+(21 bits per part, exact but for the floor of t):
 
 .. code-block:: text
 
-   bin 0:    s_f = sat16(H_f >>> 1)
-   bin ±:    t   = ((O_f >>> 5)·23170) >>> 11       per part, O_f >>> 5 is 16 bits
-             s_f = sat16((E_f >>> 1) + t)           per part
+   bin 0:    v_f = H_f
+   bin ±:    t   = (O_f·23170) >>> 15               per part
+             v_f = E_f + t                          per part
 
-23,170 is 2^15/√2 rounded, so t is O_f/(2√2) and every bin carries half the
-response, as bin 0 does. The test of each bin uses its own s_f:
+23,170 is 2^15/√2 rounded, so t is O_f/√2 and every bin carries the whole
+response. The product is formed as two products of at most 16 bits, of
+``O_f >>> 10`` and of the low ten bits ``O_f[9:0]`` (unsigned), and their
+exact sum ``(P_hi << 10) + P_lo`` is shifted, which gives the same t.
+
+The test is unchanged when a row of the 2x2 matrix is multiplied by any
+factor, so each row is brought to a fixed range before the products. Row X
+is (v_xx, v_xy) and row Y is (v_yx, v_yy), four parts each. For each row and
+bin
+
+.. code-block:: text
+
+   m    = v XOR (v >>> 20)                      per part, |v| for v ≥ 0 and |v| − 1 for v < 0
+   L    = position of the highest 1 in the OR of the four m of the row, 0 when it is 0
+   k    = 13 − L                                -6 to 13
+   s    = v << k for k ≥ 0,  v >>> (−k) for k < 0    per part, 16 bits
+
+so every part of s lies in −2^14 to 2^14 − 1 and the largest part of a
+row that is not zero has a magnitude of at least 2^13. A right shift
+drops only bits below the 15 significant bits of the row. The test of each
+bin then uses its own s_f:
 
 .. code-block:: text
 
    det  = s_xx·s_yy − s_xy·s_yx                  exact, complex
-   p_x  = |s_xx|² + |s_xy|²,  p_y = |s_yx|² + |s_yy|²    exact
-   d    = sat16(det >>> 12)                      per part
-   q_x  = min(p_x >> 12, 65535),  q_y = min(p_y >> 12, 65535)
+   p_x  = |s_xx|² + |s_xy|²,  p_y = |s_yx|² + |s_yy|²    exact, at most 2^30
+   d    = det >>> 15                             per part, 16 bits
+   q_x  = p_x >> 15,  q_y = p_y >> 15            16 bits, at most 2^15
    n    = d_re² + d_im²                          32 bits
-   q    = (q_x·q_y) >> 16                        16 bits
-   bin singular when n < THRESH·q
+   q    = min((q_x·q_y) >> 14, 65535)            16 bits
+   bin singular when 4·n < THRESH·q
 
 The taps are singular when any of the three bins is singular, each bin
 taken from its own snapshot as given above. ``>>>`` is an arithmetic shift
-(a floor) and ``sat16`` limits to ±32,767. Each bin tests
-``|det|² < (THRESH/2^16)·p_x·p_y`` without a divide, with THRESH the same
-for all three. The truncations cost little while every response part stays
-below 65,536 (eight times the centre spike), which holds for the input
-levels of the chain. A bin whose q is zero is never singular, so with all
-taps zero no restart is taken. THRESH = 0 turns the check off.
+(a floor). Each bin tests ``|det|² < (THRESH/2^16)·p_x·p_y`` without a
+divide, with THRESH the same for all three. Nothing saturates in the test.
+``|det| ≤ sqrt(p_x·p_y)`` holds for any 2x2 matrix, and equality at
+p_x = p_y = 2^30 would need two equal rows, whose det is 0, so d always
+fits in 16 bits. The minimum in q acts only when both rows have every part
+at −2^14, and then det is 0 and the bin is singular for any THRESH above 0
+whatever q. For a row that is not zero q_x is at least 2^11, so q is at least
+256 whenever both rows are non-zero, at every tap level from a single LSB
+up to the largest tap sums. A bin with a row that is all zero has q = 0 and
+is never singular, so with all taps zero no restart is taken. THRESH = 0
+turns the check off.
 
 On a restart the Y row is reloaded from the X row with the taps reversed
 about the centre tap and conjugated, on the whole accumulators:
