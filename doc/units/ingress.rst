@@ -291,7 +291,11 @@ LANES samples of the polarization:
      - ``PA ← min(max(PA + ΔP, -2047·2^16), 2047·2^16 + 65535)``
 
 This is a step of ``2^-IQ_SHIFT`` per word, normalized to a nominal power of
-2^14 squared output LSB. The gain moves toward equal I and Q power and the
+2^14 squared output LSB. The step of output word n uses the IQ_SHIFT in
+force in the clock in which output word n leaves the unit (``ing_valid_out``
+high), that is the value sampled at the rising edge that ends that clock.
+The value travels with the word to the step, so a change in any other clock
+does not reach the step of word n, whatever the gaps and LANES. The gain moves toward equal I and Q power and the
 phase coefficient toward zero I-Q correlation. Both steps are zero for an
 output word whose input word (same index) has a clip total above
 CLIP_FREEZE. The coefficients in use for output word n are the state after
