@@ -211,13 +211,23 @@ module ldb_cpr #(
     end
   end
 
-  // tags of the output word, stages 7 to 54
+  // tags of the word in the first pass, stages 7 to 28, then of the word held for the
+  // refinement, stages 29 to 54
   reg [ST_ERR:ST_GROUP+1] out_valid;
   reg [ST_ERR:ST_GROUP+1] out_token;
   reg [1:0] out_format[ST_GROUP+1:ST_ERR];
   reg [ADDR_W-1:0] out_addr[ST_GROUP+1:ST_ADDR];
   reg [7:0] out_term_en[ST_GROUP+1:ST_HISTORY];
   reg [ST_HISTORY:ST_GROUP+1] out_prev_en;
+
+  reg refine_present;
+  reg refine_token;
+  reg [1:0] refine_format;
+  reg [ADDR_W-1:0] refine_addr;
+  reg [7:0] refine_term_en;
+  reg refine_prev_en;
+
+  wire history_valid = out_valid[ST_HISTORY];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -234,16 +244,46 @@ module ldb_cpr #(
       out_addr[ST_GROUP+1]    <= held_addr;
       out_term_en[ST_GROUP+1] <= held_term_en;
       out_prev_en[ST_GROUP+1] <= held_same;
-      for (i = ST_GROUP + 2; i <= ST_ERR; i = i + 1) begin
+      for (i = ST_GROUP + 2; i <= ST_HISTORY; i = i + 1) begin
+        out_valid[i]   <= out_valid[i-1];
+        out_token[i]   <= out_token[i-1] && !commit_now;
+        out_format[i]  <= out_format[i-1];
+        out_addr[i]    <= out_addr[i-1];
+        out_term_en[i] <= out_term_en[i-1];
+        out_prev_en[i] <= out_prev_en[i-1];
+      end
+
+      out_valid[ST_HISTORY+1]  <= history_valid && refine_present;
+      out_token[ST_HISTORY+1]  <= history_valid && refine_present && refine_token && !commit_now;
+      out_format[ST_HISTORY+1] <= refine_format;
+      out_addr[ST_HISTORY+1]   <= refine_addr;
+      for (i = ST_HISTORY + 2; i <= ST_ERR; i = i + 1) begin
         out_valid[i]  <= out_valid[i-1];
         out_token[i]  <= out_token[i-1] && !commit_now;
         out_format[i] <= out_format[i-1];
       end
-      for (i = ST_GROUP + 2; i <= ST_ADDR; i = i + 1) out_addr[i] <= out_addr[i-1];
-      for (i = ST_GROUP + 2; i <= ST_HISTORY; i = i + 1) begin
-        out_term_en[i] <= out_term_en[i-1];
-        out_prev_en[i] <= out_prev_en[i-1];
-      end
+      for (i = ST_HISTORY + 2; i <= ST_ADDR; i = i + 1) out_addr[i] <= out_addr[i-1];
+    end
+  end
+
+  // word held for the refinement until the next word has its group sums
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refine_present <= 1'b0;
+      refine_token <= 1'b0;
+      refine_format <= FMT_QPSK;
+      refine_addr <= {ADDR_W{1'b0}};
+      refine_term_en <= 8'd0;
+      refine_prev_en <= 1'b0;
+    end else if (history_valid) begin
+      refine_present <= 1'b1;
+      refine_token <= out_token[ST_HISTORY] && !commit_now;
+      refine_format <= out_format[ST_HISTORY];
+      refine_addr <= out_addr[ST_HISTORY];
+      refine_term_en <= out_term_en[ST_HISTORY];
+      refine_prev_en <= out_prev_en[ST_HISTORY];
+    end else if (commit_now) begin
+      refine_token <= 1'b0;
     end
   end
 
@@ -310,10 +350,14 @@ module ldb_cpr #(
   );
 
   reg [9:0] slips[ST_SLIP+1:ST_OUT];
+  reg [9:0] refine_slips;
 
   always @(posedge clk) begin
     slips[ST_SLIP+1] <= {slip_count_y, slip_count_x};
-    for (i = ST_SLIP + 2; i <= ST_OUT; i = i + 1) slips[i] <= slips[i-1];
+    for (i = ST_SLIP + 2; i <= ST_HISTORY; i = i + 1) slips[i] <= slips[i-1];
+    if (history_valid) refine_slips <= slips[ST_HISTORY];
+    slips[ST_HISTORY+1] <= refine_slips;
+    for (i = ST_HISTORY + 2; i <= ST_OUT; i = i + 1) slips[i] <= slips[i-1];
   end
 
   assign inc_slip_x = out_valid[ST_OUT] ? {4'd0, slips[ST_OUT][4:0]} : 9'd0;
@@ -474,9 +518,10 @@ module ldb_cpr #(
       .theta_s19  (theta_x),
       .z_s20      (first_read[0+:SYM_BUS_W]),
       .y_s23      (first_x),
-      .valid_s28  (out_valid[ST_HISTORY]),
-      .term_en_s28(out_term_en[ST_HISTORY]),
-      .prev_en_s28(out_prev_en[ST_HISTORY]),
+      .valid_s28  (history_valid),
+      .term_en_s28(refine_term_en),
+      .prev_en_s28(refine_prev_en),
+      .next_en_s28(out_prev_en[ST_HISTORY]),
       .refine_s43 (refine_s43),
       .phase_s44  (phase_x)
   );
@@ -488,9 +533,10 @@ module ldb_cpr #(
       .theta_s19  (theta_y),
       .z_s20      (first_read[SYM_BUS_W+:SYM_BUS_W]),
       .y_s23      (first_y),
-      .valid_s28  (out_valid[ST_HISTORY]),
-      .term_en_s28(out_term_en[ST_HISTORY]),
-      .prev_en_s28(out_prev_en[ST_HISTORY]),
+      .valid_s28  (history_valid),
+      .term_en_s28(refine_term_en),
+      .prev_en_s28(refine_prev_en),
+      .next_en_s28(out_prev_en[ST_HISTORY]),
       .refine_s43 (refine_s43),
       .phase_s44  (phase_y)
   );

@@ -10,6 +10,7 @@ module ldb_cpr_refine #(
     input  wire                     valid_s28,
     input  wire [              7:0] term_en_s28,
     input  wire                     prev_en_s28,
+    input  wire                     next_en_s28,
     input  wire                     refine_s43,
     output wire [16*(LANES/16)-1:0] phase_s44
 );
@@ -24,6 +25,7 @@ module ldb_cpr_refine #(
   localparam integer WINDOW_PAIR_W = 20;
   localparam integer SUM_W = 22;
   localparam integer THETA_FIRST = 20;
+  localparam integer THETA_HELD = 28;
   localparam integer THETA_LAST = 43;
 
   // input symbols wait for the first-pass decisions
@@ -92,9 +94,11 @@ module ldb_cpr_refine #(
     end
   endgenerate
 
-  // group sums, stages 27 and 28, and the history of the previous word
+  // group sums, stages 27 and 28, of the arriving word, the held word and the word before it
   reg signed [GROUP_W-1:0] group_i_s28[0:GROUPS-1];
   reg signed [GROUP_W-1:0] group_q_s28[0:GROUPS-1];
+  reg signed [GROUP_W-1:0] held_i[0:GROUPS-1];
+  reg signed [GROUP_W-1:0] held_q[0:GROUPS-1];
   reg signed [GROUP_W-1:0] hist_i[0:GROUPS-1];
   reg signed [GROUP_W-1:0] hist_q[0:GROUPS-1];
 
@@ -126,30 +130,37 @@ module ldb_cpr_refine #(
 
       always @(posedge clk) begin
         if (valid_s28) begin
-          hist_i[k] <= group_i_s28[k];
-          hist_q[k] <= group_q_s28[k];
+          held_i[k] <= group_i_s28[k];
+          held_q[k] <= group_q_s28[k];
+          hist_i[k] <= held_i[k];
+          hist_q[k] <= held_q[k];
         end
       end
     end
   endgenerate
 
-  // first-pass phases wait for the angles
+  // first-pass phases wait for the angles, with the held word in between
   reg [16*GROUPS-1:0] theta[THETA_FIRST:THETA_LAST];
+  reg [16*GROUPS-1:0] theta_held;
 
   always @(posedge clk) begin
     theta[THETA_FIRST] <= theta_s19;
+    if (valid_s28) theta_held <= theta[THETA_HELD];
+    theta[THETA_HELD+1] <= theta_held;
   end
 
   generate
     for (n = THETA_FIRST + 1; n <= THETA_LAST; n = n + 1) begin : g_theta
-      always @(posedge clk) begin
-        theta[n] <= theta[n-1];
+      if (n != THETA_HELD + 1) begin : g_step
+        always @(posedge clk) begin
+          theta[n] <= theta[n-1];
+        end
       end
     end
   endgenerate
 
-  // refinement sums, stages 29 and 30, without the groups of the next word
-  // the last offset lies in the next word whenever GROUPS is 4 or less
+  // refinement sums of the held word, stages 29 and 30
+  // the last offset lies beyond the next word at LANES = 32 and below
   wire unused_last_term = term_en_s28[7];
 
   wire [15:0] difference_s43[0:GROUPS-1];
@@ -165,8 +176,11 @@ module ldb_cpr_refine #(
           assign term_i[t] = (term_en_s28[t] && prev_en_s28) ? hist_i[J+GROUPS] : {GROUP_W{1'b0}};
           assign term_q[t] = (term_en_s28[t] && prev_en_s28) ? hist_q[J+GROUPS] : {GROUP_W{1'b0}};
         end else if (J >= 0 && J < GROUPS) begin : g_this
-          assign term_i[t] = term_en_s28[t] ? group_i_s28[J] : {GROUP_W{1'b0}};
-          assign term_q[t] = term_en_s28[t] ? group_q_s28[J] : {GROUP_W{1'b0}};
+          assign term_i[t] = term_en_s28[t] ? held_i[J] : {GROUP_W{1'b0}};
+          assign term_q[t] = term_en_s28[t] ? held_q[J] : {GROUP_W{1'b0}};
+        end else if (J >= GROUPS && J < 2 * GROUPS) begin : g_next
+          assign term_i[t] = (term_en_s28[t] && next_en_s28) ? group_i_s28[J-GROUPS] : {GROUP_W{1'b0}};
+          assign term_q[t] = (term_en_s28[t] && next_en_s28) ? group_q_s28[J-GROUPS] : {GROUP_W{1'b0}};
         end else begin : g_none
           assign term_i[t] = {GROUP_W{1'b0}};
           assign term_q[t] = {GROUP_W{1'b0}};
