@@ -11,7 +11,7 @@ LATENCY = 49
 ERROR_DELAY = 6
 ENABLE_LEAD = 4
 CARRY_SHOWN = 20
-SLIP_LEAD = 35
+SLIP_AT = 14
 ATAN_STEPS = [round(65536 * math.atan(2.0 ** -i) / (2 * math.pi)) for i in range(12)]
 
 TEST_COS = np.array([round(128 * math.cos(2 * math.pi * (b - 16) / 128)) for b in range(32)])
@@ -118,8 +118,9 @@ class Cpr:
         self.carry[pol] = thetas[-1]
         return thetas, steps
 
-    def refine(self, pol, word, thetas, formats, n, m1):
-        """Refined phases of output word n; the group sums are kept for word n+1."""
+    def refine_sums(self, word, thetas):
+        """Products of one word with the conjugates of its decisions at its own first-pass phases,
+        summed per group, shape (groups, 2)."""
         first, _ = self.derotate(word, thetas, True)
         a_i = level_64qam(first[:, 0])
         a_q = level_64qam(first[:, 1])
@@ -127,9 +128,10 @@ class Cpr:
         z_q = word[:, 1].astype(np.int64)
         p_i = z_i * a_i + z_q * a_q
         p_q = z_q * a_i - z_i * a_q
-        sums = np.stack([p_i.reshape(self.groups, 8).sum(axis=1), p_q.reshape(self.groups, 8).sum(axis=1)], axis=-1)
-        previous = self.previous_sums[pol]
-        self.previous_sums[pol] = sums
+        return np.stack([p_i.reshape(self.groups, 8).sum(axis=1), p_q.reshape(self.groups, 8).sum(axis=1)], axis=-1)
+
+    def refine(self, pol, sums, thetas, formats, n, m1):
+        """Refined phases of output word n from the refinement sums of words n-1, n and n+1."""
         m = min(m1 + 1, self.lanes // 8)
         low = -((m - 1) >> 1)
         phases = []
@@ -137,14 +139,10 @@ class Cpr:
             total = np.zeros(2, dtype=np.int64)
             for offset in range(low, low + m):
                 j = k + offset
-                if j >= self.groups:
+                w = n + (j // self.groups)
+                if w < 0 or formats[w] != formats[n]:
                     continue
-                if j < 0:
-                    if n == 0 or formats[n - 1] != formats[n]:
-                        continue
-                    total += previous[j + self.groups]
-                else:
-                    total += sums[j]
+                total += sums[w][pol][j % self.groups]
             assert all(abs(v) < 1 << 21 for v in total)
             angle = cordic_angle(total[0], total[1])
             offset = (angle - thetas[k]) % 65536 & 0x3FFF
@@ -199,27 +197,41 @@ def run_words(lanes, upd, words, rots, formats, windows, tokens, in_clocks, enab
 
     words[n] has shape (2, symbols, 2) and rots[n] shape (upd, 2). formats[n] and windows[n]
     are the FORMAT and CPR_WIN.M1 in effect for word n, and enable_at(clock) and thresh_at(clock)
-    give CTRL_EFF.CPR_EN and CPR_SLIP.THRESH in a clock.
+    give CTRL_EFF.CPR_EN and CPR_SLIP.THRESH in a clock. Output word n leaves with input word n+2,
+    and "visible" holds the carried phases readable in its clock.
     """
     cpr = Cpr(lanes, upd, rot_shift)
     sums = [[cpr.group_sums(words[w][pol], formats[w]) for pol in range(2)] for w in range(len(words))]
-    outputs = []
+
+    # first pass of every word that has a next word
+    first, refine_sums, carries = [], [], []
     for n in range(len(words) - 1):
-        out_clock = in_clocks[n + 1] + LATENCY
+        thresh = thresh_at(in_clocks[n + 1] + SLIP_AT)
+        result = {"thetas": [], "slips": []}
+        for pol in range(2):
+            thetas, steps = cpr.estimate(pol, sums, formats, n, windows[n])
+            result["thetas"].append(thetas)
+            result["slips"].append(cpr.slips(steps, n == 0, thresh))
+        first.append(result)
+        refine_sums.append([cpr.refine_sums(words[n][pol], result["thetas"][pol]) for pol in range(2)])
+        carries.append((in_clocks[n + 1] + CARRY_SHOWN, list(cpr.carry)))
+
+    outputs = []
+    for n in range(len(words) - 2):
+        out_clock = in_clocks[n + 2] + LATENCY
         enable = enable_at(out_clock - ENABLE_LEAD)
-        thresh = thresh_at(out_clock - SLIP_LEAD)
         result = {"clock": out_clock, "token": tokens[n], "words": [], "errors": [], "slips": [],
                   "first": [], "applied": []}
         for pol in range(2):
-            thetas, steps = cpr.estimate(pol, sums, formats, n, windows[n])
-            phases = cpr.refine(pol, words[n][pol], thetas, formats, n, windows[n])
+            thetas = first[n]["thetas"][pol]
+            phases = cpr.refine(pol, refine_sums, thetas, formats, n, windows[n])
             applied = phases if formats[n] == 2 else thetas
             out, angles = cpr.derotate(words[n][pol], applied, enable)
             result["words"].append(out)
             result["errors"].append(cpr.dd_error(out, angles, formats[n], rots[n]))
-            result["slips"].append(cpr.slips(steps, n == 0, thresh))
+            result["slips"].append(first[n]["slips"][pol])
             result["first"].append(thetas)
             result["applied"].append(applied)
-            result.setdefault("carry", []).append(cpr.carry[pol])
+        result["visible"] = [c for shown, c in carries if shown <= out_clock][-1]
         outputs.append(result)
     return outputs

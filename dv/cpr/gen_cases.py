@@ -103,13 +103,13 @@ def make_run(lanes, upd, seed, words_per_segment):
     for w in range(total):
         clock += 1
         # the shadow may change only once the previous token has left the unit
-        if tokens[w] and w != reset_word and last_token is not None and last_token + 1 < w:
-            clock = max(clock, clocks[last_token + 1] + cpr_model.LATENCY + 6)
+        if tokens[w] and w != reset_word and last_token is not None and last_token + 2 < w:
+            clock = max(clock, clocks[last_token + 2] + cpr_model.LATENCY + 6)
         if tokens[w]:
             last_token = w
         if w == stall_word:
             # the stall commit waits until the last token has left the unit
-            commit_now_clock = max(clock + 30, clocks[last_token + 1] + cpr_model.LATENCY + 16)
+            commit_now_clock = max(clock + 30, clocks[last_token + 2] + cpr_model.LATENCY + 16)
             clock = commit_now_clock + 30
         elif w == reset_word:
             reset_clock = clock
@@ -158,11 +158,6 @@ def make_run(lanes, upd, seed, words_per_segment):
             if first == 0 and o["clock"] >= reset_clock:
                 continue
             o["error_kept"] = first > 0 or o["clock"] + cpr_model.ERROR_DELAY < reset_clock
-            carry = None
-            for m in range(len(part)):
-                if clocks[first + m + 1] <= clocks[first + n + 1] + cpr_model.LATENCY - cpr_model.CARRY_SHOWN:
-                    carry = part[m]["carry"]
-            o["visible"] = carry
             outputs.append(o)
     assert lanes != 16 or sum(1 for o in outputs if not o["error_kept"]) >= 1
 

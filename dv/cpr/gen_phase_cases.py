@@ -12,7 +12,6 @@ import cpr_model  # noqa: E402
 from gen_cases import Packer, word_bus, write  # noqa: E402
 
 LANES = 64
-UPD = 16
 SYMS = LANES // 2
 FORMAT = 2
 GRID = 128
@@ -25,13 +24,15 @@ def mean_power():
     return 2.0 * np.mean(levels.astype(float) ** 2)
 
 
-def build(name, seed, segments, phase, snr_db, gap_rate=0.25, gain=1.0):
+def build(name, seed, segments, phase, snr_db, gap_rate=0.25, gain=1.0, lanes=LANES):
     """Stimulus and model outputs of one case.
 
     segments is a list of (M1, words), each opened by a commit token, and phase[pol] holds the
     carrier phase of every symbol in radians.
     """
     rng = np.random.default_rng(seed)
+    syms = lanes // 2
+    upd = min(16, lanes // 4)
     windows, tokens = [], []
     for m1, count in segments:
         for w in range(count):
@@ -41,15 +42,15 @@ def build(name, seed, segments, phase, snr_db, gap_rate=0.25, gain=1.0):
     formats = [FORMAT] * total
 
     sigma = math.sqrt(mean_power() / (10 ** (snr_db / 10)) / 2)
-    sent = rng.integers(0, 8, size=(total, 2, SYMS, 2)) * 2 - 7
-    words = np.zeros((total, 2, SYMS, 2), dtype=np.int64)
+    sent = rng.integers(0, 8, size=(total, 2, syms, 2)) * 2 - 7
+    words = np.zeros((total, 2, syms, 2), dtype=np.int64)
     for pol in range(2):
-        carrier = np.exp(1j * phase[pol][:total * SYMS]).reshape(total, SYMS)
-        noise = sigma * (rng.normal(size=(total, SYMS)) + 1j * rng.normal(size=(total, SYMS)))
+        carrier = np.exp(1j * phase[pol][:total * syms]).reshape(total, syms)
+        noise = sigma * (rng.normal(size=(total, syms)) + 1j * rng.normal(size=(total, syms)))
         field_c = (sent[:, pol, :, 0] + 1j * sent[:, pol, :, 1]) * GRID * gain * carrier + noise
         words[:, pol, :, 0] = np.clip(np.round(field_c.real), -2047, 2047)
         words[:, pol, :, 1] = np.clip(np.round(field_c.imag), -2047, 2047)
-    angles = rng.uniform(0, 2 * math.pi, size=(total, UPD))
+    angles = rng.uniform(0, 2 * math.pi, size=(total, upd))
     rots = np.stack([np.round(2048 * np.cos(angles)), np.round(2048 * np.sin(angles))], axis=-1).astype(np.int64)
 
     # random gaps, and no shadow change until the previous token has left the unit
@@ -59,7 +60,7 @@ def build(name, seed, segments, phase, snr_db, gap_rate=0.25, gain=1.0):
     for w in range(total):
         clock += 1
         if tokens[w] and last_token is not None:
-            clock = max(clock, clocks[last_token + 1] + cpr_model.LATENCY + 8)
+            clock = max(clock, clocks[last_token + 2] + cpr_model.LATENCY + 8)
         if tokens[w]:
             last_token = w
         if rng.random() < gap_rate:
@@ -67,14 +68,8 @@ def build(name, seed, segments, phase, snr_db, gap_rate=0.25, gain=1.0):
         clocks.append(clock)
     last_clock = clocks[-1] + cpr_model.LATENCY + 20
 
-    outputs = cpr_model.run_words(LANES, UPD, words, rots, formats, windows, tokens, clocks, lambda c: 1,
+    outputs = cpr_model.run_words(lanes, upd, words, rots, formats, windows, tokens, clocks, lambda c: 1,
                                   thresh_at=lambda c: SLIP_THRESH)
-    for n, o in enumerate(outputs):
-        carry = None
-        for m in range(len(outputs)):
-            if clocks[m + 1] <= clocks[n + 1] + cpr_model.LATENCY - cpr_model.CARRY_SHOWN:
-                carry = outputs[m]["carry"]
-        o["visible"] = carry
 
     shadow = {}
     for w in range(total):
@@ -90,14 +85,14 @@ def build(name, seed, segments, phase, snr_db, gap_rate=0.25, gain=1.0):
         if w is not None:
             word_bus(words[w, 0], p)
             word_bus(words[w, 1], p)
-            for u in range(UPD):
+            for u in range(upd):
                 p.add(rots[w, u, 0], 13)
                 p.add(rots[w, u, 1], 13)
         else:
-            junk = rng.integers(-2048, 2048, size=(SYMS, 2))
+            junk = rng.integers(-2048, 2048, size=(syms, 2))
             word_bus(junk, p)
             word_bus(junk[::-1], p)
-            for u in range(UPD):
+            for u in range(upd):
                 p.add(rng.integers(-4096, 4096), 13)
                 p.add(rng.integers(-4096, 4096), 13)
         p.add(1 if w is not None else 0, 1)
@@ -116,7 +111,7 @@ def build(name, seed, segments, phase, snr_db, gap_rate=0.25, gain=1.0):
         word_bus(o["words"][0], p)
         word_bus(o["words"][1], p)
         for pol in range(2):
-            for u in range(UPD):
+            for u in range(upd):
                 p.add(o["errors"][pol][u, 0], 12)
                 p.add(o["errors"][pol][u, 1], 12)
         p.add(o["token"], 1)
@@ -138,19 +133,28 @@ def decide(values):
 
 
 def turns_and_errors(outputs, sent, pol):
-    """Quarter turn of the output against the sent symbols, and its symbol errors, per word."""
-    turns, errors = [], []
+    """Quarter turn of the output against the sent symbols, and its symbol errors, per word.
+    Below 32 symbols a word the turn is judged over the neighbouring words up to 32 symbols, because
+    one word of 8 noisy 64QAM symbols can fit another quarter turn better by chance."""
+    syms = sent.shape[2]
+    span = max(1, 32 // syms)
+    wrong = []
     for n, o in enumerate(outputs):
         y = o["words"][pol]
         d_i, d_q = decide(y[:, 0]), decide(y[:, 1])
         s_i, s_q = sent[n, pol, :, 0], sent[n, pol, :, 1]
-        wrong = []
+        by_turn = []
         for _ in range(4):
-            wrong.append(int(np.sum((d_i != s_i) | (d_q != s_q))))
+            by_turn.append(int(np.sum((d_i != s_i) | (d_q != s_q))))
             s_i, s_q = -s_q, s_i
-        best = int(np.argmin(wrong))
+        wrong.append(by_turn)
+    wrong = np.array(wrong)
+    turns, errors = [], []
+    for n in range(len(outputs)):
+        first = max(0, min(n - (span - 1) // 2, len(outputs) - span))
+        best = int(np.argmin(wrong[first:first + span].sum(axis=0)))
         turns.append(best)
-        errors.append(wrong[best])
+        errors.append(int(wrong[n, best]))
     return turns, errors
 
 
@@ -158,7 +162,8 @@ def ideal_errors(words, sent, phase, pol, count):
     """Symbol errors of a receiver that knows the carrier, per word."""
     errors = []
     for n in range(count):
-        z = (words[n, pol, :, 0] + 1j * words[n, pol, :, 1]) * np.exp(-1j * phase[pol][n * SYMS:(n + 1) * SYMS])
+        syms = words.shape[2]
+        z = (words[n, pol, :, 0] + 1j * words[n, pol, :, 1]) * np.exp(-1j * phase[pol][n * syms:(n + 1) * syms])
         d_i = decide(np.round(z.real).astype(np.int64))
         d_q = decide(np.round(z.imag).astype(np.int64))
         errors.append(int(np.sum((d_i != sent[n, pol, :, 0]) | (d_q != sent[n, pol, :, 1]))))
@@ -169,6 +174,7 @@ def check_stretches(name, outputs, sent, words, phase, margin, settle=4, guard=2
     """Between counted slips the quarter turn must hold, and the symbol error rate may exceed
     that of a receiver that knows the carrier by at most margin. Words within guard of a counted
     slip are left out, because their windows straddle it."""
+    syms = words.shape[2]
     turns_all = []
     for pol in range(2):
         turns, errors = turns_and_errors(outputs, sent, pol)
@@ -181,8 +187,8 @@ def check_stretches(name, outputs, sent, words, phase, margin, settle=4, guard=2
                 continue
             assert all(turns[k] == turns[stretch[0]] for k in stretch), \
                 (name, pol, "quarter turn without a counted slip", stretch[0], turns[stretch[0]:end])
-            seen = sum(errors[k] for k in stretch) / (len(stretch) * SYMS)
-            known = sum(ideal[k] for k in stretch) / (len(stretch) * SYMS)
+            seen = sum(errors[k] for k in stretch) / (len(stretch) * syms)
+            known = sum(ideal[k] for k in stretch) / (len(stretch) * syms)
             assert seen <= known + margin, (name, pol, stretch[0], seen, known)
         turns_all.append(turns)
     return turns_all
@@ -192,27 +198,62 @@ def slips(outputs, pol):
     return [n for n, o in enumerate(outputs) for _ in range(o["slips"][pol])]
 
 
-def drift45():
-    words = 200
-    t = np.arange(words * SYMS)
+def drift45(lanes=LANES):
+    syms = lanes // 2
+    name = "cpr_drift45" if lanes == LANES else f"cpr_drift45_l{lanes}"
+    words = 200 * LANES // lanes
+    t = np.arange(words * syms)
     phase = [(30 + 30 * t / t[-1]) * DEGREE, (60 - 30 * t / t[-1]) * DEGREE]
-    outputs, sent, data, _ = build("cpr_drift45", 31, [(7, words)], phase, 22.0)
+    outputs, sent, data, _ = build(name, 31, [(7, words)], phase, 22.0, lanes=lanes)
     for pol in range(2):
-        assert not slips(outputs, pol), ("cpr_drift45", pol, slips(outputs, pol))
-    check_stretches("cpr_drift45", outputs, sent, data, phase, 0.01)
+        assert not slips(outputs, pol), (name, pol, slips(outputs, pol))
+    check_stretches(name, outputs, sent, data, phase, 0.01)
 
 
-def boundary():
-    per = 8
+def boundary(lanes=LANES):
+    syms = lanes // 2
+    name = "cpr_boundary" if lanes == LANES else f"cpr_boundary_l{lanes}"
+    per = 8 * LANES // lanes
     values = [(b - 16 + 0.5) / 128 * 2 * math.pi for b in range(32)]
     phase = []
     for pol in range(2):
         order = values if pol == 0 else values[::-1]
-        phase.append(np.repeat(order, per * SYMS))
-    outputs, sent, data, _ = build("cpr_boundary", 32, [(7, 32 * per)], phase, 22.0)
+        phase.append(np.repeat(order, per * syms))
+    outputs, sent, data, _ = build(name, 32, [(7, 32 * per)], phase, 22.0, lanes=lanes)
     for pol in range(2):
-        assert not slips(outputs, pol), ("cpr_boundary", pol, slips(outputs, pol))
-    check_stretches("cpr_boundary", outputs, sent, data, phase, 0.01)
+        assert not slips(outputs, pol), (name, pol, slips(outputs, pol))
+    check_stretches(name, outputs, sent, data, phase, 0.01)
+
+
+def phase_error_by_group(outputs, phase, lanes, skip=4):
+    """RMS distance in degrees of the applied phase of each group position from the carrier at
+    the centre of the group, taken modulo a quarter turn."""
+    syms = lanes // 2
+    groups = syms // 8
+    squares = np.zeros(groups)
+    count = 0
+    for n, o in enumerate(outputs[skip:], start=skip):
+        for pol in range(2):
+            for k in range(groups):
+                carrier = phase[pol][n * syms + 8 * k + 4]
+                applied = o["applied"][pol][k] / 65536 * 2 * math.pi
+                error = (applied - carrier + math.pi / 4) % (math.pi / 2) - math.pi / 4
+                squares[k] += error * error
+        count += 2
+    return np.sqrt(squares / count) / DEGREE
+
+
+def last_groups():
+    """64QAM at W = 64 and 20 dB with a drifting carrier. The RMS phase error may differ by at
+    most 10 % between group positions. A refinement window shortened at the word end gave 17 %
+    to 24 % more error on group 3 than on group 0 at 18 to 20 dB."""
+    words = 160
+    t = np.arange(words * SYMS)
+    phase = [(10 + 25 * t / t[-1]) * DEGREE, (-5 - 20 * t / t[-1]) * DEGREE]
+    outputs, _, _, _ = build("cpr_last_groups", 39, [(7, words)], phase, 20.0)
+    spread = phase_error_by_group(outputs, phase, LANES)
+    print(f"cpr_last_groups: rms phase error by group {np.round(spread, 2).tolist()} degrees")
+    assert spread.max() <= 1.1 * spread.min(), ("cpr_last_groups", spread.tolist())
 
 
 def walk():
@@ -295,9 +336,12 @@ def loud():
 
 
 def main():
-    for case in (drift45, boundary, walk, jumps, clean, windows, loud):
+    for case in (drift45, boundary, walk, jumps, clean, windows, loud, last_groups):
         case()
         print(f"{case.__name__} written")
+    for case in (drift45, boundary):
+        case(16)
+        print(f"{case.__name__} at 16 lanes written")
 
 
 if __name__ == "__main__":

@@ -289,3 +289,13 @@ module tb_cpr_case;
       .EXPECT("build/cases/cpr/expect_l64.hex")
   ) body ();
 endmodule
+
+module tb_cpr_case_l16;
+  tb_cpr_body #(
+      .LANES(16),
+      .UPD(4),
+      .NAME("cpr_case_l16"),
+      .STIM("build/cases/cpr/stim_l16.hex"),
+      .EXPECT("build/cases/cpr/expect_l16.hex")
+  ) body ();
+endmodule

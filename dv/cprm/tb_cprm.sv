@@ -123,6 +123,7 @@ module tb_cprm;
   int noise_level;
   int phase_checks;
   int fixed_format;
+  int fixed_window;
   int jump_rate;
   int slips_seen;
   int thresh_changes;
@@ -184,7 +185,7 @@ module tb_cprm;
 
   task automatic new_shadow();
     sh_format = (fixed_format >= 0) ? 2'(fixed_format) : 2'($urandom_range(2));
-    sh_cpr_win = 3'($urandom_range(7));
+    sh_cpr_win = (fixed_window >= 0) ? 3'(fixed_window) : 3'($urandom_range(7));
     commit_wait = 2;
   endtask
 
@@ -296,6 +297,7 @@ module tb_cprm;
     if (!$value$plusargs("NAME=%s", name)) name = "cprm";
     if (!$value$plusargs("CPR_EN=%d", cpr_enable)) cpr_enable = 1;
     if (!$value$plusargs("FORMAT=%d", fixed_format)) fixed_format = -1;
+    if (!$value$plusargs("M1=%d", fixed_window)) fixed_window = -1;
     if (!$value$plusargs("JUMPS=%d", jump_rate)) jump_rate = 150;
     if (!$value$plusargs("NOISE=%d", noise_level)) noise_level = 60;
     bench = "cpr";
@@ -344,7 +346,7 @@ module tb_cprm;
              words_in, commits, immediate_commits, phase_checks, slips_seen, thresh_changes);
     if (commits < 5 || immediate_commits < 1 || slips_seen < 1 || thresh_changes < 1)
       fail("too few commits, slips or threshold changes");
-    if (words_out != words_in - 1)
+    if (words_out != words_in - 2)
       fail($sformatf("%0d words out for %0d words in", words_out, words_in));
     finish_run(name);
   endtask

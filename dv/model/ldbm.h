@@ -194,6 +194,9 @@ typedef struct {
     ldbm_cplx rot[LDBM_MAX_UPD];
     uint32_t group_sum[2][LDBM_MAX_GROUPS][LDBM_PHASES];
     ldbm_cplx refine_sum[2][LDBM_MAX_GROUPS];
+    uint32_t theta[2][LDBM_MAX_GROUPS];
+    int slips[2];
+    int window;
 } ldbm_cpr_word;
 
 typedef struct {
@@ -205,6 +208,7 @@ typedef struct {
     int m1;
     int count;
     ldbm_cpr_word prev;
+    ldbm_cpr_word held;
     ldbm_cpr_word cur;
     uint32_t theta[2];
     int last_index[2];

@@ -154,6 +154,7 @@ void ldbm_cpr_commit_now(ldbm_cpr *cpr, const ldbm_cpr_cfg *cfg)
     cpr->format = cfg->format;
     cpr->m1 = cfg->m1;
     cpr->prev.token = 0;
+    cpr->held.token = 0;
     cpr->cur.token = 0;
 }
 
@@ -235,48 +236,25 @@ static ldbm_cplx return_quadrant(ldbm_cplx e, int quadrant)
     return out;
 }
 
-int ldbm_cpr_step(ldbm_cpr *cpr, const ldbm_cpr_cfg *cfg, const ldbm_cplx *x, const ldbm_cplx *y,
-                  const ldbm_cplx *rot, int token, ldbm_cplx *x_out, ldbm_cplx *y_out, int *token_out,
-                  ldbm_cplx *err_x, ldbm_cplx *err_y)
+/* first pass of the word held for look-ahead, once the word after it has its group sums */
+static void first_pass(ldbm_cpr *cpr, const ldbm_cpr_cfg *cfg, const ldbm_cpr_word *next)
 {
-    static ldbm_cpr_word next;
-    int syms = cpr->lanes / 2;
-    int groups = syms / 8;
+    ldbm_cpr_word *word = &cpr->cur;
+    int groups = cpr->lanes / 16;
     int window;
     int pol;
     int k;
 
-    /* input: format and group sums */
-    if (token)
-        cpr->format = cfg->format;
-    next.valid = 1;
-    next.token = token;
-    next.format = cpr->format;
-    memcpy(next.sym[0], x, sizeof(ldbm_cplx) * syms);
-    memcpy(next.sym[1], y, sizeof(ldbm_cplx) * syms);
-    memcpy(next.rot, rot, sizeof(ldbm_cplx) * cpr->upd);
-    group_sums(&next, syms);
-
-    if (!cpr->count) {
-        cpr->cur = next;
-        cpr->count = 1;
-        return 0;
-    }
-
-    if (cpr->cur.token)
+    if (word->token)
         cpr->m1 = cfg->m1;
     window = cpr->m1 + 1;
     if (window > cpr->lanes / 8)
         window = cpr->lanes / 8;
+    word->window = window;
 
     for (pol = 0; pol < 2; pol++) {
         int index[LDBM_MAX_GROUPS];
-        uint32_t theta[LDBM_MAX_GROUPS];
-        uint32_t applied[LDBM_MAX_GROUPS];
         int prefix = 0;
-        ldbm_cplx *out = pol ? y_out : x_out;
-        ldbm_cplx *err = pol ? err_y : err_x;
-        int n;
 
         /* window sums and argmin */
         for (k = 0; k < groups; k++) {
@@ -289,18 +267,18 @@ int ldbm_cpr_step(ldbm_cpr *cpr, const ldbm_cpr_cfg *cfg, const ldbm_cplx *x, co
                 int j;
 
                 for (j = k - (window - 1) / 2; j <= k - (window - 1) / 2 + window - 1; j++) {
-                    const ldbm_cpr_word *word = &cpr->cur;
+                    const ldbm_cpr_word *other = word;
                     int g = j;
 
                     if (j < 0) {
-                        word = &cpr->prev;
+                        other = &cpr->held;
                         g = j + groups;
                     } else if (j >= groups) {
-                        word = &next;
+                        other = next;
                         g = j - groups;
                     }
-                    if (word->valid && word->format == cpr->cur.format)
-                        sum += word->group_sum[pol][g][b];
+                    if (other->valid && other->format == word->format)
+                        sum += other->group_sum[pol][g][b];
                 }
                 if (sum < best) {
                     best = sum;
@@ -310,38 +288,94 @@ int ldbm_cpr_step(ldbm_cpr *cpr, const ldbm_cpr_cfg *cfg, const ldbm_cplx *x, co
         }
 
         /* unwrap and slips */
-        cpr->slips[pol] = 0;
+        word->slips[pol] = 0;
         for (k = 0; k < groups; k++) {
             int previous = k ? index[k - 1] : cpr->last_index[pol];
             int delta = ((index[k] - previous + 16) & 31) - 16;
             int size = delta < 0 ? -delta : delta;
 
             if ((k || cpr->first_step_done) && 512u * (uint32_t)size >= (uint32_t)cfg->slip_thresh)
-                cpr->slips[pol]++;
+                word->slips[pol]++;
             prefix = (prefix + delta) & 127;
-            theta[k] = (cpr->theta[pol] + 512u * (uint32_t)prefix) & 0xffffu;
+            word->theta[pol][k] = (cpr->theta[pol] + 512u * (uint32_t)prefix) & 0xffffu;
         }
-        cpr->slip_total[pol] += cpr->slips[pol];
 
-        /* refinement over the groups of the window up to this word */
-        refine_sums(&cpr->cur, pol, groups, theta);
+        refine_sums(word, pol, groups, word->theta[pol]);
+        cpr->theta[pol] = word->theta[pol][groups - 1];
+        cpr->last_index[pol] = index[groups - 1];
+    }
+    cpr->first_step_done = 1;
+}
+
+int ldbm_cpr_step(ldbm_cpr *cpr, const ldbm_cpr_cfg *cfg, const ldbm_cplx *x, const ldbm_cplx *y,
+                  const ldbm_cplx *rot, int token, ldbm_cplx *x_out, ldbm_cplx *y_out, int *token_out,
+                  ldbm_cplx *err_x, ldbm_cplx *err_y)
+{
+    static ldbm_cpr_word next;
+    const ldbm_cpr_word *word = &cpr->held;
+    int syms = cpr->lanes / 2;
+    int groups = syms / 8;
+    int window;
+    int pol;
+    int k;
+
+    /* input: format and group sums */
+    if (token)
+        cpr->format = cfg->format;
+    memset(&next, 0, sizeof(next));
+    next.valid = 1;
+    next.token = token;
+    next.format = cpr->format;
+    memcpy(next.sym[0], x, sizeof(ldbm_cplx) * syms);
+    memcpy(next.sym[1], y, sizeof(ldbm_cplx) * syms);
+    memcpy(next.rot, rot, sizeof(ldbm_cplx) * cpr->upd);
+    group_sums(&next, syms);
+    cpr->count++;
+
+    if (cpr->count == 1) {
+        cpr->cur = next;
+        return 0;
+    }
+
+    first_pass(cpr, cfg, &next);
+    if (!cpr->held.valid) {
+        cpr->held = cpr->cur;
+        cpr->cur = next;
+        return 0;
+    }
+
+    /* refinement and derotation of the word held for it */
+    window = word->window;
+    for (pol = 0; pol < 2; pol++) {
+        uint32_t applied[LDBM_MAX_GROUPS];
+        ldbm_cplx *out = pol ? y_out : x_out;
+        ldbm_cplx *err = pol ? err_y : err_x;
+        int n;
+
         for (k = 0; k < groups; k++) {
             int64_t sum_re = 0;
             int64_t sum_im = 0;
             int j;
 
-            for (j = k - (window - 1) / 2; j <= k - (window - 1) / 2 + window - 1 && j < groups; j++) {
-                const ldbm_cpr_word *word = j < 0 ? &cpr->prev : &cpr->cur;
-                int g = j < 0 ? j + groups : j;
+            for (j = k - (window - 1) / 2; j <= k - (window - 1) / 2 + window - 1; j++) {
+                const ldbm_cpr_word *other = word;
+                int g = j;
 
-                if (word->valid && word->format == cpr->cur.format) {
-                    sum_re += word->refine_sum[pol][g].re;
-                    sum_im += word->refine_sum[pol][g].im;
+                if (j < 0) {
+                    other = &cpr->prev;
+                    g = j + groups;
+                } else if (j >= groups) {
+                    other = &cpr->cur;
+                    g = j - groups;
+                }
+                if (other->valid && other->format == word->format) {
+                    sum_re += other->refine_sum[pol][g].re;
+                    sum_im += other->refine_sum[pol][g].im;
                 }
             }
-            applied[k] = theta[k];
-            if (cpr->cur.format == 2)
-                applied[k] = ldbm_cpr_refined(theta[k], ldbm_cpr_angle((int32_t)sum_re, (int32_t)sum_im));
+            applied[k] = word->theta[pol][k];
+            if (word->format == 2)
+                applied[k] = ldbm_cpr_refined(applied[k], ldbm_cpr_angle((int32_t)sum_re, (int32_t)sum_im));
             cpr->applied[pol][k] = applied[k];
         }
 
@@ -352,14 +386,14 @@ int ldbm_cpr_step(ldbm_cpr *cpr, const ldbm_cpr_cfg *cfg, const ldbm_cplx *x, co
             int32_t c;
             int32_t s;
 
-            out[n] = derotate(cpr->cur.sym[pol][n], angle, &quadrant, &c, &s);
+            out[n] = derotate(word->sym[pol][n], angle, &quadrant, &c, &s);
 
             if (n >= cpr->upd_first && n < cpr->upd_first + cpr->upd) {
-                ldbm_cplx a = ldbm_slice(out[n], cpr->cur.format);
+                ldbm_cplx a = ldbm_slice(out[n], word->format);
                 ldbm_cplx e;
                 ldbm_cplx r;
                 ldbm_cplx w;
-                ldbm_cplx f = cpr->cur.rot[n - cpr->upd_first];
+                ldbm_cplx f = word->rot[n - cpr->upd_first];
 
                 e.re = a.re - out[n].re;
                 e.im = a.im - out[n].im;
@@ -370,14 +404,13 @@ int ldbm_cpr_step(ldbm_cpr *cpr, const ldbm_cpr_cfg *cfg, const ldbm_cplx *x, co
             }
         }
 
-        cpr->theta[pol] = theta[groups - 1];
-        cpr->last_index[pol] = index[groups - 1];
+        cpr->slips[pol] = word->slips[pol];
+        cpr->slip_total[pol] += word->slips[pol];
     }
 
-    *token_out = cpr->cur.token;
-    cpr->first_step_done = 1;
-    cpr->prev = cpr->cur;
+    *token_out = word->token;
+    cpr->prev = cpr->held;
+    cpr->held = cpr->cur;
     cpr->cur = next;
-    cpr->count++;
     return 1;
 }

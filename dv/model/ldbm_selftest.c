@@ -410,7 +410,7 @@ static void test_chain(int lanes)
     expect(counts[1] == words - 2, "bulk cd leaves both words of a block after its odd word");
     expect(counts[2] == counts[1] - 12, "sections delay of twelve words");
     expect(counts[3] == counts[2] - 1 && counts[4] == counts[3], "equalizer delay of one word");
-    expect(counts[5] == counts[4] - 1, "phase recovery delay of one word");
+    expect(counts[5] == counts[4] - 2, "phase recovery delay of two words");
     expect(counts[6] > 0, "beats leave the packer");
 }
 
@@ -783,6 +783,7 @@ static double cpr_qam64_run(int lanes, int words, const double *phase, double no
     static ldbm_cpr cpr;
     ldbm_cplx sent[2][LDBM_MAX_SYMS];
     ldbm_cplx previous[2][LDBM_MAX_SYMS];
+    ldbm_cplx before[2][LDBM_MAX_SYMS];
     ldbm_cplx x[LDBM_MAX_SYMS];
     ldbm_cplx y[LDBM_MAX_SYMS];
     ldbm_cplx out_x[LDBM_MAX_SYMS];
@@ -812,6 +813,7 @@ static double cpr_qam64_run(int lanes, int words, const double *phase, double no
                 double c = cos(phase[n]);
                 double s = sin(phase[n]);
 
+                before[pol][k] = previous[pol][k];
                 previous[pol][k] = sent[pol][k];
                 sent[pol][k].re = (2 * random_range(-4, 3) + 1) * 128;
                 sent[pol][k].im = (2 * random_range(-4, 3) + 1) * 128;
@@ -821,7 +823,7 @@ static double cpr_qam64_run(int lanes, int words, const double *phase, double no
         if (!ldbm_cpr_step(&cpr, &cfg, x, y, rot, 0, out_x, out_y, &token, err_x, err_y))
             continue;
 
-        /* output word n-1 against its symbols turned by the output quarter turn */
+        /* output word n-2 against its symbols turned by the output quarter turn */
         for (pol = 0; pol < 2; pol++) {
             const ldbm_cplx *out = pol ? out_y : out_x;
             double best = 1e30;
@@ -831,7 +833,7 @@ static double cpr_qam64_run(int lanes, int words, const double *phase, double no
                 double total = 0;
 
                 for (k = 0; k < syms; k++) {
-                    ldbm_cplx a = previous[pol][k];
+                    ldbm_cplx a = before[pol][k];
                     ldbm_cplx t = a;
                     int r;
 
@@ -845,10 +847,10 @@ static double cpr_qam64_run(int lanes, int words, const double *phase, double no
                 }
                 if (total < best) {
                     best = total;
-                    turns[n - 1] = turn;
+                    turns[n - 2] = turn;
                 }
             }
-            if (best / syms > worst && n > 4 && (n + 2) % 100 > 4)
+            if (best / syms > worst && n > 5 && (n + 1) % 100 > 4)
                 worst = best / syms;
         }
     }
@@ -885,7 +887,7 @@ static void test_cpr_refinement(void)
 
     /* THRESH 0 counts every group except the first step, above 0x2000 none */
     worst = cpr_qam64_run(64, 50, phase, 8.0, slips, turns, 0);
-    expect(slips[0] == 49 * 4 - 1 && slips[1] == 49 * 4 - 1, "THRESH 0 counts every group after the first");
+    expect(slips[0] == 48 * 4 - 1 && slips[1] == 48 * 4 - 1, "THRESH 0 counts every group after the first");
     worst = cpr_qam64_run(64, 400, phase, 8.0, slips, turns, 0x2001);
     expect(slips[0] == 0 && slips[1] == 0, "THRESH above 0x2000 counts none");
 }

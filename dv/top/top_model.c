@@ -1451,8 +1451,8 @@ static void hook(void *context, int unit)
             return;
         model->armed_block = model->blocks;
     }
-    /* the first cpr word fills the look-ahead and leaves nothing */
-    if (unit == LDBM_AT_CPR && chain->cpr.count == 0)
+    /* the first two cpr words fill the look-ahead and leave nothing */
+    if (unit == LDBM_AT_CPR && chain->cpr.count < 2)
         return;
     /* rows are used 96 words after they are formed, long after the design has shown their kind */
     while (unit == LDBM_AT_MIMO && model->control[ROW_KIND].count && model->rows < chain->mimo.outputs) {
