@@ -271,7 +271,9 @@ module tb_cprm;
 
     if (gap > 0) begin
       gap--;
-      if (gap == 1 && cycle - last_valid_cycle > LATENCY + 2 && $urandom_range(1) == 0) begin
+      // THRESH of a word is taken 14 clocks after the word behind it, so a change late in a gap of
+      // at least QUIET clocks reaches only the words after the last one before the gap
+      if (gap == 1 && $urandom_range(1) == 0) begin
         case ($urandom_range(3))
           0: cfg_cpr_slip = 16'd0;
           1: cfg_cpr_slip = 16'h1c00;

@@ -49,6 +49,11 @@ module tb_ingm;
     output int los
   );
   import "DPI-C" function void ldbm_dpi_ing_commit_now(input chandle handle);
+  import "DPI-C" function void ldbm_dpi_ing_iq_shift(
+    input chandle handle,
+    input int word,
+    input int shift
+  );
   import "DPI-C" function void ldbm_dpi_ing_idle(input chandle handle);
   import "DPI-C" function void ldbm_dpi_ing_dc(
     input chandle handle,
@@ -151,6 +156,13 @@ module tb_ingm;
   int iq_toggles;
   bit settings_case;
   int settings_changes;
+  bit shift_walk_case;
+  int shift_words;
+  int shift_isolated;
+  bit [3:0] shift_before;
+  bit [3:0] shift_prior;
+  bit [3:0] shift_at_word;
+  bit word_pending;
 
   // signal segment
   int seg_left;
@@ -357,9 +369,7 @@ module tb_ingm;
       end
       if (toggle_case && gap == 10) cfg_ing_ctrl_iq_adapt = 1'b1;
 
-      // loop settings changed while DC updates wait in the queue and the look-ahead word is held.
-      // The change comes 35 clocks or more after the last word, because at 64 lanes the IQ step
-      // of that word is still being formed some 20 clocks after it, in a clock the page leaves open.
+      // loop settings changed while DC updates wait in the queue and the look-ahead word is held
       if (settings_case && gap == 5) begin
         cfg_ing_ctrl_dc_shift = 4'(2 + $urandom_range(6));
         cfg_ing_ctrl_clip_freeze = 8'($urandom_range(6));
@@ -392,6 +402,7 @@ module tb_ingm;
     if (!$value$plusargs("IQ_EN=%d", iq_enable)) iq_enable = 1;
     toggle_case = $test$plusargs("TOGGLE");
     settings_case = $test$plusargs("GAP_SETTINGS");
+    shift_walk_case = $test$plusargs("SHIFT_WALK");
     bench = "ingress";
     model = ldbm_dpi_ing_new(LANES);
     cfg_ing_ctrl_dc_en = dc_enable[0];
@@ -439,10 +450,29 @@ module tb_ingm;
         immediate_commits++;
         pending_now = 1'b0;
       end else drive();
+      if (shift_walk_case) cfg_ing_ctrl_iq_shift = 4'(5 + $urandom_range(4));
       if (words_in >= WORDS && out_sb.pending() == 0 && cycle - last_valid_cycle > 40)
         finish_test();
     end
     if (cycle > MAX_CYCLES) $fatal(1, "watchdog: cycle %0d", cycle);
+  end
+
+  // the step of an output word takes IQ_SHIFT at the edge that ends the clock in which it leaves.
+  // This process comes after the stimulus process, so that the random stream of the stimulus
+  // stays that of the earlier runs of each seed.
+  always @(posedge clk) begin
+    if (rst_n && word_pending) begin
+      if (shift_at_word != shift_prior && shift_at_word != cfg_ing_ctrl_iq_shift) shift_isolated++;
+      word_pending = 1'b0;
+    end
+    if (rst_n && ing_valid_out === 1'b1) begin
+      ldbm_dpi_ing_iq_shift(model, shift_words, int'(cfg_ing_ctrl_iq_shift));
+      shift_words++;
+      shift_at_word = cfg_ing_ctrl_iq_shift;
+      shift_prior = shift_before;
+      word_pending = 1'b1;
+    end
+    shift_before = cfg_ing_ctrl_iq_shift;
   end
 
   task automatic finish_test();
@@ -457,6 +487,12 @@ module tb_ingm;
       $display("ingress: IQ_ADAPT cleared and set %0d times between words", iq_toggles);
       checks++;
       if (iq_toggles < 3) fail("too few IQ_ADAPT toggles");
+    end
+    if (shift_walk_case) begin
+      $display("ingress: IQ_SHIFT changed in every clock, %0d output words with a value of their own clock",
+               shift_isolated);
+      checks++;
+      if (shift_isolated < 200) fail("too few output words whose IQ_SHIFT differs from both neighbouring clocks");
     end
     if (settings_case) begin
       $display("ingress: loop settings changed %0d times between words", settings_changes);

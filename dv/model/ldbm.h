@@ -119,8 +119,10 @@ typedef struct {
     int dc_clip[LDBM_HISTORY];
     int64_t gain_acc[2];
     int64_t phase_acc[2];
-    int64_t gain_step[LDBM_HISTORY][2];
-    int64_t phase_step[LDBM_HISTORY][2];
+    int64_t gain_sum[LDBM_HISTORY][2];
+    int64_t phase_sum[LDBM_HISTORY][2];
+    int step_frozen[LDBM_HISTORY];
+    int step_shift[LDBM_HISTORY];
     long outputs;
     int window_words;
     int window_fill;
@@ -138,6 +140,7 @@ int ldbm_ingress_step(ldbm_ingress *ing, const ldbm_ing_cfg *cfg, const ldbm_ing
                       ldbm_ing_status *status);
 void ldbm_ingress_commit_now(ldbm_ingress *ing, const ldbm_ing_shadow *shadow);
 void ldbm_ingress_idle(ldbm_ingress *ing, const ldbm_ing_cfg *cfg);
+void ldbm_ingress_iq_shift(ldbm_ingress *ing, long word, int shift);
 int32_t ldbm_ingress_dc_readback(int64_t state);
 
 /* bulk cd compensator */

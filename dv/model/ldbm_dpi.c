@@ -286,6 +286,11 @@ void ldbm_dpi_ing_idle(void *handle)
     ldbm_ingress_idle(&unit->ing, &unit->cfg);
 }
 
+void ldbm_dpi_ing_iq_shift(void *handle, int word, int shift)
+{
+    ldbm_ingress_iq_shift(&((dpi_ingress *)handle)->ing, word, shift & 15);
+}
+
 void ldbm_dpi_ing_commit_now(void *handle)
 {
     dpi_ingress *unit = (dpi_ingress *)handle;

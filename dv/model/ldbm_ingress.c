@@ -241,23 +241,32 @@ static void correct_iq(ldbm_ingress *ing, const ldbm_ing_cfg *cfg, int32_t f[LDB
         }
 
         /* every word forms a step, zero when its input word clipped too much */
-        if (!ing->frozen_cur) {
-            int shift = ing->log2_lanes + cfg->iq_shift;
-            ing->gain_step[word % LDBM_HISTORY][pol] = ldbm_round((sum_ii - sum_qq) * 8192, shift, 28);
-            ing->phase_step[word % LDBM_HISTORY][pol] = ldbm_round(sum_iq * 8192, shift, 28);
-        } else {
-            ing->gain_step[word % LDBM_HISTORY][pol] = 0;
-            ing->phase_step[word % LDBM_HISTORY][pol] = 0;
-        }
+        ing->gain_sum[word % LDBM_HISTORY][pol] = sum_ii - sum_qq;
+        ing->phase_sum[word % LDBM_HISTORY][pol] = sum_iq;
 
         /* the step of word n - D_IQ + 1 is applied as word n passes, under the settings of that clock */
         if (cfg->iq_adapt && cfg->iq_en && word >= LDBM_IQ_DELAY - 1) {
             long from = (word - (LDBM_IQ_DELAY - 1)) % LDBM_HISTORY;
-            ing->gain_acc[pol] = clamp64(ing->gain_acc[pol] + ing->gain_step[from][pol], 0, GAIN_MAX);
-            ing->phase_acc[pol] =
-                clamp64(ing->phase_acc[pol] + ing->phase_step[from][pol], PHASE_MIN, PHASE_MAX);
+            int shift = ing->log2_lanes + ing->step_shift[from];
+            int64_t gain_step = 0;
+            int64_t phase_step = 0;
+
+            if (!ing->step_frozen[from]) {
+                gain_step = ldbm_round(ing->gain_sum[from][pol] * 8192, shift, 28);
+                phase_step = ldbm_round(ing->phase_sum[from][pol] * 8192, shift, 28);
+            }
+            ing->gain_acc[pol] = clamp64(ing->gain_acc[pol] + gain_step, 0, GAIN_MAX);
+            ing->phase_acc[pol] = clamp64(ing->phase_acc[pol] + phase_step, PHASE_MIN, PHASE_MAX);
         }
     }
+    ing->step_frozen[word % LDBM_HISTORY] = ing->frozen_cur;
+    ing->step_shift[word % LDBM_HISTORY] = cfg->iq_shift;
+}
+
+/* IQ_SHIFT of the clock in which output word n left, which its step takes */
+void ldbm_ingress_iq_shift(ldbm_ingress *ing, long word, int shift)
+{
+    ing->step_shift[word % LDBM_HISTORY] = shift;
 }
 
 int ldbm_ingress_step(ldbm_ingress *ing, const ldbm_ing_cfg *cfg, const ldbm_ing_shadow *shadow,
