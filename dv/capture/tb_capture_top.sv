@@ -11,13 +11,6 @@ module tb_capture_top #(
   localparam int WATCHDOG_CLOCKS = 400000;
   localparam int POLL_LIMIT = 5000;
 
-  localparam logic [15:0] ADDR_IRQ_STATUS = 16'h0014;
-  localparam logic [15:0] ADDR_IRQ_ENABLE = 16'h0018;
-  localparam logic [15:0] ADDR_CPR_SLIP = 16'h0A04;
-  localparam logic [15:0] ADDR_CAP_CTRL = 16'h0E00;
-  localparam logic [15:0] ADDR_CAP_STATUS = 16'h0E04;
-  localparam logic [15:0] ADDR_CAP_ADDR = 16'h0E08;
-  localparam logic [15:0] ADDR_CAP_DATA = 16'h0E0C;
 
   localparam int IRQ_LOCK_LOST = 1;
   localparam int IRQ_LOS = 2;

@@ -38,7 +38,6 @@ module tb_cap_mon (
   import ldb_tb_pkg::*;
   import tb_mon_pkg::*;
 
-  localparam logic [15:0] ADDR_CAP_CTRL = 16'h0E00;
 
   longint cycle;
   bit ctrl_check;

@@ -10,7 +10,6 @@ module tb_mon;
   localparam int LOG2_SYMS = $clog2(SYMS);
   localparam int LOAD_AT = 5 + LOG2_SYMS;
   localparam int LEVELS = (LANES <= 16) ? 2 : (LANES <= 64) ? 3 : 4;
-  localparam logic [15:0] A_PMON_SCAN_EST = 16'h0C18;
   localparam logic [31:0] CAP_ADDRESS = 32'h0000_0507;
   localparam int CAP_SETTLE = 18;
 
@@ -165,7 +164,7 @@ module tb_mon;
   task automatic readbacks();
     apb_expect(ADDR_CD_ACTIVE, 32'hFFFF, 32'(mon_readback(mon, 0)));
     apb_expect(ADDR_CD_SECSUM, 32'hFFFF, 32'(mon_readback(mon, 1)));
-    apb_expect(A_PMON_SCAN_EST, 32'hFFFF, 32'(host_scan_est));
+    apb_expect(ADDR_PMON_SCAN_EST, 32'hFFFF, 32'(host_scan_est));
     apb_expect(ADDR_FOE_FREQ, 32'hFF_FFFF, 32'(mon_readback(mon, 2)));
     apb_expect(ADDR_FOE_EST, 32'hFF_FFFF, 32'(mon_readback(mon, 3)));
   endtask
@@ -392,7 +391,7 @@ module tb_mon;
     pmon_read_all();
     check(!pmon_flag, "SNR-low flag set at the reset threshold after lock");
     apb_read(ADDR_CNT_REACQ, reacq);
-    apb_expect(A_PMON_SCAN_EST, 32'hFFFF, 32'(tb_acq_pkg::scan_model_estimate));
+    apb_expect(ADDR_PMON_SCAN_EST, 32'hFFFF, 32'(tb_acq_pkg::scan_model_estimate));
     cap_status(data);
     check(data[1:0] == 2'b01, "capture not armed while locked");
 

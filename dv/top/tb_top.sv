@@ -8,31 +8,6 @@ module tb_top;
   // the two synchronizer stages and the two stages of the reset tree
   localparam int RESET_EDGES = 4;
 
-  localparam logic [15:0] A_ID = 16'h0000;
-  localparam logic [15:0] A_PARAMS = 16'h0004;
-  localparam logic [15:0] A_CTRL = 16'h0008;
-  localparam logic [15:0] A_COMMIT = 16'h000C;
-  localparam logic [15:0] A_STATUS = 16'h0010;
-  localparam logic [15:0] A_IRQ_STATUS = 16'h0014;
-  localparam logic [15:0] A_STALL_CLOCKS = 16'h001C;
-  localparam logic [15:0] A_CTRL_EFF = 16'h0020;
-  localparam logic [15:0] A_CNT_CLIP = 16'h0080;
-  localparam logic [15:0] A_CNT_OVERFLOW = 16'h0090;
-  localparam logic [15:0] A_CNT_PARTIAL = 16'h0094;
-  localparam logic [15:0] A_CNT_CMA_RESTART = 16'h009C;
-  localparam logic [15:0] A_CNT_SLIP_X = 16'h00A0;
-  localparam logic [15:0] A_CNT_SLIP_Y = 16'h00A4;
-  localparam logic [15:0] A_CNT_REACQ = 16'h0098;
-  localparam logic [15:0] A_ING_LOS = 16'h0108;
-  localparam logic [15:0] A_CD_ACTIVE = 16'h0210;
-  localparam logic [15:0] A_CD_SECSUM = 16'h0214;
-  localparam logic [15:0] A_SCAN_COST = 16'h024C;
-  localparam logic [15:0] A_SEC_SMOOTH_5 = 16'h068C;
-  localparam logic [15:0] A_TR_PHASE = 16'h0224;
-  localparam logic [15:0] A_MIMO_CTRL = 16'h0800;
-  localparam logic [15:0] A_FOE_FREQ = 16'h0904;
-  localparam logic [15:0] A_CPR_WIN = 16'h0A00;
-  localparam logic [15:0] A_FORMAT = 16'h0B00;
   localparam logic [15:0] A_UNMAPPED = 16'h3000;
 
   // coefficient generation in clocks, cdc_start to cdc_done
@@ -646,12 +621,12 @@ module tb_top;
     segment = 1;
     wait_commit_done(20);
     wait_clocks(800);
-    apb_write(A_CTRL, 32'(adc_cfg_int("ctrl", 32'h3E) | 2));
+    apb_write(ADDR_CTRL, 32'(adc_cfg_int("ctrl", 32'h3E) | 2));
     if (dd_at > 0) begin
       run_segment(dd_at, 20, READY_ALWAYS);
       wait_clocks(800);
       load_registers({case_base, ".regs"}, 3);
-      apb_write(A_CTRL, 32'(adc_cfg_int("ctrl_dd", 32'h7E)));
+      apb_write(ADDR_CTRL, 32'(adc_cfg_int("ctrl_dd", 32'h7E)));
     end
 
     // the case's slip count covers the words after the tracking step, not the acquisition
@@ -661,7 +636,7 @@ module tb_top;
     // a singular start restarts at the first check, within the case's word count
     if (adc_cfg_int("restart_by", 0) > 0) begin
       run_segment(adc_cfg_int("restart_by", 0) - int'(adc_words_sent), 20, READY_ALWAYS);
-      apb_read(A_CNT_CMA_RESTART, data);
+      apb_read(ADDR_CNT_CMA_RESTART, data);
       checks++;
       if (data == 0) fail($sformatf("no CMA restart within %0d words", adc_cfg_int("restart_by", 0)));
     end
@@ -676,10 +651,10 @@ module tb_top;
     end
 
     // the sink stays ready, because the chain model has no output FIFO to overflow
-    apb_expect(A_CNT_OVERFLOW, 32'hFFFF_FFFF, 32'h0);
-    expect_count(A_CNT_CMA_RESTART, top_model_count(model, 0), expected_restarts, "CMA restart");
-    expect_count(A_CNT_SLIP_X, top_model_count(model, 1), -1, "slip X");
-    expect_count(A_CNT_SLIP_Y, top_model_count(model, 2), -1, "slip Y");
+    apb_expect(ADDR_CNT_OVERFLOW, 32'hFFFF_FFFF, 32'h0);
+    expect_count(ADDR_CNT_CMA_RESTART, top_model_count(model, 0), expected_restarts, "CMA restart");
+    expect_count(ADDR_CNT_SLIP_X, top_model_count(model, 1), -1, "slip X");
+    expect_count(ADDR_CNT_SLIP_Y, top_model_count(model, 2), -1, "slip Y");
     if (expected_slips >= 0) begin
       checks++;
       if (top_model_count(model, 1) + top_model_count(model, 2) - slips_before != expected_slips)
@@ -687,7 +662,7 @@ module tb_top;
                        top_model_count(model, 1) + top_model_count(model, 2) - slips_before,
                        expected_slips));
     end
-    apb_read(A_IRQ_STATUS, data);
+    apb_read(ADDR_IRQ_STATUS, data);
     checks++;
     if (data[3] !== (top_model_count(model, 0) != 0) ||
         data[5] !== (top_model_count(model, 1) + top_model_count(model, 2) != 0))
@@ -792,17 +767,17 @@ module tb_top;
     scoreboard_on = 1'b1;
     reset_block(6);
     wait_clocks(3);
-    apb_expect(A_ID, 32'hFFFF_FFFF, RST_ID);
-    apb_expect(A_STATUS, 32'hF10, 32'h0);
+    apb_expect(ADDR_ID, 32'hFFFF_FFFF, RST_ID);
+    apb_expect(ADDR_STATUS, 32'hF10, 32'h0);
     load_registers({case_base, ".regs"}, 1);
     commit();
 
     // no word yet, so the stall completes the commit
-    do apb_read(A_STATUS, status); while (status[0]);
+    do apb_read(ADDR_STATUS, status); while (status[0]);
     top_model_commit_now(model);
-    apb_write(A_CTRL, 32'h1);
-    apb_expect(A_STATUS, 32'hF10, 32'h100);
-    apb_expect(A_CTRL_EFF, 32'h7E, 32'h0);
+    apb_write(ADDR_CTRL, 32'h1);
+    apb_expect(ADDR_STATUS, 32'hF10, 32'h100);
+    apb_expect(ADDR_CTRL_EFF, 32'h7E, 32'h0);
   endtask
 
   // traffic without gaps until lock number index shows, or until the word limit
@@ -815,7 +790,7 @@ module tb_top;
 
   task automatic acq_check_status(input bit locked);
     logic [31:0] data;
-    apb_read(A_STATUS, data);
+    apb_read(ADDR_STATUS, data);
     checks++;
     if (data[4] !== locked || (locked && data[11:8] !== 4'd8))
       fail($sformatf("STATUS %h, expected LOCKED %0b", data, locked));
@@ -827,10 +802,10 @@ module tb_top;
     int link, found, tolerance, errors, bits, guess, llr_words, per_word, first;
     real ber, ber_max;
 
-    apb_read(A_CD_ACTIVE, active);
-    apb_read(A_CD_SECSUM, secsum);
-    apb_read(A_CNT_REACQ, reacq);
-    apb_read(A_SCAN_COST, cost);
+    apb_read(ADDR_CD_ACTIVE, active);
+    apb_read(ADDR_CD_SECSUM, secsum);
+    apb_read(ADDR_CNT_REACQ, reacq);
+    apb_read(ADDR_SCAN_COST, cost);
     link = adc_cfg_int("link", 0);
     tolerance = adc_cfg_int("est_tolerance", 50);
     found = int'($signed(active[15:0])) + int'($signed(secsum[15:0]));
@@ -863,11 +838,11 @@ module tb_top;
     int waited;
     adc_on = 1'b0;
     wait_clocks(2);
-    apb_write(A_SEC_SMOOTH_5, 32'(value));
+    apb_write(ADDR_SEC_BASE + 5 * SEC_STRIDE + 16'(SEC_OFS_SMOOTH), 32'(value));
     commit();
     waited = 0;
     do begin
-      apb_read(A_STATUS, status);
+      apb_read(ADDR_STATUS, status);
       waited += 4;
     end while (status[0] && waited < 70000);
     checks++;
@@ -950,19 +925,19 @@ module tb_top;
     if (scenario == "format") begin
       // a format commit before lock restarts the sequencer at CMA
       adc_on = 1'b1;
-      do apb_read(A_STATUS, data); while (data[11:8] != 4'd4 && int'(adc_words_sent) < record_words);
+      do apb_read(ADDR_STATUS, data); while (data[11:8] != 4'd4 && int'(adc_words_sent) < record_words);
       adc_on = 1'b0;
       load_registers({case_base, ".regs"}, 2);
       commit();
       wait_generator();
-      apb_expect(A_CTRL_EFF, 32'h2, 32'h0);
+      apb_expect(ADDR_CTRL_EFF, 32'h2, 32'h0);
     end
 
     if (scenario == "stall") begin
       int states[7] = '{1, 2, 3, 4, 5, 7, 8};
       foreach (states[k]) begin
         adc_on = 1'b1;
-        do apb_read(A_STATUS, data); while (data[11:8] != 4'(states[k]) && int'(adc_words_sent) < record_words);
+        do apb_read(ADDR_STATUS, data); while (data[11:8] != 4'(states[k]) && int'(adc_words_sent) < record_words);
         acq_stall_commit(states[k], 16 * k + 1);
       end
     end
@@ -985,31 +960,31 @@ module tb_top;
     // loss and reacquisition: later locks come after the bursts of the case
     for (int lock = 1; lock < locks; lock++) begin
       if (scenario == "commit_reacq" && lock == 1) begin
-        do apb_read(A_STATUS, data); while (data[4] && int'(adc_words_sent) < record_words);
+        do apb_read(ADDR_STATUS, data); while (data[4] && int'(adc_words_sent) < record_words);
         adc_on = 1'b0;
         load_registers({case_base, ".regs"}, 2);
         commit();
         wait_generator();
-        apb_expect(A_STATUS, 32'h1, 32'h1);
+        apb_expect(ADDR_STATUS, 32'h1, 32'h1);
       end
       // a commit under traffic late in the scan, so that the bank request finds it in flight
       if (scenario == "commit_scan" && lock == 1) begin
         logic [31:0] unused;
         logic error;
         int scan_entry;
-        do apb_read(A_STATUS, data); while (data[4] && int'(adc_words_sent) < record_words);
-        do apb_read(A_STATUS, data); while (data[11:8] != 4'd2 && int'(adc_words_sent) < record_words);
+        do apb_read(ADDR_STATUS, data); while (data[4] && int'(adc_words_sent) < record_words);
+        do apb_read(ADDR_STATUS, data); while (data[11:8] != 4'd2 && int'(adc_words_sent) < record_words);
         scan_entry = int'(adc_words_sent);
         while (int'(adc_words_sent) < scan_entry + adc_cfg_int("commit_after", 0)) @(negedge clk);
         load_registers({case_base, ".regs"}, 2);
-        apb_transfer(1'b1, A_COMMIT, 32'h1, 4'hF, unused, error);
+        apb_transfer(1'b1, ADDR_COMMIT, 32'h1, 4'hF, unused, error);
         checks++;
         if (error) fail("COMMIT refused in CD_SCAN");
         else model_commit();
-        apb_read(A_STATUS, data);
+        apb_read(ADDR_STATUS, data);
         $display("acquisition %s: commit in sequencer state %0d at word %0d", name, data[11:8],
                  adc_words_sent);
-        do apb_read(A_STATUS, data); while (data[0] && int'(adc_words_sent) < record_words);
+        do apb_read(ADDR_STATUS, data); while (data[0] && int'(adc_words_sent) < record_words);
         $display("acquisition %s: commit done in sequencer state %0d at word %0d", name, data[11:8],
                  adc_words_sent);
       end
@@ -1030,22 +1005,22 @@ module tb_top;
       commit();
       wait_generator();
       wait_commit_done(0);
-      apb_read(A_CD_ACTIVE, active);
-      apb_read(A_CD_SECSUM, secsum);
+      apb_read(ADDR_CD_ACTIVE, active);
+      apb_read(ADDR_CD_SECSUM, secsum);
       expected = tb_acq_pkg::scan_model_estimate - adc_cfg_int("new_secsum", 0);
       checks++;
       if (int'($signed(active[15:0])) != expected)
         fail($sformatf("CD_ACTIVE %0d after the section commit, expected %0d", $signed(active[15:0]),
                        expected));
       acq_check_status(1'b1);
-      apb_expect(A_CNT_REACQ, 32'hFFFF_FFFF, 32'h0);
+      apb_expect(ADDR_CNT_REACQ, 32'hFFFF_FFFF, 32'h0);
     end
 
     // llrs of the last lock, then the status while the input still runs
     run_segment(measure, 0, READY_ALWAYS);
     adc_on = 1'b1;
     acq_check_status(1'b1);
-    apb_read(A_IRQ_STATUS, data);
+    apb_read(ADDR_IRQ_STATUS, data);
     checks++;
     if (!data[6] || (locks > 1 && !data[1]))
       fail($sformatf("IRQ_STATUS %h after %0d locks", data, locks));
@@ -1055,9 +1030,9 @@ module tb_top;
     end
     if (scenario == "format") begin
       // a format change while LLRs are on is refused
-      apb_write(A_FORMAT, 32'((adc_cfg_int("format", 0) + 1) % 3));
-      apb_write(A_COMMIT, 32'h1, 1'b1);
-      apb_write(A_FORMAT, 32'(adc_cfg_int("format", 0)));
+      apb_write(ADDR_FORMAT, 32'((adc_cfg_int("format", 0) + 1) % 3));
+      apb_write(ADDR_COMMIT, 32'h1, 1'b1);
+      apb_write(ADDR_FORMAT, 32'(adc_cfg_int("format", 0)));
     end
     adc_on = 1'b0;
     if (lock_beat_cycle.size() > 0) acq_check_result(lock_beat_cycle.size() - 1);

@@ -27,7 +27,7 @@ module tb_top_cov #(
     input logic                  inc_cma_restart
 );
 
-  localparam logic [15:0] COMMIT_ADDR = 16'h000C;
+  import ldb_tb_pkg::ADDR_COMMIT;
 
   // settings of a finished commit
   covergroup cg_settings with function sample (
@@ -148,7 +148,7 @@ module tb_top_cov #(
       valid_history <= {valid_history[6:0], ing_valid_out};
 
       // host commits accepted
-      if (psel && penable && pready && pwrite && !pslverr && paddr == COMMIT_ADDR && pwdata[0])
+      if (psel && penable && pready && pwrite && !pslverr && paddr == ADDR_COMMIT && pwdata[0])
         commit.sample(st_seq_state);
 
       // settings in force once a commit ends
