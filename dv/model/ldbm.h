@@ -343,6 +343,9 @@ int32_t ldbm_cordic_angle(int64_t x, int64_t y);
 #define LDBM_MIMO_BIN_THRESH_DELAY 13
 #define LDBM_MIMO_SNAPSHOTS 32
 #define LDBM_MIMO_CUT64 1736704
+#define LDBM_MIMO_R16 865075
+#define LDBM_MIMO_CUT16 1409024
+#define LDBM_MIMO_PULL16 (-256)
 
 typedef struct {
     int taps;

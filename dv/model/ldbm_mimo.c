@@ -58,6 +58,8 @@ uint32_t ldbm_mimo_target(uint32_t power, int format)
 {
     if (format == 2)
         return target_64qam[ring_index(power, format)];
+    if (format == 1)
+        return (ldbm_mimo_ring(power, format) + 3u * LDBM_MIMO_R16 + 2u) / 4u;
     return ldbm_mimo_ring(power, format);
 }
 
@@ -378,6 +380,8 @@ static ldbm_cplx row_error(const ldbm_mimo_row *row, int pol, int k)
 
     if (row->radius_kind && row->format == 2 && power >= LDBM_MIMO_CUT64)
         distance = 0;
+    if (row->radius_kind && row->format == 1 && power >= LDBM_MIMO_CUT16)
+        distance = LDBM_MIMO_PULL16;
 
     return ldbm_cround(z.re * distance, z.im * distance, 10, 16);
 }

@@ -460,15 +460,21 @@ static void test_mimo_rings(void)
         expect(ldbm_mimo_ring(0, format) == (uint32_t)radius[0], "zero power takes the inner ring");
         expect(ldbm_mimo_ring(4000000, format) == (uint32_t)radius[rings - 1], "a large power takes the outer ring");
 
-        /* 64QAM targets a fifth of the way from the ring to R64 = 58 g² */
+        /* 64QAM targets a fifth of the way from the ring to R64 = 58 g², 16QAM targets three quarters of the
+           way to R16 = E|a|^4 / E|a|^2 = 13.2 g² */
         for (t = 0; t < rings; t++) {
             uint32_t ring = (uint32_t)radius[t];
-            uint32_t target = format == 2 ? (uint32_t)((4 * (uint64_t)ring + 58 * 128 * 128 + 2) / 5) : ring;
+            uint32_t r16 = (uint32_t)floor(13.2 * 256 * 256 + 0.5);
+            uint32_t target = format == 2   ? (uint32_t)((4 * (uint64_t)ring + 58 * 128 * 128 + 2) / 5)
+                              : format == 1 ? (uint32_t)(((uint64_t)ring + 3 * (uint64_t)r16 + 2) / 4)
+                                            : ring;
 
             expect(ldbm_mimo_target(ring, format) == target, "the target of a ring");
         }
     }
     expect(LDBM_MIMO_CUT64 == 106 * 128 * 128, "the 64QAM cut is 106 g²");
+    expect(LDBM_MIMO_CUT16 == 43 * 256 * 256 / 2, "the 16QAM cut is 21.5 g²");
+    expect(LDBM_MIMO_PULL16 == -(256 * 256 >> 8), "the 16QAM pull is the error of one g² above the target");
 }
 
 static void snapshot_spike(ldbm_mimo_snapshot *snap, int filter, int tap, int value)
