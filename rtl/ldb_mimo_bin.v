@@ -19,19 +19,24 @@ module ldb_mimo_bin (
   localparam integer EVEN_TERMS = 8;
   localparam integer ODD_W = MIMO_TAP_W + 4;
   localparam integer EVEN_W = MIMO_TAP_W + 3;
-  localparam integer SCALED_W = 16;
-  localparam integer PROD_W = SCALED_W + 16;
-  localparam integer SUM_W = ODD_W + 1;
+  localparam integer LOW_W = 10;
+  localparam integer HIGH_W = ODD_W - LOW_W;
+  localparam integer ROOT_W = 16;
+  localparam integer HIGH_PROD_W = HIGH_W + ROOT_W;
+  localparam integer LOW_PROD_W = LOW_W + ROOT_W;
+  localparam integer JOIN_W = HIGH_PROD_W + LOW_W + 1;
+  localparam integer ROOT_SHIFT = 15;
+  localparam integer RESP_W = ODD_W + 1;
   localparam integer ODD_PAIRS = ODD_TERMS / 2;
   localparam integer EVEN_PAIRS = EVEN_TERMS / 2;
 
   // 1/sqrt(2) in 2^-15
-  localparam signed [15:0] HALF_ROOT = 16'sd23170;
+  localparam signed [ROOT_W-1:0] HALF_ROOT = 16'sd23170;
 
   input wire clk;
   input wire advance;
   input wire [FILTER_W-1:0] taps;
-  output reg [2*MIMO_TAP_W-1:0] bin_resp;
+  output reg [2*RESP_W-1:0] bin_resp;
 
   // Sign of the weight that a tap part carries into one part of the response, from the tap
   // angle in eighths of a turn. The O weights are taken at sqrt(2) times their size.
@@ -100,10 +105,7 @@ module ldb_mimo_bin (
 
   // O sum over the even taps, E sum over the odd taps
   wire [ODD_W-1:0] bin_odd_re, bin_odd_im;
-  // the even sums lose their low bit in the halving
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [EVEN_W-1:0] bin_even_re, bin_even_im;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   ldb_mimo_tree #(
       .N      (ODD_TERMS),
@@ -157,53 +159,48 @@ module ldb_mimo_bin (
       .sum    (bin_even_im)
   );
 
-  // even sum halved, odd sum times 1/sqrt(2)
-  reg signed [EVEN_W-2:0] bin_even_re_c4, bin_even_im_c4;
-  // the low bits of the product are dropped by the shift
+  // odd sum times 1/sqrt(2) in two products, plus the even sum, at full width
+  // The odd sum is split at bit 10 so that each product stays within 16 by 16 bits.
+  reg signed [EVEN_W-1:0] bin_even_re_c4, bin_even_im_c4;
+  reg signed [EVEN_W-1:0] bin_even_re_c5, bin_even_im_c5;
+  reg signed [EVEN_W-1:0] bin_even_re_c6, bin_even_im_c6;
+  reg signed [HIGH_PROD_W-1:0] bin_high_re, bin_high_im;
+  reg signed [LOW_PROD_W-1:0] bin_low_re, bin_low_im;
+  // the low bits of the joined product are dropped by the shift
   /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [PROD_W-1:0] bin_prod_re, bin_prod_im;
+  wire signed [JOIN_W-1:0] bin_join_re = $signed({bin_high_re, {LOW_W{1'b0}}}) +
+      $signed({{(JOIN_W - LOW_PROD_W) {1'b0}}, bin_low_re});
+  wire signed [JOIN_W-1:0] bin_join_im = $signed({bin_high_im, {LOW_W{1'b0}}}) +
+      $signed({{(JOIN_W - LOW_PROD_W) {1'b0}}, bin_low_im});
   /* verilator lint_on UNUSEDSIGNAL */
-  reg signed [EVEN_W-2:0] bin_half_re, bin_half_im;
-  reg signed [SUM_W-1:0] bin_sum_re, bin_sum_im;
-  wire signed [SCALED_W-1:0] bin_scaled_re = {bin_odd_re[ODD_W-1], bin_odd_re[ODD_W-1:5]};
-  wire signed [SCALED_W-1:0] bin_scaled_im = {bin_odd_im[ODD_W-1], bin_odd_im[ODD_W-1:5]};
+  reg signed [ODD_W-1:0] bin_root_re, bin_root_im;
 
-  wire signed [SUM_W-1:0] bin_part_re = bin_prod_re[PROD_W-1:11];
-  wire signed [SUM_W-1:0] bin_part_im = bin_prod_im[PROD_W-1:11];
-  wire [MIMO_TAP_W-1:0] bin_limit_re, bin_limit_im;
-
-  ldb_floor_sat #(
-      .IN_W (SUM_W),
-      .SHIFT(0),
-      .OUT_W(MIMO_TAP_W)
-  ) u_limit_re (
-      .din (bin_sum_re),
-      .dout(bin_limit_re)
-  );
-
-  ldb_floor_sat #(
-      .IN_W (SUM_W),
-      .SHIFT(0),
-      .OUT_W(MIMO_TAP_W)
-  ) u_limit_im (
-      .din (bin_sum_im),
-      .dout(bin_limit_im)
-  );
+  wire signed [HIGH_W-1:0] bin_odd_high_re = bin_odd_re[ODD_W-1:LOW_W];
+  wire signed [HIGH_W-1:0] bin_odd_high_im = bin_odd_im[ODD_W-1:LOW_W];
+  wire signed [LOW_W:0] bin_odd_low_re = {1'b0, bin_odd_re[LOW_W-1:0]};
+  wire signed [LOW_W:0] bin_odd_low_im = {1'b0, bin_odd_im[LOW_W-1:0]};
 
   always @(posedge clk) begin
     if (advance) begin
-      bin_even_re_c4 <= bin_even_re[EVEN_W-1:1];
-      bin_even_im_c4 <= bin_even_im[EVEN_W-1:1];
+      bin_even_re_c4 <= bin_even_re;
+      bin_even_im_c4 <= bin_even_im;
 
-      bin_prod_re <= bin_scaled_re * HALF_ROOT;
-      bin_prod_im <= bin_scaled_im * HALF_ROOT;
-      bin_half_re <= bin_even_re_c4;
-      bin_half_im <= bin_even_im_c4;
+      bin_high_re <= bin_odd_high_re * HALF_ROOT;
+      bin_high_im <= bin_odd_high_im * HALF_ROOT;
+      bin_low_re <= bin_odd_low_re * HALF_ROOT;
+      bin_low_im <= bin_odd_low_im * HALF_ROOT;
+      bin_even_re_c5 <= bin_even_re_c4;
+      bin_even_im_c5 <= bin_even_im_c4;
 
-      bin_sum_re <= {{(SUM_W - EVEN_W + 1) {bin_half_re[EVEN_W-2]}}, bin_half_re} + bin_part_re;
-      bin_sum_im <= {{(SUM_W - EVEN_W + 1) {bin_half_im[EVEN_W-2]}}, bin_half_im} + bin_part_im;
+      bin_root_re <= bin_join_re[ROOT_SHIFT+:ODD_W];
+      bin_root_im <= bin_join_im[ROOT_SHIFT+:ODD_W];
+      bin_even_re_c6 <= bin_even_re_c5;
+      bin_even_im_c6 <= bin_even_im_c5;
 
-      bin_resp <= {bin_limit_im, bin_limit_re};
+      bin_resp <= {
+        {{(RESP_W - ODD_W) {bin_root_im[ODD_W-1]}}, bin_root_im} + {{(RESP_W - EVEN_W) {bin_even_im_c6[EVEN_W-1]}}, bin_even_im_c6},
+        {{(RESP_W - ODD_W) {bin_root_re[ODD_W-1]}}, bin_root_re} + {{(RESP_W - EVEN_W) {bin_even_re_c6[EVEN_W-1]}}, bin_even_re_c6}
+      };
     end
   end
 

@@ -24,7 +24,7 @@ module ldb_mimo_check (
   localparam integer TOTAL_W = ENERGY_W + 1 + TREE_LEVELS;
   localparam integer MOMENT_W = WEIGHT_W + TREE_LEVELS;
   localparam integer SUM_W = MIMO_TAP_W + TREE_LEVELS;
-  localparam integer NORM_W = 16;
+  localparam integer RESP_W = MIMO_TAP_W + 5;
   localparam integer FILTER_W = 2 * MIMO_TAP_W * MIMO_NTAPS;
   localparam integer BINS = 3;
 
@@ -192,30 +192,22 @@ module ldb_mimo_check (
     end
   endgenerate
 
-  // response at DC, halved and limited to 16 bits
-  wire [8*NORM_W-1:0] chk_dc_limited;
-  reg [8*NORM_W-1:0] chk_dc;
+  // response at DC at full width
+  reg [8*RESP_W-1:0] chk_dc;
   genvar index;
 
   generate
     for (index = 0; index < 8; index = index + 1) begin : g_dc
-      ldb_floor_sat #(
-          .IN_W (SUM_W),
-          .SHIFT(1),
-          .OUT_W(NORM_W)
-      ) u_limit (
-          .din (chk_sum_bus[SUM_W*index+:SUM_W]),
-          .dout(chk_dc_limited[NORM_W*index+:NORM_W])
-      );
+      wire signed [SUM_W-1:0] sum = chk_sum_bus[SUM_W*index+:SUM_W];
+
+      always @(posedge clk) begin
+        if (advance) chk_dc[RESP_W*index+:RESP_W] <= {{(RESP_W - SUM_W) {sum[SUM_W-1]}}, sum};
+      end
     end
   endgenerate
 
-  always @(posedge clk) begin
-    if (advance) chk_dc <= chk_dc_limited;
-  end
-
   // response at +1/8 and -1/8 of the sample rate, two valid words behind the DC bin
-  wire [8*NORM_W-1:0] chk_plus, chk_minus;
+  wire [8*RESP_W-1:0] chk_plus, chk_minus;
 
   generate
     for (filter = 0; filter < MIMO_FILTERS; filter = filter + 1) begin : g_bin
@@ -226,7 +218,7 @@ module ldb_mimo_check (
           .clk     (clk),
           .advance (advance),
           .taps    (chk_snap[FILTER_W*filter+:FILTER_W]),
-          .bin_resp(chk_plus[2*NORM_W*filter+:2*NORM_W])
+          .bin_resp(chk_plus[2*RESP_W*filter+:2*RESP_W])
       );
 
       ldb_mimo_bin #(
@@ -236,13 +228,13 @@ module ldb_mimo_check (
           .clk     (clk),
           .advance (advance),
           .taps    (chk_snap[FILTER_W*filter+:FILTER_W]),
-          .bin_resp(chk_minus[2*NORM_W*filter+:2*NORM_W])
+          .bin_resp(chk_minus[2*RESP_W*filter+:2*RESP_W])
       );
     end
   endgenerate
 
   // one determinant test per bin, singular when any bin is, each on its own snapshot
-  wire [8*NORM_W*BINS-1:0] chk_resp = {chk_minus, chk_plus, chk_dc};
+  wire [8*RESP_W*BINS-1:0] chk_resp = {chk_minus, chk_plus, chk_dc};
   wire [BINS-1:0] chk_bin_singular;
   genvar bin;
 
@@ -252,7 +244,7 @@ module ldb_mimo_check (
           .clk          (clk),
           .rst_n        (rst_n),
           .advance      (advance),
-          .resp         (chk_resp[8*NORM_W*bin+:8*NORM_W]),
+          .resp         (chk_resp[8*RESP_W*bin+:8*RESP_W]),
           .cfg_mimo_sing(cfg_mimo_sing),
           .det_singular (chk_bin_singular[bin])
       );

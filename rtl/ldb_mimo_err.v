@@ -51,6 +51,7 @@ module ldb_mimo_err (
       reg [POWER_W-1:0] power_e2, power_e3;
       reg [RHO_W-1:0] rho_e3;
       reg cut_e3;
+      reg pull_e3;
       reg signed [ERR_W-1:0] radius_e4;
       reg signed [PROD_W-1:0] prod_re_e5, prod_im_e5;
       reg signed [ERR_W-1:0] err_re_e6, err_im_e6;
@@ -102,11 +103,15 @@ module ldb_mimo_err (
         rho_e3 <= ring_e2 ? ring_target(format_e2, power_e2) : r2_e2;
         // no 64qam error past the outer ring, where noise alone would pull the scale down
         cut_e3 <= ring_e2 && (format_e2 == FMT_64QAM) && (power_e2 >= CUT64);
+        // a fixed inward pull past the 16qam outer ring, so that no scale above nominal is stable
+        pull_e3 <= ring_e2 && (format_e2 == FMT_16QAM) && (power_e2 >= CUT16);
         power_e3 <= power_e2;
         z_re_e3 <= z_re_e2;
         z_im_e3 <= z_im_e2;
 
-        radius_e4 <= cut_e3 ? {ERR_W{1'b0}} : radius_next;
+        if (cut_e3) radius_e4 <= {ERR_W{1'b0}};
+        else if (pull_e3) radius_e4 <= PULL16;
+        else radius_e4 <= radius_next;
         z_re_e4 <= z_re_e3;
         z_im_e4 <= z_im_e3;
 
@@ -128,9 +133,9 @@ module ldb_mimo_err (
     begin
       case (fmt)
         FMT_16QAM: begin
-          if (power >= THR16_1) ring_target = RING16_2;
-          else if (power >= THR16_0) ring_target = RING16_1;
-          else ring_target = RING16_0;
+          if (power >= THR16_1) ring_target = TARGET16_2;
+          else if (power >= THR16_0) ring_target = TARGET16_1;
+          else ring_target = TARGET16_0;
         end
         FMT_64QAM: begin
           if (power >= THR64_7) ring_target = TARGET64_8;

@@ -13,7 +13,8 @@
 #define MAX_LANES 64
 #define MAX_UPD 16
 #define CHECK_DELAY 14
-#define BIN_DELAY 16
+#define DC_DELAY 16
+#define BIN_DELAY 18
 #define WRITE_DELAY 12
 #define QUIET 16
 
@@ -40,6 +41,11 @@ static const int32_t thr_64[] = {85788, 224596, 357445, 489326, 681829, 883521, 
 /* 64QAM targets (4 ring + R64 + 2) / 5 and the power from which a sample gives no error */
 static const int32_t target_64[] = {216269, 321126, 425984, 530842, 635699, 845414, 950272, 1159987, 1474560};
 static const int64_t cut_64 = 1736704;
+
+/* 16QAM targets (ring + 3 R16 + 2) / 4, and past CUT16 a fixed radius error */
+static const int64_t r_16 = 865075;
+static const int64_t cut_16 = 1409024;
+static const int64_t pull_16 = -256;
 
 static int16_t *in_s;   /* [word][pol][lane][part] */
 static int16_t *out_s;  /* [word][pol][sym][part] */
@@ -199,6 +205,7 @@ static int64_t ring_radius(int64_t power) {
 }
 
 static int64_t ring_target(int64_t power) {
+  if (format == 1) return (ring_16[ring_index(power)] + 3 * r_16 + 2) / 4;
   return format == 2 ? target_64[ring_index(power)] : ring_radius(power);
 }
 
@@ -241,6 +248,7 @@ static void error_of(int word, int mode, int ring, int pol, int k, int64_t e[2])
   }
   int64_t rho = ring ? ring_target(power) : r2;
   int64_t radius = round_sat(rho - power, 8, 16);
+  if (ring && format == 1 && power >= cut_16) radius = pull_16;
   e[0] = round_sat(z[0] * radius, 10, 16);
   e[1] = round_sat(z[1] * radius, 10, 16);
 }
@@ -292,7 +300,15 @@ static void decide(int word) {
 /* tap checks on the taps held before word m */
 static uint8_t *late_of, *early_of, *singular_of;
 
-static int64_t sat16(int64_t value) { return value > 32767 ? 32767 : (value < -32767 ? -32767 : value); }
+/* highest bit of the magnitudes of a row of four parts, 0 for a row of zeros and -1s */
+static int row_lead(const int64_t *parts[4]) {
+  int64_t any = 0;
+  for (int i = 0; i < 4; i++) any |= *parts[i] < 0 ? -*parts[i] - 1 : *parts[i];
+  int lead = 0;
+  for (int bit = 0; bit < 62; bit++)
+    if (any >> bit & 1) lead = bit;
+  return lead;
+}
 
 /* weights of the bin at +1/8, RE and IM, as the MIMO page gives them (the odd sum carries sqrt(2)) */
 #define BINS 3
@@ -318,13 +334,13 @@ static void check_taps(int m) {
   late_of[m] = 8 * moment > centre_thresh * total;
   early_of[m] = -8 * moment > centre_thresh * total;
 
-  /* the response at DC and at +1/8 and -1/8 of the sample rate, halved, in 16-bit parts */
+  /* the response at DC and at +1/8 and -1/8 of the sample rate at full width */
   int64_t resp[BINS][FILTERS][2];
   for (int f = 0; f < FILTERS; f++) {
     int64_t sum[2] = {0, 0};
     for (int tap = 0; tap < NTAPS; tap++)
       for (int part = 0; part < 2; part++) sum[part] += h[f][tap][part];
-    for (int part = 0; part < 2; part++) resp[0][f][part] = sat16(floor_shift(sum[part], 1));
+    for (int part = 0; part < 2; part++) resp[0][f][part] = sum[part];
 
     for (int bin = 1; bin < BINS; bin++) {
       int conj = bin == 2 ? -1 : 1;
@@ -335,27 +351,33 @@ static void check_taps(int m) {
         into[0] += h[f][tap][0] * w_re - h[f][tap][1] * w_im;
         into[1] += h[f][tap][0] * w_im + h[f][tap][1] * w_re;
       }
-      for (int part = 0; part < 2; part++) {
-        int64_t t = floor_shift(floor_shift(o_sum[part], 5) * 23170, 11);
-        resp[bin][f][part] = sat16(floor_shift(e_sum[part], 1) + t);
-      }
+      for (int part = 0; part < 2; part++) resp[bin][f][part] = e_sum[part] + floor_shift(o_sum[part] * 23170, 15);
     }
   }
 
   singular_of[m] = 0;
   for (int bin = 0; bin < BINS; bin++) {
-    int64_t(*s)[2] = resp[bin];
+    /* each row scaled to a top magnitude bit of 13, which does not change the test */
+    int64_t s[FILTERS][2];
+    for (int row = 0; row < 2; row++) {
+      const int64_t *parts[4] = {&resp[bin][2 * row][0], &resp[bin][2 * row][1], &resp[bin][2 * row + 1][0],
+                                 &resp[bin][2 * row + 1][1]};
+      int lead = row_lead(parts);
+      for (int f = 2 * row; f < 2 * row + 2; f++)
+        for (int part = 0; part < 2; part++)
+          s[f][part] = lead <= 13 ? resp[bin][f][part] * ((int64_t)1 << (13 - lead))
+                                  : floor_shift(resp[bin][f][part], lead - 13);
+    }
     int64_t det_re = s[0][0] * s[3][0] - s[0][1] * s[3][1] - (s[1][0] * s[2][0] - s[1][1] * s[2][1]);
     int64_t det_im = s[0][0] * s[3][1] + s[0][1] * s[3][0] - (s[1][0] * s[2][1] + s[1][1] * s[2][0]);
     int64_t p_x = s[0][0] * s[0][0] + s[0][1] * s[0][1] + s[1][0] * s[1][0] + s[1][1] * s[1][1];
     int64_t p_y = s[2][0] * s[2][0] + s[2][1] * s[2][1] + s[3][0] * s[3][0] + s[3][1] * s[3][1];
-    int64_t d_re = sat16(floor_shift(det_re, 12)), d_im = sat16(floor_shift(det_im, 12));
-    int64_t q_x = p_x >> 12, q_y = p_y >> 12;
-    if (q_x > 65535) q_x = 65535;
-    if (q_y > 65535) q_y = 65535;
+    int64_t d_re = floor_shift(det_re, 15), d_im = floor_shift(det_im, 15);
+    int64_t q_x = p_x >> 15, q_y = p_y >> 15;
     int64_t n = d_re * d_re + d_im * d_im;
-    int64_t q = (q_x * q_y) >> 16;
-    if (n < (int64_t)sing_thresh * q) singular_of[m] |= 1 << bin;
+    int64_t q = (q_x * q_y) >> 14;
+    if (q > 65535) q = 65535;
+    if (4 * n < (int64_t)sing_thresh * q) singular_of[m] |= 1 << bin;
   }
 }
 
@@ -402,7 +424,7 @@ static void run_model(int init_image) {
       int mode = mode_at(row + MODE_DELAY);
       int checked = k - CHECK_DELAY;
       int centring = centre_en && (mode == 1 || mode == 2);
-      int dc_singular = singular_of[checked] & 1;
+      int dc_singular = singular_of[k - DC_DELAY] & 1;
       int off_dc_singular = (singular_of[k - BIN_DELAY] & 6) != 0;
       if ((dc_singular || off_dc_singular) && mode == 1) {
         restart_y_row();

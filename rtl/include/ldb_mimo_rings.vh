@@ -2,9 +2,6 @@
 
 localparam [20:0] RING_QPSK = 21'd524288;
 
-localparam [20:0] RING16_0 = 21'd131072;
-localparam [20:0] RING16_1 = 21'd655360;
-localparam [20:0] RING16_2 = 21'd1179648;
 localparam [23:0] THR16_0 = 24'd343151;
 localparam [23:0] THR16_1 = 24'd898381;
 
