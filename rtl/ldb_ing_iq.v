@@ -42,6 +42,7 @@ module ldb_ing_iq #(
   localparam integer ENTRY_W = 4 * STEP_W;
   localparam integer LAST = 14 + L2;
   localparam integer SKIP = 18;
+  localparam integer SHIFT_DELAY = L2 + 1;
 
   localparam signed [BIAS_W-1:0] STEP_MAX = (1 <<< (STEP_W - 1)) - 1;
   localparam signed [BIAS_W-1:0] STEP_MIN = -STEP_MAX;
@@ -51,8 +52,10 @@ module ldb_ing_iq #(
 
   reg [LAST:6] stage_valid;
   reg token_r6, token_r7, token_r8;
-  reg [4:0] shift_r;
+  reg [4:0] shift_pipe[0:SHIFT_DELAY];
+  wire [4:0] shift_r = shift_pipe[SHIFT_DELAY];
   reg [4:0] shift_r2;
+  integer stage;
 
   wire [ENTRY_W-1:0] step_entry;
   wire [ENTRY_W-1:0] pop_entry;
@@ -76,8 +79,10 @@ module ldb_ing_iq #(
     end
   end
 
+  // IQ_SHIFT of the clock in which the word leaves travels with it to the step
   always @(posedge clk) begin
-    shift_r  <= L2[4:0] + {1'b0, cfg_ing_ctrl_iq_shift};
+    shift_pipe[0] <= L2[4:0] + {1'b0, cfg_ing_ctrl_iq_shift};
+    for (stage = 1; stage <= SHIFT_DELAY; stage = stage + 1) shift_pipe[stage] <= shift_pipe[stage-1];
     shift_r2 <= shift_r;
   end
 
