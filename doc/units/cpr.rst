@@ -740,8 +740,8 @@ models of its units, with ideal clocks and no buffering.
      - +527
      - A group copy of the window settings to the window sums
    * - ``ldb_cpr_refine``
-     - 167,924
-     - +22
+     - 171,698
+     - +15
      -
      - ``term_en_s28`` to the refinement sums
    * - ``ldb_cpr``
@@ -753,6 +753,13 @@ models of its units, with ideal clocks and no buffering.
 Before the fan-out trees, the same slack of ``ldb_cpr`` with its units was
 −8,059 ps, from the row select of the first delay line to the first-pass
 derotation products.
+
+The row of ``ldb_cpr_refine`` is with the held word of the refinement
+(``make synth UNIT=ldb_cpr_refine LANES=256``). Before it the block had
+167,924 cells and +22 ps on the same path. At 16 lanes the block alone has
+10,086 cells and +188 ps (``make synth UNIT=ldb_cpr_refine LANES=16``). The
+other rows of the table were measured before the held word and were not run
+again.
 
 Tests
 -----
