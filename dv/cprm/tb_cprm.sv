@@ -271,7 +271,7 @@ module tb_cprm;
 
     if (gap > 0) begin
       gap--;
-      if (gap == 1 && cycle - last_valid_cycle > LATENCY + 2 && $urandom_range(1) == 0) begin
+      if (gap == 1 && cycle - last_valid_cycle > LATENCY + 2 && ($urandom_range(1) == 0 || thresh_changes == 0)) begin
         case ($urandom_range(3))
           0: cfg_cpr_slip = 16'd0;
           1: cfg_cpr_slip = 16'h1c00;
