@@ -487,7 +487,7 @@ module tb_mimom;
     cfg_mimo_tap_sel_tap <= 4'(tap);
     cfg_mimo_tap_data <= {16'd0, 16'(re)};
     mimo_tap_wr <= 1'b1;
-    ldbm_dpi_mimo_host_write(model, filter, tap, re);
+    ldbm_dpi_mimo_host_write(model, filter, tap, int'({16'd0, 16'(re)}));
     @(negedge clk);
     mimo_tap_wr <= 1'b0;
   endtask
@@ -519,6 +519,30 @@ module tb_mimom;
         write_tap(2, 7, 8192);
         write_tap(3, 5, 4096);
         write_tap(3, 9, 4096);
+      end
+      // rows proportional by a factor of ten, with tap sums near the top of the tap range
+      "big": begin
+        for (int tap = 3; tap <= 11; tap++) begin
+          write_tap(0, tap, 20000);
+          write_tap(1, tap, 4000);
+          write_tap(2, tap, 2000);
+          write_tap(3, tap, 400);
+        end
+      end
+      // the same rows with the sign of yy turned, which are far from singular
+      "big_clear": begin
+        for (int tap = 3; tap <= 11; tap++) begin
+          write_tap(0, tap, 20000);
+          write_tap(1, tap, 4000);
+          write_tap(2, tap, 2000);
+          write_tap(3, tap, -400);
+        end
+      end
+      // both outputs on x through taps of two LSB
+      "tiny": begin
+        write_tap(0, 7, 2);
+        write_tap(2, 7, 2);
+        write_tap(3, 7, 0);
       end
       default: $fatal(1, "unknown start %s", start);
     endcase

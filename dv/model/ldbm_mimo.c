@@ -167,17 +167,52 @@ static int64_t sat16(int64_t value)
     return ldbm_sat(value, 16);
 }
 
-/* |det|² against THRESH times the product of the row energies, for one bin */
-static int singular_bin(const int64_t *s_re, const int64_t *s_im, int thresh)
+/* row of two filters scaled by a power of two so that its largest part has its top bit at 2^13 */
+static void normalize_row(int64_t *s_re, int64_t *s_im, int first, int second)
 {
+    int64_t magnitude = 0;
+    int filters[2];
+    int top = 0;
+    int shift;
+    int i;
+
+    filters[0] = first;
+    filters[1] = second;
+    for (i = 0; i < 2; i++) {
+        magnitude |= s_re[filters[i]] < 0 ? ~s_re[filters[i]] : s_re[filters[i]];
+        magnitude |= s_im[filters[i]] < 0 ? ~s_im[filters[i]] : s_im[filters[i]];
+    }
+    while (magnitude >> (top + 1))
+        top++;
+    shift = 13 - top;
+    for (i = 0; i < 2; i++) {
+        if (shift >= 0) {
+            s_re[filters[i]] *= (int64_t)1 << shift;
+            s_im[filters[i]] *= (int64_t)1 << shift;
+        } else {
+            s_re[filters[i]] = ldbm_asr(s_re[filters[i]], -shift);
+            s_im[filters[i]] = ldbm_asr(s_im[filters[i]], -shift);
+        }
+    }
+}
+
+/* |det|² against THRESH times the product of the row energies, for one bin, on rows scaled to 15 bits */
+static int singular_bin(const int64_t *v_re, const int64_t *v_im, int thresh)
+{
+    int64_t s_re[4];
+    int64_t s_im[4];
     int64_t det_re;
     int64_t det_im;
     int64_t p_x;
     int64_t p_y;
     int64_t d_re;
     int64_t d_im;
-    int64_t q_x;
-    int64_t q_y;
+    int64_t q;
+
+    memcpy(s_re, v_re, sizeof(s_re));
+    memcpy(s_im, v_im, sizeof(s_im));
+    normalize_row(s_re, s_im, FILTER_XX, FILTER_XY);
+    normalize_row(s_re, s_im, FILTER_YX, FILTER_YY);
 
     det_re = s_re[FILTER_XX] * s_re[FILTER_YY] - s_im[FILTER_XX] * s_im[FILTER_YY] -
              (s_re[FILTER_XY] * s_re[FILTER_YX] - s_im[FILTER_XY] * s_im[FILTER_YX]);
@@ -188,15 +223,16 @@ static int singular_bin(const int64_t *s_re, const int64_t *s_im, int thresh)
     p_y = s_re[FILTER_YX] * s_re[FILTER_YX] + s_im[FILTER_YX] * s_im[FILTER_YX] +
           s_re[FILTER_YY] * s_re[FILTER_YY] + s_im[FILTER_YY] * s_im[FILTER_YY];
 
-    d_re = sat16(ldbm_asr(det_re, 12));
-    d_im = sat16(ldbm_asr(det_im, 12));
-    q_x = p_x >> 12 > 65535 ? 65535 : p_x >> 12;
-    q_y = p_y >> 12 > 65535 ? 65535 : p_y >> 12;
-    return d_re * d_re + d_im * d_im < (int64_t)thresh * ((q_x * q_y) >> 16);
+    d_re = ldbm_asr(det_re, 15);
+    d_im = ldbm_asr(det_im, 15);
+    q = ((p_x >> 15) * (p_y >> 15)) >> 14;
+    if (q > 65535)
+        q = 65535;
+    return 4 * (d_re * d_re + d_im * d_im) < (int64_t)thresh * q;
 }
 
-/* response of every filter at bin 0 and at bins + (sign 1) and - (sign -1), half scale, 16 bits per part */
-void ldbm_mimo_bin(const ldbm_mimo_snapshot *snap, int sign, int64_t *s_re, int64_t *s_im)
+/* response of every filter at bin 0 and at bins + (sign 1) and - (sign -1), full width */
+void ldbm_mimo_bin(const ldbm_mimo_snapshot *snap, int sign, int64_t *v_re, int64_t *v_im)
 {
     int filter;
     int j;
@@ -214,8 +250,8 @@ void ldbm_mimo_bin(const ldbm_mimo_snapshot *snap, int sign, int64_t *s_re, int6
                 e_re += re[j];
                 e_im += im[j];
             }
-            s_re[filter] = sat16(ldbm_asr(e_re, 1));
-            s_im[filter] = sat16(ldbm_asr(e_im, 1));
+            v_re[filter] = e_re;
+            v_im[filter] = e_im;
             continue;
         }
 
@@ -234,8 +270,8 @@ void ldbm_mimo_bin(const ldbm_mimo_snapshot *snap, int sign, int64_t *s_re, int6
             o_re += (int64_t)re[j] * w_re - (int64_t)im[j] * w_im;
             o_im += (int64_t)re[j] * w_im + (int64_t)im[j] * w_re;
         }
-        s_re[filter] = sat16(ldbm_asr(e_re, 1) + ldbm_asr(ldbm_asr(o_re, 5) * 23170, 11));
-        s_im[filter] = sat16(ldbm_asr(e_im, 1) + ldbm_asr(ldbm_asr(o_im, 5) * 23170, 11));
+        v_re[filter] = e_re + ldbm_asr(o_re * 23170, 15);
+        v_im[filter] = e_im + ldbm_asr(o_im * 23170, 15);
     }
 }
 
@@ -292,13 +328,15 @@ static void take_snapshot(ldbm_mimo *mimo, const ldbm_mimo_cfg *cfg)
             snap->im[filter][j] = (int32_t)ldbm_asr(mimo->acc_im[filter][j], 8);
         }
 
-    /* thresholds go with the snapshot taken 11 valid words earlier, that of bins + and - with the one of 13 */
+    /* centering settings go with the snapshot taken 11 valid words earlier, the THRESH of bin 0 with the one of 13
+       and that of bins + and - with the one of 15 */
     if (mimo->inputs >= LDBM_MIMO_THRESH_DELAY) {
         late = &mimo->snapshot[(mimo->inputs - LDBM_MIMO_THRESH_DELAY) % LDBM_MIMO_SNAPSHOTS];
-        late->sing_thresh = cfg->sing_thresh;
         late->centre_thresh = cfg->centre_thresh;
         late->centre_en = cfg->centre_en;
     }
+    if (mimo->inputs >= LDBM_MIMO_DC_THRESH_DELAY)
+        mimo->snapshot[(mimo->inputs - LDBM_MIMO_DC_THRESH_DELAY) % LDBM_MIMO_SNAPSHOTS].sing_thresh = cfg->sing_thresh;
     if (mimo->inputs >= LDBM_MIMO_BIN_THRESH_DELAY)
         mimo->snapshot[(mimo->inputs - LDBM_MIMO_BIN_THRESH_DELAY) % LDBM_MIMO_SNAPSHOTS].bin_thresh = cfg->sing_thresh;
 }
@@ -338,17 +376,19 @@ static void restart_y_row(ldbm_mimo *mimo)
     }
 }
 
-/* check in a clock whose update is not discarded: bin 0 and centering of the snapshot taken 14 valid words ago,
-   bins + and - of the one taken 16 words ago */
+/* check in a clock whose update is not discarded: centering of the snapshot taken 14 valid words ago, bin 0 of the
+   one taken 16 words ago, bins + and - of the one taken 18 words ago */
 static int tap_check(ldbm_mimo *mimo, int mode)
 {
     const ldbm_mimo_snapshot *snap =
         &mimo->snapshot[(mimo->inputs - LDBM_MIMO_CHECK_DELAY) % LDBM_MIMO_SNAPSHOTS];
+    const ldbm_mimo_snapshot *dc =
+        &mimo->snapshot[(mimo->inputs - LDBM_MIMO_DC_DELAY) % LDBM_MIMO_SNAPSHOTS];
     const ldbm_mimo_snapshot *early =
         &mimo->snapshot[(mimo->inputs - LDBM_MIMO_BIN_DELAY) % LDBM_MIMO_SNAPSHOTS];
     int side;
 
-    if (mode == 1 && (ldbm_mimo_singular_bin(snap, 0, snap->sing_thresh) ||
+    if (mode == 1 && (ldbm_mimo_singular_bin(dc, 0, dc->sing_thresh) ||
                       ldbm_mimo_singular_bin(early, 1, early->bin_thresh) ||
                       ldbm_mimo_singular_bin(early, -1, early->bin_thresh))) {
         restart_y_row(mimo);

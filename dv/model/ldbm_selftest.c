@@ -523,9 +523,9 @@ static void test_mimo_checks(void)
     snapshot_spike(&snap, 3, 5, 4096);
     snapshot_spike(&snap, 3, 9, 4096);
     ldbm_mimo_bin(&snap, 0, s_re, s_im);
-    expect(s_re[0] == 4096 && s_re[2] == 4096 && s_re[3] == 4096 && s_im[3] == 0, "bin 0 holds half the tap sums");
+    expect(s_re[0] == 8192 && s_re[2] == 8192 && s_re[3] == 8192 && s_im[3] == 0, "bin 0 holds the tap sums");
     ldbm_mimo_bin(&snap, 1, s_re, s_im);
-    expect(s_re[0] == 4096 && s_re[2] == 4096 && s_re[3] == 0 && s_im[3] == 0, "bin + cancels taps 5 and 9");
+    expect(s_re[0] == 8192 && s_re[2] == 8192 && s_re[3] == 0 && s_im[3] == 0, "bin + cancels taps 5 and 9");
     ldbm_mimo_bin(&snap, -1, s_re, s_im);
     expect(s_re[3] == 0 && s_im[3] == 0, "bin - cancels taps 5 and 9");
     expect(ldbm_mimo_singular(&snap), "rows proportional at bins + and - are singular");
@@ -534,9 +534,9 @@ static void test_mimo_checks(void)
     memset(&snap, 0, sizeof(snap));
     snap.re[1][6] = 8000;
     ldbm_mimo_bin(&snap, 1, s_re, s_im);
-    expect(s_re[1] == 2828 && s_im[1] == 2828, "bin + of tap 6");
+    expect(s_re[1] == 5656 && s_im[1] == 5656, "bin + of tap 6");
     ldbm_mimo_bin(&snap, -1, s_re, s_im);
-    expect(s_re[1] == 2828 && s_im[1] == -2829, "bin - of tap 6");
+    expect(s_re[1] == 5656 && s_im[1] == -5657, "bin - of tap 6");
 
     /* an off-diagonal pair is a polarization swap, not a singularity */
     memset(&snap, 0, sizeof(snap));
@@ -558,6 +558,140 @@ static void test_mimo_checks(void)
         expect(ldbm_mimo_off_centre(&snap) == (offset > 1 ? 1 : offset < -1 ? -1 : 0),
                "centering at a threshold of one tap");
     }
+}
+
+/* |det|² / (p_x·p_y) of one bin in double precision. The responses are exact but for the floor of
+   O·23170 / 2^15, which the page takes as the response. */
+static double singular_ratio(const ldbm_mimo_snapshot *snap, int sign)
+{
+    double re[4];
+    double im[4];
+    double det_re;
+    double det_im;
+    double p_x;
+    double p_y;
+    int filter;
+    int j;
+
+    for (filter = 0; filter < 4; filter++) {
+        double e_re = 0;
+        double e_im = 0;
+        double o_re = 0;
+        double o_im = 0;
+
+        for (j = 0; j < LDBM_MIMO_TAPS; j++) {
+            double angle = -sign * 3.14159265358979323846 * (j - LDBM_MIMO_CENTRE) / 4.0;
+            double gain = (sign != 0 && j % 2 == 0) ? sqrt(2.0) : 1.0;
+            double w_re = floor(gain * cos(angle) + 0.5);
+            double w_im = floor(gain * sin(angle) + 0.5);
+            double part_re = snap->re[filter][j] * w_re - snap->im[filter][j] * w_im;
+            double part_im = snap->re[filter][j] * w_im + snap->im[filter][j] * w_re;
+
+            if (sign != 0 && j % 2 == 0) {
+                o_re += part_re;
+                o_im += part_im;
+            } else {
+                e_re += part_re;
+                e_im += part_im;
+            }
+        }
+        re[filter] = e_re + floor(o_re * 23170.0 / 32768.0);
+        im[filter] = e_im + floor(o_im * 23170.0 / 32768.0);
+    }
+    det_re = re[0] * re[3] - im[0] * im[3] - (re[1] * re[2] - im[1] * im[2]);
+    det_im = re[0] * im[3] + im[0] * re[3] - (re[1] * im[2] + im[1] * re[2]);
+    p_x = re[0] * re[0] + im[0] * im[0] + re[1] * re[1] + im[1] * im[1];
+    p_y = re[2] * re[2] + im[2] * im[2] + re[3] * re[3] + im[3] * im[3];
+    return (det_re * det_re + det_im * det_im) / (p_x * p_y);
+}
+
+/* the test over the whole tap range: every bin decides as |det|² < (THRESH/2^16)·p_x·p_y wherever the exact
+   ratio lies outside a factor of two of the threshold, from taps of a few LSB up to full-scale tap sums */
+static void test_mimo_sing_range(void)
+{
+    ldbm_mimo_snapshot snap;
+    int decided[2] = {0, 0};
+    int wrong = 0;
+    int trial;
+
+    /* rows a factor of ten apart with tap sums of 180,000 and more, which a 16-bit response would saturate */
+    memset(&snap, 0, sizeof(snap));
+    snap.sing_thresh = snap.bin_thresh = 4096;
+    for (trial = 3; trial <= 11; trial++) {
+        snap.re[0][trial] = 20000;
+        snap.re[1][trial] = 4000;
+        snap.re[2][trial] = 2000;
+        snap.re[3][trial] = 400;
+    }
+    expect(ldbm_mimo_singular(&snap), "proportional rows at large tap sums are singular");
+    for (trial = 3; trial <= 11; trial++)
+        snap.re[3][trial] = -400;
+    expect(!ldbm_mimo_singular(&snap), "independent rows at large tap sums are not singular");
+
+    /* full-scale taps everywhere in two equal rows */
+    memset(&snap, 0, sizeof(snap));
+    snap.sing_thresh = snap.bin_thresh = 1;
+    for (trial = 0; trial < LDBM_MIMO_TAPS; trial++) {
+        snap.re[0][trial] = snap.re[2][trial] = 32767;
+        snap.im[1][trial] = snap.im[3][trial] = -32768;
+    }
+    expect(ldbm_mimo_singular(&snap), "equal rows at full scale are singular at THRESH 1");
+
+    /* taps of one and two LSB */
+    memset(&snap, 0, sizeof(snap));
+    snap.sing_thresh = snap.bin_thresh = 4096;
+    snap.re[0][7] = 2;
+    snap.re[2][7] = 2;
+    expect(ldbm_mimo_singular(&snap), "both outputs on x through taps of two LSB are singular");
+    memset(&snap, 0, sizeof(snap));
+    snap.sing_thresh = snap.bin_thresh = 65535;
+    snap.re[0][7] = 1;
+    snap.re[3][7] = 1;
+    expect(!ldbm_mimo_singular(&snap), "an identity of one LSB is not singular");
+
+    for (trial = 0; trial < 3000; trial++) {
+        int scale = random_range(0, 14);
+        int amplitude = 1 << scale;
+        double mix = pow(2.0, random_range(-12, 0));
+        int filter;
+        int sign;
+        int j;
+
+        memset(&snap, 0, sizeof(snap));
+        snap.sing_thresh = snap.bin_thresh = random_range(1, 65535);
+        for (j = 0; j < LDBM_MIMO_TAPS; j++) {
+            double c = random_gauss(1.0);
+
+            for (filter = 0; filter < 2; filter++) {
+                snap.re[filter][j] = (int32_t)floor(amplitude * random_gauss(0.5) + 0.5);
+                snap.im[filter][j] = (int32_t)floor(amplitude * random_gauss(0.5) + 0.5);
+            }
+            /* y row near c times the x row, off by an independent part of relative size mix */
+            for (filter = 2; filter < 4; filter++) {
+                double re = c * snap.re[filter - 2][j] + mix * amplitude * random_gauss(0.5);
+                double im = c * snap.im[filter - 2][j] + mix * amplitude * random_gauss(0.5);
+
+                snap.re[filter][j] = (int32_t)floor(re + 0.5);
+                snap.im[filter][j] = (int32_t)floor(im + 0.5);
+            }
+            for (filter = 0; filter < 4; filter++) {
+                snap.re[filter][j] = snap.re[filter][j] > 32767 ? 32767 : snap.re[filter][j] < -32768 ? -32768 : snap.re[filter][j];
+                snap.im[filter][j] = snap.im[filter][j] > 32767 ? 32767 : snap.im[filter][j] < -32768 ? -32768 : snap.im[filter][j];
+            }
+        }
+        for (sign = -1; sign <= 1; sign++) {
+            double ratio = singular_ratio(&snap, sign);
+            double limit = snap.sing_thresh / 65536.0;
+
+            if (ratio != ratio || (ratio > 0.5 * limit && ratio < 2.0 * limit))
+                continue;
+            decided[ratio < limit]++;
+            if (ldbm_mimo_singular_bin(&snap, sign, snap.sing_thresh) != (ratio < limit))
+                wrong++;
+        }
+    }
+    expect(wrong == 0, "every clear case over the tap range decides as the exact ratio");
+    expect(decided[0] > 1000 && decided[1] > 1000, "clear cases on both sides of the threshold");
 }
 
 static void mimo_settings(ldbm_mimo_cfg *cfg, int mode)
@@ -1910,6 +2044,7 @@ int ldbm_selftest(void)
     test_ingress_identity(256);
     test_mimo_rings();
     test_mimo_checks();
+    test_mimo_sing_range();
     test_mimo_actions();
     test_mimo_modes();
     test_mimo_event_clock();
