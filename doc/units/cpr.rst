@@ -831,5 +831,17 @@ a receiver that knows the carrier.
      - No slip counted, and the symbol error rate of every window within
        1% of the known carrier (3% for m = 1, because 8 symbols are too
        few for 64QAM at this SNR).
+   * - ``cpr_last_groups``
+     - M1 = 7 (W = 64), 20 dB, carrier drifting by 25° on X and by −20° on
+       Y over 160 words.
+     - The RMS phase error of the applied phases differs by at most 10 %
+       between the four group positions of a word.
+   * - ``cpr_drift45_l16``, ``cpr_boundary_l16``
+     - The drift and boundary cases at LANES = 16 (m = 2), with four times
+       the words.
+     - As at LANES = 64. The quarter turn is judged over four words.
 
-A token dropped by ``commit_now`` is not exercised by these tests.
+The model-comparison tests (``cprm``, ``cprm_q64``, ``cprm_q64_l64`` and
+``cprm_q64_w64_l64`` with M1 = 7 at LANES = 64) compare every output word,
+slip count and error word with the bit-true model. A token dropped by
+``commit_now`` is not exercised by these tests.

@@ -496,3 +496,9 @@ the latency of every output word. The cases are written by
 
 Each pair of a gapped and a gap-free run of the same case compares with the
 same expected words, so the output does not depend on the gaps.
+
+``ingm_shift_walk`` and ``ingm_shift_walk_l64`` compare the unit with the
+bit-true model while IQ_SHIFT takes a new value from 5 to 9 in every clock.
+The model takes IQ_SHIFT of the clock in which each output word leaves, and
+at least 200 output words must have a value that differs from both
+neighbouring clocks.

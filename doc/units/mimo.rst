@@ -943,3 +943,13 @@ taps in use are read back through ``st_mimo_tap`` at the end of each run.
    * - ``mimo_sing_sep``
      - A separating start with Y one symbol late. No restart is taken and
        both polarizations are recovered.
+
+The singularity test over the tap range is compared with the bit-true model
+by ``mimom_sing_big`` (rows a factor of ten apart with tap sums of 180,000
+and more, one restart required), ``mimom_sing_big_clear`` (the same rows
+with the sign of yy turned) and ``mimom_sing_tiny`` (both outputs on X
+through taps of 2 LSB, one restart required). The model self-test checks
+the decision of every bin against the exact ratio ``|det|²/(p_x·p_y)``,
+with the responses floored as above, on 3,000 random near-singular tap sets
+from 1 LSB to full scale, wherever the ratio lies outside a factor of two
+of THRESH/2^16.
