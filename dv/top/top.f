@@ -8,6 +8,8 @@ dv/checkers/ldb_commit_chk.sv
 dv/checkers/ldb_rst_chk.sv
 dv/checkers/ldb_pmon_chk.sv
 dv/pmon/tb_pmon_bind.sv
+dv/checkers/ldb_capture_chk.sv
+dv/capture/tb_capture_bind.sv
 dv/model/ldbm_common.c
 dv/model/ldbm_fft.c
 dv/model/ldbm_cd.c
