@@ -292,7 +292,7 @@ of that window is left out of R_k when its word has a different format from
 the output word, or when it lies in a word before the first valid word after
 reset. The products of a group in the next word are formed with that word's
 own first-pass phases. For example, at LANES = 64 with m = 8 group 3 sums
-group 0 of its own word and groups 0 to 3 of the next word, and at
+groups 0 to 3 of its own word and groups 0 to 3 of the next word, and at
 LANES = 16 with m = 2 the refinement sums its own group and the group of
 the next word.
 
