@@ -485,7 +485,9 @@ exists between 0.3 and 1.5:
 
 The 16QAM error therefore settles within 0.6 % of nominal from any start
 between 0.3 and 1.5 of nominal. For acquisition the host programs R2 =
-R16 = 865,075 for the CMA of 16QAM.
+R16 = 865,075 for the CMA of 16QAM, with MU_SHIFT 10 when U is 16 and
+MU_SHIFT 9 when U is 4. The sequencer page gives the acquisitions measured
+with these values.
 
 Every row of the delay line holds the CMA or the radius-directed error of
 its output word, never both, and a kind bit that says which. The kind, R2

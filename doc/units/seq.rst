@@ -426,7 +426,7 @@ the case's measured words with its limit (1,000 ppm).
    * - ``acq_16qam_pm``
      - 16QAM, +5,000, −2 GHz
      - 16,952
-     - 48
+     - 50
    * - ``acq_16qam_mp``
      - 16QAM, −5,000, +2 GHz
      - 16,952
@@ -442,11 +442,11 @@ the case's measured words with its limit (1,000 ppm).
    * - ``acq_cd_p7500``
      - 16QAM, +8,400 (bulk +7,500), +2 GHz
      - 17,208
-     - 151
+     - 165
    * - ``acq_cd_m7500``
      - 16QAM, −8,400 (bulk −7,500), −2 GHz
      - 17,208
-     - 118
+     - 122
 
 On ``acq_q64_l64`` (64QAM at L = 64) the same run gives the first beat at
 word 12,760 and 847 ppm, where the design in ``make test T=acq_q64_l64``
@@ -461,6 +461,18 @@ a LOG2_AVG of 6 it meets the limit with either. The run does not reproduce the
 clock-level timing of the equalizer start, so it shows nothing of the
 solution with both outputs on one polarization that ``make acq`` found on
 QPSK.
+
+The 16QAM cases program the 16QAM CMA radius R16 = 865,075 and MU_SHIFT 10
+(16 update symbols), and keep a LOG2_AVG of 4. Their rows are with these
+settings, the 16QAM radius-directed targets and the CPR refinement that
+holds two words. The QPSK and 64QAM rows were measured before those
+changes and were not run again. With R16 and MU_SHIFT 9 the
+CMA of ``acq_16qam_mp`` timed out once and the first beat came at word
+39,698. A LOG2_AVG of 6 adds 768 words to the acquisition and leaves the bit
+errors unchanged at this width. At LANES = 16 (4 update symbols) the
+16QAM case ``acq_q16_l16`` programs R16, MU_SHIFT 9 and a LOG2_AVG of 6.
+There the model gave 1,036 ppm with a LOG2_AVG of 4 and 42 ppm with 6, and
+MU_SHIFT 10 with a LOG2_AVG of 6 gave 262 ppm.
 
 Ports
 -----
