@@ -887,6 +887,14 @@ because synthesis built that net differently. It still has no registered
 copies, because the gradients advance one stage per valid word and need the
 input valid in its own clock.
 
+The tap checks with the normalized singularity test were synthesized alone
+at 16 lanes (``make synth UNIT=ldb_mimo_check LANES=16``). They have 109,052
+cells and meet the clock by 9 ps, from a normalized response to the
+determinant products. The error of the update symbols with the 16QAM pull
+(``make synth UNIT=ldb_mimo_err LANES=16``) has 7,078 cells and meets the
+clock by 98 ps. The figures at 256 lanes above were measured before both
+changes and were not run again.
+
 Unit tests
 ----------
 
