@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/common
 -y rtl
 +libext+.v
 rtl/ldb_cd_bulk.v

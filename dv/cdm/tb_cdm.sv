@@ -67,9 +67,9 @@ module tb_cdm;
     output bit [8*LANES-1:0] band_y1
   );
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = ~clk;
+  localparam real HALF_PERIOD = 1.0;
+
+  `include "ldb_tb_unit.svh"
 
   logic [WORD_W-1:0] cdb_x_in;
   logic [WORD_W-1:0] cdb_y_in;
@@ -390,8 +390,7 @@ module tb_cdm;
     gen_start_cycle = -1;
     gen_done_cycle = -1;
     ctl = CTL_IDLE;
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+    release_reset(4);
   end
 
   always @(posedge clk) cycle <= cycle + 1;

@@ -50,9 +50,9 @@ module tb_cprm;
     input int pol
   );
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = ~clk;
+  localparam real HALF_PERIOD = 1.0;
+
+  `include "ldb_tb_unit.svh"
 
   logic commit_now;
   logic [2:0] sh_cpr_win;
@@ -319,8 +319,7 @@ module tb_cprm;
     carrier = 0.3;
     drift = 0.01;
     noise = real'(noise_level);
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+    release_reset(4);
   end
 
   always @(posedge clk) cycle <= cycle + 1;

@@ -31,9 +31,9 @@ module tb_dbpm;
   );
   import "DPI-C" function void ldbm_dpi_dbp_commit_now(input chandle handle);
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = ~clk;
+  localparam real HALF_PERIOD = 1.0;
+
+  `include "ldb_tb_unit.svh"
 
   logic commit_now;
   logic [5:0] sh_sec_ctrl_bypass;
@@ -219,8 +219,7 @@ module tb_dbpm;
     dbp_valid_in = 1'b0;
     dbp_token_in = 1'b0;
     commit_wait = -1;
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+    release_reset(4);
   end
 
   always @(posedge clk) cycle <= cycle + 1;

@@ -38,9 +38,9 @@ module tb_foem;
   import "DPI-C" function int ldbm_dpi_foe_estimate(input chandle handle);
   import "DPI-C" function int ldbm_dpi_foe_freq(input chandle handle);
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = ~clk;
+  localparam real HALF_PERIOD = 1.0;
+
+  `include "ldb_tb_unit.svh"
 
   logic commit_now;
   logic cfg_eff_foe_en;
@@ -225,8 +225,7 @@ module tb_foem;
     foe_valid_in = 1'b0;
     foe_token_in = 1'b0;
     offset = 0.02;
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+    release_reset(4);
   end
 
   always @(posedge clk) cycle <= cycle + 1;

@@ -61,9 +61,9 @@ module tb_ingm;
     output bit [63:0] dc
   );
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = ~clk;
+  localparam real HALF_PERIOD = 1.0;
+
+  `include "ldb_tb_unit.svh"
 
   logic [ADC_W-1:0] ing_xi_in;
   logic [ADC_W-1:0] ing_xq_in;
@@ -428,8 +428,7 @@ module tb_ingm;
     // built after the last random draw of this process, which its seeding would move
     out_sb = new("output", "token");
     out_sb.part_names = '{"x", "y"};
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+    release_reset(4);
   end
 
   always @(posedge clk) cycle <= cycle + 1;

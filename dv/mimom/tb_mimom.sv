@@ -73,9 +73,9 @@ module tb_mimom;
     input int tap
   );
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = ~clk;
+  localparam real HALF_PERIOD = 1.0;
+
+  `include "ldb_tb_unit.svh"
 
   logic commit_now;
   logic [3:0] sh_mimo_taps;
@@ -471,8 +471,7 @@ module tb_mimom;
     commit_wait = -1;
     forced_from = 3 * WORDS / 4;
     mix = 0.4;
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+    release_reset(4);
     if (starting) begin
       @(negedge clk);
       start_taps();

@@ -52,9 +52,9 @@ module tb_outm;
     input int which
   );
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = ~clk;
+  localparam real HALF_PERIOD = 1.0;
+
+  `include "ldb_tb_unit.svh"
 
   logic commit_now;
   logic [1:0] sh_format;
@@ -317,8 +317,7 @@ module tb_outm;
     dmp_valid_in = 1'b0;
     dmp_token_in = 1'b0;
     commit_wait = -1;
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+    release_reset(4);
   end
 
   always @(posedge clk) cycle <= cycle + 1;

@@ -9,8 +9,10 @@ module tb_scanm;
   localparam int BAND_W = 8 * LANES;
   localparam int SLOTS = LANES / 8;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  localparam real HALF_PERIOD = 1.0416;
+
+  `include "ldb_tb_unit.svh"
+
   logic [BAND_W-1:0] band_x;
   logic [BAND_W-1:0] band_y;
   logic bin_valid;
@@ -33,8 +35,6 @@ module tb_scanm;
   int amplitude;
   longint cycle;
   int dones;
-
-  always #1.0416 clk = ~clk;
 
   ldb_cd_scan #(
       .LANES(LANES)

@@ -39,10 +39,11 @@ module tb_trm;
   );
   import "DPI-C" function int ldbm_dpi_tr_phase(input chandle handle);
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  localparam real HALF_PERIOD = 1.0;
+
+  `include "ldb_tb_unit.svh"
+
   logic dut_rst_n = 1'b0;
-  always #1 clk = ~clk;
 
   logic [BAND_W-1:0] tr_band_x;
   logic [BAND_W-1:0] tr_band_y;

@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/common
 -y rtl
 -y rtl/macros
 +libext+.v
