@@ -8,7 +8,7 @@ module tb_top_smoke #(
   localparam int RESET_CLOCKS = 6;
   localparam int TRAFFIC_CLOCKS = 300;
   localparam int VALID_PERCENT = 70;
-  localparam int DD_DEADLINE_CLOCKS = 82;
+  localparam int DD_DEADLINE_CLOCKS = 81;
   localparam int STALL_CLOCKS = 400;
   localparam int POLL_LIMIT = 2000;
   localparam int BEAT_WAIT_CLOCKS = 2000;
@@ -76,21 +76,22 @@ module tb_top_smoke #(
     end
   end
 
-  // equalizer error deadline, counted from the clock in which the next output word leaves
+  // equalizer error deadline, counted from the clock in which output word n+2 leaves, because the
+  // carrier phase recovery holds two words
   always @(posedge clk) begin
     if (dut.u_regs.rst_copy_n[dut.u_regs.RST_ACCESS]) begin
       if (dut.mimo_valid_out) mimo_out_cycle.push_back(cycle);
       if (dut.cpr_err_valid) begin
-        check(dd_errors < mimo_out_cycle.size(), "error word before its equalizer word");
-        if (dd_errors + 1 < mimo_out_cycle.size()) begin
-          check(cycle - mimo_out_cycle[dd_errors+1] <= DD_DEADLINE_CLOCKS, $sformatf(
+        check(dd_errors + 2 < mimo_out_cycle.size(), "error word before equalizer word n+2");
+        if (dd_errors + 2 < mimo_out_cycle.size()) begin
+          check(cycle - mimo_out_cycle[dd_errors+2] <= DD_DEADLINE_CLOCKS, $sformatf(
                 "error word %0d %0d clocks after equalizer word %0d",
                 dd_errors,
-                cycle - mimo_out_cycle[dd_errors+1],
-                dd_errors + 1
+                cycle - mimo_out_cycle[dd_errors+2],
+                dd_errors + 2
                 ));
-          if (DD_DEADLINE_CLOCKS - (cycle - mimo_out_cycle[dd_errors+1]) < dd_slack_min)
-            dd_slack_min <= DD_DEADLINE_CLOCKS - (cycle - mimo_out_cycle[dd_errors+1]);
+          if (DD_DEADLINE_CLOCKS - (cycle - mimo_out_cycle[dd_errors+2]) < dd_slack_min)
+            dd_slack_min <= DD_DEADLINE_CLOCKS - (cycle - mimo_out_cycle[dd_errors+2]);
         end
         dd_errors <= dd_errors + 1;
       end
