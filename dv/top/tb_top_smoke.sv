@@ -76,12 +76,13 @@ module tb_top_smoke #(
     end
   end
 
-  // equalizer error deadline, counted from the clock in which the output word two later leaves
+  // equalizer error deadline, counted from the clock in which output word n+2 leaves, because the
+  // carrier phase recovery holds two words
   always @(posedge clk) begin
     if (dut.u_regs.rst_copy_n[dut.u_regs.RST_ACCESS]) begin
       if (dut.mimo_valid_out) mimo_out_cycle.push_back(cycle);
       if (dut.cpr_err_valid) begin
-        check(dd_errors < mimo_out_cycle.size(), "error word before its equalizer word");
+        check(dd_errors + 2 < mimo_out_cycle.size(), "error word before equalizer word n+2");
         if (dd_errors + 2 < mimo_out_cycle.size()) begin
           check(cycle - mimo_out_cycle[dd_errors+2] <= DD_DEADLINE_CLOCKS, $sformatf(
                 "error word %0d %0d clocks after equalizer word %0d",
