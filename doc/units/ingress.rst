@@ -291,7 +291,11 @@ LANES samples of the polarization:
      - ``PA ← min(max(PA + ΔP, -2047·2^16), 2047·2^16 + 65535)``
 
 This is a step of ``2^-IQ_SHIFT`` per word, normalized to a nominal power of
-2^14 squared output LSB. The gain moves toward equal I and Q power and the
+2^14 squared output LSB. The step of output word n uses the IQ_SHIFT in
+force in the clock in which output word n leaves the unit (``ing_valid_out``
+high), that is the value sampled at the rising edge that ends that clock.
+The value travels with the word to the step, so a change in any other clock
+does not reach the step of word n, whatever the gaps and LANES. The gain moves toward equal I and Q power and the
 phase coefficient toward zero I-Q correlation. Both steps are zero for an
 output word whose input word (same index) has a clip total above
 CLIP_FREEZE. The coefficients in use for output word n are the state after
@@ -427,7 +431,10 @@ entry is removed for every word that passes the point where it is used.
 Synthesis at LANES = 16 against the slow-corner library meets the 2083 ps
 clock with 24 ps to spare, by the estimate before placement, with 208,000
 cells. The latest path is the tap-pair product of the skew FIR. The unit has
-not been synthesized at LANES = 256 or placed.
+not been synthesized at LANES = 256 or placed. The IQ correction with the
+IQ_SHIFT that travels with the word has 61,119 cells at LANES = 16 and meets
+the clock by 45 ps on its gain product (``make synth UNIT=ldb_ing_iq
+LANES=16``).
 
 Verification
 ------------
@@ -492,3 +499,9 @@ the latency of every output word. The cases are written by
 
 Each pair of a gapped and a gap-free run of the same case compares with the
 same expected words, so the output does not depend on the gaps.
+
+``ingm_shift_walk`` and ``ingm_shift_walk_l64`` compare the unit with the
+bit-true model while IQ_SHIFT takes a new value from 5 to 9 in every clock.
+The model takes IQ_SHIFT of the clock in which each output word leaves, and
+at least 200 output words must have a value that differs from both
+neighbouring clocks.

@@ -313,7 +313,8 @@ is the returned error â − z for the decision-directed mode.
      - 21 bits, unsigned
    * - Radius error
      - ``round_sat(ρ − p, 8, 16)``, or 0 for a radius-directed 64QAM row
-       with ``p ≥ CUT64``
+       with ``p ≥ CUT64``, or ``PULL16`` = −256 for a radius-directed 16QAM
+       row with ``p ≥ CUT16``
      - d, 16 bits
    * - CMA or radius-directed error
      - ``round_sat(z_re·d, 10, 16)`` and ``round_sat(z_im·d, 10, 16)``
@@ -329,20 +330,27 @@ LSB². The ring index i is the number of thresholds ``THR`` that p reaches
 the outer ring. ``THR[t]`` is the smallest integer at or above the square of
 the mean of the radii of rings t and t+1.
 
-For QPSK and 16QAM the target is the ring itself, ``TARGET[i] = RING[i]``.
-QPSK has one ring, so its radius-directed error equals the CMA error with
-R2 = 524,288. For 64QAM the target lies a fifth of the way from the ring
-towards the nominal CMA radius of the format, R64 = 950,272 (58·g² with the
-grid step g = 128):
+For QPSK the target is the ring itself, ``TARGET[0] = RING[0]``. QPSK has
+one ring, so its radius-directed error equals the CMA error with
+R2 = 524,288. For 16QAM and 64QAM the target is blended towards the nominal
+CMA radius of the format, ``E|a|⁴ / E|a|²`` of the constellation. For 64QAM
+it lies a fifth of the way from the ring towards R64 = 950,272 (58·g² with
+the grid step g = 128), and for 16QAM three quarters of the way towards
+R16 = 865,075 (13.2·g² with g = 256, rounded to the nearest integer):
 
 .. code-block:: text
 
    TARGET[i] = floor((4·RING[i] + R64 + 2) / 5)      64QAM, i = 0 .. 8
-   CUT64     = 106·g² = 1,736,704
+   CUT64     = 106·g² = 1,736,704                    64QAM, g = 128
+   TARGET[i] = floor((RING[i] + 3·R16 + 2) / 4)      16QAM, i = 0 .. 2
+   CUT16     = 21.5·g² = 1,409,024                   16QAM, g = 256
+   PULL16    = -256                                  16QAM, d in place of round_sat(ρ − p, 8, 16)
 
 A 64QAM sample whose power reaches CUT64 gives a zero radius error, so it
-does not move the taps. The cut applies to radius-directed rows only. A CMA
-row never uses it.
+does not move the taps. A 16QAM sample whose power reaches CUT16 gives the
+fixed radius error ``PULL16``, which is the rounded error of a power one g²
+above its target. The cut and the fixed pull apply to radius-directed rows
+only. A CMA row never uses them.
 
 .. list-table::
    :header-rows: 1
@@ -357,7 +365,7 @@ row never uses it.
      - none
    * - 16QAM (1)
      - 131072, 655360, 1179648
-     - 131072, 655360, 1179648
+     - 681574, 812646, 943718
      - 343151, 898381
    * - 64QAM (2)
      - 32768, 163840, 294912, 425984, 557056, 819200, 950272, 1212416,
@@ -423,6 +431,63 @@ The blended error therefore brings the output to within 2.2 % of nominal from
 nominal the outer ring lies past the cut, and at 28 dB and above a start
 above 1.08 settles near 1.11. Note that CMA with R2 = R64 leaves the output
 at or below nominal, so acquisition does not start there.
+
+For 16QAM the rings as targets hold the output 13 % below nominal at 10 dB
+and have a second stable scale near 0.39 at every SNR. The blend alone
+leaves the scale 9 % low at 10 dB, and a zero error past a cut, as for
+64QAM, gives further stable scales near 1.25 from 20 dB on, because the
+outer ring then stops pulling the scale down. The fixed pull keeps a
+bounded inward error past the cut, so the noisy samples beyond the outer
+ring cannot hold the output low and a scale above nominal is still pulled
+back. ``make rde-scale RDE_ARGS="--format 16qam"`` gives these stable scales
+and fails when the nearest is more than 2.2 % from nominal or a second one
+exists between 0.3 and 1.5:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0
+     - Rings as targets
+     - Blended targets with the fixed pull
+   * - 10 dB
+     - 0.357, 0.873
+     - 0.995
+   * - 12 dB
+     - 0.367, 0.918
+     - 1.004
+   * - 14 dB
+     - 0.375, 0.950
+     - 1.006
+   * - 16 dB
+     - 0.380, 0.970
+     - 1.001
+   * - 18 dB
+     - 0.383, 0.982
+     - 0.996
+   * - 20 dB
+     - 0.385, 0.989
+     - 0.995
+   * - 22 dB
+     - 0.387, 0.658, 0.993
+     - 0.995
+   * - 24 dB
+     - 0.388, 0.650, 0.996
+     - 0.996
+   * - 26 dB
+     - 0.388, 0.650, 0.997
+     - 0.997
+   * - 28 dB
+     - 0.389, 0.650, 0.998
+     - 0.998
+   * - 30 dB
+     - 0.389, 0.651, 0.999
+     - 0.999
+
+The 16QAM error therefore settles within 0.6 % of nominal from any start
+between 0.3 and 1.5 of nominal. For acquisition the host programs R2 =
+R16 = 865,075 for the CMA of 16QAM, with MU_SHIFT 10 when U is 16 and
+MU_SHIFT 9 when U is 4. The sequencer page gives the acquisitions measured
+with these values.
 
 Every row of the delay line holds the CMA or the radius-directed error of
 its output word, never both, and a kind bit that says which. The kind, R2
@@ -544,15 +609,16 @@ Tap checks
 
 Both checks work on a snapshot of the 60 stored taps (``a >>> 8``, all 15
 positions whatever the tap count) taken in the clock of every valid input
-word m, before the change of that clock. The check of snapshot m acts in the
-clock of valid input word w = m + 14. The stages between advance only on
-valid words, so gaps do not change the pairing. MIMO_SING.THRESH and
-MIMO_CENTRE.THRESH are taken in the clock of valid word m + 11. The two
-singularity bins off DC (see below) take two stages more, so the result of
-snapshot m for those bins acts at w = m + 16, and the check that acts at w
-combines the DC bin of snapshot w − 14 with the other bins of snapshot
-w − 16. Their threshold is taken in the clock of valid word m + 13, so every
-bin that acts at w uses the THRESH of the clock of word w − 3.
+word m, before the change of that clock. The centering check of snapshot m
+acts in the clock of valid input word w = m + 14, and MIMO_CENTRE.THRESH is
+taken in the clock of valid word m + 11. The stages between advance only on
+valid words, so gaps do not change the pairing. The singularity test of the
+DC bin (see below) acts at w = m + 16, and the two bins off DC take two
+stages more and act at w = m + 18. The check that acts at w therefore
+combines the centering of snapshot w − 14, the DC bin of snapshot w − 16 and
+the other bins of snapshot w − 18. MIMO_SING.THRESH is taken in the clock of
+valid word m + 13 for the DC bin and m + 15 for the others, so every bin
+that acts at w uses the THRESH of the clock of word w − 3.
 
 A check acts only when, in the clock of word w, no INIT is served and no
 discard is pending, that is the count of valid words left before updates are
@@ -617,35 +683,60 @@ applied once to the sum.
      - 0, 2, 4, 6, 8, 10, 12, 14
      - 1−i, −1−i, −1+i, 1+i, 1−i, −1−i, −1+i, 1+i
 
-Each bin then reduces to four complex values s_f of 16-bit parts:
+Each bin first forms the four complex responses v_f at full width
+(21 bits per part, exact but for the floor of t):
 
 .. code-block:: text
 
-   bin 0:    s_f = sat16(H_f >>> 1)
-   bin ±:    t   = ((O_f >>> 5)·23170) >>> 11       per part, O_f >>> 5 is 16 bits
-             s_f = sat16((E_f >>> 1) + t)           per part
+   bin 0:    v_f = H_f
+   bin ±:    t   = (O_f·23170) >>> 15               per part
+             v_f = E_f + t                          per part
 
-23,170 is 2^15/√2 rounded, so t is O_f/(2√2) and every bin carries half the
-response, as bin 0 does. The test of each bin uses its own s_f:
+23,170 is 2^15/√2 rounded, so t is O_f/√2 and every bin carries the whole
+response. The product is formed as two products of at most 16 bits, of
+``O_f >>> 10`` and of the low ten bits ``O_f[9:0]`` (unsigned), and their
+exact sum ``(P_hi << 10) + P_lo`` is shifted, which gives the same t.
+
+The test is unchanged when a row of the 2x2 matrix is multiplied by any
+factor, so each row is brought to a fixed range before the products. Row X
+is (v_xx, v_xy) and row Y is (v_yx, v_yy), four parts each. For each row and
+bin
+
+.. code-block:: text
+
+   m    = v XOR (v >>> 20)                      per part, |v| for v ≥ 0 and |v| − 1 for v < 0
+   L    = position of the highest 1 in the OR of the four m of the row, 0 when it is 0
+   k    = 13 − L                                -6 to 13
+   s    = v << k for k ≥ 0,  v >>> (−k) for k < 0    per part, 16 bits
+
+so every part of s lies in −2^14 to 2^14 − 1 and the largest part of a
+row that is not zero has a magnitude of at least 2^13. A right shift
+drops only bits below the 15 significant bits of the row. The test of each
+bin then uses its own s_f:
 
 .. code-block:: text
 
    det  = s_xx·s_yy − s_xy·s_yx                  exact, complex
-   p_x  = |s_xx|² + |s_xy|²,  p_y = |s_yx|² + |s_yy|²    exact
-   d    = sat16(det >>> 12)                      per part
-   q_x  = min(p_x >> 12, 65535),  q_y = min(p_y >> 12, 65535)
+   p_x  = |s_xx|² + |s_xy|²,  p_y = |s_yx|² + |s_yy|²    exact, at most 2^30
+   d    = det >>> 15                             per part, 16 bits
+   q_x  = p_x >> 15,  q_y = p_y >> 15            16 bits, at most 2^15
    n    = d_re² + d_im²                          32 bits
-   q    = (q_x·q_y) >> 16                        16 bits
-   bin singular when n < THRESH·q
+   q    = min((q_x·q_y) >> 14, 65535)            16 bits
+   bin singular when 4·n < THRESH·q
 
 The taps are singular when any of the three bins is singular, each bin
 taken from its own snapshot as given above. ``>>>`` is an arithmetic shift
-(a floor) and ``sat16`` limits to ±32,767. Each bin tests
-``|det|² < (THRESH/2^16)·p_x·p_y`` without a divide, with THRESH the same
-for all three. The truncations cost little while every response part stays
-below 65,536 (eight times the centre spike), which holds for the input
-levels of the chain. A bin whose q is zero is never singular, so with all
-taps zero no restart is taken. THRESH = 0 turns the check off.
+(a floor). Each bin tests ``|det|² < (THRESH/2^16)·p_x·p_y`` without a
+divide, with THRESH the same for all three. Nothing saturates in the test.
+``|det| ≤ sqrt(p_x·p_y)`` holds for any 2x2 matrix, and equality at
+p_x = p_y = 2^30 would need two equal rows, whose det is 0, so d always
+fits in 16 bits. The minimum in q acts only when both rows have every part
+at −2^14, and then det is 0 and the bin is singular for any THRESH above 0
+whatever q. For a row that is not zero q_x is at least 2^11, so q is at least
+256 whenever both rows are non-zero, at every tap level from a single LSB
+up to the largest tap sums. A bin with a row that is all zero has q = 0 and
+is never singular, so with all taps zero no restart is taken. THRESH = 0
+turns the check off.
 
 On a restart the Y row is reloaded from the X row with the taps reversed
 about the centre tap and conjugated, on the whole accumulators:
@@ -708,11 +799,14 @@ update symbol k of a polarization is at bits ``[24*k +: 12]`` (I) and
 symbol. The unit counts these words from reset and writes word n into the
 error queue at address n mod 128.
 
-The error of output word n must be presented at most 82 clocks after the
-clock in which output word n+1 leaves the equalizer
-(``mimo_valid_out``). The queue is read at input word n + 95, and with
-back-to-back words that is 83 clocks after output word n+1. A word presented
-later is read stale. The words must also be sent while the mode is not 3,
+The error of output word n must be presented before the queue is read at
+input word n + 95. That holds when it is presented at most 82 clocks after
+the clock in which output word n+1 leaves the equalizer
+(``mimo_valid_out``), or at most 81 clocks after output word n+2 leaves,
+because with back-to-back words the read comes 83 clocks after output word
+n+1 and 82 clocks after output word n+2. The carrier phase recovery holds
+two words of look-ahead and uses the second rule. A word presented later is
+read stale. The words must also be sent while the mode is not 3,
 because the count follows the words and not the mode.
 
 Commit token
@@ -793,6 +887,14 @@ because synthesis built that net differently. It still has no registered
 copies, because the gradients advance one stage per valid word and need the
 input valid in its own clock.
 
+The tap checks with the normalized singularity test were synthesized alone
+at 16 lanes (``make synth UNIT=ldb_mimo_check LANES=16``). They have 109,052
+cells and meet the clock by 9 ps, from a normalized response to the
+determinant products. The error of the update symbols with the 16QAM pull
+(``make synth UNIT=ldb_mimo_err LANES=16``) has 7,078 cells and meets the
+clock by 98 ps. The figures at 256 lanes above were measured before both
+changes and were not run again.
+
 Unit tests
 ----------
 
@@ -851,3 +953,13 @@ taps in use are read back through ``st_mimo_tap`` at the end of each run.
    * - ``mimo_sing_sep``
      - A separating start with Y one symbol late. No restart is taken and
        both polarizations are recovered.
+
+The singularity test over the tap range is compared with the bit-true model
+by ``mimom_sing_big`` (rows a factor of ten apart with tap sums of 180,000
+and more, one restart required), ``mimom_sing_big_clear`` (the same rows
+with the sign of yy turned) and ``mimom_sing_tiny`` (both outputs on X
+through taps of 2 LSB, one restart required). The model self-test checks
+the decision of every bin against the exact ratio ``|det|²/(p_x·p_y)``,
+with the responses floored as above, on 3,000 random near-singular tap sets
+from 1 LSB to full scale, wherever the ratio lies outside a factor of two
+of THRESH/2^16.

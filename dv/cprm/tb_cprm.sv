@@ -50,9 +50,9 @@ module tb_cprm;
     input int pol
   );
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = ~clk;
+  localparam real HALF_PERIOD = 1.0;
+
+  `include "ldb_tb_unit.svh"
 
   logic commit_now;
   logic [2:0] sh_cpr_win;
@@ -123,6 +123,7 @@ module tb_cprm;
   int noise_level;
   int phase_checks;
   int fixed_format;
+  int fixed_window;
   int jump_rate;
   int slips_seen;
   int thresh_changes;
@@ -184,7 +185,7 @@ module tb_cprm;
 
   task automatic new_shadow();
     sh_format = (fixed_format >= 0) ? 2'(fixed_format) : 2'($urandom_range(2));
-    sh_cpr_win = 3'($urandom_range(7));
+    sh_cpr_win = (fixed_window >= 0) ? 3'(fixed_window) : 3'($urandom_range(7));
     commit_wait = 2;
   endtask
 
@@ -270,7 +271,9 @@ module tb_cprm;
 
     if (gap > 0) begin
       gap--;
-      if (gap == 1 && cycle - last_valid_cycle > LATENCY + 2 && $urandom_range(1) == 0) begin
+      // THRESH of a word is taken 14 clocks after the word behind it, so a change late in a gap of
+      // at least QUIET clocks reaches only the words after the last one before the gap
+      if (gap == 1 && $urandom_range(1) == 0) begin
         case ($urandom_range(3))
           0: cfg_cpr_slip = 16'd0;
           1: cfg_cpr_slip = 16'h1c00;
@@ -296,6 +299,7 @@ module tb_cprm;
     if (!$value$plusargs("NAME=%s", name)) name = "cprm";
     if (!$value$plusargs("CPR_EN=%d", cpr_enable)) cpr_enable = 1;
     if (!$value$plusargs("FORMAT=%d", fixed_format)) fixed_format = -1;
+    if (!$value$plusargs("M1=%d", fixed_window)) fixed_window = -1;
     if (!$value$plusargs("JUMPS=%d", jump_rate)) jump_rate = 150;
     if (!$value$plusargs("NOISE=%d", noise_level)) noise_level = 60;
     bench = "cpr";
@@ -315,8 +319,7 @@ module tb_cprm;
     carrier = 0.3;
     drift = 0.01;
     noise = real'(noise_level);
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+    release_reset(4);
   end
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -344,7 +347,7 @@ module tb_cprm;
              words_in, commits, immediate_commits, phase_checks, slips_seen, thresh_changes);
     if (commits < 5 || immediate_commits < 1 || slips_seen < 1 || thresh_changes < 1)
       fail("too few commits, slips or threshold changes");
-    if (words_out != words_in - 1)
+    if (words_out != words_in - 2)
       fail($sformatf("%0d words out for %0d words in", words_out, words_in));
     finish_run(name);
   endtask

@@ -73,9 +73,9 @@ module tb_mimom;
     input int tap
   );
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = ~clk;
+  localparam real HALF_PERIOD = 1.0;
+
+  `include "ldb_tb_unit.svh"
 
   logic commit_now;
   logic [3:0] sh_mimo_taps;
@@ -471,8 +471,7 @@ module tb_mimom;
     commit_wait = -1;
     forced_from = 3 * WORDS / 4;
     mix = 0.4;
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+    release_reset(4);
     if (starting) begin
       @(negedge clk);
       start_taps();
@@ -487,7 +486,7 @@ module tb_mimom;
     cfg_mimo_tap_sel_tap <= 4'(tap);
     cfg_mimo_tap_data <= {16'd0, 16'(re)};
     mimo_tap_wr <= 1'b1;
-    ldbm_dpi_mimo_host_write(model, filter, tap, re);
+    ldbm_dpi_mimo_host_write(model, filter, tap, int'({16'd0, 16'(re)}));
     @(negedge clk);
     mimo_tap_wr <= 1'b0;
   endtask
@@ -519,6 +518,30 @@ module tb_mimom;
         write_tap(2, 7, 8192);
         write_tap(3, 5, 4096);
         write_tap(3, 9, 4096);
+      end
+      // rows proportional by a factor of ten, with tap sums near the top of the tap range
+      "big": begin
+        for (int tap = 3; tap <= 11; tap++) begin
+          write_tap(0, tap, 20000);
+          write_tap(1, tap, 4000);
+          write_tap(2, tap, 2000);
+          write_tap(3, tap, 400);
+        end
+      end
+      // the same rows with the sign of yy turned, which are far from singular
+      "big_clear": begin
+        for (int tap = 3; tap <= 11; tap++) begin
+          write_tap(0, tap, 20000);
+          write_tap(1, tap, 4000);
+          write_tap(2, tap, 2000);
+          write_tap(3, tap, -400);
+        end
+      end
+      // both outputs on x through taps of two LSB
+      "tiny": begin
+        write_tap(0, 7, 2);
+        write_tap(2, 7, 2);
+        write_tap(3, 7, 0);
       end
       default: $fatal(1, "unknown start %s", start);
     endcase

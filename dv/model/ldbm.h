@@ -119,8 +119,10 @@ typedef struct {
     int dc_clip[LDBM_HISTORY];
     int64_t gain_acc[2];
     int64_t phase_acc[2];
-    int64_t gain_step[LDBM_HISTORY][2];
-    int64_t phase_step[LDBM_HISTORY][2];
+    int64_t gain_sum[LDBM_HISTORY][2];
+    int64_t phase_sum[LDBM_HISTORY][2];
+    int step_frozen[LDBM_HISTORY];
+    int step_shift[LDBM_HISTORY];
     long outputs;
     int window_words;
     int window_fill;
@@ -138,6 +140,7 @@ int ldbm_ingress_step(ldbm_ingress *ing, const ldbm_ing_cfg *cfg, const ldbm_ing
                       ldbm_ing_status *status);
 void ldbm_ingress_commit_now(ldbm_ingress *ing, const ldbm_ing_shadow *shadow);
 void ldbm_ingress_idle(ldbm_ingress *ing, const ldbm_ing_cfg *cfg);
+void ldbm_ingress_iq_shift(ldbm_ingress *ing, long word, int shift);
 int32_t ldbm_ingress_dc_readback(int64_t state);
 
 /* bulk cd compensator */
@@ -194,6 +197,9 @@ typedef struct {
     ldbm_cplx rot[LDBM_MAX_UPD];
     uint32_t group_sum[2][LDBM_MAX_GROUPS][LDBM_PHASES];
     ldbm_cplx refine_sum[2][LDBM_MAX_GROUPS];
+    uint32_t theta[2][LDBM_MAX_GROUPS];
+    int slips[2];
+    int window;
 } ldbm_cpr_word;
 
 typedef struct {
@@ -205,6 +211,7 @@ typedef struct {
     int m1;
     int count;
     ldbm_cpr_word prev;
+    ldbm_cpr_word held;
     ldbm_cpr_word cur;
     uint32_t theta[2];
     int last_index[2];
@@ -332,10 +339,15 @@ int32_t ldbm_cordic_angle(int64_t x, int64_t y);
 
 #define LDBM_MIMO_CHECK_DELAY 14
 #define LDBM_MIMO_THRESH_DELAY 11
-#define LDBM_MIMO_BIN_DELAY 16
-#define LDBM_MIMO_BIN_THRESH_DELAY 13
+#define LDBM_MIMO_DC_DELAY 16
+#define LDBM_MIMO_DC_THRESH_DELAY 13
+#define LDBM_MIMO_BIN_DELAY 18
+#define LDBM_MIMO_BIN_THRESH_DELAY 15
 #define LDBM_MIMO_SNAPSHOTS 32
 #define LDBM_MIMO_CUT64 1736704
+#define LDBM_MIMO_R16 865075
+#define LDBM_MIMO_CUT16 1409024
+#define LDBM_MIMO_PULL16 (-256)
 
 typedef struct {
     int taps;

@@ -410,7 +410,7 @@ static void test_chain(int lanes)
     expect(counts[1] == words - 2, "bulk cd leaves both words of a block after its odd word");
     expect(counts[2] == counts[1] - 12, "sections delay of twelve words");
     expect(counts[3] == counts[2] - 1 && counts[4] == counts[3], "equalizer delay of one word");
-    expect(counts[5] == counts[4] - 1, "phase recovery delay of one word");
+    expect(counts[5] == counts[4] - 2, "phase recovery delay of two words");
     expect(counts[6] > 0, "beats leave the packer");
 }
 
@@ -460,15 +460,21 @@ static void test_mimo_rings(void)
         expect(ldbm_mimo_ring(0, format) == (uint32_t)radius[0], "zero power takes the inner ring");
         expect(ldbm_mimo_ring(4000000, format) == (uint32_t)radius[rings - 1], "a large power takes the outer ring");
 
-        /* 64QAM targets a fifth of the way from the ring to R64 = 58 g² */
+        /* 64QAM targets a fifth of the way from the ring to R64 = 58 g², 16QAM targets three quarters of the
+           way to R16 = E|a|^4 / E|a|^2 = 13.2 g² */
         for (t = 0; t < rings; t++) {
             uint32_t ring = (uint32_t)radius[t];
-            uint32_t target = format == 2 ? (uint32_t)((4 * (uint64_t)ring + 58 * 128 * 128 + 2) / 5) : ring;
+            uint32_t r16 = (uint32_t)floor(13.2 * 256 * 256 + 0.5);
+            uint32_t target = format == 2   ? (uint32_t)((4 * (uint64_t)ring + 58 * 128 * 128 + 2) / 5)
+                              : format == 1 ? (uint32_t)(((uint64_t)ring + 3 * (uint64_t)r16 + 2) / 4)
+                                            : ring;
 
             expect(ldbm_mimo_target(ring, format) == target, "the target of a ring");
         }
     }
     expect(LDBM_MIMO_CUT64 == 106 * 128 * 128, "the 64QAM cut is 106 g²");
+    expect(LDBM_MIMO_CUT16 == 43 * 256 * 256 / 2, "the 16QAM cut is 21.5 g²");
+    expect(LDBM_MIMO_PULL16 == -(256 * 256 >> 8), "the 16QAM pull is the error of one g² above the target");
 }
 
 static void snapshot_spike(ldbm_mimo_snapshot *snap, int filter, int tap, int value)
@@ -517,9 +523,9 @@ static void test_mimo_checks(void)
     snapshot_spike(&snap, 3, 5, 4096);
     snapshot_spike(&snap, 3, 9, 4096);
     ldbm_mimo_bin(&snap, 0, s_re, s_im);
-    expect(s_re[0] == 4096 && s_re[2] == 4096 && s_re[3] == 4096 && s_im[3] == 0, "bin 0 holds half the tap sums");
+    expect(s_re[0] == 8192 && s_re[2] == 8192 && s_re[3] == 8192 && s_im[3] == 0, "bin 0 holds the tap sums");
     ldbm_mimo_bin(&snap, 1, s_re, s_im);
-    expect(s_re[0] == 4096 && s_re[2] == 4096 && s_re[3] == 0 && s_im[3] == 0, "bin + cancels taps 5 and 9");
+    expect(s_re[0] == 8192 && s_re[2] == 8192 && s_re[3] == 0 && s_im[3] == 0, "bin + cancels taps 5 and 9");
     ldbm_mimo_bin(&snap, -1, s_re, s_im);
     expect(s_re[3] == 0 && s_im[3] == 0, "bin - cancels taps 5 and 9");
     expect(ldbm_mimo_singular(&snap), "rows proportional at bins + and - are singular");
@@ -528,9 +534,9 @@ static void test_mimo_checks(void)
     memset(&snap, 0, sizeof(snap));
     snap.re[1][6] = 8000;
     ldbm_mimo_bin(&snap, 1, s_re, s_im);
-    expect(s_re[1] == 2828 && s_im[1] == 2828, "bin + of tap 6");
+    expect(s_re[1] == 5656 && s_im[1] == 5656, "bin + of tap 6");
     ldbm_mimo_bin(&snap, -1, s_re, s_im);
-    expect(s_re[1] == 2828 && s_im[1] == -2829, "bin - of tap 6");
+    expect(s_re[1] == 5656 && s_im[1] == -5657, "bin - of tap 6");
 
     /* an off-diagonal pair is a polarization swap, not a singularity */
     memset(&snap, 0, sizeof(snap));
@@ -552,6 +558,140 @@ static void test_mimo_checks(void)
         expect(ldbm_mimo_off_centre(&snap) == (offset > 1 ? 1 : offset < -1 ? -1 : 0),
                "centering at a threshold of one tap");
     }
+}
+
+/* |det|² / (p_x·p_y) of one bin in double precision. The responses are exact but for the floor of
+   O·23170 / 2^15, which the page takes as the response. */
+static double singular_ratio(const ldbm_mimo_snapshot *snap, int sign)
+{
+    double re[4];
+    double im[4];
+    double det_re;
+    double det_im;
+    double p_x;
+    double p_y;
+    int filter;
+    int j;
+
+    for (filter = 0; filter < 4; filter++) {
+        double e_re = 0;
+        double e_im = 0;
+        double o_re = 0;
+        double o_im = 0;
+
+        for (j = 0; j < LDBM_MIMO_TAPS; j++) {
+            double angle = -sign * 3.14159265358979323846 * (j - LDBM_MIMO_CENTRE) / 4.0;
+            double gain = (sign != 0 && j % 2 == 0) ? sqrt(2.0) : 1.0;
+            double w_re = floor(gain * cos(angle) + 0.5);
+            double w_im = floor(gain * sin(angle) + 0.5);
+            double part_re = snap->re[filter][j] * w_re - snap->im[filter][j] * w_im;
+            double part_im = snap->re[filter][j] * w_im + snap->im[filter][j] * w_re;
+
+            if (sign != 0 && j % 2 == 0) {
+                o_re += part_re;
+                o_im += part_im;
+            } else {
+                e_re += part_re;
+                e_im += part_im;
+            }
+        }
+        re[filter] = e_re + floor(o_re * 23170.0 / 32768.0);
+        im[filter] = e_im + floor(o_im * 23170.0 / 32768.0);
+    }
+    det_re = re[0] * re[3] - im[0] * im[3] - (re[1] * re[2] - im[1] * im[2]);
+    det_im = re[0] * im[3] + im[0] * re[3] - (re[1] * im[2] + im[1] * re[2]);
+    p_x = re[0] * re[0] + im[0] * im[0] + re[1] * re[1] + im[1] * im[1];
+    p_y = re[2] * re[2] + im[2] * im[2] + re[3] * re[3] + im[3] * im[3];
+    return (det_re * det_re + det_im * det_im) / (p_x * p_y);
+}
+
+/* the test over the whole tap range: every bin decides as |det|² < (THRESH/2^16)·p_x·p_y wherever the exact
+   ratio lies outside a factor of two of the threshold, from taps of a few LSB up to full-scale tap sums */
+static void test_mimo_sing_range(void)
+{
+    ldbm_mimo_snapshot snap;
+    int decided[2] = {0, 0};
+    int wrong = 0;
+    int trial;
+
+    /* rows a factor of ten apart with tap sums of 180,000 and more, which a 16-bit response would saturate */
+    memset(&snap, 0, sizeof(snap));
+    snap.sing_thresh = snap.bin_thresh = 4096;
+    for (trial = 3; trial <= 11; trial++) {
+        snap.re[0][trial] = 20000;
+        snap.re[1][trial] = 4000;
+        snap.re[2][trial] = 2000;
+        snap.re[3][trial] = 400;
+    }
+    expect(ldbm_mimo_singular(&snap), "proportional rows at large tap sums are singular");
+    for (trial = 3; trial <= 11; trial++)
+        snap.re[3][trial] = -400;
+    expect(!ldbm_mimo_singular(&snap), "independent rows at large tap sums are not singular");
+
+    /* full-scale taps everywhere in two equal rows */
+    memset(&snap, 0, sizeof(snap));
+    snap.sing_thresh = snap.bin_thresh = 1;
+    for (trial = 0; trial < LDBM_MIMO_TAPS; trial++) {
+        snap.re[0][trial] = snap.re[2][trial] = 32767;
+        snap.im[1][trial] = snap.im[3][trial] = -32768;
+    }
+    expect(ldbm_mimo_singular(&snap), "equal rows at full scale are singular at THRESH 1");
+
+    /* taps of one and two LSB */
+    memset(&snap, 0, sizeof(snap));
+    snap.sing_thresh = snap.bin_thresh = 4096;
+    snap.re[0][7] = 2;
+    snap.re[2][7] = 2;
+    expect(ldbm_mimo_singular(&snap), "both outputs on x through taps of two LSB are singular");
+    memset(&snap, 0, sizeof(snap));
+    snap.sing_thresh = snap.bin_thresh = 65535;
+    snap.re[0][7] = 1;
+    snap.re[3][7] = 1;
+    expect(!ldbm_mimo_singular(&snap), "an identity of one LSB is not singular");
+
+    for (trial = 0; trial < 3000; trial++) {
+        int scale = random_range(0, 14);
+        int amplitude = 1 << scale;
+        double mix = pow(2.0, random_range(-12, 0));
+        int filter;
+        int sign;
+        int j;
+
+        memset(&snap, 0, sizeof(snap));
+        snap.sing_thresh = snap.bin_thresh = random_range(1, 65535);
+        for (j = 0; j < LDBM_MIMO_TAPS; j++) {
+            double c = random_gauss(1.0);
+
+            for (filter = 0; filter < 2; filter++) {
+                snap.re[filter][j] = (int32_t)floor(amplitude * random_gauss(0.5) + 0.5);
+                snap.im[filter][j] = (int32_t)floor(amplitude * random_gauss(0.5) + 0.5);
+            }
+            /* y row near c times the x row, off by an independent part of relative size mix */
+            for (filter = 2; filter < 4; filter++) {
+                double re = c * snap.re[filter - 2][j] + mix * amplitude * random_gauss(0.5);
+                double im = c * snap.im[filter - 2][j] + mix * amplitude * random_gauss(0.5);
+
+                snap.re[filter][j] = (int32_t)floor(re + 0.5);
+                snap.im[filter][j] = (int32_t)floor(im + 0.5);
+            }
+            for (filter = 0; filter < 4; filter++) {
+                snap.re[filter][j] = snap.re[filter][j] > 32767 ? 32767 : snap.re[filter][j] < -32768 ? -32768 : snap.re[filter][j];
+                snap.im[filter][j] = snap.im[filter][j] > 32767 ? 32767 : snap.im[filter][j] < -32768 ? -32768 : snap.im[filter][j];
+            }
+        }
+        for (sign = -1; sign <= 1; sign++) {
+            double ratio = singular_ratio(&snap, sign);
+            double limit = snap.sing_thresh / 65536.0;
+
+            if (ratio != ratio || (ratio > 0.5 * limit && ratio < 2.0 * limit))
+                continue;
+            decided[ratio < limit]++;
+            if (ldbm_mimo_singular_bin(&snap, sign, snap.sing_thresh) != (ratio < limit))
+                wrong++;
+        }
+    }
+    expect(wrong == 0, "every clear case over the tap range decides as the exact ratio");
+    expect(decided[0] > 1000 && decided[1] > 1000, "clear cases on both sides of the threshold");
 }
 
 static void mimo_settings(ldbm_mimo_cfg *cfg, int mode)
@@ -783,6 +923,7 @@ static double cpr_qam64_run(int lanes, int words, const double *phase, double no
     static ldbm_cpr cpr;
     ldbm_cplx sent[2][LDBM_MAX_SYMS];
     ldbm_cplx previous[2][LDBM_MAX_SYMS];
+    ldbm_cplx before[2][LDBM_MAX_SYMS];
     ldbm_cplx x[LDBM_MAX_SYMS];
     ldbm_cplx y[LDBM_MAX_SYMS];
     ldbm_cplx out_x[LDBM_MAX_SYMS];
@@ -812,6 +953,7 @@ static double cpr_qam64_run(int lanes, int words, const double *phase, double no
                 double c = cos(phase[n]);
                 double s = sin(phase[n]);
 
+                before[pol][k] = previous[pol][k];
                 previous[pol][k] = sent[pol][k];
                 sent[pol][k].re = (2 * random_range(-4, 3) + 1) * 128;
                 sent[pol][k].im = (2 * random_range(-4, 3) + 1) * 128;
@@ -821,7 +963,7 @@ static double cpr_qam64_run(int lanes, int words, const double *phase, double no
         if (!ldbm_cpr_step(&cpr, &cfg, x, y, rot, 0, out_x, out_y, &token, err_x, err_y))
             continue;
 
-        /* output word n-1 against its symbols turned by the output quarter turn */
+        /* output word n-2 against its symbols turned by the output quarter turn */
         for (pol = 0; pol < 2; pol++) {
             const ldbm_cplx *out = pol ? out_y : out_x;
             double best = 1e30;
@@ -831,7 +973,7 @@ static double cpr_qam64_run(int lanes, int words, const double *phase, double no
                 double total = 0;
 
                 for (k = 0; k < syms; k++) {
-                    ldbm_cplx a = previous[pol][k];
+                    ldbm_cplx a = before[pol][k];
                     ldbm_cplx t = a;
                     int r;
 
@@ -845,10 +987,10 @@ static double cpr_qam64_run(int lanes, int words, const double *phase, double no
                 }
                 if (total < best) {
                     best = total;
-                    turns[n - 1] = turn;
+                    turns[n - 2] = turn;
                 }
             }
-            if (best / syms > worst && n > 4 && (n + 2) % 100 > 4)
+            if (best / syms > worst && n > 5 && (n + 1) % 100 > 4)
                 worst = best / syms;
         }
     }
@@ -885,7 +1027,7 @@ static void test_cpr_refinement(void)
 
     /* THRESH 0 counts every group except the first step, above 0x2000 none */
     worst = cpr_qam64_run(64, 50, phase, 8.0, slips, turns, 0);
-    expect(slips[0] == 49 * 4 - 1 && slips[1] == 49 * 4 - 1, "THRESH 0 counts every group after the first");
+    expect(slips[0] == 48 * 4 - 1 && slips[1] == 48 * 4 - 1, "THRESH 0 counts every group after the first");
     worst = cpr_qam64_run(64, 400, phase, 8.0, slips, turns, 0x2001);
     expect(slips[0] == 0 && slips[1] == 0, "THRESH above 0x2000 counts none");
 }
@@ -1902,6 +2044,7 @@ int ldbm_selftest(void)
     test_ingress_identity(256);
     test_mimo_rings();
     test_mimo_checks();
+    test_mimo_sing_range();
     test_mimo_actions();
     test_mimo_modes();
     test_mimo_event_clock();
