@@ -37,17 +37,38 @@ module ldb_demap #(
     end
   endfunction
 
-  // active copies, taken with the token at the input
+  // port stage
+  reg [24*(LANES/2)-1:0] x_port;
+  reg [24*(LANES/2)-1:0] y_port;
+  reg valid_port;
+  reg token_port;
+
+  always @(posedge clk) begin
+    x_port <= dmp_x_in;
+    y_port <= dmp_y_in;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_port <= 1'b0;
+      token_port <= 1'b0;
+    end else begin
+      valid_port <= dmp_valid_in;
+      token_port <= dmp_valid_in && dmp_token_in && !commit_now;
+    end
+  end
+
+  // active copies, taken with the token after the port stage
   reg  [ 1:0] format_active;
   reg  [11:0] scale_active;
-  wire [ 1:0] format_s0 = dmp_token_in ? sh_format : format_active;
-  wire [11:0] scale_s0 = dmp_token_in ? sh_llr_scale : scale_active;
+  wire [ 1:0] format_s0 = token_port ? sh_format : format_active;
+  wire [11:0] scale_s0 = token_port ? sh_llr_scale : scale_active;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       format_active <= FMT_QPSK;
       scale_active  <= 12'd256;
-    end else if (commit_now || (dmp_valid_in && dmp_token_in)) begin
+    end else if (commit_now || token_port) begin
       format_active <= sh_format;
       scale_active  <= sh_llr_scale;
     end
@@ -73,8 +94,8 @@ module ldb_demap #(
       dmp_token_out <= 1'b0;
       dmp_format_out <= FMT_QPSK;
     end else begin
-      valid_tag[1] <= dmp_valid_in;
-      token_tag[1] <= dmp_valid_in && dmp_token_in && !commit_now;
+      valid_tag[1] <= valid_port;
+      token_tag[1] <= token_port && !commit_now;
       format_s1 <= format_s0;
       scale_s1 <= scale_s0;
       valid_tag[2] <= valid_tag[1];
@@ -131,7 +152,7 @@ module ldb_demap #(
 
   // metrics, then scaled metrics of every axis
   wire [AXES*3*PROD_W-1:0] scaled_s3;
-  wire [12*AXES-1:0] axis_in = {dmp_y_in, dmp_x_in};
+  wire [12*AXES-1:0] axis_in = {y_port, x_port};
 
   genvar a, p;
   generate

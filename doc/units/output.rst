@@ -90,11 +90,14 @@ symbol, s is the symbol index (X symbols 0 to SYMS−1 in lane order, then Y
 symbols SYMS to 2·SYMS−1) and k the bit index within the symbol. A word
 holds ``B*LANES`` LLRs, and the positions above them are zero.
 
-FORMAT and LLR_SCALE are taken with the token at the input and carried down
-the pipeline with the word, so the word that carries the token, and every
-later word, uses the new values. ``commit_now`` loads both at once. The
-demapper takes 4 clocks: the magnitude t, the metrics L, the product with
-SCALE, and the rounding with the dense placement.
+The input word, its valid and its token are registered at the port, so
+every data input of the unit meets a register before any logic. FORMAT and
+LLR_SCALE are taken with the token in the clock after the port stage and
+carried down the pipeline with the word, so the word that carries the token,
+and every later word, uses the new values. ``commit_now`` loads both at once
+and drops a token in the port stage. The demapper takes 5 clocks: the port
+stage, the magnitude t, the metrics L, the product with SCALE, and the
+rounding with the dense placement.
 
 The format and the scale of each stage reach the axis and LLR slices
 through registered fan-out trees (``ldb_fanout``), each copy loaded in the
@@ -244,7 +247,7 @@ LLR_SCALE. The clock after reset accepts a word, and a beat completed then
 is presented normally.
 
 From a word at the demapper input to TVALID of the beat it completes takes
-6 clocks: 4 in the demapper, 1 to complete the beat and 1 in the FIFO. This
+7 clocks: 5 in the demapper, 1 to complete the beat and 1 in the FIFO. This
 is within the budget of 8 clocks.
 
 Synthesis

@@ -3,7 +3,7 @@
 GRID_LOG2 = {0: 9, 1: 8, 2: 7}
 BITS = {0: 1, 1: 2, 2: 3}
 FIFO_DEPTH = 4
-DEMAP_LATENCY = 4
+DEMAP_LATENCY = 5
 
 
 def round_sat(value, shift, width):
@@ -65,7 +65,8 @@ class Output:
     def reset(self):
         self.format_active = 0
         self.scale_active = 256
-        self.pipe = [None] * DEMAP_LATENCY
+        self.port = None
+        self.pipe = [None] * (DEMAP_LATENCY - 1)
         self.enable_q = False
         self.fill = 0
         self.held = []
@@ -83,6 +84,7 @@ class Output:
                 "partial": self.partial, "overflow": self.overflow, "demap": self.pipe[-1]}
 
     def clock(self, valid, token, symbols, sh_format, sh_scale, enable, tready):
+        token_in, symbols_in = token, symbols
         # fifo
         pop = bool(self.fifo) and tready
         fifo = self.fifo[1:] if pop else list(self.fifo)
@@ -122,9 +124,10 @@ class Output:
             self.first = True
         self.enable_q = enable
 
-        # demapper input
+        # demapper, one clock behind its port stage
         new = None
-        if valid:
+        if self.port is not None:
+            token, symbols = self.port
             fmt = sh_format if token else self.format_active
             scale = sh_scale if token else self.scale_active
             if token:
@@ -133,6 +136,7 @@ class Output:
             values += [0] * (6 * self.lanes - len(values))
             new = {"token": bool(token), "format": fmt, "llrs": values}
         self.pipe = [new] + self.pipe[:-1]
+        self.port = (token_in, symbols_in) if valid else None
 
         self.fifo = fifo
         self.beat = beat

@@ -7,7 +7,7 @@ module tb_outm;
   localparam int SYMS = LANES / 2;
   localparam int SYM_W = 24 * SYMS;
   localparam int LLR_W = 30 * LANES;
-  localparam int DEMAP_LATENCY = 4;
+  localparam int DEMAP_LATENCY = 5;
   localparam int MAX_CYCLES = 100000;
 
   import "DPI-C" function chandle ldbm_dpi_out_new(input int lanes);
