@@ -158,7 +158,23 @@ their own reset input. Synthesized inside the top, their 1,167 (at
 LANES = 16) and 156 reset pins hung on one net of the linked netlist.
 The port models give a reset input no load beyond one pin, because a port is
 timed from an ideal driver, so the linked top does not see how many reset
-pins a leaf reaches inside a block.
+pins a leaf reaches inside a block. ``syn/reset_loads.py`` counts them in a
+block netlist. It follows each reset net back through buffers and
+inverters to its source and counts the clear and preset pins below it
+(``python3 syn/reset_loads.py NETLIST LIBERTY...``, with the libraries of
+``SYN_LIBERTY`` in ``tools/tools.mk``).
+
+``ldb_mimo_eq`` holds the second stage itself as well, with ten copies (MIMO
+page, Reset). In the netlist of ``make synth UNIT=ldb_mimo_eq LANES=16`` its
+reset input drives the ten copies alone, and no copy reaches more than 720
+reset pins. The unit has 4,976 reset pins at LANES = 16, about as many as
+at 256, because its reset registers do not depend on LANES.
+
+The blocks of ``make synth LANES=16`` were counted the same way. Two more
+blocks exceed 1,024 reset pins on their reset input at LANES = 16,
+``ldb_ing_skew`` with 1,682 and ``ldb_dbp_fir`` with 1,593, and
+``ldb_dbp_nl`` has 892. Most of these pins belong to the copies of the
+fan-out trees of their settings, whose number grows with LANES.
 
 The decision-directed error from the CPR to the MIMO (``cpr_err_x``,
 ``cpr_err_y``, ``cpr_err_valid``) is reported on its own in
@@ -1143,9 +1159,9 @@ The following has not been run, and these gaps stand as known issues.
   its 512 slices in the clock in which they are chosen.
 * The port model of a block gives its reset input the load of one pin, so
   the linked top does not see the reset pins inside a block.
-  ``ldb_mimo_eq`` still hangs 4,951 reset pins on its reset input, more
-  than the 1,024 that the interface page allows (counted in its netlist at
-  LANES = 256).
+  ``ldb_ing_skew``, ``ldb_dbp_fir`` and ``ldb_dbp_nl`` hang the copies of
+  their settings trees on their reset input, over the 1,024 pins that the
+  interface page allows (see Assembled top).
 * ``make synth LANES=16`` has not been run since the chain and the capture
   unit were split into their parts under the top.
 * The flat targets ``make synth UNIT=ldb_dbp_section LANES=256``,

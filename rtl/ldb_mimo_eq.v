@@ -78,6 +78,28 @@ module ldb_mimo_eq (
   output wire inc_mimo_drop;
   output wire inc_mimo_repeat;
 
+  // Reset copies, the last stage of the reset tree. The accumulators and the host image hold
+  // over 4,000 reset registers, so each filter has one copy for its accumulators and one for its
+  // image. The top feeds rst_n from the stage before.
+  localparam integer RST_FILTER = 0;
+  localparam integer RST_UPDATE = 1;
+  localparam integer RST_TAPS = 2;
+  localparam integer RST_COPIES = RST_TAPS + 2 * MIMO_FILTERS;
+
+  wire [RST_COPIES-1:0] rst_copy_n;
+
+  ldb_fanout #(
+      .WIDTH      (1),
+      .LEAVES     (RST_COPIES),
+      .DEPTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_rst_copy (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (1'b1),
+      .dout (rst_copy_n)
+  );
+
   wire [MIMO_TAP_BUS_W-1:0] mimo_taps;
   wire [MIMO_NTAPS-1:0] mimo_tap_mask;
   wire [UPD_WIN_W-1:0] mimo_win_x;
@@ -88,7 +110,7 @@ module ldb_mimo_eq (
       .UPD  (UPD)
   ) u_filter (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (rst_copy_n[RST_FILTER]),
       .commit_now    (commit_now),
       .sh_mimo_taps  (sh_mimo_taps),
       .mimo_x_in     (mimo_x_in),
@@ -110,7 +132,8 @@ module ldb_mimo_eq (
       .UPD  (UPD)
   ) u_update (
       .clk                     (clk),
-      .rst_n                   (rst_n),
+      .rst_n                   (rst_copy_n[RST_UPDATE]),
+      .mup_tap_rst_n           (rst_copy_n[RST_TAPS+:2*MIMO_FILTERS]),
       .commit_now              (commit_now),
       .sh_format               (sh_format),
       .cfg_eff_mimo_mode       (cfg_eff_mimo_mode),

@@ -3,6 +3,7 @@
 module ldb_mimo_update (
     clk,
     rst_n,
+    mup_tap_rst_n,
     commit_now,
     sh_format,
     cfg_eff_mimo_mode,
@@ -65,6 +66,7 @@ module ldb_mimo_update (
 
   input wire clk;
   input wire rst_n;
+  input wire [2*MIMO_FILTERS-1:0] mup_tap_rst_n;
   input wire commit_now;
   input wire [1:0] sh_format;
   input wire [1:0] cfg_eff_mimo_mode;
@@ -337,15 +339,9 @@ module ldb_mimo_update (
     end
   end
 
-  // host tap image
-  reg [MIMO_TAP_BUS_W-1:0] mup_image;
+  // host tap selection
   wire [5:0] mup_sel_slot = 6'd15 * {4'd0, cfg_mimo_tap_sel_filter} + {2'd0, cfg_mimo_tap_sel_tap};
   wire mup_sel_ok = (cfg_mimo_tap_sel_tap != 4'd15);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) mup_image <= {MIMO_TAP_BUS_W{1'b0}};
-    else if (mimo_tap_wr && mup_sel_ok) mup_image[32*mup_sel_slot+:32] <= cfg_mimo_tap_data;
-  end
 
   // gradient and accumulators, one per complex tap
   genvar filter, tap, sym;
@@ -356,6 +352,18 @@ module ldb_mimo_update (
     for (filter = 0; filter < MIMO_FILTERS; filter = filter + 1) begin : g_filter
       localparam integer OUT_POL = filter / 2;
       localparam integer IN_POL = filter % 2;
+      localparam [1:0] FILTER_SEL = filter;
+      wire acc_rst_n = mup_tap_rst_n[filter];
+      wire image_rst_n = mup_tap_rst_n[MIMO_FILTERS+filter];
+
+      // host tap image of the filter
+      reg [32*MIMO_NTAPS-1:0] image_taps;
+
+      always @(posedge clk or negedge image_rst_n) begin
+        if (!image_rst_n) image_taps <= {(32 * MIMO_NTAPS) {1'b0}};
+        else if (mimo_tap_wr && mup_sel_ok && cfg_mimo_tap_sel_filter == FILTER_SEL)
+          image_taps[32*cfg_mimo_tap_sel_tap+:32] <= cfg_mimo_tap_data;
+      end
 
       for (tap = 0; tap < MIMO_NTAPS; tap = tap + 1) begin : g_tap
         localparam integer SLOT = filter * MIMO_NTAPS + tap;
@@ -389,7 +397,7 @@ module ldb_mimo_update (
             (EARLY_OK != 0) ? mup_acc_re_bus[MIMO_ACC_W*EARLY_SLOT+:MIMO_ACC_W] : {MIMO_ACC_W{1'b0}};
         wire [MIMO_ACC_W-1:0] early_im =
             (EARLY_OK != 0) ? mup_acc_im_bus[MIMO_ACC_W*EARLY_SLOT+:MIMO_ACC_W] : {MIMO_ACC_W{1'b0}};
-        wire [31:0] image = mup_image[32*SLOT+:32];
+        wire [31:0] image = image_taps[32*tap+:32];
         wire [MIMO_TAP_W-1:0] image_re = image[15:0];
         wire [MIMO_TAP_W-1:0] image_im = image[31:16];
 
@@ -412,8 +420,8 @@ module ldb_mimo_update (
             .delta_im(delta_im)
         );
 
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
+        always @(posedge clk or negedge acc_rst_n) begin
+          if (!acc_rst_n) begin
             acc_re <= ACC_RESET;
             acc_im <= {MIMO_ACC_W{1'b0}};
           end else if (mup_init_now) begin

@@ -39,23 +39,23 @@ module ldb_top #(
   localparam integer ROT_BUS_W = 2 * ROT_W * UPD;
 
   // reset tree, one leaf per unit, and copies a stage short for the register block, the timing
-  // unit and the CD scan, which hold the last stage themselves
+  // unit, the CD scan and the MIMO, which hold the last stage themselves
   localparam integer RST_INGRESS = 0;
   localparam integer RST_CD_BULK = 1;
   localparam integer RST_SEQ = 2;
   localparam integer RST_DBP_CHAIN = 3;
-  localparam integer RST_MIMO = 4;
-  localparam integer RST_FOE = 5;
-  localparam integer RST_CPR = 6;
-  localparam integer RST_DEMAP = 7;
-  localparam integer RST_PMON = 8;
-  localparam integer RST_LLR_PACK = 9;
-  localparam integer RST_CAPTURE = 10;
-  localparam integer RST_COPIES = 11;
+  localparam integer RST_FOE = 4;
+  localparam integer RST_CPR = 5;
+  localparam integer RST_DEMAP = 6;
+  localparam integer RST_PMON = 7;
+  localparam integer RST_LLR_PACK = 8;
+  localparam integer RST_CAPTURE = 9;
+  localparam integer RST_COPIES = 10;
   localparam integer RST_EARLY_REGS = 0;
   localparam integer RST_EARLY_TIMING = 1;
   localparam integer RST_EARLY_CD_SCAN = 2;
-  localparam integer RST_EARLY_COPIES = 3;
+  localparam integer RST_EARLY_MIMO = 3;
+  localparam integer RST_EARLY_COPIES = 4;
   localparam integer RST_DEPTH = 2;
 
   wire [      RST_COPIES-1:0] rst_sync_n;
@@ -648,7 +648,7 @@ module ldb_top #(
       .UPD  (UPD)
   ) u_mimo (
       .clk                     (clk),
-      .rst_n                   (rst_sync_n[RST_MIMO]),
+      .rst_n                   (rst_early_n[RST_EARLY_MIMO]),
       .commit_now              (commit_now),
       .sh_mimo_taps            (sh_mimo_taps),
       .sh_format               (sh_format),

@@ -93,7 +93,7 @@ Ports
    * - ``clk``, ``rst_n``
      - in
      - 1
-     - Clock and synchronized reset.
+     - Clock and reset from the first stage of the reset tree.
    * - ``commit_now``
      - in
      - 1
@@ -735,6 +735,34 @@ the INIT request, the check decisions and the valid and token bits of every
 stage. Sample, product and sum registers, the delay line
 and the error queue are not reset, and no output or update uses them before
 a valid word has written them.
+
+The unit holds the second stage of the reset tree, because its reset
+registers (about 4,950 at every LANES, most of them the accumulators and the
+host image) are more than one net may reach. ``rst_n`` comes from the first
+stage and loads ten copies, one for the window former, one for the control
+of the update, and one for the accumulators and one for the image of each of
+the four filters. The unit leaves reset one clock after ``rst_n`` rises, in
+the same clock as every other unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Copy
+     - Registers
+     - Reset pins at LANES = 16
+   * - Window former (``u_filter``)
+     - tap count, word history control, valid and token bits
+     - 27
+   * - Update control (``u_update``)
+     - format, word counters, mode pipes, INIT, check decisions, events,
+       tap read-back
+     - 139
+   * - Accumulators of filter f (four copies)
+     - 15 complex taps of 24 bits
+     - 720 each
+   * - Host image of filter f (four copies)
+     - 15 complex taps of 16 bits
+     - 480 each
 
 Memories
 --------

@@ -32,6 +32,7 @@ module mimo_formal #(
   ) dut (
       .clk                     (clk),
       .rst_n                   (rst_n),
+      .mup_tap_rst_n           ({(2 * MIMO_FILTERS) {rst_n}}),
       .commit_now              (commit_now),
       .sh_format               (sh_format),
       .cfg_eff_mimo_mode       (cfg_eff_mimo_mode),

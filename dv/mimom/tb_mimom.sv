@@ -531,8 +531,16 @@ module tb_mimom;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // the unit holds the last stage of the reset tree, so it leaves reset one clock after rst_n
+  logic unit_live;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) unit_live <= 1'b0;
+    else unit_live <= 1'b1;
+  end
+
   always @(negedge clk) begin
-    if (rst_n) begin
+    if (unit_live) begin
       check_output();
       check_tap();
       send_dd_error();
