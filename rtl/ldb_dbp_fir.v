@@ -60,6 +60,30 @@ module ldb_dbp_fir (
   output wire fir_valid_out;
   output wire fir_token_out;
 
+  // port stage
+  reg [SMP_BUS_W-1:0] fir_x_port;
+  reg [SMP_BUS_W-1:0] fir_y_port;
+  reg fir_valid_port;
+  reg fir_token_port;
+  reg fir_ahead_port;
+
+  always @(posedge clk) begin
+    fir_x_port <= fir_x_in;
+    fir_y_port <= fir_y_in;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fir_valid_port <= 1'b0;
+      fir_token_port <= 1'b0;
+      fir_ahead_port <= 1'b0;
+    end else begin
+      fir_valid_port <= fir_valid_in;
+      fir_token_port <= fir_token_in & ~commit_now;
+      fir_ahead_port <= fir_valid_ahead;
+    end
+  end
+
   // pipeline control
   reg [PIPE_DEPTH:1] fir_valid_pipe;
   reg [PIPE_DEPTH:1] fir_token_pipe;
@@ -75,19 +99,19 @@ module ldb_dbp_fir (
       fir_seen_two <= 1'b0;
       fir_token_store <= 1'b0;
     end else begin
-      fir_valid_pipe[1] <= fir_valid_in & fir_seen_one;
+      fir_valid_pipe[1] <= fir_valid_port & fir_seen_one;
       fir_valid_pipe[PIPE_DEPTH:2] <= fir_valid_pipe[PIPE_DEPTH-1:1];
 
       if (commit_now) begin
         fir_token_pipe  <= {PIPE_DEPTH{1'b0}};
         fir_token_store <= 1'b0;
       end else begin
-        fir_token_pipe[1] <= fir_valid_in & fir_seen_one & fir_token_store;
+        fir_token_pipe[1] <= fir_valid_port & fir_seen_one & fir_token_store;
         fir_token_pipe[PIPE_DEPTH:2] <= fir_token_pipe[PIPE_DEPTH-1:1];
-        if (fir_valid_in) fir_token_store <= fir_token_in;
+        if (fir_valid_port) fir_token_store <= fir_token_port;
       end
 
-      if (fir_valid_in) begin
+      if (fir_valid_port) begin
         fir_seen_one <= 1'b1;
         fir_seen_two <= fir_seen_one;
       end
@@ -122,11 +146,11 @@ module ldb_dbp_fir (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) fir_valid_next <= 1'b0;
-    else fir_valid_next <= fir_valid_ahead;
+    else fir_valid_next <= fir_ahead_port;
   end
 
-  wire fir_seen_one_next = fir_seen_one | fir_valid_in;
-  wire fir_token_store_next = fir_valid_in ? fir_token_in : fir_token_store;
+  wire fir_seen_one_next = fir_seen_one | fir_valid_port;
+  wire fir_token_store_next = fir_valid_port ? fir_token_port : fir_token_store;
   wire fir_coef_load = fir_valid_next & fir_seen_one_next & fir_token_store_next;
 
   always @(posedge clk or negedge rst_n) begin
@@ -146,7 +170,7 @@ module ldb_dbp_fir (
       .LEAVES     (COEF_COPIES),
       .DEPTH      (2),
       .BRANCH     (SLICE_BRANCH),
-      .RESET_VALUE(COEF_IDENTITY)
+      .RESET      (0)
   ) u_coef_fanout (
       .clk  (clk),
       .rst_n(rst_n),
@@ -165,7 +189,7 @@ module ldb_dbp_fir (
   ) u_history_fanout (
       .clk  (clk),
       .rst_n(rst_n),
-      .din  (fir_valid_ahead),
+      .din  (fir_ahead_port),
       .dout (fir_history_enable)
   );
 
@@ -183,8 +207,8 @@ module ldb_dbp_fir (
 
       always @(posedge clk) begin
         if (fir_history_enable[lane]) begin
-          x_store <= fir_x_in[2*SMP_W*lane+:2*SMP_W];
-          y_store <= fir_y_in[2*SMP_W*lane+:2*SMP_W];
+          x_store <= fir_x_port[2*SMP_W*lane+:2*SMP_W];
+          y_store <= fir_y_port[2*SMP_W*lane+:2*SMP_W];
           x_center <= fir_x_store[2*SMP_W*lane+:2*SMP_W];
           y_center <= fir_y_store[2*SMP_W*lane+:2*SMP_W];
         end

@@ -36,10 +36,6 @@ module ldb_dbp_nl (
   localparam integer SETTINGS_W = 3 * SMOOTH_COEF_W + GAMMA_W + 1;
   localparam integer SLICE_BRANCH = 32;
 
-  localparam [SETTINGS_W-1:0] SETTINGS_RESET = {
-    {(SETTINGS_W - SMOOTH_COEF_W) {1'b0}}, SMOOTH_ONE[SMOOTH_COEF_W-1:0]
-  };
-
   input wire clk;
   input wire rst_n;
   input wire commit_now;
@@ -58,6 +54,27 @@ module ldb_dbp_nl (
   output wire nl_token_out;
   output wire nl_valid_ahead;
 
+  // port stage
+  reg [SMP_BUS_W-1:0] nl_x_port;
+  reg [SMP_BUS_W-1:0] nl_y_port;
+  reg nl_valid_port;
+  reg nl_token_port;
+
+  always @(posedge clk) begin
+    nl_x_port <= nl_x_in;
+    nl_y_port <= nl_y_in;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nl_valid_port <= 1'b0;
+      nl_token_port <= 1'b0;
+    end else begin
+      nl_valid_port <= nl_valid_in;
+      nl_token_port <= nl_valid_in & nl_token_in & ~commit_now;
+    end
+  end
+
   // pipeline control
   reg [PIPE_DEPTH:1] nl_valid_pipe;
   reg [PIPE_DEPTH:1] nl_token_pipe;
@@ -73,7 +90,7 @@ module ldb_dbp_nl (
       nl_seen_two <= 1'b0;
       nl_token_store <= 1'b0;
     end else begin
-      nl_valid_pipe[1] <= nl_valid_in;
+      nl_valid_pipe[1] <= nl_valid_port;
       nl_valid_pipe[2] <= nl_valid_pipe[1];
       nl_valid_pipe[3] <= nl_valid_pipe[2] & nl_seen_one;
       nl_valid_pipe[PIPE_DEPTH:4] <= nl_valid_pipe[PIPE_DEPTH-1:3];
@@ -82,7 +99,7 @@ module ldb_dbp_nl (
         nl_token_pipe  <= {PIPE_DEPTH{1'b0}};
         nl_token_store <= 1'b0;
       end else begin
-        nl_token_pipe[1] <= nl_valid_in & nl_token_in;
+        nl_token_pipe[1] <= nl_token_port;
         nl_token_pipe[2] <= nl_token_pipe[1];
         nl_token_pipe[3] <= nl_valid_pipe[2] & nl_seen_one & nl_token_store;
         nl_token_pipe[PIPE_DEPTH:4] <= nl_token_pipe[PIPE_DEPTH-1:3];
@@ -156,7 +173,7 @@ module ldb_dbp_nl (
       .LEAVES     (LANES),
       .DEPTH      (2),
       .BRANCH     (SLICE_BRANCH),
-      .RESET_VALUE(SETTINGS_RESET)
+      .RESET      (0)
   ) u_settings_fanout (
       .clk  (clk),
       .rst_n(rst_n),
@@ -175,7 +192,7 @@ module ldb_dbp_nl (
   ) u_history_fanout (
       .clk  (clk),
       .rst_n(rst_n),
-      .din  (nl_valid_in),
+      .din  (nl_valid_port),
       .dout (nl_history_enable)
   );
 
@@ -186,8 +203,8 @@ module ldb_dbp_nl (
   wire [SMP_BUS_W-1:0] nl_x_center, nl_y_center;
 
   always @(posedge clk) begin
-    nl_x_s1 <= nl_x_in;
-    nl_y_s1 <= nl_y_in;
+    nl_x_s1 <= nl_x_port;
+    nl_y_s1 <= nl_y_port;
     nl_x_s2 <= nl_x_s1;
     nl_y_s2 <= nl_y_s1;
   end
@@ -252,8 +269,8 @@ module ldb_dbp_nl (
           .nl_c2          (settings[2*SMOOTH_COEF_W+:SMOOTH_COEF_W]),
           .nl_gamma       (settings[3*SMOOTH_COEF_W+:GAMMA_W]),
           .nl_taylor2     (settings[SETTINGS_W-1]),
-          .nl_x_lane      (nl_x_in[2*SMP_W*lane+:2*SMP_W]),
-          .nl_y_lane      (nl_y_in[2*SMP_W*lane+:2*SMP_W]),
+          .nl_x_lane      (nl_x_port[2*SMP_W*lane+:2*SMP_W]),
+          .nl_y_lane      (nl_y_port[2*SMP_W*lane+:2*SMP_W]),
           .nl_power_lane  (nl_power_s2[POWER_W*lane+:POWER_W]),
           .nl_power_window(nl_power_window[POWER_W*lane+:LANE_WINDOW_W]),
           .nl_x_center    (nl_x_center[2*SMP_W*lane+:2*SMP_W]),

@@ -150,7 +150,7 @@ module ldb_ing_skew #(
           .LEAVES     (WINDOW_GROUPS),
           .DEPTH      (TREE_DEPTH),
           .BRANCH     (BRANCH),
-          .RESET_VALUE(3'd0)
+          .RESET      (0)
       ) u_delay_tree (
           .clk  (clk),
           .rst_n(rst_n),
@@ -163,7 +163,7 @@ module ldb_ing_skew #(
           .LEAVES     (SAMPLE_GROUPS),
           .DEPTH      (TREE_DEPTH),
           .BRANCH     (BRANCH),
-          .RESET_VALUE(LANE_COEF_RESET)
+          .RESET      (0)
       ) u_coef_tree (
           .clk  (clk),
           .rst_n(rst_n),

@@ -638,8 +638,13 @@ Fan-out tree
 ``ldb_fanout`` carries a setting or select from one register to many slice
 inputs. It holds DEPTH register stages. The last stage has LEAVES copies of
 ``din``, and each earlier stage has one copy per BRANCH copies of the next,
-so no register drives more than BRANCH loads (32 in every use). Every copy is
-reset to RESET_VALUE, and the copies are kept apart in synthesis. ``dout``
+so no register drives more than BRANCH loads (32 in every use). With
+RESET = 1 every copy is reset to RESET_VALUE. With RESET = 0 the copies have
+no reset and keep loading from their parents while the unit is held in
+reset, so they equal a reset root after DEPTH clocks of reset. The settings
+trees of the sections and of the skew filter are built this way, because
+their copies grow with LANES and would put thousands of pins on the reset
+net of their block. The copies are kept apart in synthesis. ``dout``
 follows ``din`` by exactly DEPTH clocks, so a unit forms the value DEPTH
 clocks before the slices use it, or delays its data to match.
 
@@ -650,11 +655,12 @@ clocks before the slices use it, or delays its data to match.
      - Dir
      - Width
      - Description
-   * - WIDTH, LEAVES, DEPTH, BRANCH, RESET_VALUE
+   * - WIDTH, LEAVES, DEPTH, BRANCH, RESET, RESET_VALUE
      - param
      -
      - Value width, copies in the last stage, stages, copies fed by one
-       register, and the reset value. Defaults 1, 16, 2, 32 and 0.
+       register, whether the copies are reset, and the reset value.
+       Defaults 1, 16, 2, 32, 1 and 0.
    * - ``clk``, ``rst_n``
      - in
      - 1

@@ -229,11 +229,14 @@ valid word after reset are taken as zero, and the first valid word after
 reset produces no output word. The history advances only on valid words,
 so a gap in ``dbp_valid_in`` changes the output timing but not the values.
 
-The history registers of each lane are enabled by their own copy of the
-valid bit. The copies come from a registered tree of two stages
-(``ldb_fanout``) with at most 32 copies per register. The operator grows
-them from ``nl_valid_in``, in step with its own stage 2. The FIR grows them
-from ``fir_valid_ahead``, so they equal ``fir_valid_in`` in every clock.
+Each unit registers its input word, valid and token at the port before
+any logic, and its stages are counted from that port register. The history
+registers of each lane are enabled by their own copy of the valid bit. The
+copies come from a registered tree of two stages (``ldb_fanout``) with at
+most 32 copies per register. The operator grows them from its registered
+valid, in step with its own stage 2. The FIR grows them from
+``fir_valid_ahead`` after its own port register, so they equal the
+registered ``fir_valid_in`` in every clock.
 
 Latency
 -------
@@ -248,19 +251,20 @@ is presented with its valid bit in clock c + L.
      - L (clocks)
      - Delay (valid words)
    * - Nonlinear operator
-     - 13
+     - 14
      - 1
    * - Dispersion FIR
-     - 6
+     - 7
      - 1
    * - Section
-     - 19
+     - 21
      - 2
    * - Chain of six sections
-     - 114
+     - 126
      - 12
 
-The chain output word k therefore appears 114 clocks after chain input word
+Each figure includes the port register of the unit. The chain output word k
+therefore appears 126 clocks after chain input word
 k+12, for every combination of bypass, tap count, Taylor order and
 smoothing.
 
@@ -287,7 +291,9 @@ operator holds one copy of its settings per lane, and the FIR one copy of
 its coefficients per four lanes, because every coefficient bit reaches 44
 multiplier inputs of a slice. The tree adds two clocks, so each active copy
 is loaded when the token word is four stages ahead of the stage that uses
-it. The copies are reset to the same values as the active copy.
+it. The copies are not reset. They load from the active copy in every
+clock, also while the unit is held in reset, so they hold its reset value
+by the time the first word reaches a stage that uses them.
 
 .. list-table::
    :header-rows: 1
@@ -310,13 +316,14 @@ it. The copies are reset to the same values as the active copy.
      - 10 of 13 (second-order term)
    * - Dispersion FIR
      - coefficients, TAPS, BYPASS
-     - one clock before the unit input
+     - one clock before the port register output
      - 3 of 6 (tap products)
 
-The FIR loads its copy in the clock before the input word that completes
-the window of the token word. It takes the valid bit of that word from
-``fir_valid_ahead`` and the token from the state that its look-ahead
-registers will hold.
+The stages in the table are counted after the port register. The FIR loads
+its copy in the clock before the registered input word that completes the
+window of the token word. It takes the valid bit of that word from
+``fir_valid_ahead``, registered once, and the token from the state that
+its look-ahead registers will hold.
 
 The shadow inputs must not change while a token is inside the chain. A
 pulse on ``commit_now`` loads every active copy in the same clock and drops

@@ -360,7 +360,9 @@ load therefore reaches the window one clock later than a token load. No
 word can tell, because ``commit_now`` comes only after an input stall longer
 than the pipeline latency (STALL_CLOCKS, interface page). The unit then
 holds no word but the look-ahead word, and the next word reaches the skew
-three clocks after the pulse at the earliest.
+three clocks after the pulse at the earliest. The tree copies are not reset
+(common page, Fan-out tree). They follow the active copy while the unit is
+held in reset, so the first word after the release sees the reset settings.
 
 The DC, IQ, power and loss-of-signal settings are direct registers and take
 effect in the clock after they are written.

@@ -11,7 +11,7 @@ module ldb_dbp_fir_chk #(
 
   localparam int COPIES = (LANES + 3) / 4;
 
-  // history enables follow the input valid, from nl_valid_ahead two clocks before
+  // history enables follow the registered input valid, from nl_valid_ahead three clocks before
   history_enable_is_valid :
   assert property (@(posedge clk) disable iff (!rst_n) history_enable == {LANES{valid_in}})
   else $error("ldb_dbp_fir_chk: history enables %h with valid %b", history_enable, valid_in);

@@ -14,7 +14,7 @@ bind ldb_dbp_fir ldb_dbp_fir_chk #(
 ) u_fir_chk (
     .clk           (clk),
     .rst_n         (rst_n),
-    .valid_in      (fir_valid_in),
+    .valid_in      (fir_valid_port),
     .history_enable(fir_history_enable),
     .coef_active   (fir_coef_active),
     .coef_copy     (fir_coef_copy)

@@ -7,7 +7,7 @@ module tb_ldb_dbp_chain;
   localparam integer BUS_W = 2 * SMP_W * LANES;
   localparam integer SECTIONS = 6;
   localparam integer HALF_TAPS = 13;
-  localparam integer CHAIN_CLOCKS = 114;
+  localparam integer CHAIN_CLOCKS = 126;
   localparam integer CHAIN_WORDS = 12;
   localparam integer DRAIN_CLOCKS = CHAIN_CLOCKS + 16;
   localparam integer MAX_WORDS = 200000;

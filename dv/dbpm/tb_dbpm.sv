@@ -6,7 +6,7 @@ module tb_dbpm;
 
   localparam int WORD_W = 20 * LANES;
   localparam int SECTIONS = 6;
-  localparam int LATENCY = 114;
+  localparam int LATENCY = 126;
   localparam int MAX_CYCLES = 200000;
 
   import "DPI-C" function chandle ldbm_dpi_dbp_new(input int lanes);
