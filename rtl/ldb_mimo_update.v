@@ -7,6 +7,7 @@ module ldb_mimo_update (
     commit_now,
     sh_format,
     cfg_eff_mimo_mode,
+    mup_out_mode,
     cfg_mimo_ctrl_mu_shift,
     cfg_mimo_ctrl_init_spike,
     mimo_init,
@@ -16,10 +17,15 @@ module ldb_mimo_update (
     cfg_mimo_centre_en,
     cfg_mimo_tap_sel_filter,
     cfg_mimo_tap_sel_tap,
+    mup_wr_filter,
+    mup_wr_tap,
     cfg_mimo_tap_data,
     mimo_tap_wr,
     st_mimo_tap,
     mup_in_valid,
+    mup_row_valid,
+    mup_check_valid,
+    mup_grad_valid,
     mup_tap_mask,
     mup_x_sym,
     mup_y_sym,
@@ -56,6 +62,7 @@ module ldb_mimo_update (
   localparam integer SKIP_RESET_N = MIMO_D_UPD + 1;
   localparam integer SKIP_INIT_N = MIMO_D_UPD;
   localparam integer READ_OFFSET_N = MIMO_DEPTH - MIMO_READ_DELAY;
+  localparam integer GRAD_COPIES = (MIMO_FILTERS * MIMO_NTAPS + 31) / 32;
   localparam [SKIP_W-1:0] SKIP_RESET = SKIP_RESET_N[SKIP_W-1:0];
   localparam [SKIP_W-1:0] SKIP_INIT = SKIP_INIT_N[SKIP_W-1:0];
   localparam [ADDR_W-1:0] READ_OFFSET = READ_OFFSET_N[ADDR_W-1:0];
@@ -70,6 +77,7 @@ module ldb_mimo_update (
   input wire commit_now;
   input wire [1:0] sh_format;
   input wire [1:0] cfg_eff_mimo_mode;
+  input wire [1:0] mup_out_mode;
   input wire [3:0] cfg_mimo_ctrl_mu_shift;
   input wire cfg_mimo_ctrl_init_spike;
   input wire mimo_init;
@@ -79,10 +87,15 @@ module ldb_mimo_update (
   input wire cfg_mimo_centre_en;
   input wire [1:0] cfg_mimo_tap_sel_filter;
   input wire [3:0] cfg_mimo_tap_sel_tap;
+  input wire [1:0] mup_wr_filter;
+  input wire [3:0] mup_wr_tap;
   input wire [31:0] cfg_mimo_tap_data;
   input wire mimo_tap_wr;
   output reg [31:0] st_mimo_tap;
   input wire mup_in_valid;
+  input wire mup_row_valid;
+  input wire mup_check_valid;
+  input wire [GRAD_COPIES-1:0] mup_grad_valid;
   input wire [MIMO_NTAPS-1:0] mup_tap_mask;
   input wire [UPD_SYM_W-1:0] mup_x_sym;
   input wire [UPD_SYM_W-1:0] mup_y_sym;
@@ -113,7 +126,7 @@ module ldb_mimo_update (
   reg [WIN_W-1:0] mup_y_win_pipe[1:ERR_STAGES];
   wire [ERR_BUS_W-1:0] mup_x_cma;
   wire [ERR_BUS_W-1:0] mup_y_cma;
-  wire mup_ring = (cfg_eff_mimo_mode == MIMO_MODE_RDE);
+  wire mup_ring = (mup_out_mode == MIMO_MODE_RDE);
   integer stage;
 
   always @(posedge clk or negedge rst_n) begin
@@ -257,7 +270,7 @@ module ldb_mimo_update (
   // word, so the multipliers read it straight from a register. A select in front of them
   // missed the clock.
   always @(posedge clk) begin
-    if (mup_in_valid) begin
+    if (mup_row_valid) begin
       mup_row   <= mup_row_read[2*WIN_W-1:0];
       mup_x_err <= mup_x_err_next;
       mup_y_err <= mup_y_err_next;
@@ -317,7 +330,7 @@ module ldb_mimo_update (
   ) u_check (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .advance               (mup_in_valid),
+      .advance               (mup_check_valid),
       .taps                  (mup_taps),
       .cfg_mimo_sing         (cfg_mimo_sing),
       .cfg_mimo_centre_thresh(cfg_mimo_centre_thresh),
@@ -339,9 +352,11 @@ module ldb_mimo_update (
     end
   end
 
-  // host tap selection
+  // host tap selection, for the read-back in the clock of the select and for image writes with
+  // the words of the unit
   wire [5:0] mup_sel_slot = 6'd15 * {4'd0, cfg_mimo_tap_sel_filter} + {2'd0, cfg_mimo_tap_sel_tap};
   wire mup_sel_ok = (cfg_mimo_tap_sel_tap != 4'd15);
+  wire mup_wr_ok = (mup_wr_tap != 4'd15);
 
   // gradient and accumulators, one per complex tap
   genvar filter, tap, sym;
@@ -361,8 +376,8 @@ module ldb_mimo_update (
 
       always @(posedge clk or negedge image_rst_n) begin
         if (!image_rst_n) image_taps <= {(32 * MIMO_NTAPS) {1'b0}};
-        else if (mimo_tap_wr && mup_sel_ok && cfg_mimo_tap_sel_filter == FILTER_SEL)
-          image_taps[32*cfg_mimo_tap_sel_tap+:32] <= cfg_mimo_tap_data;
+        else if (mimo_tap_wr && mup_wr_ok && mup_wr_filter == FILTER_SEL)
+          image_taps[32*mup_wr_tap+:32] <= cfg_mimo_tap_data;
       end
 
       for (tap = 0; tap < MIMO_NTAPS; tap = tap + 1) begin : g_tap
@@ -411,7 +426,7 @@ module ldb_mimo_update (
             .UPD(UPD)
         ) u_grad (
             .clk     (clk),
-            .advance (mup_in_valid),
+            .advance (mup_grad_valid[SLOT/32]),
             .err     ((OUT_POL == 0) ? mup_x_err : mup_y_err),
             .smp     (smp),
             .mu_half (mup_mu_pipe[GRAD_STAGES-2]),

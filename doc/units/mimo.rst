@@ -68,7 +68,7 @@ The constants of the unit are in ``rtl/include/ldb_mimo_params.vh``.
      - 128
      - Words in the delay line and in the error queue.
    * - ``MIMO_DD_DEADLINE``
-     - 82
+     - 81
      - Clocks allowed for the decision-directed error (see `Error port`_).
    * - ``MIMO_CHECK_DELAY``
      - 14
@@ -232,6 +232,28 @@ output word is computed from, so the output word that carries the token, and
 every later word, uses the new count. The latency does not depend on the
 count.
 
+Port stage
+~~~~~~~~~~
+
+Every input of the unit is registered at the port before any logic, so each
+pipeline of the unit starts from a register with few loads. The input valid
+is registered as six copies: one for the window former, one for the update
+control, one for the row registers of the update, one for the tap checks and
+one for every 32 gradient slices. The input word and token, the
+decision-directed error with its valid, ``commit_now`` for the window former,
+MIMO_TAPS, the mode of the update pipeline, MU_SHIFT, INIT with its spike
+flag, the check settings, CENTRE_EN and the host tap writes (select, data
+and strobe) wait in the same stage, so their order against the words is that
+of the ports. FORMAT, MIMO_CMA_R2 and the mode that picks the ring error act
+on output words and are taken as they arrive. The read-back takes
+MIMO_TAP_SEL as it arrives, so that a read right after a select write sees
+the new tap.
+
+On the rest of this page a clock at the input is the clock in which the
+word is in the port register, one clock after it was at the ports. Clocks
+of output words, of FORMAT, of MIMO_CMA_R2 and of the ring mode are those
+of the ports.
+
 Filter pipeline
 ~~~~~~~~~~~~~~~
 
@@ -266,8 +288,9 @@ clocks in which a window is formed reach the output valid. No register of
 the filter drives the enables or selects of more than 32 symbols, and the
 tap copies are loaded from the masked taps of the update, one level deep.
 
-Output word n leaves 10 clocks after input word n+1 was at the input, so the
-latency is 10 clocks and the delay is one valid word. Every level of the sum
+Output word n leaves 10 clocks after input word n+1 was in the port
+register, 11 clocks after it was at the ports, so the latency is 11 clocks
+and the delay is one valid word. Every level of the sum
 is a single carry-propagate add, because adds of four terms missed the clock
 in synthesis. The first output word after reset leaves with the second
 valid input word.
@@ -708,11 +731,12 @@ update symbol k of a polarization is at bits ``[24*k +: 12]`` (I) and
 symbol. The unit counts these words from reset and writes word n into the
 error queue at address n mod 128.
 
-The error of output word n must be presented at most 82 clocks after the
+The error of output word n must be presented at most 81 clocks after the
 clock in which output word n+1 leaves the equalizer
-(``mimo_valid_out``). The queue is read at input word n + 95, and with
-back-to-back words that is 83 clocks after output word n+1. A word presented
-later is read stale. The words must also be sent while the mode is not 3,
+(``mimo_valid_out``). It is written into the queue from the port register one
+clock later. The queue is read at input word n + 95, and with back-to-back
+words that is 83 clocks after output word n+1. A word presented later is
+read stale. The words must also be sent while the mode is not 3,
 because the count follows the words and not the mode.
 
 Commit token
@@ -792,8 +816,8 @@ Latency
    * - Path
      - Clocks
      - Valid words
-   * - Filter, input word n+1 to output word n
-     - 10
+   * - Filter, input word n+1 at the ports to output word n
+     - 11
      - 1
    * - Update from output word n to its first use
      - at least 103
@@ -847,7 +871,7 @@ taps in use are read back through ``st_mimo_tap`` at the end of each run.
    * - ``mimo_cma_l64``
      - CMA at LANES = 64 (U = 16).
    * - ``mimo_dd``
-     - CMA, then decision-directed mode with the errors returned exactly 82
+     - CMA, then decision-directed mode with the errors returned exactly 81
        clocks after the next output word, without gaps.
    * - ``mimo_dd_gaps``
      - The same with 30% gaps and the errors returned after 30 clocks.

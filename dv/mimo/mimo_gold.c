@@ -14,7 +14,7 @@
 #define MAX_UPD 16
 #define CHECK_DELAY 14
 #define BIN_DELAY 16
-#define WRITE_DELAY 12
+#define WRITE_DELAY 13
 #define QUIET 16
 
 enum { SCEN_FILTER = 0, SCEN_CMA = 1, SCEN_DD = 2, SCEN_RDE = 3, SCEN_MODES = 4, SCEN_CENTRE = 5, SCEN_SING = 6 };

@@ -9,7 +9,7 @@ module tb_mimo;
   localparam integer SMP_BUS_W = 20 * LANES;
   localparam integer SYM_BUS_W = 24 * SYMS;
   localparam integer DD_BUS_W = 24 * UPD;
-  localparam integer DD_DEADLINE = 82;
+  localparam integer DD_DEADLINE = 81;
   localparam integer MAX_WORDS = 8192;
 
   import "DPI-C" function int mg_setup(

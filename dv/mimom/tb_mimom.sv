@@ -9,7 +9,7 @@ module tb_mimom;
   localparam int SMP_W = 20 * LANES;
   localparam int SYM_W = 24 * SYMS;
   localparam int ERR_W = 24 * UPD;
-  localparam int LATENCY = 10;
+  localparam int LATENCY = 11;
   localparam int QUIET = 30;
   localparam int MAX_CYCLES = 100000;
 
@@ -296,21 +296,25 @@ module tb_mimom;
   endtask
 
   // restart, drop and repeat pulses and the counts they make, against the model in every clock
+  // the unit registers its inputs at the port, so its pulses are those the model gave a clock before
+  logic [2:0] events_due = '0;
+  int counts_due[3] = '{0, 0, 0};
+
   task automatic check_events();
     logic [2:0] pulses;
-    logic [2:0] expected;
     pulses = {inc_mimo_repeat, inc_mimo_drop, inc_cma_restart};
-    expected = 3'(ldbm_dpi_mimo_events(model, 4));
     checks++;
-    if (pulses !== expected)
-      fail($sformatf("check pulses %b in cycle %0d, the model expects %b", pulses, cycle, expected));
-    ldbm_dpi_mimo_clock(model);
+    if (pulses !== events_due)
+      fail($sformatf("check pulses %b in cycle %0d, the model expects %b", pulses, cycle, events_due));
     for (int e = 0; e < 3; e++) begin
       if (pulses[e] === 1'b1) events_seen[e]++;
-      if (events_seen[e] != ldbm_dpi_mimo_events(model, 5 + e))
+      if (events_seen[e] != counts_due[e])
         fail($sformatf("count %0d is %0d after cycle %0d, the model counts %0d", e, events_seen[e], cycle,
-                       ldbm_dpi_mimo_events(model, 5 + e)));
+                       counts_due[e]));
     end
+    events_due = 3'(ldbm_dpi_mimo_events(model, 4));
+    ldbm_dpi_mimo_clock(model);
+    for (int e = 0; e < 3; e++) counts_due[e] = ldbm_dpi_mimo_events(model, 5 + e);
   endtask
 
   // the phase recovery stand-in returns one error word per output word
