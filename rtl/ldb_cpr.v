@@ -309,15 +309,24 @@ module ldb_cpr #(
       .slip_count_s15(slip_count_y)
   );
 
-  reg [9:0] slips[ST_SLIP+1:ST_OUT];
+  reg [9:0] slips[ST_SLIP+1:ST_OUT-1];
 
   always @(posedge clk) begin
     slips[ST_SLIP+1] <= {slip_count_y, slip_count_x};
-    for (i = ST_SLIP + 2; i <= ST_OUT; i = i + 1) slips[i] <= slips[i-1];
+    for (i = ST_SLIP + 2; i < ST_OUT; i = i + 1) slips[i] <= slips[i-1];
   end
 
-  assign inc_slip_x = out_valid[ST_OUT] ? {4'd0, slips[ST_OUT][4:0]} : 9'd0;
-  assign inc_slip_y = out_valid[ST_OUT] ? {4'd0, slips[ST_OUT][9:5]} : 9'd0;
+  // the counts are gated with the valid on their way into the last register, so the increments
+  // leave the unit from a register
+  reg [9:0] slip_out;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slip_out <= 10'd0;
+    else slip_out <= out_valid[ST_OUT-1] ? slips[ST_OUT-1] : 10'd0;
+  end
+
+  assign inc_slip_x = {4'd0, slip_out[4:0]};
+  assign inc_slip_y = {4'd0, slip_out[9:5]};
 
   // symbol delay lines, one for the first pass and one for the output
   // Each line is cut into parts of at most 32 symbols of one polarization, and every part has

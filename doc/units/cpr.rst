@@ -383,7 +383,8 @@ first pass.
 ``inc_slip_x`` and ``inc_slip_y`` carry the number of groups of the output
 word that count as slips on X and Y, as 9-bit unsigned numbers, in the clock
 in which the output word leaves (``cpr_valid_out`` high), and are zero in
-every other clock. They are at most GROUPS (16 at LANES = 256), so they never
+every other clock. They are gated with the valid on the way into their last
+register, so they leave the unit from a register. They are at most GROUPS (16 at LANES = 256), so they never
 saturate. The register block adds them to CNT_SLIP_X and CNT_SLIP_Y, which
 saturate at 2^32−1, and sets IRQ_STATUS.SLIP in the next clock when either
 is non-zero.
