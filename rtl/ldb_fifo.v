@@ -26,11 +26,19 @@ module ldb_fifo #(
   wire [SLOTS*WIDTH-1:0] storage;
   reg [PTR_W-1:0] wr_ptr;
   reg [PTR_W-1:0] rd_ptr;
+  reg [WIDTH-1:0] head_q;
 
-  wire pop_ok = pop && !empty;
-  wire push_ok = push && (!full || pop_ok);
-  wire [CNT_W-1:0] count_next = count + {{(CNT_W - 1) {1'b0}}, push_ok} -
-      {{(CNT_W - 1) {1'b0}}, pop_ok};
+  // Every register has its next value formed twice, with and without a pop, and pop picks one in
+  // the last level, so the sink's ready meets one level of logic before a register.
+  wire can_pop = !empty;
+  wire push_hold = push && !full;
+  wire push_pop = push && (!full || can_pop);
+  wire [PTR_W-1:0] wr_ptr_inc = (wr_ptr == LAST) ? {PTR_W{1'b0}} : wr_ptr + 1'b1;
+  wire [PTR_W-1:0] rd_ptr_inc = (rd_ptr == LAST) ? {PTR_W{1'b0}} : rd_ptr + 1'b1;
+  wire [PTR_W-1:0] rd_ptr_pop = can_pop ? rd_ptr_inc : rd_ptr;
+  wire [CNT_W-1:0] count_hold = count + {{(CNT_W - 1) {1'b0}}, push_hold};
+  wire [CNT_W-1:0] count_pop = count + {{(CNT_W - 1) {1'b0}}, push_pop} -
+      {{(CNT_W - 1) {1'b0}}, can_pop};
 
   // one register per entry, so synthesis infers no memory
   genvar entry;
@@ -40,9 +48,11 @@ module ldb_fifo #(
       if (entry < DEPTH) begin : g_used
         localparam [PTR_W-1:0] ENTRY_ID = entry;
         reg [WIDTH-1:0] word_q;
+        wire [WIDTH-1:0] word_hold = (push_hold && wr_ptr == ENTRY_ID) ? push_data : word_q;
+        wire [WIDTH-1:0] word_pop = (push_pop && wr_ptr == ENTRY_ID) ? push_data : word_q;
 
         always @(posedge clk) begin
-          if (push_ok && wr_ptr == ENTRY_ID) word_q <= push_data;
+          word_q <= pop ? word_pop : word_hold;
         end
 
         assign storage[WIDTH*entry+:WIDTH] = word_q;
@@ -52,7 +62,18 @@ module ldb_fifo #(
     end
   endgenerate
 
-  assign pop_data = storage[WIDTH*rd_ptr+:WIDTH];
+  // The head is a register loaded with the entry that the read pointer selects next, so
+  // pop_data leaves a register and equals that entry in every clock.
+  wire [WIDTH-1:0] head_hold = (push_hold && wr_ptr == rd_ptr) ? push_data :
+      storage[WIDTH*rd_ptr+:WIDTH];
+  wire [WIDTH-1:0] head_pop = (push_pop && wr_ptr == rd_ptr_pop) ? push_data :
+      storage[WIDTH*rd_ptr_pop+:WIDTH];
+
+  always @(posedge clk) begin
+    head_q <= pop ? head_pop : head_hold;
+  end
+
+  assign pop_data = head_q;
 
   // pointers and flags
   always @(posedge clk or negedge rst_n) begin
@@ -63,11 +84,11 @@ module ldb_fifo #(
       full   <= 1'b0;
       empty  <= 1'b1;
     end else begin
-      if (push_ok) wr_ptr <= (wr_ptr == LAST) ? {PTR_W{1'b0}} : wr_ptr + 1'b1;
-      if (pop_ok) rd_ptr <= (rd_ptr == LAST) ? {PTR_W{1'b0}} : rd_ptr + 1'b1;
-      count <= count_next;
-      full  <= (count_next == DEPTH_COUNT);
-      empty <= (count_next == {CNT_W{1'b0}});
+      wr_ptr <= pop ? (push_pop ? wr_ptr_inc : wr_ptr) : (push_hold ? wr_ptr_inc : wr_ptr);
+      rd_ptr <= pop ? rd_ptr_pop : rd_ptr;
+      count  <= pop ? count_pop : count_hold;
+      full   <= pop ? (count_pop == DEPTH_COUNT) : (count_hold == DEPTH_COUNT);
+      empty  <= pop ? (count_pop == {CNT_W{1'b0}}) : (count_hold == {CNT_W{1'b0}});
     end
   end
 

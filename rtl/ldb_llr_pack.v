@@ -25,25 +25,47 @@ module ldb_llr_pack #(
   localparam integer BEAT_W = TDATA_W + TUSER_W;
   localparam integer FIFO_DEPTH = 4;
 
+  // Port stage. The word, its format and valid and the LLR enable are registered before any
+  // logic, so the packer works one clock behind its ports and sees the enable of that clock.
+  reg [30*LANES-1:0] llr_port;
+  reg [1:0] format_port;
+  reg valid_port;
+  reg enable_port;
+
+  always @(posedge clk) begin
+    llr_port <= pk_llr_in;
+    format_port <= pk_format_in;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_port <= 1'b0;
+      enable_port <= 1'b0;
+    end else begin
+      valid_port <= pk_valid_in;
+      enable_port <= cfg_eff_llr_en;
+    end
+  end
+
   // enable edges
   reg enable_q;
-  wire enable_rise = cfg_eff_llr_en && !enable_q;
-  wire enable_fall = !cfg_eff_llr_en && enable_q;
-  wire accept = pk_valid_in && cfg_eff_llr_en;
+  wire enable_rise = enable_port && !enable_q;
+  wire enable_fall = !enable_port && enable_q;
+  wire accept = valid_port && enable_port;
 
   // fill state in chunks
   reg [1:0] fill;
   reg first;
   reg [CHUNK_W-1:0] held[0:1];
   wire [1:0] fill_start = enable_rise ? 2'd0 : fill;
-  wire [1:0] chunks = pk_format_in + 2'd1;
+  wire [1:0] chunks = format_port + 2'd1;
   wire [2:0] total = fill_start + chunks;
   wire complete = accept && (total >= 3'd3);
 
   wire [CHUNK_W-1:0] word_chunk[0:2];
-  assign word_chunk[0] = pk_llr_in[0+:CHUNK_W];
-  assign word_chunk[1] = pk_llr_in[CHUNK_W+:CHUNK_W];
-  assign word_chunk[2] = pk_llr_in[2*CHUNK_W+:CHUNK_W];
+  assign word_chunk[0] = llr_port[0+:CHUNK_W];
+  assign word_chunk[1] = llr_port[CHUNK_W+:CHUNK_W];
+  assign word_chunk[2] = llr_port[2*CHUNK_W+:CHUNK_W];
 
   // beat assembly
   reg [CHUNK_W-1:0] beat_chunk[0:2];
@@ -87,7 +109,7 @@ module ldb_llr_pack #(
       pk_token_out <= 1'b0;
       inc_partial <= 1'b0;
     end else begin
-      enable_q <= cfg_eff_llr_en;
+      enable_q <= enable_port;
       pk_token_out <= pk_valid_in && pk_token_in;
       inc_partial <= enable_fall && (fill != 2'd0);
       beat_valid <= complete;
@@ -107,13 +129,12 @@ module ldb_llr_pack #(
       held[1] <= next_held[1];
     end
     if (complete)
-      beat <= {first || enable_rise, pk_format_in, beat_chunk[2], beat_chunk[1], beat_chunk[0]};
+      beat <= {first || enable_rise, format_port, beat_chunk[2], beat_chunk[1], beat_chunk[0]};
   end
 
   // skid FIFO
   wire fifo_full;
   wire fifo_empty;
-  wire beat_taken = m_axis_tready && !fifo_empty;
   wire [2:0] unused_fifo_count;
   wire [BEAT_W-1:0] head;
 
@@ -125,7 +146,7 @@ module ldb_llr_pack #(
       .rst_n    (rst_n),
       .push     (beat_valid),
       .push_data(beat),
-      .pop      (beat_taken),
+      .pop      (m_axis_tready),
       .pop_data (head),
       .count    (unused_fifo_count),
       .full     (fifo_full),
@@ -134,7 +155,7 @@ module ldb_llr_pack #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) inc_overflow <= 1'b0;
-    else inc_overflow <= beat_valid && fifo_full && !beat_taken;
+    else inc_overflow <= beat_valid && fifo_full && !m_axis_tready;
   end
 
   assign m_axis_tvalid = !fifo_empty;

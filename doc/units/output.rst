@@ -170,27 +170,34 @@ rose.
 Enable
 ------
 
-The packer samples CTRL_EFF.LLR_EN in the clock a word reaches it. A word is
-accepted only while the enable is set. When the enable rises, the packer
-starts empty and marks the next completed beat as first. When it falls, a
-partially filled beat is dropped and ``inc_partial`` pulses for one clock.
-A word that reaches the packer in the clock of a rise is accepted into the
-empty beat, and one that reaches it in the clock of a fall is not.
-``inc_partial`` is high in the clock after the fall.
+The packer registers the LLR word, its format and valid and
+``cfg_eff_llr_en`` at its port, and works on them one clock later. It
+therefore takes CTRL_EFF.LLR_EN of the clock in which a word reaches its
+port. A word is accepted only while the enable is set. When the enable
+rises, the packer starts empty and marks the next completed beat as first.
+When it falls, a partially filled beat is dropped and ``inc_partial`` pulses
+for one clock. A word that reaches the port in the clock of a rise is
+accepted into the empty beat, and one that reaches it in the clock of a fall
+is not. ``inc_partial`` is high two clocks after the clock of the fall at
+the port.
 
 Output FIFO
 -----------
 
 Completed beats enter a four-beat FIFO (``ldb_fifo``) whose head drives
 ``m_axis_tvalid``, ``m_axis_tdata`` and ``m_axis_tuser``. A beat leaves in
-every clock with TVALID and TREADY high. A completed beat is written in the
+every clock with TVALID and TREADY high. The head is a register that is
+loaded with the entry that the read pointer selects next, and every register
+of the FIFO has its next value formed both with and without a pop, so
+TREADY picks between them in the last level of logic and the AXI outputs
+leave registers. A completed beat is written in the
 clock after it completes. If the FIFO then holds four beats and none leaves
 in that clock, the beat is dropped whole and ``inc_overflow`` is high in the
 next clock. The register block counts it in CNT_OVERFLOW and sets
 IRQ_STATUS.OVERFLOW from the same pulse.
 
 ``pk_token_out`` pulses in the clock after a word that carries the token
-reaches the packer, whether or not the word is accepted.
+reaches the port of the packer, whether or not the word is accepted.
 
 .. list-table::
    :header-rows: 1
@@ -247,8 +254,8 @@ LLR_SCALE. The clock after reset accepts a word, and a beat completed then
 is presented normally.
 
 From a word at the demapper input to TVALID of the beat it completes takes
-7 clocks: 5 in the demapper, 1 to complete the beat and 1 in the FIFO. This
-is within the budget of 8 clocks.
+8 clocks: 5 in the demapper, 1 in the port stage of the packer, 1 to complete
+the beat and 1 in the FIFO. This meets the budget of 8 clocks.
 
 Synthesis
 ---------

@@ -68,6 +68,7 @@ class Output:
         self.port = None
         self.pipe = [None] * (DEMAP_LATENCY - 1)
         self.enable_q = False
+        self.pack_port = (None, False)
         self.fill = 0
         self.held = []
         self.first = False
@@ -84,7 +85,7 @@ class Output:
                 "partial": self.partial, "overflow": self.overflow, "demap": self.pipe[-1]}
 
     def clock(self, valid, token, symbols, sh_format, sh_scale, enable, tready):
-        token_in, symbols_in = token, symbols
+        token_in, symbols_in, enable_in = token, symbols, enable
         # fifo
         pop = bool(self.fifo) and tready
         fifo = self.fifo[1:] if pop else list(self.fifo)
@@ -95,13 +96,14 @@ class Output:
             else:
                 overflow = True
 
-        # packer
-        word = self.pipe[-1]
+        # packer, one clock behind its port stage
+        word, enable = self.pack_port
+        self.pack_port = (self.pipe[-1], enable_in)
         rise = enable and not self.enable_q
         fall = (not enable) and self.enable_q
         start = 0 if rise else self.fill
         partial = fall and self.fill != 0
-        token_out = word is not None and word["token"]
+        token_out = self.pack_port[0] is not None and self.pack_port[0]["token"]
         beat = None
         complete = False
         if word is not None and enable:

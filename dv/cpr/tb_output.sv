@@ -101,7 +101,7 @@ module tb_output;
       .rst_n    (rst_n),
       .push     (beat_valid),
       .push_data(beat),
-      .pop      (beat_taken),
+      .pop      (m_axis_tready && !fifo_empty),
       .pop_data (head),
       .count    (unused_fifo_count),
       .full     (fifo_full),
@@ -113,7 +113,7 @@ module tb_output;
       .rst_n       (rst_n),
       .complete    (complete),
       .beat_valid  (beat_valid),
-      .beat_taken  (beat_taken),
+      .beat_taken  (m_axis_tready && !fifo_empty),
       .fifo_count  (unused_fifo_count),
       .inc_overflow(inc_overflow)
   );

@@ -28,13 +28,33 @@ module pack_formal #(
 
   always_comb assume (pk_format_in != 2'd3);
 
+  // The packer registers its inputs at the port, so the reference packer below runs on the
+  // inputs of the clock before. The chunks are tagged as they arrive at the port.
+  logic             enable_d;
+  logic [1:0]       format_d;
+  logic             valid_d;
+  logic [TAG_W-1:0] port_tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enable_d <= 1'b0;
+      valid_d  <= 1'b0;
+      port_tag <= '0;
+    end else begin
+      enable_d <= cfg_eff_llr_en;
+      valid_d  <= pk_valid_in;
+      if (pk_valid_in && cfg_eff_llr_en) port_tag <= port_tag + TAG_W'(pk_format_in) + TAG_W'(1);
+    end
+    format_d <= pk_format_in;
+  end
+
   // each chunk carries its own running tag
   logic [TAG_W-1:0] tag_1;
   logic [TAG_W-1:0] tag_2;
 
-  assign tag_1     = next_tag + TAG_W'(1);
-  assign tag_2     = next_tag + TAG_W'(2);
-  assign pk_llr_in = {CHUNK_W'(tag_2), CHUNK_W'(tag_1), CHUNK_W'(next_tag)};
+  assign tag_1     = port_tag + TAG_W'(1);
+  assign tag_2     = port_tag + TAG_W'(2);
+  assign pk_llr_in = {CHUNK_W'(tag_2), CHUNK_W'(tag_1), CHUNK_W'(port_tag)};
 
   ldb_llr_pack #(
       .LANES(LANES)
@@ -67,10 +87,10 @@ module pack_formal #(
   logic             complete;
   logic [TAG_W-1:0] beat_tag;
 
-  assign accept    = pk_valid_in && cfg_eff_llr_en;
-  assign rise      = cfg_eff_llr_en && !enable_q;
+  assign accept    = valid_d && enable_d;
+  assign rise      = enable_d && !enable_q;
   assign fill_from = rise ? 2'd0 : fill;
-  assign total     = 3'(fill_from) + 3'(pk_format_in) + 3'd1;
+  assign total     = 3'(fill_from) + 3'(format_d) + 3'd1;
   assign complete  = accept && total >= 3'd3;
   assign beat_tag  = (fill_from == 2'd0) ? next_tag : start_tag;
 
@@ -81,10 +101,10 @@ module pack_formal #(
       fill     <= 2'd0;
       first    <= 1'b0;
     end else begin
-      enable_q <= cfg_eff_llr_en;
-      if (accept) next_tag <= next_tag + TAG_W'(pk_format_in) + TAG_W'(1);
+      enable_q <= enable_d;
+      if (accept) next_tag <= next_tag + TAG_W'(format_d) + TAG_W'(1);
 
-      if (!cfg_eff_llr_en) fill <= 2'd0;
+      if (!enable_d) fill <= 2'd0;
       else if (accept) fill <= complete ? 2'(total - 3'd3) : 2'(total);
       else if (rise) fill <= 2'd0;
 
@@ -121,14 +141,14 @@ module pack_formal #(
       partial_q  <= 1'b0;
     end else begin
       pend_valid <= complete;
-      pend       <= {first || rise, pk_format_in, beat_tag};
+      pend       <= {first || rise, format_d, beat_tag};
       for (int slot = 0; slot < DEPTH; slot++) begin
         if (pop_taken) queue[slot] <= (slot + 1 < DEPTH) ? queue[slot+1] : queue[slot];
       end
       if (push_taken) queue[pop_taken ? used - 3'd1 : used] <= pend;
       used      <= used + 3'(push_taken) - 3'(pop_taken);
       drop_q    <= drop;
-      partial_q <= !cfg_eff_llr_en && enable_q && fill != 2'd0;
+      partial_q <= !enable_d && enable_q && fill != 2'd0;
     end
   end
 

@@ -197,7 +197,7 @@ module tb_outm;
     demap_sb.push(llr, {format[1:0], token[0]}, cycle + DEMAP_LATENCY);
     llr_q.push_back(llr);
     format_q.push_back(format);
-    arrive_q.push_back(cycle + DEMAP_LATENCY);
+    arrive_q.push_back(cycle + DEMAP_LATENCY + 1);
     words_in++;
     last_valid_cycle = cycle;
   endtask
@@ -207,11 +207,15 @@ module tb_outm;
     void'(demap_sb.compare(dmp_llr_out, {dmp_format_out, dmp_token_out}, cycle));
   endtask
 
-  // the packer sees the enable of the clock in which a word reaches it
+  // The packer registers its inputs and the enable at its port, so a word reaches the packer one
+  // clock after the demapper output, with the enable of that earlier clock.
+  bit enable_late = 1'b0;
+
   task automatic model_packer();
     bit [LLR_W-1:0] beat;
     int user;
-    partial_expected += ldbm_dpi_pack_enable(model, cfg_eff_llr_en);
+    partial_expected += ldbm_dpi_pack_enable(model, enable_late);
+    enable_late = cfg_eff_llr_en;
     if (arrive_q.size() == 0 || arrive_q[0] != cycle) return;
     void'(ldbm_dpi_pack(model, llr_q[0], format_q[0], beat, user));
     void'(llr_q.pop_front());
