@@ -36,22 +36,55 @@ module ldb_pmon #(
   localparam [4:0] LOG2_MIN = TREE_LEVELS[4:0];
   localparam [4:0] LOG2_MAX = PMON_LOG2_MAX[4:0];
 
+  // Port stage. Every input but PMON_SNR_MIN is registered before any logic, so the monitor works
+  // one clock behind its ports with the words, commits and window restarts in their order there.
+  // PMON_SNR_MIN is taken as it arrives because it is registered before use already.
+  reg [24*(LANES/2)-1:0] x_port;
+  reg [24*(LANES/2)-1:0] y_port;
+  reg valid_port;
+  reg token_port;
+  reg commit_port;
+  reg ctrl_wr_port;
+  reg [1:0] format_port;
+  reg [4:0] log2_port;
+
+  always @(posedge clk) begin
+    x_port <= pmon_x_in;
+    y_port <= pmon_y_in;
+    format_port <= sh_format;
+    log2_port <= cfg_pmon_ctrl_log2_symbols;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_port <= 1'b0;
+      token_port <= 1'b0;
+      commit_port <= 1'b0;
+      ctrl_wr_port <= 1'b0;
+    end else begin
+      valid_port <= pmon_valid_in;
+      token_port <= pmon_token_in;
+      commit_port <= commit_now;
+      ctrl_wr_port <= pmon_ctrl_wr;
+    end
+  end
+
   // active format, taken with the token
   reg  [1:0] format_active;
-  wire [1:0] format_s0 = pmon_token_in ? sh_format : format_active;
+  wire [1:0] format_s0 = token_port ? format_port : format_active;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) format_active <= FMT_QPSK;
-    else if (commit_now || (pmon_valid_in && pmon_token_in)) format_active <= sh_format;
+    else if (commit_port || (valid_port && token_port)) format_active <= format_port;
   end
 
   // window length of a window that starts now
   reg [4:0] log2_new;
 
   always @(*) begin
-    if (cfg_pmon_ctrl_log2_symbols < LOG2_MIN) log2_new = LOG2_MIN;
-    else if (cfg_pmon_ctrl_log2_symbols > LOG2_MAX) log2_new = LOG2_MAX;
-    else log2_new = cfg_pmon_ctrl_log2_symbols;
+    if (log2_port < LOG2_MIN) log2_new = LOG2_MIN;
+    else if (log2_port > LOG2_MAX) log2_new = LOG2_MAX;
+    else log2_new = log2_port;
   end
 
   wire [COUNT_W-1:0] words_full = {COUNT_W{1'b1}} >> (LOG2_MAX - log2_new);
@@ -62,7 +95,7 @@ module ldb_pmon #(
   reg  [        4:0] window_log2;
   reg  [COUNT_W-1:0] words_left;
 
-  wire               first_s0 = restart_pending || pmon_token_in || !window_open;
+  wire               first_s0 = restart_pending || token_port || !window_open;
   wire [        4:0] log2_s0 = first_s0 ? log2_new : window_log2;
   wire [COUNT_W-1:0] left_s0 = first_s0 ? words_full : words_left;
   wire               last_s0 = (left_s0 == {COUNT_W{1'b0}});
@@ -75,10 +108,10 @@ module ldb_pmon #(
       words_left      <= {COUNT_W{1'b0}};
     end else begin
       // a word in the clock of a restart still belongs to the old window
-      if (pmon_ctrl_wr || commit_now) restart_pending <= 1'b1;
-      else if (pmon_valid_in) restart_pending <= 1'b0;
+      if (ctrl_wr_port || commit_port) restart_pending <= 1'b1;
+      else if (valid_port) restart_pending <= 1'b0;
 
-      if (pmon_valid_in) begin
+      if (valid_port) begin
         window_open <= !last_s0;
         window_log2 <= log2_s0;
         words_left  <= left_s0 - {{(COUNT_W - 1) {1'b0}}, 1'b1};
@@ -101,7 +134,7 @@ module ldb_pmon #(
       format_tag <= {(2 * SUM_STAGE) {1'b0}};
       log2_tag   <= {(5 * SUM_STAGE) {1'b0}};
     end else begin
-      valid_tag  <= {valid_tag[SUM_STAGE-1:1], pmon_valid_in};
+      valid_tag  <= {valid_tag[SUM_STAGE-1:1], valid_port};
       first_tag  <= {first_tag[SUM_STAGE-2:1], first_s0};
       last_tag   <= {last_tag[SUM_STAGE-1:1], last_s0};
       format_tag <= {format_tag[2*SUM_STAGE-2:1], format_s0};
@@ -134,7 +167,7 @@ module ldb_pmon #(
       ldb_pmon_sym u_sym_x (
           .clk           (clk),
           .format_s0     (format_s0),
-          .symbol_s0     (pmon_x_in[24*s+:24]),
+          .symbol_s0     (x_port[24*s+:24]),
           .level_power_s4(level_power_x[PMON_LEVEL_POWER_W*s+:PMON_LEVEL_POWER_W]),
           .error_power_s4(error_power_x[PMON_ERROR_POWER_W*s+:PMON_ERROR_POWER_W])
       );
@@ -142,7 +175,7 @@ module ldb_pmon #(
       ldb_pmon_sym u_sym_y (
           .clk           (clk),
           .format_s0     (format_s0),
-          .symbol_s0     (pmon_y_in[24*s+:24]),
+          .symbol_s0     (y_port[24*s+:24]),
           .level_power_s4(level_power_y[PMON_LEVEL_POWER_W*s+:PMON_LEVEL_POWER_W]),
           .error_power_s4(error_power_y[PMON_ERROR_POWER_W*s+:PMON_ERROR_POWER_W])
       );

@@ -129,9 +129,16 @@ format.
 Result timing
 -------------
 
+The monitor registers every input except PMON_SNR_MIN at its port before
+any logic: the symbols, their valid and token, ``commit_now``, FORMAT,
+PMON_CTRL.LOG2_SYMBOLS and the PMON_CTRL write pulse. It therefore works one
+clock behind its ports, and the words, commits and window restarts keep the
+order in which they reach the ports. The window rules above refer to the
+ports.
+
 Count the clock in which the last word of a window is valid at the CPR
 output as clock 0. The four registers load together at the end of clock
-5 + log2(LANES/2) (clock 12 at LANES = 256, clock 8 at LANES = 16) and can be
+6 + log2(LANES/2) (clock 13 at LANES = 256, clock 9 at LANES = 16) and can be
 read from the next clock. Between window ends they hold their values. After
 reset they read zero.
 
@@ -147,7 +154,7 @@ therefore always belong to one window, even when a window ends between the
 reads. The Y pair works in the same way with its own hold register.
 
 The sums load at a clock edge. A read whose access phase is the clock before
-that edge (clock 5 + log2(LANES/2) above) returns the old signal sum and
+that edge (clock 6 + log2(LANES/2) above) returns the old signal sum and
 holds the old error sum, so the pair still belongs to one window. The hold
 registers are zero after reset, and a read of PMON_ERR_X before any read of
 PMON_SIG_X returns zero.
@@ -162,11 +169,11 @@ At every window end the monitor evaluates
    snr_low = (PMON_SIG_X*256 < PMON_ERR_X*RATIO) or (PMON_SIG_Y*256 < PMON_ERR_Y*RATIO)
 
 on the new register values, exactly (40 and 48 bits), with RATIO the value
-that PMON_SNR_MIN holds in the clock at whose end the sums load (clock 5 +
+that PMON_SNR_MIN holds in the clock at whose end the sums load (clock 6 +
 log2(LANES/2) above). A write of PMON_SNR_MIN in that clock takes effect at
 the next window end. RATIO is the SNR threshold with 8 fraction bits, so the
 reset value 1024 is an SNR of 4 (6.0 dB). The flag ``pmon_snr_low`` changes
-three clocks after the sums load, at the end of clock 8 + log2(LANES/2), and
+three clocks after the sums load, at the end of clock 9 + log2(LANES/2), and
 holds until the next window end. It is low after reset until the first
 window ends. A restart of the window does not change it.
 
@@ -260,25 +267,27 @@ Pipeline
    * - Clock
      - Step
    * - 0
-     - Format select and slice.
+     - Port registers.
    * - 1
-     - Error d = z − a and the squared levels of a.
+     - Format select and slice.
    * - 2
-     - Squares of d.
+     - Error d = z − a and the squared levels of a.
    * - 3
+     - Squares of d.
+   * - 4
      - Sum of the two axes of each symbol.
-   * - 4 to 3 + log2(SYMS)
+   * - 5 to 4 + log2(SYMS)
      - Adder tree over the word, one level per clock.
-   * - 4 + log2(SYMS)
-     - Window accumulation.
    * - 5 + log2(SYMS)
-     - Scaling and load of the registers, and RATIO taken.
+     - Window accumulation.
    * - 6 + log2(SYMS)
+     - Scaling and load of the registers, and RATIO taken.
+   * - 7 + log2(SYMS)
      - Products of the error sums with the RATIO taken in the clock before,
        in 16-bit halves.
-   * - 7 + log2(SYMS)
-     - Sum of the halves.
    * - 8 + log2(SYMS)
+     - Sum of the halves.
+   * - 9 + log2(SYMS)
      - Compare and load of the flag.
 
 Tests

@@ -8,7 +8,7 @@ module tb_mon;
 
   localparam int SYMS = LANES / 2;
   localparam int LOG2_SYMS = $clog2(SYMS);
-  localparam int LOAD_AT = 5 + LOG2_SYMS;
+  localparam int LOAD_AT = 6 + LOG2_SYMS;
   localparam int LEVELS = (LANES <= 16) ? 2 : (LANES <= 64) ? 3 : 4;
   localparam logic [15:0] A_PMON_SCAN_EST = 16'h0C18;
   localparam logic [31:0] CAP_ADDRESS = 32'h0000_0507;

@@ -23,8 +23,8 @@ module tb_pmon_mon #(
   import tb_mon_pkg::*;
 
   localparam int LOG2_SYMS = $clog2(SYMS);
-  localparam int LOAD_AT = 5 + LOG2_SYMS;
-  localparam int FLAG_AT = 8 + LOG2_SYMS;
+  localparam int LOAD_AT = 6 + LOG2_SYMS;
+  localparam int FLAG_AT = 9 + LOG2_SYMS;
 
   typedef struct {
     longint end_clock;

@@ -7,7 +7,7 @@ module tb_pmon;
   localparam int SYMS = LANES / 2;
   localparam int LOG2_SYMS = $clog2(SYMS);
   localparam int BUS_W = 24 * SYMS;
-  localparam int SUMS_SEEN = 6 + LOG2_SYMS;
+  localparam int SUMS_SEEN = 7 + LOG2_SYMS;
   localparam int FLAG_AFTER_SUMS = 3;
   localparam int WINDOW_LOG2_MAX = 24;
   localparam longint SIG_LIMIT = 64'd411041792;

@@ -3,7 +3,7 @@ bind ldb_pmon ldb_pmon_chk #(
 ) u_pmon_chk (
     .clk        (clk),
     .rst_n      (rst_n),
-    .valid_in   (pmon_valid_in),
+    .valid_in   (valid_port),
     .first_in   (first_s0),
     .last_in    (last_s0),
     .log2_in    (log2_s0),
