@@ -29,7 +29,8 @@ module ldb_fifo #(
   reg [WIDTH-1:0] head_q;
 
   // Every register has its next value formed twice, with and without a pop, and pop picks one in
-  // the last level, so the sink's ready meets one level of logic before a register.
+  // the last level, so the sink's ready meets one level of logic before a register. The keep
+  // stops synthesis from folding pop back into the candidates.
   wire can_pop = !empty;
   wire push_hold = push && !full;
   wire push_pop = push && (!full || can_pop);
@@ -39,6 +40,15 @@ module ldb_fifo #(
   wire [CNT_W-1:0] count_hold = count + {{(CNT_W - 1) {1'b0}}, push_hold};
   wire [CNT_W-1:0] count_pop = count + {{(CNT_W - 1) {1'b0}}, push_pop} -
       {{(CNT_W - 1) {1'b0}}, can_pop};
+  (* keep *) wire [PTR_W-1:0] wr_ptr_hold = push_hold ? wr_ptr_inc : wr_ptr;
+  (* keep *) wire [PTR_W-1:0] wr_ptr_pop = push_pop ? wr_ptr_inc : wr_ptr;
+  (* keep *) wire [PTR_W-1:0] rd_ptr_kept = rd_ptr_pop;
+  (* keep *) wire [CNT_W-1:0] count_hold_kept = count_hold;
+  (* keep *) wire [CNT_W-1:0] count_pop_kept = count_pop;
+  (* keep *) wire full_hold = (count_hold == DEPTH_COUNT);
+  (* keep *) wire full_pop = (count_pop == DEPTH_COUNT);
+  (* keep *) wire empty_hold = (count_hold == {CNT_W{1'b0}});
+  (* keep *) wire empty_pop = (count_pop == {CNT_W{1'b0}});
 
   // one register per entry, so synthesis infers no memory
   genvar entry;
@@ -48,8 +58,8 @@ module ldb_fifo #(
       if (entry < DEPTH) begin : g_used
         localparam [PTR_W-1:0] ENTRY_ID = entry;
         reg [WIDTH-1:0] word_q;
-        wire [WIDTH-1:0] word_hold = (push_hold && wr_ptr == ENTRY_ID) ? push_data : word_q;
-        wire [WIDTH-1:0] word_pop = (push_pop && wr_ptr == ENTRY_ID) ? push_data : word_q;
+        (* keep *) wire [WIDTH-1:0] word_hold = (push_hold && wr_ptr == ENTRY_ID) ? push_data : word_q;
+        (* keep *) wire [WIDTH-1:0] word_pop = (push_pop && wr_ptr == ENTRY_ID) ? push_data : word_q;
 
         always @(posedge clk) begin
           word_q <= pop ? word_pop : word_hold;
@@ -64,9 +74,9 @@ module ldb_fifo #(
 
   // The head is a register loaded with the entry that the read pointer selects next, so
   // pop_data leaves a register and equals that entry in every clock.
-  wire [WIDTH-1:0] head_hold = (push_hold && wr_ptr == rd_ptr) ? push_data :
+  (* keep *) wire [WIDTH-1:0] head_hold = (push_hold && wr_ptr == rd_ptr) ? push_data :
       storage[WIDTH*rd_ptr+:WIDTH];
-  wire [WIDTH-1:0] head_pop = (push_pop && wr_ptr == rd_ptr_pop) ? push_data :
+  (* keep *) wire [WIDTH-1:0] head_pop = (push_pop && wr_ptr == rd_ptr_pop) ? push_data :
       storage[WIDTH*rd_ptr_pop+:WIDTH];
 
   always @(posedge clk) begin
@@ -84,11 +94,11 @@ module ldb_fifo #(
       full   <= 1'b0;
       empty  <= 1'b1;
     end else begin
-      wr_ptr <= pop ? (push_pop ? wr_ptr_inc : wr_ptr) : (push_hold ? wr_ptr_inc : wr_ptr);
-      rd_ptr <= pop ? rd_ptr_pop : rd_ptr;
-      count  <= pop ? count_pop : count_hold;
-      full   <= pop ? (count_pop == DEPTH_COUNT) : (count_hold == DEPTH_COUNT);
-      empty  <= pop ? (count_pop == {CNT_W{1'b0}}) : (count_hold == {CNT_W{1'b0}});
+      wr_ptr <= pop ? wr_ptr_pop : wr_ptr_hold;
+      rd_ptr <= pop ? rd_ptr_kept : rd_ptr;
+      count  <= pop ? count_pop_kept : count_hold_kept;
+      full   <= pop ? full_pop : full_hold;
+      empty  <= pop ? empty_pop : empty_hold;
     end
   end
 

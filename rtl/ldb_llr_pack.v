@@ -153,9 +153,12 @@ module ldb_llr_pack #(
       .empty    (fifo_empty)
   );
 
+  // the ready of the sink joins in the last level
+  (* keep *) wire beat_full = beat_valid && fifo_full;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) inc_overflow <= 1'b0;
-    else inc_overflow <= beat_valid && fifo_full && !m_axis_tready;
+    else inc_overflow <= beat_full && !m_axis_tready;
   end
 
   assign m_axis_tvalid = !fifo_empty;
