@@ -66,10 +66,16 @@ module ldb_dbp_fir (
   reg fir_valid_port;
   reg fir_token_port;
   reg fir_ahead_port;
+  reg [TAPS_W-1:0] fir_taps_port;
+  reg fir_bypass_port;
 
+  // The shadow fields that are decoded are registered as well. The shadow bank holds still while a
+  // commit is pending or in flight, so the copy equals it whenever the active copy loads.
   always @(posedge clk) begin
     fir_x_port <= fir_x_in;
     fir_y_port <= fir_y_in;
+    fir_taps_port <= sh_taps;
+    fir_bypass_port <= sh_bypass;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -122,7 +128,7 @@ module ldb_dbp_fir (
   assign fir_token_out = fir_token_pipe[PIPE_DEPTH];
 
   // tap count in effect
-  wire [TAPS_W-1:0] taps_odd = sh_taps | {{(TAPS_W - 1) {1'b0}}, 1'b1};
+  wire [TAPS_W-1:0] taps_odd = fir_taps_port | {{(TAPS_W - 1) {1'b0}}, 1'b1};
   wire [TAPS_W-1:0] taps_used = (taps_odd < TAPS_MIN[TAPS_W-1:0]) ? TAPS_MIN[TAPS_W-1:0] :
       (taps_odd > TAPS_MAX[TAPS_W-1:0]) ? TAPS_MAX[TAPS_W-1:0] : taps_odd;
   wire [TAP_COUNT-1:0] tap_kept;
@@ -157,7 +163,7 @@ module ldb_dbp_fir (
     if (!rst_n) begin
       fir_coef_active <= COEF_IDENTITY;
     end else if (commit_now || fir_coef_load) begin
-      if (sh_bypass) fir_coef_active <= COEF_IDENTITY;
+      if (fir_bypass_port) fir_coef_active <= COEF_IDENTITY;
       else
         for (tap_index = 0; tap_index < TAP_COUNT; tap_index = tap_index + 1)
         fir_coef_active[COEF_PAIR_W*tap_index+:COEF_PAIR_W] <= tap_kept[tap_index] ?

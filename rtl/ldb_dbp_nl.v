@@ -60,9 +60,16 @@ module ldb_dbp_nl (
   reg nl_valid_port;
   reg nl_token_port;
 
+  reg nl_bypass_port;
+  reg nl_smooth_en_port;
+
+  // The shadow flags that select are registered as well. The shadow bank holds still while a
+  // commit is pending or in flight, so the copy equals it whenever an active copy loads.
   always @(posedge clk) begin
     nl_x_port <= nl_x_in;
     nl_y_port <= nl_y_in;
+    nl_bypass_port <= sh_bypass;
+    nl_smooth_en_port <= sh_smooth_en;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -140,7 +147,7 @@ module ldb_dbp_nl (
       nl_c1_active <= {SMOOTH_COEF_W{1'b0}};
       nl_c2_active <= {SMOOTH_COEF_W{1'b0}};
     end else if (commit_now || nl_smooth_load) begin
-      if (sh_smooth_en) begin
+      if (nl_smooth_en_port) begin
         nl_c0_active <= sh_smooth[0+:SMOOTH_COEF_W];
         nl_c1_active <= sh_smooth[SMOOTH_COEF_W+:SMOOTH_COEF_W];
         nl_c2_active <= sh_smooth[2*SMOOTH_COEF_W+:SMOOTH_COEF_W];
@@ -154,7 +161,7 @@ module ldb_dbp_nl (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) nl_gamma_active <= {GAMMA_W{1'b0}};
-    else if (commit_now || nl_gamma_load) nl_gamma_active <= sh_bypass ? {GAMMA_W{1'b0}} : sh_gamma;
+    else if (commit_now || nl_gamma_load) nl_gamma_active <= nl_bypass_port ? {GAMMA_W{1'b0}} : sh_gamma;
   end
 
   always @(posedge clk or negedge rst_n) begin

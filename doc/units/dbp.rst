@@ -325,7 +325,12 @@ window of the token word. It takes the valid bit of that word from
 ``fir_valid_ahead``, registered once, and the token from the state that
 its look-ahead registers will hold.
 
-The shadow inputs must not change while a token is inside the chain. A
+The shadow fields that a unit decodes before its active copy (BYPASS and
+TAPS in the FIR, BYPASS and SMOOTH_EN in the operator) are registered at the
+port, so the copy loads from them one clock after the shadow bank. The bank
+does not change while a commit is pending or in flight, so the registered
+fields equal it whenever a copy is loaded. The shadow inputs must not change
+while a token is inside the chain. A
 pulse on ``commit_now`` loads every active copy in the same clock and drops
 any token held in the chain. The slices use the new settings from the
 third clock after the pulse, which is before any word presented with the
