@@ -258,6 +258,14 @@ from ingress input to LLR output with all six sections on.
    * - Total
      - 286
 
+The datapath units register their inputs at the port before any logic, so a
+signal that crosses a unit boundary leaves a register and meets at most one
+level of logic before the next one (synthesis page, Boundary signals). Each
+port stage adds one clock to its unit. The six sections then take 126
+clocks (operator 14, FIR 7), 12 more than their line above, the MIMO takes
+11, and the demapper, packing and FIFO take 8. The whole chain stays well
+within the 320 clocks of the target (README, Figures).
+
 Connections
 -----------
 

@@ -60,22 +60,24 @@ module ldb_dbp_fir (
   output wire fir_valid_out;
   output wire fir_token_out;
 
-  // port stage
+  // Port stage. Every input is registered, the shadow fields and commit_now with the words, so
+  // the FIR works one clock behind its ports with everything in the order it arrived.
   reg [SMP_BUS_W-1:0] fir_x_port;
   reg [SMP_BUS_W-1:0] fir_y_port;
   reg fir_valid_port;
   reg fir_token_port;
   reg fir_ahead_port;
+  reg fir_commit_port;
   reg [TAPS_W-1:0] fir_taps_port;
   reg fir_bypass_port;
+  reg [COEF_BUS_W-1:0] fir_coef_port;
 
-  // The shadow fields that are decoded are registered as well. The shadow bank holds still while a
-  // commit is pending or in flight, so the copy equals it whenever the active copy loads.
   always @(posedge clk) begin
     fir_x_port <= fir_x_in;
     fir_y_port <= fir_y_in;
     fir_taps_port <= sh_taps;
     fir_bypass_port <= sh_bypass;
+    fir_coef_port <= sh_coef;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -83,10 +85,12 @@ module ldb_dbp_fir (
       fir_valid_port <= 1'b0;
       fir_token_port <= 1'b0;
       fir_ahead_port <= 1'b0;
+      fir_commit_port <= 1'b0;
     end else begin
       fir_valid_port <= fir_valid_in;
-      fir_token_port <= fir_token_in & ~commit_now;
+      fir_token_port <= fir_token_in;
       fir_ahead_port <= fir_valid_ahead;
+      fir_commit_port <= commit_now;
     end
   end
 
@@ -108,7 +112,7 @@ module ldb_dbp_fir (
       fir_valid_pipe[1] <= fir_valid_port & fir_seen_one;
       fir_valid_pipe[PIPE_DEPTH:2] <= fir_valid_pipe[PIPE_DEPTH-1:1];
 
-      if (commit_now) begin
+      if (fir_commit_port) begin
         fir_token_pipe  <= {PIPE_DEPTH{1'b0}};
         fir_token_store <= 1'b0;
       end else begin
@@ -162,12 +166,12 @@ module ldb_dbp_fir (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fir_coef_active <= COEF_IDENTITY;
-    end else if (commit_now || fir_coef_load) begin
+    end else if (fir_commit_port || fir_coef_load) begin
       if (fir_bypass_port) fir_coef_active <= COEF_IDENTITY;
       else
         for (tap_index = 0; tap_index < TAP_COUNT; tap_index = tap_index + 1)
         fir_coef_active[COEF_PAIR_W*tap_index+:COEF_PAIR_W] <= tap_kept[tap_index] ?
-              sh_coef[COEF_PAIR_W*tap_index+:COEF_PAIR_W] : {COEF_PAIR_W{1'b0}};
+              fir_coef_port[COEF_PAIR_W*tap_index+:COEF_PAIR_W] : {COEF_PAIR_W{1'b0}};
     end
   end
 

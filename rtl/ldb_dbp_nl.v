@@ -54,31 +54,39 @@ module ldb_dbp_nl (
   output wire nl_token_out;
   output wire nl_valid_ahead;
 
-  // port stage
+  // Port stage. Every input is registered, the shadow fields and commit_now with the words, so
+  // the operator works one clock behind its ports with everything in the order it arrived.
   reg [SMP_BUS_W-1:0] nl_x_port;
   reg [SMP_BUS_W-1:0] nl_y_port;
   reg nl_valid_port;
   reg nl_token_port;
+  reg nl_commit_port;
 
   reg nl_bypass_port;
   reg nl_smooth_en_port;
+  reg nl_taylor2_port;
+  reg [GAMMA_W-1:0] nl_gamma_port;
+  reg [3*SMOOTH_COEF_W-1:0] nl_smooth_port;
 
-  // The shadow flags that select are registered as well. The shadow bank holds still while a
-  // commit is pending or in flight, so the copy equals it whenever an active copy loads.
   always @(posedge clk) begin
     nl_x_port <= nl_x_in;
     nl_y_port <= nl_y_in;
     nl_bypass_port <= sh_bypass;
     nl_smooth_en_port <= sh_smooth_en;
+    nl_taylor2_port <= sh_taylor2;
+    nl_gamma_port <= sh_gamma;
+    nl_smooth_port <= sh_smooth;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nl_valid_port <= 1'b0;
       nl_token_port <= 1'b0;
+      nl_commit_port <= 1'b0;
     end else begin
       nl_valid_port <= nl_valid_in;
-      nl_token_port <= nl_valid_in & nl_token_in & ~commit_now;
+      nl_token_port <= nl_valid_in & nl_token_in;
+      nl_commit_port <= commit_now;
     end
   end
 
@@ -102,7 +110,7 @@ module ldb_dbp_nl (
       nl_valid_pipe[3] <= nl_valid_pipe[2] & nl_seen_one;
       nl_valid_pipe[PIPE_DEPTH:4] <= nl_valid_pipe[PIPE_DEPTH-1:3];
 
-      if (commit_now) begin
+      if (nl_commit_port) begin
         nl_token_pipe  <= {PIPE_DEPTH{1'b0}};
         nl_token_store <= 1'b0;
       end else begin
@@ -146,11 +154,11 @@ module ldb_dbp_nl (
       nl_c0_active <= SMOOTH_ONE[SMOOTH_COEF_W-1:0];
       nl_c1_active <= {SMOOTH_COEF_W{1'b0}};
       nl_c2_active <= {SMOOTH_COEF_W{1'b0}};
-    end else if (commit_now || nl_smooth_load) begin
+    end else if (nl_commit_port || nl_smooth_load) begin
       if (nl_smooth_en_port) begin
-        nl_c0_active <= sh_smooth[0+:SMOOTH_COEF_W];
-        nl_c1_active <= sh_smooth[SMOOTH_COEF_W+:SMOOTH_COEF_W];
-        nl_c2_active <= sh_smooth[2*SMOOTH_COEF_W+:SMOOTH_COEF_W];
+        nl_c0_active <= nl_smooth_port[0+:SMOOTH_COEF_W];
+        nl_c1_active <= nl_smooth_port[SMOOTH_COEF_W+:SMOOTH_COEF_W];
+        nl_c2_active <= nl_smooth_port[2*SMOOTH_COEF_W+:SMOOTH_COEF_W];
       end else begin
         nl_c0_active <= SMOOTH_ONE[SMOOTH_COEF_W-1:0];
         nl_c1_active <= {SMOOTH_COEF_W{1'b0}};
@@ -161,12 +169,12 @@ module ldb_dbp_nl (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) nl_gamma_active <= {GAMMA_W{1'b0}};
-    else if (commit_now || nl_gamma_load) nl_gamma_active <= nl_bypass_port ? {GAMMA_W{1'b0}} : sh_gamma;
+    else if (nl_commit_port || nl_gamma_load) nl_gamma_active <= nl_bypass_port ? {GAMMA_W{1'b0}} : nl_gamma_port;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) nl_taylor2_active <= 1'b0;
-    else if (commit_now || nl_taylor2_load) nl_taylor2_active <= sh_taylor2;
+    else if (nl_commit_port || nl_taylor2_load) nl_taylor2_active <= nl_taylor2_port;
   end
 
   // settings fan-out to the slices

@@ -37,40 +37,49 @@ module ldb_demap #(
     end
   endfunction
 
-  // port stage
+  // Port stage. Every input is registered, the shadow fields and commit_now with the words, so
+  // the demapper works one clock behind its ports with everything in the order it arrived.
   reg [24*(LANES/2)-1:0] x_port;
   reg [24*(LANES/2)-1:0] y_port;
   reg valid_port;
   reg token_port;
+  reg commit_port;
+
+  reg [1:0] format_port;
+  reg [11:0] scale_port;
 
   always @(posedge clk) begin
     x_port <= dmp_x_in;
     y_port <= dmp_y_in;
+    format_port <= sh_format;
+    scale_port <= sh_llr_scale;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_port <= 1'b0;
       token_port <= 1'b0;
+      commit_port <= 1'b0;
     end else begin
       valid_port <= dmp_valid_in;
-      token_port <= dmp_valid_in && dmp_token_in && !commit_now;
+      token_port <= dmp_valid_in && dmp_token_in;
+      commit_port <= commit_now;
     end
   end
 
   // active copies, taken with the token after the port stage
   reg  [ 1:0] format_active;
   reg  [11:0] scale_active;
-  wire [ 1:0] format_s0 = token_port ? sh_format : format_active;
-  wire [11:0] scale_s0 = token_port ? sh_llr_scale : scale_active;
+  wire [ 1:0] format_s0 = token_port ? format_port : format_active;
+  wire [11:0] scale_s0 = token_port ? scale_port : scale_active;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       format_active <= FMT_QPSK;
       scale_active  <= 12'd256;
-    end else if (commit_now || token_port) begin
-      format_active <= sh_format;
-      scale_active  <= sh_llr_scale;
+    end else if (commit_port || token_port) begin
+      format_active <= format_port;
+      scale_active  <= scale_port;
     end
   end
 
@@ -95,17 +104,17 @@ module ldb_demap #(
       dmp_format_out <= FMT_QPSK;
     end else begin
       valid_tag[1] <= valid_port;
-      token_tag[1] <= token_port && !commit_now;
+      token_tag[1] <= token_port && !commit_port;
       format_s1 <= format_s0;
       scale_s1 <= scale_s0;
       valid_tag[2] <= valid_tag[1];
-      token_tag[2] <= token_tag[1] && !commit_now;
+      token_tag[2] <= token_tag[1] && !commit_port;
       format_s2 <= format_s1;
       valid_tag[3] <= valid_tag[2];
-      token_tag[3] <= token_tag[2] && !commit_now;
+      token_tag[3] <= token_tag[2] && !commit_port;
       format_s3 <= format_s2;
       dmp_valid_out <= valid_tag[3];
-      dmp_token_out <= token_tag[3] && !commit_now;
+      dmp_token_out <= token_tag[3] && !commit_port;
       dmp_format_out <= format_s3;
     end
   end

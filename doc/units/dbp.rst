@@ -229,8 +229,8 @@ valid word after reset are taken as zero, and the first valid word after
 reset produces no output word. The history advances only on valid words,
 so a gap in ``dbp_valid_in`` changes the output timing but not the values.
 
-Each unit registers its input word, valid and token at the port before
-any logic, and its stages are counted from that port register. The history
+Each unit registers every input at the port before any logic, and its
+stages are counted from that port register. The history
 registers of each lane are enabled by their own copy of the valid bit. The
 copies come from a registered tree of two stages (``ldb_fanout``) with at
 most 32 copies per register. The operator grows them from its registered
@@ -325,12 +325,10 @@ window of the token word. It takes the valid bit of that word from
 ``fir_valid_ahead``, registered once, and the token from the state that
 its look-ahead registers will hold.
 
-The shadow fields that a unit decodes before its active copy (BYPASS and
-TAPS in the FIR, BYPASS and SMOOTH_EN in the operator) are registered at the
-port, so the copy loads from them one clock after the shadow bank. The bank
-does not change while a commit is pending or in flight, so the registered
-fields equal it whenever a copy is loaded. The shadow inputs must not change
-while a token is inside the chain. A
+The shadow fields and ``commit_now`` are registered at the port with the
+words, so each unit acts on them one clock after its ports, in the order in
+which they arrived. The shadow inputs must not change while a token is
+inside the chain. A
 pulse on ``commit_now`` loads every active copy in the same clock and drops
 any token held in the chain. The slices use the new settings from the
 third clock after the pulse, which is before any word presented with the

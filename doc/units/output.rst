@@ -90,14 +90,14 @@ symbol, s is the symbol index (X symbols 0 to SYMS−1 in lane order, then Y
 symbols SYMS to 2·SYMS−1) and k the bit index within the symbol. A word
 holds ``B*LANES`` LLRs, and the positions above them are zero.
 
-The input word, its valid and its token are registered at the port, so
-every data input of the unit meets a register before any logic. FORMAT and
-LLR_SCALE are taken with the token in the clock after the port stage and
-carried down the pipeline with the word, so the word that carries the token,
-and every later word, uses the new values. ``commit_now`` loads both at once
-and drops a token in the port stage. The demapper takes 5 clocks: the port
-stage, the magnitude t, the metrics L, the product with SCALE, and the
-rounding with the dense placement.
+Every input of the demapper is registered at the port before any logic,
+the shadow fields and ``commit_now`` with the words, so the unit acts on all
+of them one clock after its ports. FORMAT and LLR_SCALE are taken with the
+token and carried down the pipeline with the word, so the word that carries
+the token, and every later word, uses the new values. ``commit_now`` loads
+both at once. The demapper takes 5 clocks: the port stage, the magnitude t,
+the metrics L, the product with SCALE, and the rounding with the dense
+placement.
 
 The format and the scale of each stage reach the axis and LLR slices
 through registered fan-out trees (``ldb_fanout``), each copy loaded in the
