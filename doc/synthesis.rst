@@ -165,16 +165,18 @@ inverters to its source and counts the clear and preset pins below it
 ``SYN_LIBERTY`` in ``tools/tools.mk``).
 
 ``ldb_mimo_eq`` holds the second stage itself as well, with ten copies (MIMO
-page, Reset). In the netlist of ``make synth UNIT=ldb_mimo_eq LANES=16`` its
-reset input drives the ten copies alone, and no copy reaches more than 720
-reset pins. The unit has 4,976 reset pins at LANES = 16, about as many as
-at 256, because its reset registers do not depend on LANES.
+page, Reset). In its block netlist of ``make synth LANES=16`` the reset
+input drives the ten copies alone, and no copy reaches more than 720 reset
+pins. The unit has 4,987 reset pins, about as many as at 256, because its
+reset registers do not depend on LANES.
 
-The blocks of ``make synth LANES=16`` were counted the same way. Two more
-blocks exceed 1,024 reset pins on their reset input at LANES = 16,
-``ldb_ing_skew`` with 1,682 and ``ldb_dbp_fir`` with 1,593, and
-``ldb_dbp_nl`` has 892. Most of these pins belong to the copies of the
-fan-out trees of their settings, whose number grows with LANES.
+The other blocks were counted in the same run. Before the change,
+``ldb_ing_skew``, ``ldb_dbp_fir`` and ``ldb_dbp_nl`` hung 1,682, 1,593 and
+892 reset pins on their reset input at LANES = 16, most of them on the
+copies of their settings trees, whose number grows with LANES. These trees
+now have no reset (common page, Fan-out tree), and the three blocks have
+890, 296 and 95 reset pins, none of which grow with LANES. No other block
+has more than 643 (``ldb_cpr``).
 
 The decision-directed error from the CPR to the MIMO (``cpr_err_x``,
 ``cpr_err_y``, ``cpr_err_valid``) is reported on its own in
@@ -496,6 +498,56 @@ since.
      - 17
      - 65
      -
+
+The datapath units now register their inputs at the port before any logic
+(section, MIMO, performance monitor and output pages), and the CPR gates its
+slip increments before their last register. ``make boundary LANES=16``, run
+on the netlist of ``make synth LANES=16``, then finds 211 ports that break
+the rule, where the same check on the tree before these changes found 283.
+A full synthesis run took 457 s from an empty build folder and the check about
+three minutes. The ports below are no longer reported at LANES = 16.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Ports that now meet the rule
+   * - ``u_dbp_chain.g_section[*].u_section.u_nl``
+     - ``nl_x_in``, ``nl_y_in``, ``sh_bypass``, ``sh_smooth_en``
+   * - ``u_dbp_chain.g_section[*].u_section.u_fir``
+     - ``fir_valid_in``, ``fir_token_in``, ``sh_bypass``, ``sh_taps``
+   * - ``u_demap``
+     - ``dmp_x_in``, ``dmp_y_in``, ``dmp_valid_in``, ``dmp_token_in``
+   * - ``u_mimo``
+     - ``mimo_valid_in``, ``mup_dd_valid``, ``cfg_mimo_centre_en``,
+       ``cfg_mimo_ctrl_init_spike``, ``sh_mimo_taps``
+   * - ``u_pmon``
+     - ``pmon_x_in``, ``pmon_y_in``, ``pmon_valid_in``, ``pmon_token_in``,
+       ``cfg_pmon_ctrl_log2_symbols``, ``sh_format``
+   * - ``u_llr_pack``
+     - ``m_axis_tdata`` and ``m_axis_tuser`` (outputs), ``m_axis_tready``,
+       ``pk_llr_in``, ``pk_format_in``, ``pk_valid_in``, ``cfg_eff_llr_en``
+   * - ``u_cpr``
+     - ``inc_slip_x``, ``inc_slip_y`` (outputs)
+
+The ports of these units that are still reported fall into three groups.
+``commit_now``, ``mimo_init``, ``mimo_tap_wr``, ``pmon_ctrl_wr``,
+``cfg_mimo_tap_data`` and ``cfg_eff_mimo_mode`` leave logic in
+``ldb_regs``. The sections, the demapper, the MIMO and the monitor register
+them at the port, so they will meet the rule once the register block drives
+them from registers. ``ldb_foe``, ``ldb_ingress`` and ``ldb_cpr`` have no
+port stage yet, so their settings, ``foe_valid_in``, ``ing_token_in`` and
+``commit_now`` still reach logic from the port, and the clip counts of the
+ingress leave one level of logic (a select by the valid). The MIMO takes
+the tap select of its read-back (``cfg_mimo_tap_sel_filter``,
+``cfg_mimo_tap_sel_tap``) as it arrives, because an APB read can follow the
+select write by two clocks.
+
+The linked top at LANES = 16 holds 6,398,639 cells in 936,090 µm² and meets
+the clock by 331 ps, every block by its own synthesis. The MIMO block timed
+with its units and no buffering shows −2,356 ps, on the recovery of the
+accumulators from a reset copy of 720 pins behind one inverter, which its
+synthesis buffers (0 ps).
 
 Results of the assembled top
 ----------------------------
@@ -1158,10 +1210,8 @@ The following has not been run, and these gaps stand as known issues.
   2,653 ps on the CD multiplier selects into ``ldb_cd_bulk``, which reach
   its 512 slices in the clock in which they are chosen.
 * The port model of a block gives its reset input the load of one pin, so
-  the linked top does not see the reset pins inside a block.
-  ``ldb_ing_skew``, ``ldb_dbp_fir`` and ``ldb_dbp_nl`` hang the copies of
-  their settings trees on their reset input, over the 1,024 pins that the
-  interface page allows (see Assembled top).
+  the linked top does not see the reset pins inside a block. They were
+  counted with ``syn/reset_loads.py`` at LANES = 16 only.
 * ``make synth LANES=16`` has not been run since the chain and the capture
   unit were split into their parts under the top.
 * The flat targets ``make synth UNIT=ldb_dbp_section LANES=256``,
