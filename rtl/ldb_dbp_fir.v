@@ -60,6 +60,40 @@ module ldb_dbp_fir (
   output wire fir_valid_out;
   output wire fir_token_out;
 
+  // Port stage. Every input is registered, the shadow fields and commit_now with the words, so
+  // the FIR works one clock behind its ports with everything in the order it arrived.
+  reg [SMP_BUS_W-1:0] fir_x_port;
+  reg [SMP_BUS_W-1:0] fir_y_port;
+  reg fir_valid_port;
+  reg fir_token_port;
+  reg fir_ahead_port;
+  reg fir_commit_port;
+  reg [TAPS_W-1:0] fir_taps_port;
+  reg fir_bypass_port;
+  reg [COEF_BUS_W-1:0] fir_coef_port;
+
+  always @(posedge clk) begin
+    fir_x_port <= fir_x_in;
+    fir_y_port <= fir_y_in;
+    fir_taps_port <= sh_taps;
+    fir_bypass_port <= sh_bypass;
+    fir_coef_port <= sh_coef;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fir_valid_port <= 1'b0;
+      fir_token_port <= 1'b0;
+      fir_ahead_port <= 1'b0;
+      fir_commit_port <= 1'b0;
+    end else begin
+      fir_valid_port <= fir_valid_in;
+      fir_token_port <= fir_token_in;
+      fir_ahead_port <= fir_valid_ahead;
+      fir_commit_port <= commit_now;
+    end
+  end
+
   // pipeline control
   reg [PIPE_DEPTH:1] fir_valid_pipe;
   reg [PIPE_DEPTH:1] fir_token_pipe;
@@ -75,19 +109,19 @@ module ldb_dbp_fir (
       fir_seen_two <= 1'b0;
       fir_token_store <= 1'b0;
     end else begin
-      fir_valid_pipe[1] <= fir_valid_in & fir_seen_one;
+      fir_valid_pipe[1] <= fir_valid_port & fir_seen_one;
       fir_valid_pipe[PIPE_DEPTH:2] <= fir_valid_pipe[PIPE_DEPTH-1:1];
 
-      if (commit_now) begin
+      if (fir_commit_port) begin
         fir_token_pipe  <= {PIPE_DEPTH{1'b0}};
         fir_token_store <= 1'b0;
       end else begin
-        fir_token_pipe[1] <= fir_valid_in & fir_seen_one & fir_token_store;
+        fir_token_pipe[1] <= fir_valid_port & fir_seen_one & fir_token_store;
         fir_token_pipe[PIPE_DEPTH:2] <= fir_token_pipe[PIPE_DEPTH-1:1];
-        if (fir_valid_in) fir_token_store <= fir_token_in;
+        if (fir_valid_port) fir_token_store <= fir_token_port;
       end
 
-      if (fir_valid_in) begin
+      if (fir_valid_port) begin
         fir_seen_one <= 1'b1;
         fir_seen_two <= fir_seen_one;
       end
@@ -98,7 +132,7 @@ module ldb_dbp_fir (
   assign fir_token_out = fir_token_pipe[PIPE_DEPTH];
 
   // tap count in effect
-  wire [TAPS_W-1:0] taps_odd = sh_taps | {{(TAPS_W - 1) {1'b0}}, 1'b1};
+  wire [TAPS_W-1:0] taps_odd = fir_taps_port | {{(TAPS_W - 1) {1'b0}}, 1'b1};
   wire [TAPS_W-1:0] taps_used = (taps_odd < TAPS_MIN[TAPS_W-1:0]) ? TAPS_MIN[TAPS_W-1:0] :
       (taps_odd > TAPS_MAX[TAPS_W-1:0]) ? TAPS_MAX[TAPS_W-1:0] : taps_odd;
   wire [TAP_COUNT-1:0] tap_kept;
@@ -122,22 +156,22 @@ module ldb_dbp_fir (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) fir_valid_next <= 1'b0;
-    else fir_valid_next <= fir_valid_ahead;
+    else fir_valid_next <= fir_ahead_port;
   end
 
-  wire fir_seen_one_next = fir_seen_one | fir_valid_in;
-  wire fir_token_store_next = fir_valid_in ? fir_token_in : fir_token_store;
+  wire fir_seen_one_next = fir_seen_one | fir_valid_port;
+  wire fir_token_store_next = fir_valid_port ? fir_token_port : fir_token_store;
   wire fir_coef_load = fir_valid_next & fir_seen_one_next & fir_token_store_next;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fir_coef_active <= COEF_IDENTITY;
-    end else if (commit_now || fir_coef_load) begin
-      if (sh_bypass) fir_coef_active <= COEF_IDENTITY;
+    end else if (fir_commit_port || fir_coef_load) begin
+      if (fir_bypass_port) fir_coef_active <= COEF_IDENTITY;
       else
         for (tap_index = 0; tap_index < TAP_COUNT; tap_index = tap_index + 1)
         fir_coef_active[COEF_PAIR_W*tap_index+:COEF_PAIR_W] <= tap_kept[tap_index] ?
-              sh_coef[COEF_PAIR_W*tap_index+:COEF_PAIR_W] : {COEF_PAIR_W{1'b0}};
+              fir_coef_port[COEF_PAIR_W*tap_index+:COEF_PAIR_W] : {COEF_PAIR_W{1'b0}};
     end
   end
 
@@ -146,7 +180,7 @@ module ldb_dbp_fir (
       .LEAVES     (COEF_COPIES),
       .DEPTH      (2),
       .BRANCH     (SLICE_BRANCH),
-      .RESET_VALUE(COEF_IDENTITY)
+      .RESET      (0)
   ) u_coef_fanout (
       .clk  (clk),
       .rst_n(rst_n),
@@ -165,7 +199,7 @@ module ldb_dbp_fir (
   ) u_history_fanout (
       .clk  (clk),
       .rst_n(rst_n),
-      .din  (fir_valid_ahead),
+      .din  (fir_ahead_port),
       .dout (fir_history_enable)
   );
 
@@ -183,8 +217,8 @@ module ldb_dbp_fir (
 
       always @(posedge clk) begin
         if (fir_history_enable[lane]) begin
-          x_store <= fir_x_in[2*SMP_W*lane+:2*SMP_W];
-          y_store <= fir_y_in[2*SMP_W*lane+:2*SMP_W];
+          x_store <= fir_x_port[2*SMP_W*lane+:2*SMP_W];
+          y_store <= fir_y_port[2*SMP_W*lane+:2*SMP_W];
           x_center <= fir_x_store[2*SMP_W*lane+:2*SMP_W];
           y_center <= fir_y_store[2*SMP_W*lane+:2*SMP_W];
         end

@@ -392,7 +392,8 @@ first pass.
 ``inc_slip_x`` and ``inc_slip_y`` carry the number of groups of the output
 word that count as slips on X and Y, as 9-bit unsigned numbers, in the clock
 in which the output word leaves (``cpr_valid_out`` high), and are zero in
-every other clock. They are at most GROUPS (16 at LANES = 256), so they never
+every other clock. They are gated with the valid on the way into their last
+register, so they leave the unit from a register. They are at most GROUPS (16 at LANES = 256), so they never
 saturate. The register block adds them to CNT_SLIP_X and CNT_SLIP_Y, which
 saturate at 2^32−1, and sets IRQ_STATUS.SLIP in the next clock when either
 is non-zero.
@@ -504,7 +505,7 @@ output word. The error of output word n leaves on ``cpr_err_x`` and
 ``cpr_err_y`` six clocks after output word n, with ``cpr_err_valid`` high,
 in the layout of the MIMO error port. That is 55 clocks after input word
 n+2 and, with the 6 clocks of the FOE, 61 clocks after the MIMO output word
-n+2, inside the 81 clocks that the MIMO update allows. The update delay of
+n+2, inside the 80 clocks that the MIMO update allows. The update delay of
 the MIMO therefore stays at D_UPD = 103 valid words. With CPR_EN clear the
 CPR part is the identity (q = 0, C = 2048, S = 0), so only the FOE rotation
 is undone.

@@ -8,7 +8,7 @@ module tb_top_smoke #(
   localparam int RESET_CLOCKS = 6;
   localparam int TRAFFIC_CLOCKS = 300;
   localparam int VALID_PERCENT = 70;
-  localparam int DD_DEADLINE_CLOCKS = 81;
+  localparam int DD_DEADLINE_CLOCKS = 80;
   localparam int STALL_CLOCKS = 400;
   localparam int POLL_LIMIT = 2000;
   localparam int BEAT_WAIT_CLOCKS = 2000;
