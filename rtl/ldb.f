@@ -10,6 +10,7 @@ rtl/ldb_ram_1r1w.v
 rtl/ldb_regs_counter.v
 rtl/ldb_regs_events.v
 rtl/ldb_regs_sections.v
+rtl/ldb_regs_apb.v
 rtl/ldb_regs_commit.v
 rtl/ldb_regs_ctrl.v
 rtl/ldb_regs_ingress.v

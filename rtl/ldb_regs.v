@@ -6,10 +6,10 @@ module ldb_regs #(
     input  wire                   clk,
     input  wire                   rst_n,
     input  wire                   psel,
+    // the byte offset, PENABLE and the protection bits are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                   penable,
     input  wire                   pwrite,
-    // the byte offset and the protection bits are ignored by the map
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [           15:0] paddr,
     input  wire [           31:0] pwdata,
     input  wire [            3:0] pstrb,
@@ -18,7 +18,7 @@ module ldb_regs #(
     output wire [           31:0] prdata,
     output wire                   pready,
     output wire                   pslverr,
-    output wire                   irq,
+    output reg                    irq,
     input  wire                   adc_valid,
     output wire                   ing_token_in,
     output wire                   commit_now,
@@ -78,32 +78,32 @@ module ldb_regs #(
     output wire [           27:0] cfg_ing_iq_host_y,
     output wire [            4:0] cfg_tr_gain_kp_shift,
     output wire [            4:0] cfg_tr_gain_ki_shift,
-    output wire [           15:0] cfg_tr_phase,
-    output wire                   tr_phase_wr,
+    output reg  [           15:0] cfg_tr_phase,
+    output reg                    tr_phase_wr,
     output wire [            3:0] cfg_scan_ctrl_log2_blocks,
-    output wire                   scan_start,
+    output reg                    scan_start,
     output wire [           15:0] cfg_scan_step_coarse,
     output wire [           15:0] cfg_scan_step_fine,
     output wire [            3:0] cfg_mimo_ctrl_mu_shift,
     output wire                   cfg_mimo_ctrl_init_spike,
-    output wire                   mimo_init,
+    output reg                    mimo_init,
     output wire [           19:0] cfg_mimo_cma_r2,
     output wire [           15:0] cfg_mimo_sing,
     output wire [            7:0] cfg_mimo_centre_thresh,
     output wire                   cfg_mimo_centre_en,
     output wire [            1:0] cfg_mimo_tap_sel_filter,
     output wire [            3:0] cfg_mimo_tap_sel_tap,
-    output wire [           31:0] cfg_mimo_tap_data,
-    output wire                   mimo_tap_wr,
+    output reg  [           31:0] cfg_mimo_tap_data,
+    output reg                    mimo_tap_wr,
     output wire [            3:0] cfg_foe_ctrl_log2_avg,
     output wire [            3:0] cfg_foe_ctrl_gain_shift,
-    output wire                   cfg_foe_ctrl_acq,
-    output wire [           23:0] cfg_foe_freq,
-    output wire                   foe_freq_wr,
+    output reg                    cfg_foe_ctrl_acq,
+    output reg  [           23:0] cfg_foe_freq,
+    output reg                    foe_freq_wr,
     output wire [           15:0] cfg_cpr_slip,
     output wire [            4:0] cfg_pmon_ctrl_log2_symbols,
     output wire [           15:0] cfg_pmon_snr_min,
-    output wire                   pmon_ctrl_wr,
+    output reg                    pmon_ctrl_wr,
     output wire [           15:0] cfg_seq_to_signal,
     output wire [           15:0] cfg_seq_to_scan,
     output wire [           15:0] cfg_seq_to_timing,
@@ -116,8 +116,8 @@ module ldb_regs #(
     output wire [            3:0] cfg_cap_ctrl_tap,
     output wire                   cfg_cap_ctrl_pol,
     output wire [            3:0] cfg_cap_ctrl_trig,
-    output wire                   cap_start,
-    output wire                   cap_addr_wr,
+    output reg                    cap_start,
+    output reg                    cap_addr_wr,
     output wire [            5:0] cfg_cap_addr_word,
     output wire [           15:0] cfg_cap_addr_lane,
     input  wire                   seq_llr_en,
@@ -208,19 +208,179 @@ module ldb_regs #(
       .dout (rst_copy_n)
   );
 
+  // Port samples. Every unit input that feeds more than one level of logic is registered here
+  // first, so status reads, counters and the interrupt see their unit one clock late. adc_valid,
+  // cdb_bin_valid and cdb_bin_half go straight to the commit state machine.
+  reg [ 3:0] st_seq_state_q;
+  reg        st_locked_q;
+  reg        st_los_q;
+  reg        st_cd_bank_sel_q;
+  reg        st_cap_busy_q;
+  reg        st_cap_done_q;
+  reg [23:0] st_cap_data_q;
+  reg        st_cap_ready_q;
+  reg [27:0] st_ing_iq_x_q;
+  reg [27:0] st_ing_iq_y_q;
+  reg [79:0] st_ing_power_q;
+  reg [63:0] st_ing_dc_q;
+  reg [15:0] st_tr_phase_q;
+  reg [15:0] st_tr_err_q;
+  reg [31:0] st_scan_cost_q;
+  reg [31:0] st_mimo_tap_q;
+  reg [23:0] st_foe_est_q;
+  reg [23:0] st_foe_freq_q;
+  reg [15:0] st_cpr_phase_x_q;
+  reg [15:0] st_cpr_phase_y_q;
+  reg [31:0] st_pmon_sig_x_q;
+  reg [31:0] st_pmon_err_x_q;
+  reg [31:0] st_pmon_sig_y_q;
+  reg [31:0] st_pmon_err_y_q;
+  reg [15:0] scan_result_q;
+  reg        cdc_busy_q;
+
+  always @(posedge clk) begin
+    st_seq_state_q   <= st_seq_state;
+    st_locked_q      <= st_locked;
+    st_los_q         <= st_los;
+    st_cd_bank_sel_q <= st_cd_bank_sel;
+    st_cap_busy_q    <= st_cap_busy;
+    st_cap_done_q    <= st_cap_done;
+    st_cap_data_q    <= st_cap_data;
+    st_cap_ready_q   <= st_cap_ready;
+    st_ing_iq_x_q    <= st_ing_iq_x;
+    st_ing_iq_y_q    <= st_ing_iq_y;
+    st_ing_power_q   <= st_ing_power;
+    st_ing_dc_q      <= st_ing_dc;
+    st_tr_phase_q    <= st_tr_phase;
+    st_tr_err_q      <= st_tr_err;
+    st_scan_cost_q   <= st_scan_cost;
+    st_mimo_tap_q    <= st_mimo_tap;
+    st_foe_est_q     <= st_foe_est;
+    st_foe_freq_q    <= st_foe_freq;
+    st_cpr_phase_x_q <= st_cpr_phase_x;
+    st_cpr_phase_y_q <= st_cpr_phase_y;
+    st_pmon_sig_x_q  <= st_pmon_sig_x;
+    st_pmon_err_x_q  <= st_pmon_err_x;
+    st_pmon_sig_y_q  <= st_pmon_sig_y;
+    st_pmon_err_y_q  <= st_pmon_err_y;
+    scan_result_q    <= scan_result;
+    cdc_busy_q       <= cdc_busy;
+  end
+
+  // event samples
+  localparam integer CLIP_W = $clog2(LANES) + 1;
+
+  reg [CLIP_W-1:0] inc_clip_xi_q;
+  reg [CLIP_W-1:0] inc_clip_xq_q;
+  reg [CLIP_W-1:0] inc_clip_yi_q;
+  reg [CLIP_W-1:0] inc_clip_yq_q;
+  reg [       8:0] inc_slip_x_q;
+  reg [       8:0] inc_slip_y_q;
+  reg              inc_overflow_q;
+  reg              inc_partial_q;
+  reg              inc_reacq_q;
+  reg              inc_cma_restart_q;
+  reg              inc_mimo_drop_q;
+  reg              inc_mimo_repeat_q;
+  reg              ev_lock_lost_q;
+  reg              ev_locked_q;
+  reg              ev_cap_done_q;
+
+  always @(posedge clk or negedge rst_copy_n[RST_EVENTS]) begin
+    if (!rst_copy_n[RST_EVENTS]) begin
+      inc_clip_xi_q     <= {CLIP_W{1'b0}};
+      inc_clip_xq_q     <= {CLIP_W{1'b0}};
+      inc_clip_yi_q     <= {CLIP_W{1'b0}};
+      inc_clip_yq_q     <= {CLIP_W{1'b0}};
+      inc_slip_x_q      <= 9'd0;
+      inc_slip_y_q      <= 9'd0;
+      inc_overflow_q    <= 1'b0;
+      inc_partial_q     <= 1'b0;
+      inc_reacq_q       <= 1'b0;
+      inc_cma_restart_q <= 1'b0;
+      inc_mimo_drop_q   <= 1'b0;
+      inc_mimo_repeat_q <= 1'b0;
+      ev_lock_lost_q    <= 1'b0;
+      ev_locked_q       <= 1'b0;
+      ev_cap_done_q     <= 1'b0;
+    end else begin
+      inc_clip_xi_q     <= inc_clip_xi;
+      inc_clip_xq_q     <= inc_clip_xq;
+      inc_clip_yi_q     <= inc_clip_yi;
+      inc_clip_yq_q     <= inc_clip_yq;
+      inc_slip_x_q      <= inc_slip_x;
+      inc_slip_y_q      <= inc_slip_y;
+      inc_overflow_q    <= inc_overflow;
+      inc_partial_q     <= inc_partial;
+      inc_reacq_q       <= inc_reacq;
+      inc_cma_restart_q <= inc_cma_restart;
+      inc_mimo_drop_q   <= inc_mimo_drop;
+      inc_mimo_repeat_q <= inc_mimo_repeat;
+      ev_lock_lost_q    <= ev_lock_lost;
+      ev_locked_q       <= ev_locked;
+      ev_cap_done_q     <= ev_cap_done;
+    end
+  end
+
+  // commit handshake samples
+  reg pk_token_out_q;
+  reg cdc_done_q;
+  reg seq_bank_req_q;
+  reg scan_host_done_q;
+
+  always @(posedge clk or negedge rst_copy_n[RST_COMMIT]) begin
+    if (!rst_copy_n[RST_COMMIT]) begin
+      pk_token_out_q   <= 1'b0;
+      cdc_done_q       <= 1'b0;
+      seq_bank_req_q   <= 1'b0;
+      scan_host_done_q <= 1'b0;
+    end else begin
+      pk_token_out_q   <= pk_token_out;
+      cdc_done_q       <= cdc_done;
+      seq_bank_req_q   <= seq_bank_req;
+      scan_host_done_q <= scan_host_done;
+    end
+  end
+
   // apb access
-  wire [13:0] word = paddr[15:2];
-  wire access = psel && penable && rst_copy_n[RST_ACCESS];
-  wire [31:0] byte_mask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
-  wire any_strobe = |pstrb;
+  wire        apb_write;
+  wire [13:0] word;
+  wire [31:0] apb_wdata;
+  wire [ 3:0] apb_strb;
+  wire        access;
+  wire        cap_wait;
+  wire        error;
+  wire [31:0] read_value;
+
+  ldb_regs_apb u_apb (
+      .clk       (clk),
+      .rst_n     (rst_copy_n[RST_ACCESS]),
+      .psel      (psel),
+      .pwrite    (pwrite),
+      .paddr     (paddr),
+      .pwdata    (pwdata),
+      .pstrb     (pstrb),
+      .apb_write (apb_write),
+      .apb_word  (word),
+      .apb_wdata (apb_wdata),
+      .apb_strb  (apb_strb),
+      .apb_access(access),
+      .apb_wait  (cap_wait),
+      .apb_error (error),
+      .apb_rdata (read_value),
+      .prdata    (prdata),
+      .pready    (pready),
+      .pslverr   (pslverr)
+  );
+
+  wire [31:0] byte_mask = {{8{apb_strb[3]}}, {8{apb_strb[2]}}, {8{apb_strb[1]}}, {8{apb_strb[0]}}};
+  wire any_strobe = |apb_strb;
 
   wire mapped;
   wire read_only;
   wire shadow;
-  wire [31:0] read_value;
-  wire error;
-  wire write_ok = access && pwrite && !error;
-  wire read_ok = access && !pwrite && !error;
+  wire write_ok = access && apb_write && !error;
+  wire read_ok = access && !apb_write && !error;
 
   function [31:0] merge;
     input [31:0] old_value;
@@ -229,17 +389,17 @@ module ldb_regs #(
     merge = (old_value & ~mask) | (new_value & mask);
   endfunction
 
-  wire [31:0] merged = merge(read_value, pwdata, byte_mask);
+  wire [31:0] merged = merge(read_value, apb_wdata, byte_mask);
 
   // region decode
-  wire [2:0] sec_index = paddr[9:7];
-  wire [4:0] sec_word = paddr[6:2];
-  wire sec_region = (paddr[15:10] == ADDR_SEC_BASE[15:10]) && (sec_index <= LAST_SECTION);
+  wire [2:0] sec_index = word[7:5];
+  wire [4:0] sec_word = word[4:0];
+  wire sec_region = (word[13:8] == ADDR_SEC_BASE[15:10]) && (sec_index <= LAST_SECTION);
   wire sec_coef_hit = sec_region && sec_word[4] && (sec_word[3:0] <= LAST_SEC_TAP);
   wire sec_reg_hit = sec_region && (sec_word[4:2] == 3'd0);
   wire [6:0] sec_coef_index = 7'd13 * sec_index + {3'd0, sec_word[3:0]};
-  wire skew_coef_hit = (paddr[15:7] == ADDR_ING_SKEW_COEF[15:7]);
-  wire [4:0] skew_coef_index = paddr[6:2];
+  wire skew_coef_hit = (word[13:5] == ADDR_ING_SKEW_COEF[15:7]);
+  wire [4:0] skew_coef_index = word[4:0];
   wire counter_hit = (word >= ADDR_CNT_CLIP_XI[15:2]) && (word <= ADDR_CNT_MIMO_REPEAT[15:2]);
   wire [3:0] counter_index = word[3:0];
 
@@ -287,13 +447,13 @@ module ldb_regs #(
       .format_changing(format_changing),
       .commit_busy    (commit_busy),
       .stall          (stall),
-      .cdc_busy       (cdc_busy),
-      .st_seq_state   (st_seq_state),
-      .st_locked      (st_locked),
-      .st_los         (st_los),
-      .st_cd_bank_sel (st_cd_bank_sel),
-      .st_cap_busy    (st_cap_busy),
-      .st_cap_done    (st_cap_done),
+      .cdc_busy       (cdc_busy_q),
+      .st_seq_state   (st_seq_state_q),
+      .st_locked      (st_locked_q),
+      .st_los         (st_los_q),
+      .st_cd_bank_sel (st_cd_bank_sel_q),
+      .st_cap_busy    (st_cap_busy_q),
+      .st_cap_done    (st_cap_done_q),
       .irq_status     (irq_status),
       .ctrl_auto      (ctrl_auto),
       .irq_enable     (irq_enable),
@@ -320,10 +480,10 @@ module ldb_regs #(
       .write       (write_ok),
       .word        (word),
       .merged      (merged),
-      .st_ing_iq_x (st_ing_iq_x),
-      .st_ing_iq_y (st_ing_iq_y),
-      .st_ing_power(st_ing_power),
-      .st_ing_dc   (st_ing_dc),
+      .st_ing_iq_x (st_ing_iq_x_q),
+      .st_ing_iq_y (st_ing_iq_y_q),
+      .st_ing_power(st_ing_power_q),
+      .st_ing_dc   (st_ing_dc_q),
       .dc_en       (cfg_ing_ctrl_dc_en),
       .iq_en       (cfg_ing_ctrl_iq_en),
       .iq_adapt    (cfg_ing_ctrl_iq_adapt),
@@ -361,13 +521,13 @@ module ldb_regs #(
       .merged          (merged),
       .ctrl_auto       (ctrl_auto),
       .seq_scan_est    (seq_scan_est),
-      .scan_host_done  (scan_host_done),
-      .scan_result     (scan_result),
+      .scan_host_done  (scan_host_done_q),
+      .scan_result     (scan_result_q),
       .cd_active       (cd_active),
       .cd_secsum       (cd_secsum),
-      .st_tr_phase     (st_tr_phase),
-      .st_tr_err       (st_tr_err),
-      .st_scan_cost    (st_scan_cost),
+      .st_tr_phase     (st_tr_phase_q),
+      .st_tr_err       (st_tr_err_q),
+      .st_scan_cost    (st_scan_cost_q),
       .cd_disp         (cd_disp),
       .cd_trim         (sh_cd_trim),
       .cd_edge         (sh_cd_edge),
@@ -394,7 +554,10 @@ module ldb_regs #(
   localparam [3:0] SEQ_STATE_FREQ = 4'd5;
   wire foe_acq_host;
 
-  assign cfg_foe_ctrl_acq = ctrl_auto ? (st_seq_state == SEQ_STATE_FREQ) : foe_acq_host;
+  always @(posedge clk or negedge rst_copy_n[RST_RECOVERY]) begin
+    if (!rst_copy_n[RST_RECOVERY]) cfg_foe_ctrl_acq <= RST_FOE_ACQ;
+    else cfg_foe_ctrl_acq <= ctrl_auto ? (st_seq_state_q == SEQ_STATE_FREQ) : foe_acq_host;
+  end
 
   ldb_regs_recovery u_recovery (
       .clk            (clk),
@@ -402,11 +565,11 @@ module ldb_regs #(
       .write          (write_ok),
       .word           (word),
       .merged         (merged),
-      .st_mimo_tap    (st_mimo_tap),
-      .st_foe_est     (st_foe_est),
-      .st_foe_freq    (st_foe_freq),
-      .st_cpr_phase_x (st_cpr_phase_x),
-      .st_cpr_phase_y (st_cpr_phase_y),
+      .st_mimo_tap    (st_mimo_tap_q),
+      .st_foe_est     (st_foe_est_q),
+      .st_foe_freq    (st_foe_freq_q),
+      .st_cpr_phase_x (st_cpr_phase_x_q),
+      .st_cpr_phase_y (st_cpr_phase_y_q),
       .mimo_mu_shift  (cfg_mimo_ctrl_mu_shift),
       .mimo_init_spike(cfg_mimo_ctrl_init_spike),
       .mimo_taps      (sh_mimo_taps),
@@ -441,14 +604,14 @@ module ldb_regs #(
       .read             (read_ok),
       .word             (word),
       .merged           (merged),
-      .st_pmon_sig_x    (st_pmon_sig_x),
-      .st_pmon_err_x    (st_pmon_err_x),
-      .st_pmon_sig_y    (st_pmon_sig_y),
-      .st_pmon_err_y    (st_pmon_err_y),
+      .st_pmon_sig_x    (st_pmon_sig_x_q),
+      .st_pmon_err_x    (st_pmon_err_x_q),
+      .st_pmon_sig_y    (st_pmon_sig_y_q),
+      .st_pmon_err_y    (st_pmon_err_y_q),
       .eff_scan_est     (cfg_eff_scan_est),
-      .st_cap_busy      (st_cap_busy),
-      .st_cap_done      (st_cap_done),
-      .st_cap_data      (st_cap_data),
+      .st_cap_busy      (st_cap_busy_q),
+      .st_cap_done      (st_cap_done_q),
+      .st_cap_data      (st_cap_data_q),
       .pmon_log2_symbols(cfg_pmon_ctrl_log2_symbols),
       .pmon_snr_min     (cfg_pmon_snr_min),
       .seq_to_signal    (cfg_seq_to_signal),
@@ -542,35 +705,33 @@ module ldb_regs #(
   );
 
   // access rules
-  wire commit_request = hit_commit && pstrb[0] && pwdata[COMMIT_BIT];
+  wire commit_request = hit_commit && apb_strb[0] && apb_wdata[COMMIT_BIT];
   wire commit_refused = commit_busy || ((format != format_active) && eff_llr_en);
-  wire format_three = hit_format && pstrb[0] && (pwdata[1:0] == 2'd3);
-  wire cap_tap_change = (word == ADDR_CAP_CTRL[15:2]) && pstrb[0] &&
-      ((pwdata[CAP_CTRL_TAP_LSB+:4] != cfg_cap_ctrl_tap) ||
-      (pwdata[CAP_CTRL_POL_BIT] != cfg_cap_ctrl_pol));
+  wire format_three = hit_format && apb_strb[0] && (apb_wdata[1:0] == 2'd3);
+  wire cap_tap_change = (word == ADDR_CAP_CTRL[15:2]) && apb_strb[0] &&
+      ((apb_wdata[CAP_CTRL_TAP_LSB+:4] != cfg_cap_ctrl_tap) ||
+      (apb_wdata[CAP_CTRL_POL_BIT] != cfg_cap_ctrl_pol));
 
-  assign error = !mapped || (pwrite && read_only) || (pwrite && shadow && shadow_hold) ||
-      (pwrite && commit_request && commit_refused) || (pwrite && format_three) ||
-      (pwrite && cap_tap_change && st_cap_busy) || (!pwrite && hit_cap_data && st_cap_busy);
+  assign error = !mapped || (apb_write && read_only) || (apb_write && shadow && shadow_hold) ||
+      (apb_write && commit_request && commit_refused) || (apb_write && format_three) ||
+      (apb_write && cap_tap_change && st_cap_busy_q) ||
+      (!apb_write && hit_cap_data && st_cap_busy_q);
 
   // a capture read waits for its read-out pipeline
-  wire cap_wait = access && !pwrite && hit_cap_data && st_cap_done && !st_cap_busy && !st_cap_ready;
-
-  assign pready  = rst_copy_n[RST_ACCESS] && !cap_wait;
-  assign pslverr = access && error;
-  assign prdata  = (read_ok && !cap_wait) ? read_value : 32'd0;
+  assign cap_wait = access && !apb_write && hit_cap_data && st_cap_done_q && !st_cap_busy_q &&
+      !st_cap_ready_q;
 
   // counters and interrupt
   wire counter_write = write_ok && any_strobe && counter_hit;
   wire irq_status_write = write_ok && (word == ADDR_IRQ_STATUS[15:2]);
-  wire [IRQ_BITS-1:0] irq_clear = irq_status_write ? (pwdata[IRQ_BITS-1:0] & byte_mask[IRQ_BITS-1:0]) :
-      {IRQ_BITS{1'b0}};
+  wire [IRQ_BITS-1:0] irq_clear = irq_status_write ?
+      (apb_wdata[IRQ_BITS-1:0] & byte_mask[IRQ_BITS-1:0]) : {IRQ_BITS{1'b0}};
 
   // clip counts widened to the counter increment
-  wire [8:0] clip_xi = {{(8 - $clog2(LANES)) {1'b0}}, inc_clip_xi};
-  wire [8:0] clip_xq = {{(8 - $clog2(LANES)) {1'b0}}, inc_clip_xq};
-  wire [8:0] clip_yi = {{(8 - $clog2(LANES)) {1'b0}}, inc_clip_yi};
-  wire [8:0] clip_yq = {{(8 - $clog2(LANES)) {1'b0}}, inc_clip_yq};
+  wire [8:0] clip_xi = {{(8 - $clog2(LANES)) {1'b0}}, inc_clip_xi_q};
+  wire [8:0] clip_xq = {{(8 - $clog2(LANES)) {1'b0}}, inc_clip_xq_q};
+  wire [8:0] clip_yi = {{(8 - $clog2(LANES)) {1'b0}}, inc_clip_yi_q};
+  wire [8:0] clip_yq = {{(8 - $clog2(LANES)) {1'b0}}, inc_clip_yq_q};
 
   ldb_regs_events u_events (
       .clk            (clk),
@@ -582,25 +743,28 @@ module ldb_regs #(
       .inc_clip_xq    (clip_xq),
       .inc_clip_yi    (clip_yi),
       .inc_clip_yq    (clip_yq),
-      .inc_slip_x     (inc_slip_x),
-      .inc_slip_y     (inc_slip_y),
-      .inc_overflow   (inc_overflow),
-      .inc_partial    (inc_partial),
-      .inc_reacq      (inc_reacq),
-      .inc_cma_restart(inc_cma_restart),
-      .inc_mimo_drop  (inc_mimo_drop),
-      .inc_mimo_repeat(inc_mimo_repeat),
-      .ev_lock_lost   (ev_lock_lost),
-      .ev_locked      (ev_locked),
-      .ev_cap_done    (ev_cap_done),
-      .st_los         (st_los),
+      .inc_slip_x     (inc_slip_x_q),
+      .inc_slip_y     (inc_slip_y_q),
+      .inc_overflow   (inc_overflow_q),
+      .inc_partial    (inc_partial_q),
+      .inc_reacq      (inc_reacq_q),
+      .inc_cma_restart(inc_cma_restart_q),
+      .inc_mimo_drop  (inc_mimo_drop_q),
+      .inc_mimo_repeat(inc_mimo_repeat_q),
+      .ev_lock_lost   (ev_lock_lost_q),
+      .ev_locked      (ev_locked_q),
+      .ev_cap_done    (ev_cap_done_q),
+      .st_los         (st_los_q),
       .commit_done    (commit_done),
       .bulk_sat       (bulk_sat),
       .counter_values (counter_values),
       .irq_status     (irq_status)
   );
 
-  assign irq = |(irq_status & irq_enable);
+  always @(posedge clk or negedge rst_copy_n[RST_EVENTS]) begin
+    if (!rst_copy_n[RST_EVENTS]) irq <= 1'b0;
+    else irq <= |(irq_status & irq_enable);
+  end
 
   // commit
   ldb_regs_commit #(
@@ -617,9 +781,9 @@ module ldb_regs #(
       .sh_sec_disp    (sec_disp),
       .sh_format      (format),
       .adc_valid      (adc_valid),
-      .pk_token_out   (pk_token_out),
-      .cdc_done       (cdc_done),
-      .bank_req       (seq_bank_req),
+      .pk_token_out   (pk_token_out_q),
+      .cdc_done       (cdc_done_q),
+      .bank_req       (seq_bank_req_q),
       .bin_valid      (cdb_bin_valid),
       .bin_half       (cdb_bin_half),
       .ing_token_in   (ing_token_in),
@@ -632,6 +796,7 @@ module ldb_regs #(
       .busy           (commit_busy),
       .bank_busy      (bank_busy),
       .stall          (stall),
+      .format_done    (regs_format_done),
       .cd_active      (cd_active),
       .cd_secsum      (cd_secsum),
       .format_active  (format_active),
@@ -639,21 +804,37 @@ module ldb_regs #(
       .bulk_sat       (bulk_sat)
   );
 
-  // write pulses
-  assign tr_phase_wr = write_ok && (word == ADDR_TR_PHASE[15:2]) && (|pstrb[1:0]);
-  assign cfg_tr_phase = (st_tr_phase & ~byte_mask[15:0]) | (pwdata[15:0] & byte_mask[15:0]);
-  assign foe_freq_wr = write_ok && (word == ADDR_FOE_FREQ[15:2]) && (|pstrb[2:0]);
-  assign cfg_foe_freq = (st_foe_freq & ~byte_mask[23:0]) | (pwdata[23:0] & byte_mask[23:0]);
-  assign mimo_tap_wr = write_ok && (word == ADDR_MIMO_TAP_DATA[15:2]) && any_strobe;
-  assign cfg_mimo_tap_data = merge(st_mimo_tap, pwdata, byte_mask);
-  assign mimo_init = write_ok && (word == ADDR_MIMO_CTRL[15:2]) && pstrb[1] &&
-      pwdata[MIMO_CTRL_INIT_BIT];
-  assign scan_start = write_ok && (word == ADDR_SCAN_CTRL[15:2]) && pstrb[0] &&
-      pwdata[SCAN_CTRL_START_BIT];
-  assign pmon_ctrl_wr = write_ok && (word == ADDR_PMON_CTRL[15:2]) && pstrb[0];
-  assign cap_start = write_ok && (word == ADDR_CAP_CTRL[15:2]) && pstrb[0] &&
-      pwdata[CAP_CTRL_START_BIT];
-  assign cap_addr_wr = write_ok && (word == ADDR_CAP_ADDR[15:2]);
+  // write pulses, registered with their merged values
+  always @(posedge clk or negedge rst_copy_n[RST_ACCESS]) begin
+    if (!rst_copy_n[RST_ACCESS]) begin
+      tr_phase_wr  <= 1'b0;
+      foe_freq_wr  <= 1'b0;
+      mimo_tap_wr  <= 1'b0;
+      mimo_init    <= 1'b0;
+      scan_start   <= 1'b0;
+      pmon_ctrl_wr <= 1'b0;
+      cap_start    <= 1'b0;
+      cap_addr_wr  <= 1'b0;
+    end else begin
+      tr_phase_wr  <= write_ok && (word == ADDR_TR_PHASE[15:2]) && (|apb_strb[1:0]);
+      foe_freq_wr  <= write_ok && (word == ADDR_FOE_FREQ[15:2]) && (|apb_strb[2:0]);
+      mimo_tap_wr  <= write_ok && (word == ADDR_MIMO_TAP_DATA[15:2]) && any_strobe;
+      mimo_init    <= write_ok && (word == ADDR_MIMO_CTRL[15:2]) && apb_strb[1] &&
+          apb_wdata[MIMO_CTRL_INIT_BIT];
+      scan_start   <= write_ok && (word == ADDR_SCAN_CTRL[15:2]) && apb_strb[0] &&
+          apb_wdata[SCAN_CTRL_START_BIT];
+      pmon_ctrl_wr <= write_ok && (word == ADDR_PMON_CTRL[15:2]) && apb_strb[0];
+      cap_start    <= write_ok && (word == ADDR_CAP_CTRL[15:2]) && apb_strb[0] &&
+          apb_wdata[CAP_CTRL_START_BIT];
+      cap_addr_wr  <= write_ok && (word == ADDR_CAP_ADDR[15:2]);
+    end
+  end
+
+  always @(posedge clk) begin
+    cfg_tr_phase      <= (st_tr_phase_q & ~byte_mask[15:0]) | (apb_wdata[15:0] & byte_mask[15:0]);
+    cfg_foe_freq      <= (st_foe_freq_q & ~byte_mask[23:0]) | (apb_wdata[23:0] & byte_mask[23:0]);
+    cfg_mimo_tap_data <= merge(st_mimo_tap_q, apb_wdata, byte_mask);
+  end
 
   // outputs
   assign regs_commit_busy = commit_busy;
@@ -662,7 +843,6 @@ module ldb_regs #(
   assign regs_cd_active = cd_active;
   assign regs_cd_secsum = cd_secsum;
   assign regs_format_active = format_active;
-  assign regs_format_done = commit_done && format_changing;
   assign sh_cd_disp = cd_disp;
   assign sh_sec_ctrl_bypass = sec_bypass;
   assign sh_sec_disp = sec_disp;

@@ -25,7 +25,7 @@ module ldb_regs_cd #(
     output reg  [ 3:0] scan_log2_blocks,
     output reg  [15:0] scan_coarse,
     output reg  [15:0] scan_fine,
-    output wire [15:0] eff_scan_est,
+    output reg  [15:0] eff_scan_est,
     output reg         read_hit,
     output reg         read_only,
     output reg         read_shadow,
@@ -41,8 +41,6 @@ module ldb_regs_cd #(
   localparam [10:0] RST_CD_EDGE = RST_CD_EDGE_VALUE[10:0];
 
   reg [15:0] scan_est;
-
-  assign eff_scan_est = ctrl_auto ? seq_scan_est : scan_est;
 
   // register images
   wire [31:0] image_tr_gain = {19'd0, tr_ki_shift, 3'd0, tr_kp_shift};
@@ -105,7 +103,10 @@ module ldb_regs_cd #(
       scan_coarse      <= RST_SCAN_COARSE;
       scan_fine        <= RST_SCAN_FINE;
       scan_est         <= 16'd0;
+      eff_scan_est     <= 16'd0;
     end else begin
+      eff_scan_est <= ctrl_auto ? seq_scan_est : scan_est;
+
       if (write) begin
         case (word)
           ADDR_CD_DISP[15:2]: cd_disp <= merged[15:0];

@@ -19,16 +19,17 @@ module ldb_regs_commit #(
     input  wire        bank_req,
     input  wire        bin_valid,
     input  wire        bin_half,
-    output wire        ing_token_in,
-    output wire        commit_now,
+    output reg         ing_token_in,
+    output reg         commit_now,
     output wire        commit_done,
+    output reg         format_done,
     output wire        bank_done,
     output wire        bank_swap,
     output reg         cdc_start,
     output wire [15:0] cdc_disp,
-    output wire        busy,
-    output wire        bank_busy,
-    output wire        stall,
+    output reg         busy,
+    output reg         bank_busy,
+    output reg         stall,
     output reg  [15:0] cd_active,
     output reg  [15:0] cd_secsum,
     output reg  [ 1:0] format_active,
@@ -54,8 +55,10 @@ module ldb_regs_commit #(
   localparam [DISP_W-1:0] BULK_POS = BULK_MAX[DISP_W-1:0];
   localparam [DISP_W-1:0] BULK_NEG = BULK_NEG_VALUE[DISP_W-1:0];
 
-  // the correction of the timing unit follows cdc_disp seven clocks late, and cdc_disp settles in clock 2
-  localparam [3:0] NOW_CLOCK = 4'd9;
+  // The correction of the timing unit follows cdc_disp seven clocks late, and cdc_disp settles in
+  // clock 2, so commit_now must not come before clock 9. It is armed in clock 8 because it leaves a
+  // register.
+  localparam [3:0] ARM_CLOCK = 4'd8;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_SETTLE = 3'd1;
@@ -67,6 +70,9 @@ module ldb_regs_commit #(
   localparam [2:0] ST_BANK_SWAP = 3'd7;
 
   reg  [       2:0] state;
+  reg  [       2:0] state_next;
+  reg               start_q;
+  reg               bank_done_q;
   reg               settle_wait;
   reg  [DISP_W-1:0] commit_bulk;
   reg               word_odd;
@@ -149,91 +155,130 @@ module ldb_regs_commit #(
       .dout(section_sum_sat)
   );
 
-  // input stall
+  // input stall, counted on the port valid, which the ingress sees one clock later
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_odd    <= 1'b0;
       idle_clocks <= 16'd0;
     end else begin
-      if (adc_valid) begin
-        word_odd    <= !word_odd;
-        idle_clocks <= 16'd0;
-      end else if (idle_clocks != 16'hFFFF) begin
-        idle_clocks <= idle_clocks + 16'd1;
-      end
+      word_odd <= word_odd ^ adc_valid;
+      if (adc_valid) idle_clocks <= 16'd0;
+      else if (idle_clocks != 16'hFFFF) idle_clocks <= idle_clocks + 16'd1;
     end
   end
 
-  assign stall = (idle_clocks >= stall_clocks);
+  wire stall_now = (idle_clocks >= stall_clocks);
+  wire stall_free = stall_now && !adc_valid;
 
-  // commit state machine
-  wire stall_free = stall && !adc_valid;
+  // token and commit_now decisions, one level from adc_valid to their registers
   wire in_chain = (state == ST_PLACE) || (state == ST_FLIGHT);
+  wire token_ready = (state == ST_PLACE) && !word_odd;
+  wire now_ready = in_chain && stall_now && (commit_clock == ARM_CLOCK) && !commit_now;
 
-  assign commit_now = in_chain && stall_free && (commit_clock == NOW_CLOCK);
-  assign ing_token_in = (state == ST_PLACE) && adc_valid && !word_odd;
+  // a done in the clock of a start, or in the clock after it, belongs to the run being restarted
+  wire done_taken = cdc_done && !cdc_start && !start_q;
+
+  // the request sample still shows the finished update in the clock after bank_done
+  wire bank_request = bank_req && !bank_done_q;
+
   assign commit_done = commit_now || ((state == ST_FLIGHT) && pk_token_out);
   assign bank_swap = (state == ST_BANK_SWAP) && ((bin_valid && !bin_half) || stall_free);
   assign bank_done = bank_swap || ((state == ST_BANK_SETTLE) && bank_same);
-  assign busy = (state != ST_IDLE);
-  assign bank_busy = (state == ST_BANK_SETTLE) || (state == ST_BANK_GEN) || (state == ST_BANK_SWAP);
   assign cdc_disp = commit_bulk;
   assign bulk_sat = (commit_done || bank_done) && commit_over;
+
+  // next state
+  always @(*) begin
+    state_next = state;
+    case (state)
+      ST_IDLE: begin
+        if (commit_req) state_next = ST_SETTLE;
+        else if (bank_request) state_next = ST_BANK_SETTLE;
+      end
+      ST_BANK_SETTLE: begin
+        if (bank_same) state_next = ST_IDLE;
+        else if (bank_target != cd_active) state_next = ST_BANK_GEN;
+      end
+      ST_BANK_GEN: begin
+        if (done_taken) state_next = ST_BANK_SWAP;
+      end
+      ST_BANK_SWAP: begin
+        if (bank_swap) state_next = ST_IDLE;
+      end
+      ST_SETTLE: begin
+        if (!settle_wait) state_next = (bulk_target != cd_active) ? ST_GEN : ST_PLACE;
+      end
+      ST_GEN: begin
+        if (!cdc_start && (bulk_target == commit_bulk) && done_taken) state_next = ST_PLACE;
+      end
+      ST_PLACE: begin
+        if (ing_token_in) state_next = ST_FLIGHT;
+      end
+      default: ;
+    endcase
+    if (commit_done) state_next = ST_IDLE;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state           <= ST_IDLE;
+      busy            <= 1'b0;
+      bank_busy       <= 1'b0;
+      stall           <= 1'b0;
+      ing_token_in    <= 1'b0;
+      commit_now      <= 1'b0;
+      format_done     <= 1'b0;
       settle_wait     <= 1'b0;
       bank_same       <= 1'b0;
       commit_bulk     <= {DISP_W{1'b0}};
       commit_over     <= 1'b0;
       commit_clock    <= 4'd0;
       cdc_start       <= 1'b0;
+      start_q         <= 1'b0;
+      bank_done_q     <= 1'b0;
       cd_active       <= {DISP_W{1'b0}};
       cd_secsum       <= {DISP_W{1'b0}};
       format_active   <= 2'd0;
       format_changing <= 1'b0;
     end else begin
-      cdc_start <= 1'b0;
-      if (commit_clock != NOW_CLOCK) commit_clock <= commit_clock + 4'd1;
+      state        <= state_next;
+      busy         <= (state_next != ST_IDLE);
+      bank_busy    <= (state_next == ST_BANK_SETTLE) || (state_next == ST_BANK_GEN) ||
+          (state_next == ST_BANK_SWAP);
+      stall        <= stall_now;
+      ing_token_in <= token_ready && adc_valid;
+      commit_now   <= now_ready && !adc_valid;
+      format_done  <= commit_done && format_changing;
+      cdc_start    <= 1'b0;
+      start_q      <= cdc_start;
+      bank_done_q  <= bank_done;
+      if (commit_clock != ARM_CLOCK) commit_clock <= commit_clock + 4'd1;
 
       case (state)
         ST_IDLE: begin
           if (commit_req) begin
-            state           <= ST_SETTLE;
             settle_wait     <= 1'b1;
             commit_clock    <= 4'd0;
             format_changing <= (sh_format != format_active);
-          end else if (bank_req) begin
-            state     <= ST_BANK_SETTLE;
+          end else if (bank_request) begin
             bank_same <= 1'b0;
           end
         end
 
         // sequencer bank update: generate, then swap at the next block
         ST_BANK_SETTLE: begin
-          if (bank_same) begin
-            state <= ST_IDLE;
-          end else if (bank_target == cd_active) begin
+          if (!bank_same && (bank_target == cd_active)) begin
             bank_same   <= 1'b1;
             commit_over <= bank_target_over;
-          end else begin
+          end else if (!bank_same) begin
             commit_bulk <= bank_target;
             commit_over <= bank_target_over;
             cdc_start   <= 1'b1;
-            state       <= ST_BANK_GEN;
           end
-        end
-
-        ST_BANK_GEN: begin
-          if (!cdc_start && cdc_done) state <= ST_BANK_SWAP;
         end
 
         ST_BANK_SWAP: begin
-          if (bank_swap) begin
-            state     <= ST_IDLE;
-            cd_active <= commit_bulk;
-          end
+          if (bank_swap) cd_active <= commit_bulk;
         end
 
         ST_SETTLE: begin
@@ -241,37 +286,24 @@ module ldb_regs_commit #(
           if (!settle_wait) begin
             commit_bulk <= bulk_target;
             commit_over <= bulk_target_over;
-            if (bulk_target != cd_active) begin
-              cdc_start <= 1'b1;
-              state     <= ST_GEN;
-            end else begin
-              state <= ST_PLACE;
-            end
+            if (bulk_target != cd_active) cdc_start <= 1'b1;
           end
         end
 
-        // a done in the clock of a start belongs to the run being restarted
         ST_GEN: begin
           if (!cdc_start) begin
             commit_over <= bulk_target_over;
             if (bulk_target != commit_bulk) begin
               commit_bulk <= bulk_target;
               cdc_start   <= 1'b1;
-            end else if (cdc_done) begin
-              state <= ST_PLACE;
             end
           end
-        end
-
-        ST_PLACE: begin
-          if (ing_token_in) state <= ST_FLIGHT;
         end
 
         default: ;
       endcase
 
       if (commit_done) begin
-        state           <= ST_IDLE;
         cd_active       <= commit_bulk;
         cd_secsum       <= section_sum_sat;
         format_active   <= sh_format;

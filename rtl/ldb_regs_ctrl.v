@@ -27,11 +27,11 @@ module ldb_regs_ctrl #(
     output reg         ctrl_auto,
     output reg  [ 9:0] irq_enable,
     output reg  [15:0] stall_clocks,
-    output wire        eff_llr_en,
-    output wire        eff_tr_en,
-    output wire        eff_foe_en,
-    output wire        eff_cpr_en,
-    output wire [ 1:0] eff_mimo_mode,
+    output reg         eff_llr_en,
+    output reg         eff_tr_en,
+    output reg         eff_foe_en,
+    output reg         eff_cpr_en,
+    output reg  [ 1:0] eff_mimo_mode,
     output reg         read_hit,
     output reg         read_only,
     output reg  [31:0] read_value
@@ -51,12 +51,26 @@ module ldb_regs_ctrl #(
   reg ctrl_cpr_en;
   reg [1:0] ctrl_mimo_mode;
 
-  // effective sequencer fields
-  assign eff_llr_en = (ctrl_auto ? seq_llr_en : ctrl_llr_en) && !format_changing;
-  assign eff_tr_en = ctrl_auto ? seq_tr_en : ctrl_tr_en;
-  assign eff_foe_en = ctrl_auto ? seq_foe_en : ctrl_foe_en;
-  assign eff_cpr_en = ctrl_auto ? seq_cpr_en : ctrl_cpr_en;
-  assign eff_mimo_mode = ctrl_auto ? seq_mimo_mode : ctrl_mimo_mode;
+  // Effective sequencer fields. The seq_* inputs select between two values formed from registers,
+  // so they meet one multiplexer before the output register.
+  wire llr_en_seq = (ctrl_auto || ctrl_llr_en) && !format_changing;
+  wire llr_en_host = !ctrl_auto && ctrl_llr_en && !format_changing;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eff_llr_en    <= 1'b0;
+      eff_tr_en     <= 1'b0;
+      eff_foe_en    <= 1'b0;
+      eff_cpr_en    <= 1'b0;
+      eff_mimo_mode <= 2'd0;
+    end else begin
+      eff_llr_en    <= seq_llr_en ? llr_en_seq : llr_en_host;
+      eff_tr_en     <= ctrl_auto ? seq_tr_en : ctrl_tr_en;
+      eff_foe_en    <= ctrl_auto ? seq_foe_en : ctrl_foe_en;
+      eff_cpr_en    <= ctrl_auto ? seq_cpr_en : ctrl_cpr_en;
+      eff_mimo_mode <= ctrl_auto ? seq_mimo_mode : ctrl_mimo_mode;
+    end
+  end
 
   // register images
   wire [31:0] image_ctrl = {

@@ -72,6 +72,26 @@ module ldb_top #(
       .rst_n_early(rst_early_n)
   );
 
+  // The ADC word waits one clock here. The register block sees adc_valid at the port, one clock
+  // ahead of the chain, so it can place the token and commit_now from registers.
+  reg               adc_valid_q;
+  reg [8*LANES-1:0] adc_xi_q;
+  reg [8*LANES-1:0] adc_xq_q;
+  reg [8*LANES-1:0] adc_yi_q;
+  reg [8*LANES-1:0] adc_yq_q;
+
+  always @(posedge clk or negedge rst_sync_n[RST_INGRESS]) begin
+    if (!rst_sync_n[RST_INGRESS]) adc_valid_q <= 1'b0;
+    else adc_valid_q <= adc_valid;
+  end
+
+  always @(posedge clk) begin
+    adc_xi_q <= adc_xi;
+    adc_xq_q <= adc_xq;
+    adc_yi_q <= adc_yi;
+    adc_yq_q <= adc_yq;
+  end
+
   // commit control
   wire ing_token_in;
   wire commit_now;
@@ -416,11 +436,11 @@ module ldb_top #(
   ) u_ingress (
       .clk                       (clk),
       .rst_n                     (rst_sync_n[RST_INGRESS]),
-      .ing_xi_in                 (adc_xi),
-      .ing_xq_in                 (adc_xq),
-      .ing_yi_in                 (adc_yi),
-      .ing_yq_in                 (adc_yq),
-      .ing_valid_in              (adc_valid),
+      .ing_xi_in                 (adc_xi_q),
+      .ing_xq_in                 (adc_xq_q),
+      .ing_yi_in                 (adc_yi_q),
+      .ing_yq_in                 (adc_yq_q),
+      .ing_valid_in              (adc_valid_q),
       .ing_token_in              (ing_token_in),
       .commit_now                (commit_now),
       .sh_ing_skew_int           (sh_ing_skew_int),
@@ -544,7 +564,7 @@ module ldb_top #(
       .clk                     (clk),
       .rst_n                   (rst_sync_n[RST_SEQ]),
       .cfg_ctrl_auto           (cfg_ctrl_auto),
-      .adc_valid               (adc_valid),
+      .adc_valid               (adc_valid_q),
       .st_los                  (st_los),
       .regs_stall              (regs_stall),
       .st_ing_power            (st_ing_power),
@@ -839,9 +859,9 @@ module ldb_top #(
       .SPLIT   (1)
   ) u_cap_tap_adc (
       .clk          (clk),
-      .cap_x        ({adc_xq, adc_xi}),
-      .cap_y        ({adc_yq, adc_yi}),
-      .cap_valid    (adc_valid),
+      .cap_x        ({adc_xq_q, adc_xi_q}),
+      .cap_y        ({adc_yq_q, adc_yi_q}),
+      .cap_valid    (adc_valid_q),
       .cap_en       (cap_tap_en[CAP_EN_W*CAP_B_ADC+:CAP_EN_W]),
       .cap_bus_in   (CAP_BUS_EMPTY),
       .cap_valid_in (1'b0),

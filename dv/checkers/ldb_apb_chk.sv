@@ -20,9 +20,14 @@ module ldb_apb_chk #(
 
   assign completing = psel && penable && pready;
 
+  // PREADY is a register, which has no defined value in simulation before the first clock edge
+  logic edge_seen = 1'b0;
+
+  always @(posedge clk) edge_seen <= 1'b1;
+
   // slave
   ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready)
+  assert property (@(posedge clk) edge_seen && !rst_n |-> !pready)
   else $error("ldb_apb_chk: PREADY high in reset");
 
   ready_known :

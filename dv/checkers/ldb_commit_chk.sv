@@ -14,6 +14,16 @@ module ldb_commit_chk (
 
   int tokens;
 
+  // adc_valid is the port of the register block, which the chain sees one clock later, and the
+  // packer token reaches the commit state machine one clock after its port
+  logic valid_chain;
+  logic token_out_q;
+
+  always @(posedge clk) begin
+    valid_chain <= adc_valid;
+    token_out_q <= pk_token_out;
+  end
+
   // tokens placed since COMMIT_BUSY rose
   always @(posedge clk) begin
     if (!rst_n || !regs_commit_busy) tokens <= 0;
@@ -22,7 +32,7 @@ module ldb_commit_chk (
 
   token_in_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ing_token_in |-> regs_commit_busy && adc_valid && !commit_now)
+      ing_token_in |-> regs_commit_busy && valid_chain && !commit_now)
   else $error("ldb_commit_chk: token outside a commit or without a valid word");
 
   one_token :
@@ -31,7 +41,7 @@ module ldb_commit_chk (
 
   commit_now_when_stalled :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_now |-> regs_commit_busy && regs_stall && !adc_valid)
+      commit_now |-> regs_commit_busy && regs_stall && !valid_chain)
   else $error("ldb_commit_chk: commit_now outside a stalled commit");
 
   token_out_in_commit :
@@ -41,7 +51,7 @@ module ldb_commit_chk (
 
   busy_ends_by_token :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regs_commit_busy && !pk_token_out && !commit_now && !regs_bank_done |=> regs_commit_busy)
+      regs_commit_busy && !token_out_q && !commit_now && !regs_bank_done |=> regs_commit_busy)
   else $error("ldb_commit_chk: COMMIT_BUSY fell without the token, commit_now or a bank update");
 
   start_in_commit :

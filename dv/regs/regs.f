@@ -4,6 +4,7 @@ rtl/ldb_round_sat.v
 rtl/ldb_fanout.v
 rtl/ldb_rst_sync.v
 rtl/ldb_regs_counter.v
+rtl/ldb_regs_apb.v
 rtl/ldb_regs_commit.v
 rtl/ldb_regs_sections.v
 rtl/ldb_regs_events.v

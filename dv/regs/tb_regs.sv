@@ -384,7 +384,6 @@ module tb_regs #(
 
   // chain model: generator, token placement, stall and packer
   int stall_setting = 1024;
-  int idle_clocks = 0;
   int words = 0;
   int expect_place_from = NEVER;
   int expect_now_from = NEVER;
@@ -407,6 +406,22 @@ module tb_regs #(
   int bank_dones = 0;
   int bank_swaps = 0;
 
+  // The chain sees each ADC word one clock after the register block, and the commit outputs are
+  // aligned with the chain. The packer token reaches the state machine one clock after the port.
+  logic adc_valid_chain = 1'b0;
+  logic pk_token_q = 1'b0;
+  logic bank_req_q = 1'b0;
+  logic bank_done_q = 1'b0;
+  int idle_port = 0;
+  int idle_port_last = 0;
+
+  always @(posedge clk) begin
+    adc_valid_chain <= dut.rst_copy_n[dut.RST_COMMIT] && adc_valid;
+    pk_token_q <= pk_token_out;
+    bank_req_q <= seq_bank_req;
+    bank_done_q <= regs_bank_done;
+  end
+
   // block bins at the bank multiply, two clocks per block
   always @(posedge clk) begin
     cdb_bin_valid <= bins_on && !cdb_bin_valid;
@@ -415,6 +430,7 @@ module tb_regs #(
 
   always @(posedge clk) begin
     bit stalled;
+    bit stalled_port;
     bit even;
 
     if (!rst_n) begin
@@ -422,7 +438,6 @@ module tb_regs #(
       cdc_done <= 1'b0;
       pk_token_out <= 1'b0;
       gen_remaining = 0;
-      idle_clocks = 0;
       words = 0;
       model_busy = 1'b0;
       commit_active = 1'b0;
@@ -431,9 +446,24 @@ module tb_regs #(
       bank_running = 1'b0;
       seq_bank_req <= 1'b0;
       expect_place_from = NEVER;
+      idle_port = 0;
+      idle_port_last = 0;
     end else begin
-      stalled = (idle_clocks >= stall_setting);
+      // STALL is the stall of the port one clock late
+      stalled = (idle_port_last >= stall_setting);
+      stalled_port = (idle_port >= stall_setting);
       even = (words % 2 == 0);
+
+      // an accepted COMMIT raises COMMIT_BUSY in the clock in which its access completes
+      if (psel && penable && pready && pwrite && !pslverr && paddr == 16'h000C && pstrb[0] &&
+          pwdata[0]) begin
+        model_busy = 1'b1;
+        commit_active = 1'b1;
+        token_seen = 1'b0;
+        expect_place_from = cycle + 3;
+        expect_now_from = cycle + 9;
+      end
+
       check(regs_stall == stalled, $sformatf("STALL output at clock %0d", cycle));
       check(regs_commit_busy == model_busy, $sformatf("COMMIT_BUSY at clock %0d", cycle));
       check(regs_bank_busy == bank_running, $sformatf("bank busy output at clock %0d", cycle));
@@ -441,7 +471,8 @@ module tb_regs #(
       // sequencer bank update, taken when no commit is pending
       if (regs_bank_swap) begin
         bank_swaps++;
-        check(bank_running && !cdc_busy && (!adc_valid && stalled || cdb_bin_valid && !cdb_bin_half),
+        check(bank_running && !cdc_busy &&
+              (!adc_valid && stalled_port || cdb_bin_valid && !cdb_bin_half),
               $sformatf("bank swap not expected at clock %0d", cycle));
       end
       if (regs_bank_done) begin
@@ -450,7 +481,7 @@ module tb_regs #(
         bank_running = 1'b0;
         model_busy = 1'b0;
         seq_bank_req <= 1'b0;
-      end else if (seq_bank_req && !model_busy) begin
+      end else if (bank_req_q && !bank_done_q && !model_busy) begin
         bank_running = 1'b1;
         model_busy = 1'b1;
       end
@@ -472,21 +503,21 @@ module tb_regs #(
         if (gen_remaining == 0) begin
           cdc_done <= 1'b1;
           cdc_busy <= 1'b0;
-          expect_place_from = cycle + 2;
+          expect_place_from = cycle + 4;
         end
       end
 
       // token
       if (ing_token_in) begin
         tokens++;
-        check(adc_valid, "token without a valid word");
+        check(adc_valid_chain, "token without a valid word");
         check(even, "token on an odd word");
         check(commit_active && !token_seen && cycle >= expect_place_from, $sformatf(
               "token not expected at clock %0d", cycle));
         token_seen = 1'b1;
         token_pending = 1'b1;
         pk_count = 0;
-      end else if (commit_active && !token_seen && cycle >= expect_place_from && adc_valid &&
+      end else if (commit_active && !token_seen && cycle >= expect_place_from && adc_valid_chain &&
                    even) begin
         check(1'b0, $sformatf("token missing on the even word at clock %0d", cycle));
       end
@@ -495,23 +526,23 @@ module tb_regs #(
       if (commit_now) begin
         commit_nows++;
         check(commit_active && cycle >= expect_place_from && cycle >= expect_now_from && stalled &&
-              !adc_valid, $sformatf("commit_now not expected at clock %0d", cycle));
+              !adc_valid_chain, $sformatf("commit_now not expected at clock %0d", cycle));
         token_pending = 1'b0;
       end else if (commit_active && cycle >= expect_place_from && cycle >= expect_now_from && stalled &&
-                   !adc_valid) begin
+                   !adc_valid_chain) begin
         check(1'b0, $sformatf("commit_now missing at clock %0d", cycle));
       end
 
       // packer
       pk_token_out <= 1'b0;
       if (pk_token_out) check(token_seen && model_busy, "pk_token_out outside a commit");
-      if (pk_token_out || commit_now) begin
+      if (pk_token_q || commit_now) begin
         completions++;
         model_busy = 1'b0;
         commit_active = 1'b0;
         expect_place_from = NEVER;
       end
-      if (token_pending && !ing_token_in && adc_valid) begin
+      if (token_pending && !ing_token_in && adc_valid_chain) begin
         pk_count++;
         if (pk_count == pk_words) begin
           pk_token_out <= 1'b1;
@@ -519,12 +550,10 @@ module tb_regs #(
         end
       end
 
-      if (adc_valid) begin
-        idle_clocks = 0;
-        words++;
-      end else if (idle_clocks < 65535) begin
-        idle_clocks++;
-      end
+      if (adc_valid_chain) words++;
+      idle_port_last = idle_port;
+      if (adc_valid) idle_port = 0;
+      else if (idle_port < 65535) idle_port++;
     end
   end
 
@@ -576,15 +605,14 @@ module tb_regs #(
     penable = 1'b1;
     if (which == 0) inc_overflow = 1'b1;
     else inc_clip_xi = 7;
-    #4;
+    @(negedge clk);
+    inc_overflow = 1'b0;
+    inc_clip_xi  = '0;
     check(pready && !pslverr, "write meeting an event");
     @(posedge clk);
     #1;
     psel = 1'b0;
     penable = 1'b0;
-    @(negedge clk);
-    inc_overflow = 1'b0;
-    inc_clip_xi  = '0;
   endtask
 
   localparam int E_OVERFLOW = 0;
@@ -645,14 +673,10 @@ module tb_regs #(
     clocks(1);
   endtask
 
-  // accepted commit: busy from the clock after the write
+  // accepted commit, taken up by the commit model in its completing clock
   task automatic commit_ok;
     wr(16'h000C, 32'd1);
-    model_busy = 1'b1;
-    commit_active = 1'b1;
-    token_seen = 1'b0;
-    expect_place_from = last_edge + 2;
-    expect_now_from = last_edge + 9;
+    check(model_busy, "COMMIT accepted");
   endtask
 
   task automatic wait_commit_done;
@@ -806,8 +830,8 @@ module tb_regs #(
         rd(16'h0000, 32'h4C44_4250);
       end
     join
-    check(last_edge - 1 == first_clock_after_reset,
-          "read completes in the first clock after reset");
+    check(last_edge - 2 == first_clock_after_reset,
+          "read completes in the second clock after reset");
     rd(16'h001C, 32'd1024);
 
     // a write in the first clock after reset
@@ -815,8 +839,8 @@ module tb_regs #(
     fork
       wr(16'h0200, 32'h0000_1357);
     join
-    check(last_edge - 1 == first_clock_after_reset,
-          "write completes in the first clock after reset");
+    check(last_edge - 2 == first_clock_after_reset,
+          "write completes in the second clock after reset");
     rd(16'h0200, 32'h0000_1357);
   endtask
 
@@ -1208,7 +1232,7 @@ module tb_regs #(
     wr(16'h0900, 32'h0000_0404);
     foreach (acq_states[k]) begin
       st_seq_state = acq_states[k];
-      #1;
+      clocks(2);
       check(cfg_foe_ctrl_acq == (acq_states[k] == 4'd5),
             $sformatf("sequencer ACQ in state %0d", acq_states[k]));
     end
@@ -1537,7 +1561,7 @@ module tb_regs #(
     seq_scan_est = 16'd380;
     commit_ok();
     wait (gen_starts == starts + 1);
-    wait (cycle == gen_start_clock + GEN_CLOCKS - 1);
+    wait (cycle == gen_start_clock + GEN_CLOCKS - 2);
     #1 seq_scan_est = 16'd400;
     wait_commit_done();
     check(gen_starts == starts + 2 && gen_disp == 16'd330 && start_meets_done == 1,
