@@ -234,7 +234,12 @@ Latency and loop delays
 
 Each unit page gives its latency in clocks and valid words and the delay D of
 every loop it closes. The budget is set by the statement of work at 320 clocks
-from ingress input to LLR output with all six sections on.
+from ingress input to LLR output with all six sections on. The ADC word is
+registered once at the top before the ingress input, so that the register
+block can place the token and ``commit_now`` from registers (register block
+page, Token placement and input stall). The latency from the ADC port, and
+the delay of the timing loop through the ADC, are one clock more than the
+sums of the unit pages.
 
 .. list-table::
    :header-rows: 1

@@ -109,9 +109,10 @@ All ports are synchronous to the rising edge of ``clk`` except ``rst_n``.
    * - ``pready``
      - out
      - 1
-     - High in the access phase of every access, low while the block is in
-       reset. The one exception is a CAP_DATA read, which is held with
-       PREADY low until the capture read-out is ready (`Capture`_).
+     - Low in the first clock of the access phase and high in the second,
+       so every access has one wait state. Low while the block is in reset.
+       A CAP_DATA read is held longer, with PREADY low until the capture
+       read-out is ready (`Capture`_).
    * - ``pslverr``
      - out
      - 1
@@ -137,7 +138,7 @@ edge at which ``rst_n`` is high. Two synchronizer registers and the two
 stages of the reset tree take edges 1 to 4, and every unit leaves reset at
 edge 4. The clock that starts at edge 4 is the first clock out of reset. An
 APB access in its access phase in that clock completes with PREADY high at
-edge 5, and an ADC word presented in that clock is accepted at edge 5. A
+edge 6, and an ADC word presented in that clock is accepted at edge 5. A
 COMMIT write or a capture START in that clock is taken like any later one.
 From the assertion of ``rst_n`` up to edge 4, PREADY, TVALID, ``tr_valid``
 and ``irq`` are low.
@@ -1370,7 +1371,7 @@ Commit
 ------
 
 A COMMIT is accepted when COMMIT_BUSY is clear and the rules above allow it.
-COMMIT_BUSY rises in the clock after the accepting write. If the bulk
+COMMIT_BUSY rises in the clock in which the accepting write completes. If the bulk
 dispersion to commit differs from the active one, the coefficient generator
 writes the inactive bank first (CD_GEN_BUSY). The token is then placed on the
 next valid even word at the ingress input, travels with the data, and

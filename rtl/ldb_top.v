@@ -859,9 +859,9 @@ module ldb_top #(
       .SPLIT   (1)
   ) u_cap_tap_adc (
       .clk          (clk),
-      .cap_x        ({adc_xq_q, adc_xi_q}),
-      .cap_y        ({adc_yq_q, adc_yi_q}),
-      .cap_valid    (adc_valid_q),
+      .cap_x        ({adc_xq, adc_xi}),
+      .cap_y        ({adc_yq, adc_yi}),
+      .cap_valid    (adc_valid),
       .cap_en       (cap_tap_en[CAP_EN_W*CAP_B_ADC+:CAP_EN_W]),
       .cap_bus_in   (CAP_BUS_EMPTY),
       .cap_valid_in (1'b0),

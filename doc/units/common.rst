@@ -26,7 +26,10 @@ section and skew storage.
    * - Module
      - Contents
    * - ``ldb_regs``
-     - APB decode, access rules, write pulses and the group instances.
+     - Port samples, APB decode, access rules, write pulses and the group
+       instances.
+   * - ``ldb_regs_apb``
+     - APB bus samples and the registered response.
    * - ``ldb_regs_ctrl``
      - ID, PARAMS, CTRL, COMMIT, STATUS, IRQ_ENABLE, STALL_CLOCKS and
        CTRL_EFF, with the effective sequencer fields.
@@ -54,15 +57,33 @@ section and skew storage.
 APB access
 ~~~~~~~~~~
 
-PREADY is driven by the synchronized reset, so it is low while the block is
-in reset and high from the first clock after it. The one wait state is on a
-CAP_DATA read with CAP_STATUS.DONE set while ``st_cap_ready`` is low (capture
-page, Read-out). PREADY is then low and PRDATA zero until the read-out is
-ready. PRDATA and PSLVERR are decoded from PADDR, PWRITE, PWDATA and PSTRB
-in the access phase without a register, so an access in the first clock
-after reset sees the reset values. PRDATA is zero for a write and for an
-access with PSLVERR. A write takes effect at the clock edge that ends its
-access phase.
+PSEL, PWRITE, PADDR, PWDATA and PSTRB are registered in every clock, and
+PRDATA, PREADY and PSLVERR leave registers. An access is decoded in the first
+clock of its access phase from the values registered in its setup phase, and
+it completes in the second clock with PREADY high, so every access has one
+wait state. PENABLE is not used, because a setup phase is always followed by
+its access phase. A write takes effect at the edge that ends the first access
+clock. The clock after a completing clock is passed over, because the bus
+samples still show the completed access in it.
+
+A CAP_DATA read with CAP_STATUS.DONE set while ``st_cap_ready`` is low
+(capture page, Read-out) is held. It is decoded again in every clock until
+the registered ``st_cap_ready`` is high, and it completes in the clock after
+that. PRDATA is zero for a write, for an access with PSLVERR and in every
+clock without PREADY. PREADY is low while the block is in reset. An access
+whose access phase is in the first clock after reset, or was held through
+the reset, is decoded in that clock and sees the reset values.
+
+Port samples
+~~~~~~~~~~~~
+
+Every status, event and handshake input (``st_*``, ``inc_*``, ``ev_*``,
+``scan_result``, ``scan_host_done``, ``cdc_busy``, ``cdc_done``,
+``seq_bank_req`` and ``pk_token_out``) is registered at the port before any
+logic. Status reads, counters, IRQ_STATUS and the commit state machine
+therefore see their unit one clock late. ``adc_valid``, ``cdb_bin_valid``,
+``cdb_bin_half`` and the ``seq_*`` effective fields meet one gate before
+their first register and are not sampled.
 
 A byte lane is written only when its PSTRB bit is set. For TR_PHASE, FOE_FREQ
 and MIMO_TAP_DATA, which read back a value of their unit, a byte without its
@@ -79,10 +100,13 @@ clear is not a commit request and is never refused.
 Write pulses
 ~~~~~~~~~~~~
 
-The commands and the writes that load unit state leave as one-clock pulses
-in the clock of the access phase, together with the merged write value.
-``tr_phase_wr`` is therefore seen by the timing unit at the same edge as the
-write, and ``tr_phase`` shows the new phase in the next clock.
+The commands and the writes that load unit state leave registers as
+one-clock pulses in the completing clock of the access, together with the
+merged write value. ``tr_phase_wr`` is therefore seen by the timing unit at
+the edge that ends the access, and ``tr_phase`` shows the new phase in the
+next clock. The bytes without their strobe take the value that the register
+read in the first access clock, which is the unit value of the clock before
+it.
 
 Commit state machine
 ~~~~~~~~~~~~~~~~~~~~
@@ -116,20 +140,30 @@ Commit state machine
      - The token travels. ``pk_token_out`` ends the commit.
      - IDLE, also through ``commit_now``
 
-COMMIT_BUSY is high in every state except IDLE. When the accepting write
-completes at a clock edge, COMMIT_BUSY is high from the clock that follows
-(clock 0), SETTLE covers clocks 0 and 1, and the decision is taken at the end
-of clock 1. Without a bank, PLACE starts in clock 2. With a bank,
-``cdc_start`` is high in clock 2 and PLACE starts in the clock after
-``cdc_done``. In automatic mode a change of ``seq_scan_est`` or of CTRL.AUTO
-reaches the bulk dispersion to commit one clock later, so a restart of the
-generator follows it by two clocks.
+COMMIT_BUSY is high in every state except IDLE, and ``regs_commit_busy``
+and ``regs_bank_busy`` are registered from the next state, so they change
+with the state. The accepting write is decoded in the first access clock,
+and COMMIT_BUSY is high from the completing clock of the access (clock 0).
+SETTLE covers clocks 0 and 1, and the decision is taken at the end of clock
+1. Without a bank, PLACE starts in clock 2. With a bank, ``cdc_start`` is
+high in clock 2 and PLACE starts two clocks after ``cdc_done``, because
+``cdc_done`` is sampled at the port. A ``cdc_done`` in the clock of a
+``cdc_start`` or in the clock after it belongs to the run being restarted
+and is ignored. In automatic mode a change of ``seq_scan_est`` or of
+CTRL.AUTO reaches the bulk dispersion to commit two clocks later, so a
+restart of the generator follows it by three clocks.
 
-The commit ends with the clock of ``pk_token_out`` or ``commit_now``, and
+The commit ends with the clock of ``commit_now``, or with the clock after
+``pk_token_out``, in which the sampled token reaches the state machine.
 COMMIT_BUSY is low from the next clock. At the edge between them CD_ACTIVE takes the
 committed bulk dispersion, CD_SECSUM takes the section sum of the shadow
 bank, the active format takes the shadow FORMAT and IRQ_STATUS.COMMIT_DONE is
-set. These readbacks are kept in the register block and are not reported by
+set. ``regs_format_done`` is high in the first clock with COMMIT_BUSY low
+when the commit changed FORMAT.
+
+A bank update starts in the clock after ``seq_bank_req`` is raised, since
+the request is sampled at the port. The sampled request of the clock after
+``regs_bank_done`` still shows the finished update and is not taken. These readbacks are kept in the register block and are not reported by
 the units. CD_ACTIVE is the value that was generated, or the old value when
 no bank was written. ``pk_token_out`` outside FLIGHT is ignored.
 
@@ -154,39 +188,50 @@ CD_ACTIVE and no bank is written.
 Token placement and input stall
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A one-bit word index toggles on every clock with ``adc_valid`` and is zero
-after reset, so the first valid word after reset has index 0. In PLACE,
-``ing_token_in`` is high in the clock of a valid word with index 0. It is a
-combinational output, aligned with ``adc_valid``.
+The register block takes ``adc_valid`` at the port of the top, and the ADC
+word reaches the ingress one clock later through a register at the top. The
+token, ``commit_now`` and ``regs_stall`` are decided one clock ahead from
+the port and leave registers, so they are aligned with the word at the
+ingress input. In the description below a clock with a valid word is a
+clock with ``adc_valid`` high at the ingress input.
 
-A counter of consecutive clocks without ``adc_valid`` restarts at zero in
-every clock with a valid word and saturates at 65,535. STATUS.STALL reads
-one while the counter is at or above STALL_CLOCKS, so it is set once
-STALL_CLOCKS clocks have passed without a valid word, and it clears in the
-clock after the next valid word. ``commit_now`` is high for one clock in
-PLACE or FLIGHT while STALL is set and ``adc_valid`` is low, from clock 9 of
-the commit on (clock 0 being the first with COMMIT_BUSY high). The timing
-correction takes seven clocks to follow ``cdc_disp``, which changes as late
-as clock 2, so an earlier ``commit_now`` could load a stale correction. A
-commit without a bank that is accepted during a stall therefore completes in
-clock 9. No token is placed in the clock of ``commit_now``, and no valid word
-enters the chain in it.
+A one-bit word index toggles on every valid word and is zero after reset,
+so the first valid word after reset has index 0. In PLACE,
+``ing_token_in`` is high in the clock of a valid word with index 0, and the
+state machine enters FLIGHT at the end of that clock.
+
+A counter of consecutive clocks without a valid word restarts at zero in
+every clock with a valid word and saturates at 65,535. STATUS.STALL and
+``regs_stall`` are one while the counter is at or above STALL_CLOCKS, so
+they are set once STALL_CLOCKS clocks have passed without a valid word, and
+they clear in the clock after the next valid word. ``commit_now`` is high
+for one clock in PLACE or FLIGHT while STALL is set and no valid word is
+at the ingress input, from clock 9 of the commit on (clock 0 being the first
+with COMMIT_BUSY high). The timing correction takes seven clocks to follow
+``cdc_disp``, which changes as late as clock 2, so an earlier ``commit_now``
+could load a stale correction. A commit without a bank that is accepted
+during a stall therefore completes in clock 9. No token is placed in the
+clock of ``commit_now``, and no valid word enters the chain in it.
 
 Effective fields
 ~~~~~~~~~~~~~~~~
 
 With CTRL.AUTO clear the ``cfg_eff_*`` outputs and CTRL_EFF are the host
-values of the SEQ fields. With AUTO set they are the ``seq_*`` inputs.
-``cfg_eff_llr_en`` is also held low from the accepting write of a commit
-that changes FORMAT until COMMIT_BUSY falls.
+values of the SEQ fields. With AUTO set they are the ``seq_*`` inputs. Each
+is a register that follows its source one clock late.
+``cfg_eff_llr_en`` is also held low from the clock after the accepting
+write of a commit that changes FORMAT until the clock after COMMIT_BUSY
+falls. In automatic mode ``cfg_foe_ctrl_acq`` is set while the sampled
+sequencer state is FREQ_ACQ, two clocks after the state of ``ldb_seq``.
 
 Interrupt
 ~~~~~~~~~
 
 An IRQ_STATUS bit is set by its event and cleared by a write of one. When
-both meet in one clock the bit stays set. The events are listed below, and
-``irq`` is the OR of the enabled status bits, driven from flops through one
-OR tree.
+both meet in one clock the bit stays set. An event reaches IRQ_STATUS one
+clock after its port, so an event in the first access clock of the clearing
+write leaves the bit set. The events are listed below, and ``irq`` is the
+registered OR of the enabled status bits, one clock after IRQ_STATUS.
 
 .. list-table::
    :header-rows: 1

@@ -182,14 +182,15 @@ module tb_capture_top #(
     check(irq === 1'b0, "irq still high after CAP_DONE was cleared");
   endtask
 
-  // a read right after the address write waits exactly L clocks
+  // a read right after the address write waits exactly L + 2 clocks
   task automatic read_entry(input int word, input int lane);
     logic [31:0] data;
     logic [23:0] expected;
     longint held_before;
     int held_expected;
     expected = (lane < LANES) ? m_kept[word][lane] : 24'd0;
-    held_expected = LEVELS;
+    // the read-out pipeline, the wait state of the access and the clock of the ready sample
+    held_expected = LEVELS + 2;
     apb_write(ADDR_CAP_ADDR, {8'd0, 16'(lane), 2'd0, 6'(word)});
     held_before = held_clocks;
     apb_read(ADDR_CAP_DATA, data);

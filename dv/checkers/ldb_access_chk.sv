@@ -10,8 +10,14 @@ module ldb_access_chk #(
     input logic              pready
 );
 
-  // a capture read-out holds the access for its pipeline at most
-  localparam int WAIT_MAX = ($clog2(LANES) + 1) / 2 + 1;
+  // a capture read-out holds the access for its pipeline at most, plus the wait state of every
+  // access and the clock in which the ready status is sampled
+  localparam int WAIT_MAX = ($clog2(LANES) + 1) / 2 + 3;
+
+  // PREADY is a register, which has no defined value in simulation before the first clock edge
+  logic edge_seen = 1'b0;
+
+  always @(posedge clk) edge_seen <= 1'b1;
 
   int wait_clocks;
 
@@ -21,7 +27,7 @@ module ldb_access_chk #(
   end
 
   ready_after_every_reset :
-  assert property (@(posedge clk) pready |-> &rst_sync_n)
+  assert property (@(posedge clk) edge_seen && pready |-> &rst_sync_n)
   else $error("ldb_access_chk: access taken while a unit is in reset (%b)", $sampled(rst_sync_n));
 
   wait_bounded :

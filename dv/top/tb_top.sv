@@ -308,9 +308,9 @@ module tb_top;
       @(posedge clk);
       waited++;
     end while (!pready && waited < 8);
-    // the synchronizer and the tree, then the first clock out of reset
+    // the synchronizer and the tree, then the first clock out of reset and its wait state
     checks++;
-    if (waited != RESET_EDGES + 1 || !pready)
+    if (waited != RESET_EDGES + 2 || !pready)
       fail($sformatf("first access after the release took %0d clocks", waited));
     else if (prdata !== RST_ID || pslverr !== 1'b0)
       fail($sformatf("first access after reset: %h PSLVERR %b", prdata, pslverr));
@@ -326,8 +326,8 @@ module tb_top;
   // reset, idle or in mid-traffic, with a STALL_CLOCKS write or a COMMIT held across it and words in
   // every clock. The release comes a quarter clock after a rising edge, so the synchronizer and the
   // reset tree take the next four edges and the fifth ends the first clock out of reset, in which
-  // the access must complete and the word driven at the falling edge before it is the first one
-  // accepted.
+  // the access is decoded and the word driven at the falling edge before it is the first one
+  // accepted. The access completes in the clock after it.
   task automatic reset_first_clock(input bit with_traffic, input bit with_commit);
     longint beats_before;
     int waited;
@@ -405,15 +405,20 @@ module tb_top;
     adc_on = 1'b1;
     @(posedge clk);
     checks++;
+    if (pready !== 1'b0)
+      fail("first clock out of reset: PREADY high without its wait state");
+    @(posedge clk);
+    checks++;
     if (pready !== 1'b1 || pslverr !== 1'b0 || prdata !== 32'h0)
-      fail($sformatf("first clock out of reset: PREADY %b PSLVERR %b PRDATA %h", pready, pslverr,
+      fail($sformatf("second clock out of reset: PREADY %b PSLVERR %b PRDATA %h", pready, pslverr,
                      prdata));
     else if (with_commit) begin
       // The model takes the next even word it is given, so it is told at the start of PLACE, two
-      // clocks after the accepting edge, because the reset values need no bank.
+      // clocks after the edge that ends the first access clock, because the reset values need no
+      // bank.
       fork
         begin
-          repeat (2) @(posedge clk);
+          @(posedge clk);
           model_commit();
         end
       join_none
