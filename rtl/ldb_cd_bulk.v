@@ -26,7 +26,9 @@ module ldb_cd_bulk #(
     output wire [ 8*LANES-1:0] cdb_band_y,
     output wire                cdb_bin_valid,
     output wire                cdb_bin_half,
-    output wire                cdb_bin_token
+    output wire                cdb_bin_token,
+    output wire                cdb_bin_valid_early,
+    output wire                cdb_bin_half_early
 );
 
   `include "ldb_cd_params.vh"
@@ -42,37 +44,64 @@ module ldb_cd_bulk #(
   wire unused_fft_y_valid;
   wire unused_fft_y_half;
   wire unused_fft_y_token;
+  wire unused_fft_y_valid_early;
+  wire unused_fft_y_half_early;
+
+  // Port registers of the controls that drive wide logic here. commit_now only comes in a stall,
+  // when no word is in the unit, so one clock later changes nothing.
+  reg commit_now_q;
+  reg cdc_start_q;
+  reg coef_busy_q;
+  wire coef_busy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_now_q <= 1'b0;
+      cdc_start_q  <= 1'b0;
+      coef_busy_q  <= 1'b0;
+    end else begin
+      commit_now_q <= commit_now;
+      cdc_start_q  <= cdc_start;
+      coef_busy_q  <= coef_busy;
+    end
+  end
+
+  assign cdc_busy = coef_busy_q;
 
   ldb_fft #(
       .LANES(LANES)
   ) u_fft_x (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .fft_x_in     (cdb_x_in),
-      .fft_valid_in (cdb_valid_in),
-      .fft_token_in (cdb_token_in),
-      .commit_now   (commit_now),
-      .fft_bins0_out(cdb_bin_x0),
-      .fft_bins1_out(cdb_bin_x1),
-      .fft_valid_out(cdb_bin_valid),
-      .fft_half_out (cdb_bin_half),
-      .fft_token_out(cdb_bin_token)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fft_x_in       (cdb_x_in),
+      .fft_valid_in   (cdb_valid_in),
+      .fft_token_in   (cdb_token_in),
+      .commit_now     (commit_now_q),
+      .fft_bins0_out  (cdb_bin_x0),
+      .fft_bins1_out  (cdb_bin_x1),
+      .fft_valid_out  (cdb_bin_valid),
+      .fft_half_out   (cdb_bin_half),
+      .fft_token_out  (cdb_bin_token),
+      .fft_valid_early(cdb_bin_valid_early),
+      .fft_half_early (cdb_bin_half_early)
   );
 
   ldb_fft #(
       .LANES(LANES)
   ) u_fft_y (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .fft_x_in     (cdb_y_in),
-      .fft_valid_in (cdb_valid_in),
-      .fft_token_in (cdb_token_in),
-      .commit_now   (commit_now),
-      .fft_bins0_out(cdb_bin_y0),
-      .fft_bins1_out(cdb_bin_y1),
-      .fft_valid_out(unused_fft_y_valid),
-      .fft_half_out (unused_fft_y_half),
-      .fft_token_out(unused_fft_y_token)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fft_x_in       (cdb_y_in),
+      .fft_valid_in   (cdb_valid_in),
+      .fft_token_in   (cdb_token_in),
+      .commit_now     (commit_now_q),
+      .fft_bins0_out  (cdb_bin_y0),
+      .fft_bins1_out  (cdb_bin_y1),
+      .fft_valid_out  (unused_fft_y_valid),
+      .fft_half_out   (unused_fft_y_half),
+      .fft_token_out  (unused_fft_y_token),
+      .fft_valid_early(unused_fft_y_valid_early),
+      .fft_half_early (unused_fft_y_half_early)
   );
 
   // clock tone band for the timing detector, bin k at lane k/4 of word (k/2) mod 2
@@ -104,9 +133,9 @@ module ldb_cd_bulk #(
   ) u_coef (
       .clk        (clk),
       .rst_n      (rst_n),
-      .cdc_start  (cdc_start),
+      .cdc_start  (cdc_start_q),
       .cdc_disp   (cdc_disp),
-      .cdc_busy   (cdc_busy),
+      .cdc_busy   (coef_busy),
       .cdc_done   (cdc_done),
       .cdc_wr_en  (wr_en),
       .cdc_wr_step(wr_step),
@@ -118,7 +147,7 @@ module ldb_cd_bulk #(
   ) u_bank (
       .clk          (clk),
       .rst_n        (rst_n),
-      .cdc_start    (cdc_start),
+      .cdc_start    (cdc_start_q),
       .cdc_done     (cdc_done),
       .cdc_wr_en    (wr_en),
       .cdc_wr_step  (wr_step),

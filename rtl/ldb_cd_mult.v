@@ -36,30 +36,61 @@ module ldb_cd_mult #(
   localparam integer BIN_W = 16;
   localparam integer ENTRY_W = 2 * COEF_W;
 
+  // Port registers. The selects and the bin controls are registered before any logic, and the
+  // bins wait one clock more in the slices to match.
+  reg        valid_q;
+  reg        half_q;
+  reg        token_q;
+  reg        commit_now_q;
+  reg        seq_swap_q;
+  reg [ 4:0] trim_q;
+  reg [10:0] edge_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q      <= 1'b0;
+      half_q       <= 1'b0;
+      token_q      <= 1'b0;
+      commit_now_q <= 1'b0;
+      seq_swap_q   <= 1'b0;
+    end else begin
+      valid_q      <= mul_valid_in;
+      half_q       <= mul_half_in;
+      token_q      <= mul_token_in;
+      commit_now_q <= commit_now;
+      seq_swap_q   <= seq_swap;
+    end
+  end
+
+  always @(posedge clk) begin
+    trim_q <= sh_cd_trim;
+    edge_q <= sh_cd_edge;
+  end
+
   // active copy
   reg  [ 4:0] trim_active;
   reg  [10:0] edge_active;
 
-  wire        token_now = mul_valid_in && mul_token_in;
-  assign bank_swap = (token_now || commit_now || seq_swap) && bank_written;
+  wire        token_now = valid_q && token_q;
+  assign bank_swap = (token_now || commit_now_q || seq_swap_q) && bank_written;
 
   wire        sel_eff = bank_swap ? ~bank_sel : bank_sel;
   wire        all_pass_eff = bank_all_pass && !bank_swap;
-  wire [ 4:0] trim_eff = token_now ? sh_cd_trim : trim_active;
-  wire [10:0] edge_eff = token_now ? sh_cd_edge : edge_active;
+  wire [ 4:0] trim_eff = token_now ? trim_q : trim_active;
+  wire [10:0] edge_eff = token_now ? edge_q : edge_active;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trim_active <= 5'd0;
       edge_active <= 11'd0;
-    end else if (token_now || commit_now) begin
-      trim_active <= sh_cd_trim;
-      edge_active <= sh_cd_edge;
+    end else if (token_now || commit_now_q) begin
+      trim_active <= trim_q;
+      edge_active <= edge_q;
     end
   end
 
-  // Selects of the clock in which the bins arrive reach the slices after the two tree stages,
-  // so the bins wait the same two clocks inside the slice.
+  // Selects of the clock in which the bins arrive reach the slices after the port register and
+  // the two tree stages, so the bins wait the same three clocks inside the slice.
   localparam integer SLICES = 2 * LANES;
   localparam integer SLICE_BRANCH = 32;
   localparam integer GROUPS = (SLICES + SLICE_BRANCH - 1) / SLICE_BRANCH;
@@ -72,7 +103,7 @@ module ldb_cd_mult #(
   localparam integer SET_EDGE = 0;
   localparam [SET_W-1:0] SET_RESET = {1'b0, 1'b0, 1'b1, 5'd0, 11'd0};
 
-  wire [       SET_W-1:0] set_root = {mul_half_in, sel_eff, all_pass_eff, trim_eff, edge_eff};
+  wire [       SET_W-1:0] set_root = {half_q, sel_eff, all_pass_eff, trim_eff, edge_eff};
   wire [GROUPS*SET_W-1:0] set_leaf;
 
   ldb_fanout #(
@@ -104,8 +135,8 @@ module ldb_cd_mult #(
       mul_half_out <= 1'b0;
       mul_token_out <= 1'b0;
     end else begin
-      valid_pipe <= {valid_pipe[PIPE-2:0], mul_valid_in};
-      half_pipe <= {half_pipe[PIPE-2:0], mul_half_in};
+      valid_pipe <= {valid_pipe[PIPE-2:0], valid_q};
+      half_pipe <= {half_pipe[PIPE-2:0], half_q};
       token_pipe <= {token_pipe[PIPE-2:0], token_now};
       mul_valid_out <= valid_pipe[PIPE-1];
       mul_half_out <= half_pipe[PIPE-1];

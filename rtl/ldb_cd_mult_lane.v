@@ -33,21 +33,23 @@ module ldb_cd_mult_lane #(
   localparam integer TRIM_SHIFT = 8 - LOG2_L;
   localparam [COEF_W-1:0] ONE = COEF_ONE[COEF_W-1:0];
 
-  // bins wait for the select tree
-  reg [2*BIN_W-1:0] x_wait[0:1];
-  reg [2*BIN_W-1:0] y_wait[0:1];
+  // bins wait for the port register and the select tree
+  reg [2*BIN_W-1:0] x_wait[0:2];
+  reg [2*BIN_W-1:0] y_wait[0:2];
 
   always @(posedge clk) begin
     x_wait[0] <= mul_x_in;
     y_wait[0] <= mul_y_in;
     x_wait[1] <= x_wait[0];
     y_wait[1] <= y_wait[0];
+    x_wait[2] <= x_wait[1];
+    y_wait[2] <= y_wait[1];
   end
 
-  wire [BIN_W-1:0] x0_re = x_wait[1][0+:BIN_W];
-  wire [BIN_W-1:0] x0_im = x_wait[1][BIN_W+:BIN_W];
-  wire [BIN_W-1:0] y0_re = y_wait[1][0+:BIN_W];
-  wire [BIN_W-1:0] y0_im = y_wait[1][BIN_W+:BIN_W];
+  wire [BIN_W-1:0] x0_re = x_wait[2][0+:BIN_W];
+  wire [BIN_W-1:0] x0_im = x_wait[2][BIN_W+:BIN_W];
+  wire [BIN_W-1:0] y0_re = y_wait[2][0+:BIN_W];
+  wire [BIN_W-1:0] y0_im = y_wait[2][BIN_W+:BIN_W];
 
   // bank value and trim factor
   wire [ENTRY_W-1:0] entry_bank0 = mul_half_in ? mul_bank0_mag1 : mul_bank0_mag0;

@@ -11,7 +11,9 @@ module ldb_fft (
     fft_bins1_out,
     fft_valid_out,
     fft_half_out,
-    fft_token_out
+    fft_token_out,
+    fft_valid_early,
+    fft_half_early
 );
 
   parameter integer LANES = 256;
@@ -51,6 +53,8 @@ module ldb_fft (
   output wire fft_valid_out;
   output wire fft_half_out;
   output wire fft_token_out;
+  output wire fft_valid_early;
+  output wire fft_half_early;
 
   // input register and word parity
   reg [SMP_BUS_W-1:0] x_q;
@@ -290,6 +294,10 @@ module ldb_fft (
   assign fft_valid_out = valid_pipe_q[TAIL-1];
   assign fft_half_out  = half_pipe_q[TAIL-1];
   assign fft_token_out = token_pipe_q[TAIL-1];
+
+  // valid and half of the bins two clocks ahead, for selects that must leave a register with them
+  assign fft_valid_early = valid_pipe_q[TAIL-3];
+  assign fft_half_early  = half_pipe_q[TAIL-3];
 
 endmodule
 

@@ -146,21 +146,31 @@ the clock-0 bins of a block, so the whole block uses the new bank.
 Select fan-out
 ~~~~~~~~~~~~~~
 
-The values that the bins of one clock use (bank select, all-pass flag, trim,
-edge and the clock of the block) are formed once in ``ldb_cd_mult`` and
-registered into a fan-out tree (``ldb_fanout``) of two stages. The root
-register drives one copy per group of 32 slices, and each copy drives at
-most 32 slice inputs (16 copies at L = 256, one at L = 16). The slices
-receive the bins two clocks late, so the choice still applies to the bins
-of the clock in which the token, ``commit_now`` or ``seq_swap`` arrived.
-The bank select (STATUS.CD_BANK_SEL), the written flag and the active trim
-and edge are registers ahead of the tree and change at the edge that ends
-the clock of the swap or load.
+``ldb_cd_mult`` registers ``commit_now``, ``seq_swap``, ``sh_cd_trim``,
+``sh_cd_edge`` and the valid, half and token of the bins at its ports,
+before any logic. The values that the bins of one clock use (bank select,
+all-pass flag, trim, edge and the clock of the block) are formed once from
+these registers and registered into a fan-out tree (``ldb_fanout``) of two
+stages. The root register drives one copy per group of 32 slices, and each
+copy drives at most 32 slice inputs (16 copies at L = 256, one at L = 16).
+The slices receive the bins three clocks late, so the choice still applies
+to the bins of the clock in which the token, ``commit_now`` or ``seq_swap``
+arrived. The bank select (STATUS.CD_BANK_SEL), the written flag and the
+active trim and edge are registers ahead of the tree and change at the edge
+that ends the clock after the swap or load.
+
+``ldb_cd_bulk`` also registers ``commit_now`` for the forward FFTs and
+``cdc_start`` for the generator and the banks, and ``cdc_busy`` leaves a
+register one clock after the generator state. The generator therefore
+starts in the clock after ``cdc_start``. ``commit_now`` comes only after an
+input stall longer than the latency of the chain, so the unit holds no word
+when it acts one clock later.
 
 Every generator write lands in its bank two clocks after the generator
-gives it, in the bank that was not in use at that time. The slices
-therefore see the bank contents of the clock in which their bins arrived,
-and a swap in the clock after ``cdc_done`` uses the complete bank.
+gives it, in the bank that was not in use at that time. The slices read the
+bank three clocks after their bins arrived, when the port register has
+held their selects for two clocks, and a swap in the clock after
+``cdc_done`` uses the complete bank.
 
 Coefficient generator
 ---------------------
@@ -262,15 +272,15 @@ Both values are 12 bits signed in the range −1024 to 1024.
 Latency
 -------
 
-The bank multiply takes seven clocks. The effective bank select, all-pass
-flag, trim, edge and the clock of the block are chosen in the clock in which
-the bins arrive, as described under Banks and commit, and reach the slices
-through two register stages of a fan-out tree (below). The bins wait two
-clocks in each slice to match. The slice pipeline then holds five registers:
+The bank multiply takes eight clocks. The effective bank select, all-pass
+flag, trim, edge and the clock of the block are chosen in the clock after
+the bins arrive from the port registers, as described under Banks and
+commit, and reach the slices through two register stages of a fan-out tree
+(below). The bins wait three clocks in each slice to match. The slice pipeline then holds five registers:
 the operands (bank value, trim factor, band edge and the quarter turn of the
 bins), the bank and trim products, the coefficient, the bin products and the
 rounded bins. With the forward latency LF and the inverse latency LI of the
-FFT page, output word 2b leaves LF + LI + 7 clocks after the clock in which
+FFT page, output word 2b leaves LF + LI + 8 clocks after the clock in which
 input word 2b + 1 entered, and output word 2b + 1 leaves in the next clock,
 whatever the input does in between. In valid words, output words 2b and
 2b + 1 leave once input word 2b + 1 has entered, so an even output word
@@ -282,15 +292,15 @@ waits for one word of look-ahead.
    * - L
      - Latency (clocks)
    * - 16
-     - 30
+     - 31
    * - 32
-     - 36
+     - 37
    * - 64
-     - 38
+     - 39
    * - 128
-     - 44
+     - 45
    * - 256
-     - 46
+     - 47
 
 The budget for block forming, FFT, multiply and IFFT is 76 clocks at
 L = 256.
@@ -388,8 +398,8 @@ the sine and cosine table.
    * - ``commit_now``
      - in
      - 1
-     - Loads the active copy and toggles a written bank at once. Also drops
-       a token waiting in the forward FFTs.
+     - Loads the active copy and toggles a written bank at the end of the
+       next clock. Also drops a token waiting in the forward FFTs.
    * - ``seq_swap``
      - in
      - 1
@@ -414,6 +424,11 @@ the sine and cosine table.
      - out
      - 1
      - Forward FFT bins valid, clock of the block (0 first) and token.
+   * - ``cdb_bin_valid_early``, ``cdb_bin_half_early``
+     - out
+     - 1
+     - ``cdb_bin_valid`` and ``cdb_bin_half`` two clocks ahead, for the
+       bank swap of the register block.
 
 ``ldb_cd_coef`` (parameter LANES) writes G bank values per clock.
 

@@ -398,6 +398,11 @@ Ports
      - out
      - 1
      - Token of the block, on clock 0.
+   * - ``fft_valid_early``, ``fft_half_early``
+     - out
+     - 1
+     - ``fft_valid_out`` and ``fft_half_out`` two clocks ahead, taken from
+       the output pipeline.
 
 ``ldb_ifft`` (parameter LANES):
 

@@ -37,7 +37,7 @@ def write_coef(lanes, seed):
         handle.write("\n".join(lines) + "\n")
 
 
-SEGMENT_WORDS = 56
+SEGMENT_WORDS = 60
 OFFSET = 2.5e9 / cd_model.SAMPLE_RATE
 SIGNAL_BAND = 0.275
 SIGMA = 100.0

@@ -43,17 +43,17 @@ module ldb_cd_chk (
   assert property (@(posedge clk) disable iff (!rst_n) cdb_token_in |-> cdb_valid_in)
   else $error("ldb_cd_chk: token without a valid input word");
 
-  // generator handshake
+  // generator handshake, with cdc_start registered before the generator and cdc_busy after it
   done_is_a_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) cdc_done |=> !cdc_done)
   else $error("ldb_cd_chk: done longer than one clock");
 
   done_ends_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) cdc_done |-> !cdc_busy && $past(cdc_busy))
+  assert property (@(posedge clk) disable iff (!rst_n) cdc_done |-> cdc_busy ##1 !cdc_busy)
   else $error("ldb_cd_chk: done without the end of busy");
 
   busy_after_start :
-  assert property (@(posedge clk) disable iff (!rst_n) cdc_start |=> cdc_busy)
+  assert property (@(posedge clk) disable iff (!rst_n) cdc_start |-> ##3 cdc_busy)
   else $error("ldb_cd_chk: start without busy");
 
   // bank select moves only with a written bank
@@ -65,8 +65,9 @@ module ldb_cd_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (st_cd_bank_sel != $past(st_cd_bank_sel)) |-> $past(bank_swap))
   else $error("ldb_cd_chk: bank select changed without a swap");
 
+  // the bins reach the bank multiply one clock after the port
   select_at_block_start :
-  assert property (@(posedge clk) disable iff (!rst_n) cdb_bin_valid && cdb_bin_half |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) cdb_bin_valid && cdb_bin_half |=> ##1 $stable(
       st_cd_bank_sel
   ))
   else $error("ldb_cd_chk: bank select changed between the two bin clocks of a block");

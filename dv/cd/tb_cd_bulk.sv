@@ -3,14 +3,14 @@ module tb_cd_bulk_body #(
     parameter string NAME = "cd_bulk",
     parameter string STEM = "build/cases/cd/bulk_l16",
     parameter integer GAP_PERCENT = 40,
-    parameter integer LATENCY = 30
+    parameter integer LATENCY = 31
 ) ();
 
   localparam integer WORD_W = 20 * LANES;
   localparam integer MAX_WORDS = 1024;
   localparam integer MAX_SEGMENTS = 16;
   localparam integer CTRL_FIELDS = 8;
-  localparam integer PRE_START = 24;
+  localparam integer PRE_START = 25;
   localparam integer RESTART_DELAY = 5;
   localparam integer LOSS_MAX = LATENCY + 2;
   localparam integer HOLD_IDLE = LATENCY;

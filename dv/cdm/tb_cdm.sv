@@ -14,11 +14,11 @@ module tb_cdm;
   // input word 2b+1 to output word 2b, by lanes
   function automatic int bulk_latency(int lanes);
     case (lanes)
-      16: return 30;
-      32: return 36;
-      64: return 38;
-      128: return 44;
-      default: return 46;
+      16: return 31;
+      32: return 37;
+      64: return 39;
+      128: return 45;
+      default: return 47;
     endcase
   endfunction
 
@@ -277,17 +277,19 @@ module tb_cdm;
     void'(band_sb.compare({cdb_band_y, cdb_band_x}, {cdb_bin_half, cdb_bin_token}, cycle));
   endtask
 
+  // The unit registers cdc_start before the generator and cdc_busy after it, so done comes one
+  // clock and busy two clocks later than the generator alone gives them.
   task automatic check_generator();
     bit expect_done;
     bit expect_busy;
     expect_done = (ctl == CTL_GEN || ctl == CTL_NOW) && gen_start_cycle >= 0 &&
-        cycle == gen_start_cycle + GEN_DONE;
+        cycle == gen_start_cycle + GEN_DONE + 1;
     expect_busy = (ctl == CTL_GEN || ctl == CTL_NOW) && gen_start_cycle >= 0 &&
-        cycle > gen_first_cycle && cycle < gen_start_cycle + GEN_DONE;
+        cycle > gen_first_cycle + 2 && cycle < gen_start_cycle + GEN_DONE + 2;
     checks++;
-    // busy is not compared in the clock of a restart
+    // busy is not compared in the clock in which a restart reaches it
     if (cdc_done !== expect_done ||
-        (cdc_busy !== expect_busy && !(cycle == gen_start_cycle && gen_first_cycle != cycle)))
+        (cdc_busy !== expect_busy && !(cycle == gen_start_cycle + 2 && gen_first_cycle != gen_start_cycle)))
       fail($sformatf("generator busy %b done %b in cycle %0d, expected %b %b (start in %0d)",
                      cdc_busy, cdc_done, cycle, expect_busy, expect_done, gen_start_cycle));
     if (expect_done) begin

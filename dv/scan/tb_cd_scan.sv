@@ -239,7 +239,8 @@ module tb_cd_scan;
     $readmemh({"build/cases/scan/bulk_l", $sformatf("%0d", LANES), ".words"}, word_mem);
     for (int word = 0; word < words; word++) begin
       maybe_gap();
-      if (word == 99 || word == 1000 || word == 1699) cdc_start <= 1'b1;
+      // cdc_busy rises three clocks after cdc_start, before the scan starts
+      if (word == 96 || word == 1000 || word == 1696) cdc_start <= 1'b1;
       if (word == 100 || word == 1700) begin
         log2_blocks <= 4'd4;
         coarse <= 16'd150;
