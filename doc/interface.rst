@@ -109,10 +109,10 @@ All ports are synchronous to the rising edge of ``clk`` except ``rst_n``.
    * - ``pready``
      - out
      - 1
-     - Low in the first clock of the access phase and high in the second,
-       so every access has one wait state. Low while the block is in reset.
-       A CAP_DATA read is held longer, with PREADY low until the capture
-       read-out is ready (`Capture`_).
+     - Low in the first two clocks of the access phase and high in the
+       third, so every access has two wait states. Low while the block is in
+       reset. A CAP_DATA read is held longer, with PREADY low until the
+       capture read-out is ready (`Capture`_).
    * - ``pslverr``
      - out
      - 1
@@ -137,8 +137,9 @@ The release is counted in rising edges of ``clk``, edge 1 being the first
 edge at which ``rst_n`` is high. Two synchronizer registers and the two
 stages of the reset tree take edges 1 to 4, and every unit leaves reset at
 edge 4. The clock that starts at edge 4 is the first clock out of reset. An
-APB access in its access phase in that clock completes with PREADY high at
-edge 6, and an ADC word presented in that clock is accepted at edge 5. A
+APB access whose access phase was held through the release is decoded in
+that clock and completes with PREADY high at edge 6, and an ADC word
+presented in that clock is accepted at edge 5. A
 COMMIT write or a capture START in that clock is taken like any later one.
 From the assertion of ``rst_n`` up to edge 4, PREADY, TVALID, ``tr_valid``
 and ``irq`` are low.
@@ -327,7 +328,8 @@ Control and status
      - CD_GEN_BUSY
      - RO
      - 0
-     - The coefficient generator is writing a CD bank.
+     - The coefficient generator is writing a CD bank, or the register
+       block has started it and waits for its end.
    * -
      -
      - 2
@@ -1371,10 +1373,10 @@ Commit
 ------
 
 A COMMIT is accepted when COMMIT_BUSY is clear and the rules above allow it.
-COMMIT_BUSY rises in the clock in which the accepting write completes. If the bulk
+COMMIT_BUSY rises in the clock after the accepting write. If the bulk
 dispersion to commit differs from the active one, the coefficient generator
 writes the inactive bank first (CD_GEN_BUSY). The token is then placed on the
 next valid even word at the ingress input, travels with the data, and
-COMMIT_BUSY falls in the clock after the token leaves the packer, or after
+COMMIT_BUSY falls two clocks after the token leaves the packer, or after
 ``commit_now`` when the input is stalled. IRQ_STATUS.COMMIT_DONE is set at
 the same time.

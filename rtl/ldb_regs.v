@@ -31,8 +31,8 @@ module ldb_regs #(
     output wire                   regs_bank_busy,
     output wire                   regs_stall,
     input  wire                   seq_bank_req,
-    input  wire                   cdb_bin_valid,
-    input  wire                   cdb_bin_half,
+    input  wire                   cdb_bin_valid_early,
+    input  wire                   cdb_bin_half_early,
     output wire                   regs_bank_done,
     output wire                   regs_bank_swap,
     output wire [            1:0] regs_format_active,
@@ -123,6 +123,7 @@ module ldb_regs #(
     input  wire                   seq_llr_en,
     input  wire                   seq_tr_en,
     input  wire                   seq_foe_en,
+    input  wire                   seq_foe_acq,
     input  wire                   seq_cpr_en,
     input  wire [            1:0] seq_mimo_mode,
     input  wire [           15:0] seq_scan_est,
@@ -209,8 +210,8 @@ module ldb_regs #(
   );
 
   // Port samples. Every unit input that feeds more than one level of logic is registered here
-  // first, so status reads, counters and the interrupt see their unit one clock late. adc_valid,
-  // cdb_bin_valid and cdb_bin_half go straight to the commit state machine.
+  // first, so status reads, counters and the interrupt see their unit one clock late. adc_valid
+  // goes straight to the commit state machine, which takes it through one gate.
   reg [ 3:0] st_seq_state_q;
   reg        st_locked_q;
   reg        st_los_q;
@@ -236,7 +237,6 @@ module ldb_regs #(
   reg [31:0] st_pmon_sig_y_q;
   reg [31:0] st_pmon_err_y_q;
   reg [15:0] scan_result_q;
-  reg        cdc_busy_q;
 
   always @(posedge clk) begin
     st_seq_state_q   <= st_seq_state;
@@ -264,7 +264,6 @@ module ldb_regs #(
     st_pmon_sig_y_q  <= st_pmon_sig_y;
     st_pmon_err_y_q  <= st_pmon_err_y;
     scan_result_q    <= scan_result;
-    cdc_busy_q       <= cdc_busy;
   end
 
   // event samples
@@ -327,18 +326,24 @@ module ldb_regs #(
   reg cdc_done_q;
   reg seq_bank_req_q;
   reg scan_host_done_q;
+  reg cdb_bin_valid_early_q;
+  reg cdb_bin_half_early_q;
 
   always @(posedge clk or negedge rst_copy_n[RST_COMMIT]) begin
     if (!rst_copy_n[RST_COMMIT]) begin
-      pk_token_out_q   <= 1'b0;
-      cdc_done_q       <= 1'b0;
-      seq_bank_req_q   <= 1'b0;
-      scan_host_done_q <= 1'b0;
+      pk_token_out_q        <= 1'b0;
+      cdc_done_q            <= 1'b0;
+      seq_bank_req_q        <= 1'b0;
+      scan_host_done_q      <= 1'b0;
+      cdb_bin_valid_early_q <= 1'b0;
+      cdb_bin_half_early_q  <= 1'b0;
     end else begin
-      pk_token_out_q   <= pk_token_out;
-      cdc_done_q       <= cdc_done;
-      seq_bank_req_q   <= seq_bank_req;
-      scan_host_done_q <= scan_host_done;
+      pk_token_out_q        <= pk_token_out;
+      cdc_done_q            <= cdc_done;
+      seq_bank_req_q        <= seq_bank_req;
+      scan_host_done_q      <= scan_host_done;
+      cdb_bin_valid_early_q <= cdb_bin_valid_early;
+      cdb_bin_half_early_q  <= cdb_bin_half_early;
     end
   end
 
@@ -391,6 +396,16 @@ module ldb_regs #(
 
   wire [31:0] merged = merge(read_value, apb_wdata, byte_mask);
 
+  // Write stage. A write is decoded in the first access clock and lands at the edge that ends the
+  // access, together with the pulse that announces it to its unit.
+  reg                write_stage;
+  reg                shadow_stage;
+  reg                commit_stage;
+  reg                counter_stage;
+  reg [IRQ_BITS-1:0] irq_clear_stage;
+  reg [        13:0] write_word;
+  reg [        31:0] merged_stage;
+
   // region decode
   wire [2:0] sec_index = word[7:5];
   wire [4:0] sec_word = word[4:0];
@@ -403,6 +418,17 @@ module ldb_regs #(
   wire counter_hit = (word >= ADDR_CNT_CLIP_XI[15:2]) && (word <= ADDR_CNT_MIMO_REPEAT[15:2]);
   wire [3:0] counter_index = word[3:0];
 
+  // the same decode on the write stage
+  wire [2:0] write_sec_index = write_word[7:5];
+  wire [4:0] write_sec_word = write_word[4:0];
+  wire write_sec_region = (write_word[13:8] == ADDR_SEC_BASE[15:10]) &&
+      (write_sec_index <= LAST_SECTION);
+  wire write_sec_coef_hit = write_sec_region && write_sec_word[4] &&
+      (write_sec_word[3:0] <= LAST_SEC_TAP);
+  wire write_sec_reg_hit = write_sec_region && (write_sec_word[4:2] == 3'd0);
+  wire [6:0] write_sec_coef_index = 7'd13 * write_sec_index + {3'd0, write_sec_word[3:0]};
+  wire write_skew_coef_hit = (write_word[13:5] == ADDR_ING_SKEW_COEF[15:7]);
+
   wire hit_commit = (word == ADDR_COMMIT[15:2]);
   wire hit_format = (word == ADDR_FORMAT[15:2]);
   wire hit_cap_data = (word == ADDR_CAP_DATA[15:2]);
@@ -410,6 +436,7 @@ module ldb_regs #(
   // commit state
   wire commit_busy;
   wire bank_busy;
+  wire gen_wait;
   wire stall;
   wire commit_done;
   wire [1:0] format_active;
@@ -420,6 +447,17 @@ module ldb_regs #(
   // a bank update reads no shadow field, so only a host commit holds the shadow bank
   wire shadow_hold = commit_busy && !bank_busy;
   wire shadow_write = write_ok && !shadow_hold;
+
+  // STATUS shows the sampled unit status, so its own bits are delayed to the same clock
+  reg commit_busy_q;
+  reg stall_q;
+  reg gen_busy_q;
+
+  always @(posedge clk) begin
+    commit_busy_q <= commit_busy;
+    stall_q       <= stall;
+    gen_busy_q    <= cdc_busy || gen_wait;
+  end
 
   // control group
   wire ctrl_auto;
@@ -436,18 +474,19 @@ module ldb_regs #(
   ) u_ctrl (
       .clk            (clk),
       .rst_n          (rst_copy_n[RST_CTRL]),
-      .write          (write_ok),
+      .write          (write_stage),
       .word           (word),
-      .merged         (merged),
+      .write_word     (write_word),
+      .merged         (merged_stage),
       .seq_llr_en     (seq_llr_en),
       .seq_tr_en      (seq_tr_en),
       .seq_foe_en     (seq_foe_en),
       .seq_cpr_en     (seq_cpr_en),
       .seq_mimo_mode  (seq_mimo_mode),
       .format_changing(format_changing),
-      .commit_busy    (commit_busy),
-      .stall          (stall),
-      .cdc_busy       (cdc_busy_q),
+      .commit_busy    (commit_busy_q),
+      .stall          (stall_q),
+      .cdc_busy       (gen_busy_q),
       .st_seq_state   (st_seq_state_q),
       .st_locked      (st_locked_q),
       .st_los         (st_los_q),
@@ -477,9 +516,10 @@ module ldb_regs #(
   ldb_regs_ingress u_ingress (
       .clk         (clk),
       .rst_n       (rst_copy_n[RST_INGRESS]),
-      .write       (write_ok),
+      .write       (write_stage),
       .word        (word),
-      .merged      (merged),
+      .write_word  (write_word),
+      .merged      (merged_stage),
       .st_ing_iq_x (st_ing_iq_x_q),
       .st_ing_iq_y (st_ing_iq_y_q),
       .st_ing_power(st_ing_power_q),
@@ -516,9 +556,10 @@ module ldb_regs #(
   ) u_cd (
       .clk             (clk),
       .rst_n           (rst_copy_n[RST_CD]),
-      .write           (write_ok),
+      .write           (write_stage),
       .word            (word),
-      .merged          (merged),
+      .write_word      (write_word),
+      .merged          (merged_stage),
       .ctrl_auto       (ctrl_auto),
       .seq_scan_est    (seq_scan_est),
       .scan_host_done  (scan_host_done_q),
@@ -551,20 +592,20 @@ module ldb_regs #(
   wire [31:0] rcv_value;
 
   // FOE_CTRL.ACQ is the sequencer's in automatic mode, set only in FREQ_ACQ
-  localparam [3:0] SEQ_STATE_FREQ = 4'd5;
   wire foe_acq_host;
 
   always @(posedge clk or negedge rst_copy_n[RST_RECOVERY]) begin
     if (!rst_copy_n[RST_RECOVERY]) cfg_foe_ctrl_acq <= RST_FOE_ACQ;
-    else cfg_foe_ctrl_acq <= ctrl_auto ? (st_seq_state_q == SEQ_STATE_FREQ) : foe_acq_host;
+    else cfg_foe_ctrl_acq <= ctrl_auto ? seq_foe_acq : foe_acq_host;
   end
 
   ldb_regs_recovery u_recovery (
       .clk            (clk),
       .rst_n          (rst_copy_n[RST_RECOVERY]),
-      .write          (write_ok),
+      .write          (write_stage),
       .word           (word),
-      .merged         (merged),
+      .write_word     (write_word),
+      .merged         (merged_stage),
       .st_mimo_tap    (st_mimo_tap_q),
       .st_foe_est     (st_foe_est_q),
       .st_foe_freq    (st_foe_freq_q),
@@ -600,10 +641,11 @@ module ldb_regs #(
   ldb_regs_monitor u_monitor (
       .clk              (clk),
       .rst_n            (rst_copy_n[RST_MONITOR]),
-      .write            (write_ok),
+      .write            (write_stage),
       .read             (read_ok),
       .word             (word),
-      .merged           (merged),
+      .write_word       (write_word),
+      .merged           (merged_stage),
       .st_pmon_sig_x    (st_pmon_sig_x_q),
       .st_pmon_err_x    (st_pmon_err_x_q),
       .st_pmon_sig_y    (st_pmon_sig_y_q),
@@ -637,15 +679,15 @@ module ldb_regs #(
   ldb_regs_sections u_sections (
       .clk            (clk),
       .sec_rst_n      (rst_copy_n[RST_SECTIONS+:RST_SECTION_COPIES]),
-      .write          (shadow_write),
-      .merged         (merged),
-      .sec_index      (sec_index),
-      .sec_field      (sec_word[1:0]),
-      .sec_reg_hit    (sec_reg_hit),
-      .sec_coef_hit   (sec_coef_hit),
-      .sec_coef_index (sec_coef_index),
-      .skew_coef_hit  (skew_coef_hit),
-      .skew_coef_index(skew_coef_index),
+      .write          (shadow_stage),
+      .merged         (merged_stage),
+      .sec_index      (write_sec_index),
+      .sec_field      (write_sec_word[1:0]),
+      .sec_reg_hit    (write_sec_reg_hit),
+      .sec_coef_hit   (write_sec_coef_hit),
+      .sec_coef_index (write_sec_coef_index),
+      .skew_coef_hit  (write_skew_coef_hit),
+      .skew_coef_index(write_sec_word),
       .sec_bypass     (sec_bypass),
       .sec_taylor2    (sh_sec_ctrl_taylor2),
       .sec_smooth_en  (sh_sec_ctrl_smooth_en),
@@ -727,6 +769,27 @@ module ldb_regs #(
   wire [IRQ_BITS-1:0] irq_clear = irq_status_write ?
       (apb_wdata[IRQ_BITS-1:0] & byte_mask[IRQ_BITS-1:0]) : {IRQ_BITS{1'b0}};
 
+  always @(posedge clk or negedge rst_copy_n[RST_ACCESS]) begin
+    if (!rst_copy_n[RST_ACCESS]) begin
+      write_stage     <= 1'b0;
+      shadow_stage    <= 1'b0;
+      commit_stage    <= 1'b0;
+      counter_stage   <= 1'b0;
+      irq_clear_stage <= {IRQ_BITS{1'b0}};
+    end else begin
+      write_stage     <= write_ok;
+      shadow_stage    <= shadow_write;
+      commit_stage    <= write_ok && commit_request;
+      counter_stage   <= counter_write;
+      irq_clear_stage <= irq_clear;
+    end
+  end
+
+  always @(posedge clk) begin
+    write_word   <= word;
+    merged_stage <= merged;
+  end
+
   // clip counts widened to the counter increment
   wire [8:0] clip_xi = {{(8 - $clog2(LANES)) {1'b0}}, inc_clip_xi_q};
   wire [8:0] clip_xq = {{(8 - $clog2(LANES)) {1'b0}}, inc_clip_xq_q};
@@ -736,9 +799,9 @@ module ldb_regs #(
   ldb_regs_events u_events (
       .clk            (clk),
       .rst_n          (rst_copy_n[RST_EVENTS]),
-      .counter_clear  (counter_write),
-      .counter_index  (counter_index),
-      .irq_clear      (irq_clear),
+      .counter_clear  (counter_stage),
+      .counter_index  (write_word[3:0]),
+      .irq_clear      (irq_clear_stage),
       .inc_clip_xi    (clip_xi),
       .inc_clip_xq    (clip_xq),
       .inc_clip_yi    (clip_yi),
@@ -772,7 +835,8 @@ module ldb_regs #(
   ) u_commit (
       .clk            (clk),
       .rst_n          (rst_copy_n[RST_COMMIT]),
-      .commit_req     (write_ok && commit_request),
+      .commit_req     (commit_stage),
+      .commit_coming  (write_ok && commit_request),
       .stall_clocks   (stall_clocks),
       .auto_mode      (ctrl_auto),
       .scan_est       (cfg_eff_scan_est),
@@ -784,8 +848,8 @@ module ldb_regs #(
       .pk_token_out   (pk_token_out_q),
       .cdc_done       (cdc_done_q),
       .bank_req       (seq_bank_req_q),
-      .bin_valid      (cdb_bin_valid),
-      .bin_half       (cdb_bin_half),
+      .bin_valid_early(cdb_bin_valid_early_q),
+      .bin_half_early (cdb_bin_half_early_q),
       .ing_token_in   (ing_token_in),
       .commit_now     (commit_now),
       .commit_done    (commit_done),
@@ -795,6 +859,7 @@ module ldb_regs #(
       .cdc_disp       (cdc_disp),
       .busy           (commit_busy),
       .bank_busy      (bank_busy),
+      .gen_wait       (gen_wait),
       .stall          (stall),
       .format_done    (regs_format_done),
       .cd_active      (cd_active),

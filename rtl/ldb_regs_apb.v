@@ -24,33 +24,35 @@ module ldb_regs_apb (
     output reg         pslverr
 );
 
-  // Samples of the bus, taken in every clock. The master holds the address, data and strobes from
-  // the setup phase to the end of the access, so the first access clock already sees them here.
+  // Samples of the bus. The master holds the address, data and strobes from the setup phase to the
+  // end of the access, so they are taken once. PSEL is taken twice, so that an access is decoded in
+  // its second clock and reads the status that was sampled in its first.
   reg sel_q;
+  reg sel_q2;
 
   always @(posedge clk) begin
     sel_q     <= psel;
+    sel_q2    <= sel_q;
     apb_write <= pwrite;
     apb_word  <= paddr[15:2];
     apb_wdata <= pwdata;
     apb_strb  <= pstrb;
   end
 
-  // The sample of the completing clock still shows the old access in the clock after it, so
-  // that clock is passed over.
-  reg answered;
+  // PSEL still shows a completed access in the two clocks after it, so those are passed over.
+  reg [1:0] answered;
 
-  assign apb_access = rst_n && sel_q && !pready && !answered;
+  assign apb_access = rst_n && sel_q2 && !pready && (answered == 2'b00);
 
   // response
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      answered <= 1'b0;
+      answered <= 2'b00;
       pready   <= 1'b0;
       pslverr  <= 1'b0;
       prdata   <= 32'd0;
     end else begin
-      answered <= pready;
+      answered <= {answered[0], pready};
       pready   <= apb_access && !apb_wait;
       pslverr  <= apb_access && !apb_wait && apb_error;
       prdata   <= (apb_access && !apb_wait && !apb_write && !apb_error) ? apb_rdata : 32'd0;

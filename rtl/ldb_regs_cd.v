@@ -7,6 +7,7 @@ module ldb_regs_cd #(
     input  wire        rst_n,
     input  wire        write,
     input  wire [13:0] word,
+    input  wire [13:0] write_word,
     input  wire [31:0] merged,
     input  wire        ctrl_auto,
     input  wire [15:0] seq_scan_est,
@@ -108,7 +109,7 @@ module ldb_regs_cd #(
       eff_scan_est <= ctrl_auto ? seq_scan_est : scan_est;
 
       if (write) begin
-        case (word)
+        case (write_word)
           ADDR_CD_DISP[15:2]: cd_disp <= merged[15:0];
           ADDR_CD_TRIM[15:2]: cd_trim <= merged[4:0];
           ADDR_CD_EDGE[15:2]: cd_edge <= merged[10:0];

@@ -6,6 +6,7 @@ module ldb_regs_commit #(
     input  wire        clk,
     input  wire        rst_n,
     input  wire        commit_req,
+    input  wire        commit_coming,
     input  wire [15:0] stall_clocks,
     input  wire        auto_mode,
     input  wire [15:0] scan_est,
@@ -17,18 +18,19 @@ module ldb_regs_commit #(
     input  wire        pk_token_out,
     input  wire        cdc_done,
     input  wire        bank_req,
-    input  wire        bin_valid,
-    input  wire        bin_half,
+    input  wire        bin_valid_early,
+    input  wire        bin_half_early,
     output reg         ing_token_in,
     output reg         commit_now,
     output wire        commit_done,
     output reg         format_done,
-    output wire        bank_done,
-    output wire        bank_swap,
+    output reg         bank_done,
+    output reg         bank_swap,
     output reg         cdc_start,
     output wire [15:0] cdc_disp,
     output reg         busy,
     output reg         bank_busy,
+    output wire        gen_wait,
     output reg         stall,
     output reg  [15:0] cd_active,
     output reg  [15:0] cd_secsum,
@@ -71,8 +73,10 @@ module ldb_regs_commit #(
 
   reg  [       2:0] state;
   reg  [       2:0] state_next;
-  reg               start_q;
+  reg  [       1:0] start_q;
   reg               bank_done_q;
+  reg               valid_q;
+  reg               bank_same_next;
   reg               settle_wait;
   reg  [DISP_W-1:0] commit_bulk;
   reg               word_odd;
@@ -155,36 +159,42 @@ module ldb_regs_commit #(
       .dout(section_sum_sat)
   );
 
-  // input stall, counted on the port valid, which the ingress sees one clock later
+  // Input stall. adc_valid is the port valid, which the ingress sees one clock later, so its
+  // register valid_q is the valid of the ingress input and the stall is counted on it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_odd    <= 1'b0;
+      valid_q     <= 1'b0;
       idle_clocks <= 16'd0;
     end else begin
       word_odd <= word_odd ^ adc_valid;
-      if (adc_valid) idle_clocks <= 16'd0;
+      valid_q  <= adc_valid;
+      if (valid_q) idle_clocks <= 16'd0;
       else if (idle_clocks != 16'hFFFF) idle_clocks <= idle_clocks + 16'd1;
     end
   end
 
-  wire stall_now = (idle_clocks >= stall_clocks);
-  wire stall_free = stall_now && !adc_valid;
+  wire [15:0] idle_next = valid_q ? 16'd0 : (idle_clocks != 16'hFFFF) ? idle_clocks + 16'd1 :
+      idle_clocks;
+  wire stall_next = (idle_next >= stall_clocks);
 
-  // token and commit_now decisions, one level from adc_valid to their registers
+  // Token and commit_now decisions, one level from adc_valid to their registers. Neither is
+  // armed in the clock that ends the commit, because it would leave after the end.
   wire in_chain = (state == ST_PLACE) || (state == ST_FLIGHT);
-  wire token_ready = (state == ST_PLACE) && !word_odd;
-  wire now_ready = in_chain && stall_now && (commit_clock == ARM_CLOCK) && !commit_now;
+  wire token_ready = (state == ST_PLACE) && !word_odd && !commit_done;
+  wire now_ready = in_chain && stall_next && (commit_clock == ARM_CLOCK) && !commit_done;
 
-  // a done in the clock of a start, or in the clock after it, belongs to the run being restarted
-  wire done_taken = cdc_done && !cdc_start && !start_q;
+  // The generator sees cdc_start one clock late, and cdc_done reaches this block one clock late,
+  // so a done up to two clocks after a start belongs to the run being restarted.
+  wire done_taken = cdc_done && !cdc_start && (start_q == 2'b00);
 
-  // the request sample still shows the finished update in the clock after bank_done
-  wire bank_request = bank_req && !bank_done_q;
+  // The request sample still shows the finished update in the clock after bank_done. An accepted
+  // COMMIT reaches the state machine one clock after its decode, so no update starts in between.
+  wire bank_request = bank_req && !bank_done_q && !commit_coming;
 
   assign commit_done = commit_now || ((state == ST_FLIGHT) && pk_token_out);
-  assign bank_swap = (state == ST_BANK_SWAP) && ((bin_valid && !bin_half) || stall_free);
-  assign bank_done = bank_swap || ((state == ST_BANK_SETTLE) && bank_same);
   assign cdc_disp = commit_bulk;
+  assign gen_wait = (state == ST_GEN) || (state == ST_BANK_GEN);
   assign bulk_sat = (commit_done || bank_done) && commit_over;
 
   // next state
@@ -219,6 +229,19 @@ module ldb_regs_commit #(
     if (commit_done) state_next = ST_IDLE;
   end
 
+  always @(*) begin
+    bank_same_next = bank_same;
+    if ((state == ST_IDLE) && !commit_req && bank_request) bank_same_next = 1'b0;
+    else if ((state == ST_BANK_SETTLE) && !bank_same && (bank_target == cd_active))
+      bank_same_next = 1'b1;
+  end
+
+  // The swap is decided a clock ahead from the early bin flags, so that it leaves a register with
+  // the first bins of a block. In a stall no bins are in flight, and the swap is taken at once.
+  wire swap_next = (state_next == ST_BANK_SWAP) &&
+      ((bin_valid_early && !bin_half_early) || stall_next);
+  wire same_next = (state_next == ST_BANK_SETTLE) && bank_same_next;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state           <= ST_IDLE;
@@ -234,8 +257,10 @@ module ldb_regs_commit #(
       commit_over     <= 1'b0;
       commit_clock    <= 4'd0;
       cdc_start       <= 1'b0;
-      start_q         <= 1'b0;
+      start_q         <= 2'b00;
       bank_done_q     <= 1'b0;
+      bank_swap       <= 1'b0;
+      bank_done       <= 1'b0;
       cd_active       <= {DISP_W{1'b0}};
       cd_secsum       <= {DISP_W{1'b0}};
       format_active   <= 2'd0;
@@ -245,13 +270,16 @@ module ldb_regs_commit #(
       busy         <= (state_next != ST_IDLE);
       bank_busy    <= (state_next == ST_BANK_SETTLE) || (state_next == ST_BANK_GEN) ||
           (state_next == ST_BANK_SWAP);
-      stall        <= stall_now;
+      stall        <= stall_next;
       ing_token_in <= token_ready && adc_valid;
       commit_now   <= now_ready && !adc_valid;
       format_done  <= commit_done && format_changing;
       cdc_start    <= 1'b0;
-      start_q      <= cdc_start;
+      start_q      <= {start_q[0], cdc_start};
       bank_done_q  <= bank_done;
+      bank_swap    <= swap_next;
+      bank_done    <= swap_next || same_next;
+      bank_same    <= bank_same_next;
       if (commit_clock != ARM_CLOCK) commit_clock <= commit_clock + 4'd1;
 
       case (state)
@@ -260,15 +288,12 @@ module ldb_regs_commit #(
             settle_wait     <= 1'b1;
             commit_clock    <= 4'd0;
             format_changing <= (sh_format != format_active);
-          end else if (bank_request) begin
-            bank_same <= 1'b0;
           end
         end
 
         // sequencer bank update: generate, then swap at the next block
         ST_BANK_SETTLE: begin
           if (!bank_same && (bank_target == cd_active)) begin
-            bank_same   <= 1'b1;
             commit_over <= bank_target_over;
           end else if (!bank_same) begin
             commit_bulk <= bank_target;

@@ -7,6 +7,7 @@ module ldb_regs_ctrl #(
     input  wire        rst_n,
     input  wire        write,
     input  wire [13:0] word,
+    input  wire [13:0] write_word,
     input  wire [31:0] merged,
     input  wire        seq_llr_en,
     input  wire        seq_tr_en,
@@ -137,7 +138,7 @@ module ldb_regs_ctrl #(
       irq_enable     <= {IRQ_BITS{1'b0}};
       stall_clocks   <= RST_STALL_CLOCKS;
     end else if (write) begin
-      case (word)
+      case (write_word)
         ADDR_CTRL[15:2]: begin
           ctrl_auto      <= merged[CTRL_AUTO_BIT];
           ctrl_llr_en    <= merged[CTRL_LLR_EN_BIT];

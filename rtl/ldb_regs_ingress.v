@@ -5,6 +5,7 @@ module ldb_regs_ingress (
     input  wire        rst_n,
     input  wire        write,
     input  wire [13:0] word,
+    input  wire [13:0] write_word,
     input  wire [31:0] merged,
     // bits 15:12 of the ingress status are outside the register fields
     /* verilator lint_off UNUSEDSIGNAL */
@@ -111,7 +112,7 @@ module ldb_regs_ingress (
       iq_host_y_q <= {12'd0, RST_ING_IQ_GAIN};
       skew_int_q  <= 12'd0;
     end else if (write) begin
-      case (word)
+      case (write_word)
         ADDR_ING_CTRL[15:2]: begin
           dc_en       <= merged[ING_CTRL_DC_EN_BIT];
           iq_en       <= merged[ING_CTRL_IQ_EN_BIT];

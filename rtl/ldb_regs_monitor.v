@@ -6,6 +6,7 @@ module ldb_regs_monitor (
     input  wire        write,
     input  wire        read,
     input  wire [13:0] word,
+    input  wire [13:0] write_word,
     input  wire [31:0] merged,
     input  wire [31:0] st_pmon_sig_x,
     input  wire [31:0] st_pmon_err_x,
@@ -133,7 +134,7 @@ module ldb_regs_monitor (
       cap_word          <= 6'd0;
       cap_lane          <= 16'd0;
     end else if (write) begin
-      case (word)
+      case (write_word)
         ADDR_PMON_CTRL[15:2]: pmon_log2_symbols <= merged[4:0];
         ADDR_PMON_SNR_MIN[15:2]: pmon_snr_min <= merged[15:0];
         ADDR_SEQ_TO_SIGNAL[15:2]: seq_to_signal <= merged[15:0];

@@ -5,6 +5,7 @@ module ldb_regs_recovery (
     input  wire        rst_n,
     input  wire        write,
     input  wire [13:0] word,
+    input  wire [13:0] write_word,
     input  wire [31:0] merged,
     input  wire [31:0] st_mimo_tap,
     input  wire [23:0] st_foe_est,
@@ -114,7 +115,7 @@ module ldb_regs_recovery (
       format          <= 2'd0;
       llr_scale       <= RST_LLR_SCALE;
     end else if (write) begin
-      case (word)
+      case (write_word)
         ADDR_MIMO_CTRL[15:2]: begin
           mimo_mu_shift   <= merged[3:0];
           mimo_init_spike <= merged[MIMO_CTRL_INIT_SPIKE_BIT];

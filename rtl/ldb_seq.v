@@ -46,6 +46,7 @@ module ldb_seq #(
     output reg                    seq_llr_en,
     output reg                    seq_tr_en,
     output reg                    seq_foe_en,
+    output reg                    seq_foe_acq,
     output reg                    seq_cpr_en,
     output reg  [            1:0] seq_mimo_mode,
     output reg                    seq_mimo_init,
@@ -268,6 +269,7 @@ module ldb_seq #(
       seq_llr_en    <= 1'b0;
       seq_tr_en     <= 1'b0;
       seq_foe_en    <= 1'b0;
+      seq_foe_acq   <= 1'b0;
       seq_cpr_en    <= 1'b0;
       seq_mimo_mode <= MIMO_MODE_HOLD;
       seq_mimo_init <= 1'b0;
@@ -281,6 +283,7 @@ module ldb_seq #(
       seq_llr_en <= (next_state == ST_LOCKED);
       seq_tr_en <= (next_state >= ST_TIMING);
       seq_foe_en <= (next_state >= ST_FREQ);
+      seq_foe_acq <= (next_state == ST_FREQ);
       seq_cpr_en <= (next_state >= ST_RADIUS);
       seq_mimo_mode <= (next_state >= ST_RADIUS && next_state != ST_RADIUS) ? MIMO_MODE_DD :
           (next_state == ST_RADIUS) ? MIMO_MODE_RDE :

@@ -213,6 +213,7 @@ module ldb_top #(
   wire seq_llr_en;
   wire seq_tr_en;
   wire seq_foe_en;
+  wire seq_foe_acq;
   wire seq_cpr_en;
   wire [1:0] seq_mimo_mode;
   wire seq_mimo_init;
@@ -225,6 +226,8 @@ module ldb_top #(
   wire seq_bank_req;
   wire cdb_bin_valid;
   wire cdb_bin_half;
+  wire cdb_bin_valid_early;
+  wire cdb_bin_half_early;
   wire regs_bank_done;
   wire regs_bank_swap;
   wire [1:0] regs_format_active;
@@ -289,8 +292,8 @@ module ldb_top #(
       .regs_bank_busy            (regs_bank_busy),
       .regs_stall                (regs_stall),
       .seq_bank_req              (seq_bank_req),
-      .cdb_bin_valid             (cdb_bin_valid),
-      .cdb_bin_half              (cdb_bin_half),
+      .cdb_bin_valid_early       (cdb_bin_valid_early),
+      .cdb_bin_half_early        (cdb_bin_half_early),
       .regs_bank_done            (regs_bank_done),
       .regs_bank_swap            (regs_bank_swap),
       .regs_format_active        (regs_format_active),
@@ -381,6 +384,7 @@ module ldb_top #(
       .seq_llr_en                (seq_llr_en),
       .seq_tr_en                 (seq_tr_en),
       .seq_foe_en                (seq_foe_en),
+      .seq_foe_acq               (seq_foe_acq),
       .seq_cpr_en                (seq_cpr_en),
       .seq_mimo_mode             (seq_mimo_mode),
       .seq_scan_est              (seq_scan_est),
@@ -483,30 +487,32 @@ module ldb_top #(
   ldb_cd_bulk #(
       .LANES(LANES)
   ) u_cd_bulk (
-      .clk           (clk),
-      .rst_n         (rst_sync_n[RST_CD_BULK]),
-      .cdb_x_in      (ing_x_out),
-      .cdb_y_in      (ing_y_out),
-      .cdb_valid_in  (ing_valid_out),
-      .cdb_token_in  (ing_token_out),
-      .cdb_x_out     (cdb_x_out),
-      .cdb_y_out     (cdb_y_out),
-      .cdb_valid_out (cdb_valid_out),
-      .cdb_token_out (cdb_token_out),
-      .sh_cd_trim    (sh_cd_trim),
-      .sh_cd_edge    (sh_cd_edge),
-      .commit_now    (commit_now),
-      .seq_swap      (regs_bank_swap),
-      .cdc_start     (cdc_start),
-      .cdc_disp      (cdc_disp),
-      .cdc_busy      (cdc_busy),
-      .cdc_done      (cdc_done),
-      .st_cd_bank_sel(st_cd_bank_sel),
-      .cdb_band_x    (cdb_band_x),
-      .cdb_band_y    (cdb_band_y),
-      .cdb_bin_valid (cdb_bin_valid),
-      .cdb_bin_half  (cdb_bin_half),
-      .cdb_bin_token (cdb_bin_token)
+      .clk                (clk),
+      .rst_n              (rst_sync_n[RST_CD_BULK]),
+      .cdb_x_in           (ing_x_out),
+      .cdb_y_in           (ing_y_out),
+      .cdb_valid_in       (ing_valid_out),
+      .cdb_token_in       (ing_token_out),
+      .cdb_x_out          (cdb_x_out),
+      .cdb_y_out          (cdb_y_out),
+      .cdb_valid_out      (cdb_valid_out),
+      .cdb_token_out      (cdb_token_out),
+      .sh_cd_trim         (sh_cd_trim),
+      .sh_cd_edge         (sh_cd_edge),
+      .commit_now         (commit_now),
+      .seq_swap           (regs_bank_swap),
+      .cdc_start          (cdc_start),
+      .cdc_disp           (cdc_disp),
+      .cdc_busy           (cdc_busy),
+      .cdc_done           (cdc_done),
+      .st_cd_bank_sel     (st_cd_bank_sel),
+      .cdb_band_x         (cdb_band_x),
+      .cdb_band_y         (cdb_band_y),
+      .cdb_bin_valid      (cdb_bin_valid),
+      .cdb_bin_half       (cdb_bin_half),
+      .cdb_bin_token      (cdb_bin_token),
+      .cdb_bin_valid_early(cdb_bin_valid_early),
+      .cdb_bin_half_early (cdb_bin_half_early)
   );
 
   // timing recovery
@@ -604,6 +610,7 @@ module ldb_top #(
       .seq_llr_en              (seq_llr_en),
       .seq_tr_en               (seq_tr_en),
       .seq_foe_en              (seq_foe_en),
+      .seq_foe_acq             (seq_foe_acq),
       .seq_cpr_en              (seq_cpr_en),
       .seq_mimo_mode           (seq_mimo_mode),
       .seq_mimo_init           (seq_mimo_init),

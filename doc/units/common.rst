@@ -57,18 +57,26 @@ section and skew storage.
 APB access
 ~~~~~~~~~~
 
-PSEL, PWRITE, PADDR, PWDATA and PSTRB are registered in every clock, and
-PRDATA, PREADY and PSLVERR leave registers. An access is decoded in the first
-clock of its access phase from the values registered in its setup phase, and
-it completes in the second clock with PREADY high, so every access has one
-wait state. PENABLE is not used, because a setup phase is always followed by
-its access phase. A write takes effect at the edge that ends the first access
-clock. The clock after a completing clock is passed over, because the bus
-samples still show the completed access in it.
+PWRITE, PADDR, PWDATA and PSTRB are registered in every clock, PSEL passes
+two registers, and PRDATA, PREADY and PSLVERR leave registers. An access is
+decoded in the second clock of its access phase, and it completes in the
+third clock with PREADY high, so every access has two wait states. The read
+value is that of the first access clock, because the status inputs are
+sampled at the port, so a read sees the effect of the access before it as
+soon as without the registers. PENABLE is not used, because a setup phase is
+always followed by its access phase. The two clocks after a completing clock
+are passed over, because the PSEL samples still show the completed access
+in them.
+
+The decoded write, its word address and its merged value are registered,
+and the write takes effect at the clock edge that ends its access phase. A
+read in the next access therefore sees it. An accepted COMMIT in its decode
+clock keeps a sequencer bank update from starting in that clock, so that
+the commit state machine is still in IDLE when the COMMIT reaches it.
 
 A CAP_DATA read with CAP_STATUS.DONE set while ``st_cap_ready`` is low
 (capture page, Read-out) is held. It is decoded again in every clock until
-the registered ``st_cap_ready`` is high, and it completes in the clock after
+the sampled ``st_cap_ready`` is high, and it completes in the clock after
 that. PRDATA is zero for a write, for an access with PSLVERR and in every
 clock without PREADY. PREADY is low while the block is in reset. An access
 whose access phase is in the first clock after reset, or was held through
@@ -81,9 +89,16 @@ Every status, event and handshake input (``st_*``, ``inc_*``, ``ev_*``,
 ``scan_result``, ``scan_host_done``, ``cdc_busy``, ``cdc_done``,
 ``seq_bank_req`` and ``pk_token_out``) is registered at the port before any
 logic. Status reads, counters, IRQ_STATUS and the commit state machine
-therefore see their unit one clock late. ``adc_valid``, ``cdb_bin_valid``,
-``cdb_bin_half`` and the ``seq_*`` effective fields meet one gate before
-their first register and are not sampled.
+therefore see their unit one clock late. STATUS takes its own bits
+(COMMIT_BUSY, STALL) one clock late as well, so that a read shows one
+clock of the whole block. STATUS.CD_GEN_BUSY is set while ``cdc_busy`` is
+high or the commit state machine waits for ``cdc_done`` (GEN and the bank
+generation), because ``cdc_busy`` reaches the register block a few clocks
+after ``cdc_start``. The early bin flags
+(``cdb_bin_valid_early``, ``cdb_bin_half_early``) are sampled as well, so
+the bank swap can be decided one clock ahead of the bins it applies to.
+``adc_valid`` and the ``seq_*`` effective fields meet one gate before their
+first register and are not sampled.
 
 A byte lane is written only when its PSTRB bit is set. For TR_PHASE, FOE_FREQ
 and MIMO_TAP_DATA, which read back a value of their unit, a byte without its
@@ -102,11 +117,11 @@ Write pulses
 
 The commands and the writes that load unit state leave registers as
 one-clock pulses in the completing clock of the access, together with the
-merged write value. ``tr_phase_wr`` is therefore seen by the timing unit at
-the edge that ends the access, and ``tr_phase`` shows the new phase in the
-next clock. The bytes without their strobe take the value that the register
-read in the first access clock, which is the unit value of the clock before
-it.
+merged write value. A unit therefore sees the pulse at the edge at which the
+register fields of the same write change. ``tr_phase_wr`` is seen by the
+timing unit at the edge that ends the access, and ``tr_phase`` shows the new
+phase in the next clock. The bytes without their strobe take the unit value
+of the first access clock.
 
 Commit state machine
 ~~~~~~~~~~~~~~~~~~~~
@@ -142,9 +157,9 @@ Commit state machine
 
 COMMIT_BUSY is high in every state except IDLE, and ``regs_commit_busy``
 and ``regs_bank_busy`` are registered from the next state, so they change
-with the state. The accepting write is decoded in the first access clock,
-and COMMIT_BUSY is high from the completing clock of the access (clock 0).
-SETTLE covers clocks 0 and 1, and the decision is taken at the end of clock
+with the state. When the accepting write completes at a clock edge,
+COMMIT_BUSY is high from the clock that follows (clock 0). SETTLE covers
+clocks 0 and 1, and the decision is taken at the end of clock
 1. Without a bank, PLACE starts in clock 2. With a bank, ``cdc_start`` is
 high in clock 2 and PLACE starts two clocks after ``cdc_done``, because
 ``cdc_done`` is sampled at the port. A ``cdc_done`` in the clock of a
@@ -221,16 +236,17 @@ values of the SEQ fields. With AUTO set they are the ``seq_*`` inputs. Each
 is a register that follows its source one clock late.
 ``cfg_eff_llr_en`` is also held low from the clock after the accepting
 write of a commit that changes FORMAT until the clock after COMMIT_BUSY
-falls. In automatic mode ``cfg_foe_ctrl_acq`` is set while the sampled
-sequencer state is FREQ_ACQ, two clocks after the state of ``ldb_seq``.
+falls. In automatic mode ``cfg_foe_ctrl_acq`` follows ``seq_foe_acq`` in
+the same way.
 
 Interrupt
 ~~~~~~~~~
 
-An IRQ_STATUS bit is set by its event and cleared by a write of one. When
-both meet in one clock the bit stays set. An event reaches IRQ_STATUS one
-clock after its port, so an event in the first access clock of the clearing
-write leaves the bit set. The events are listed below, and ``irq`` is the
+An IRQ_STATUS bit is set by its event and cleared by a write of one. An
+event reaches IRQ_STATUS at the edge that ends the clock after it, and the
+clearing write at the edge that ends its access. When both meet at one edge
+the bit stays set, so an event in the second or third access clock of the
+clearing write, or later, leaves the bit set. The events are listed below, and ``irq`` is the
 registered OR of the enabled status bits, one clock after IRQ_STATUS.
 
 .. list-table::
@@ -312,11 +328,13 @@ from units that are not built yet can be tied to zero.
    * - ``adc_valid``
      - in
      - 1
-     - Valid word at the ingress input.
+     - Valid word at the ADC port of the top, one clock ahead of the
+       ingress input.
    * - ``ing_token_in``
      - out
      - 1
-     - Commit token for the ingress, aligned with ``adc_valid``.
+     - Commit token for the ingress, aligned with the valid of the ingress
+       input.
    * - ``commit_now``
      - out
      - 1
@@ -531,7 +549,8 @@ from units that are not built yet can be tied to zero.
    * - ``pmon_ctrl_wr``
      - out
      - 1
-     - A PMON_CTRL write with PSTRB[0] set, in its access clock.
+     - A PMON_CTRL write with PSTRB[0] set, in the completing clock of its
+       access.
    * - ``cfg_seq_to_signal``, ``cfg_seq_to_scan``, ``cfg_seq_to_timing``,
        ``cfg_seq_to_cma``, ``cfg_seq_to_freq``, ``cfg_seq_to_radius``,
        ``cfg_seq_to_dd``, ``cfg_seq_slip_max``, ``cfg_seq_tr_err_max``
@@ -558,6 +577,15 @@ from units that are not built yet can be tied to zero.
      - in
      - 1
      - Sequencer values of the CTRL fields.
+   * - ``seq_foe_acq``
+     - in
+     - 1
+     - Sequencer value of FOE_CTRL.ACQ, high in FREQ_ACQ.
+   * - ``cdb_bin_valid_early``, ``cdb_bin_half_early``
+     - in
+     - 1
+     - Forward FFT bin valid and clock of the block, two clocks ahead of
+       the bins at the bank multiply.
    * - ``seq_mimo_mode``
      - in
      - 2

@@ -233,7 +233,9 @@ runs as follows.
 3. After ``cdc_done``, the bank is swapped at the first clock in which
    ``cdb_bin_valid`` is high with ``cdb_bin_half`` low (clock 0 of a block
    at the bank multiply), or at once while the input is stalled
-   (STATUS.STALL set and ``adc_valid`` low). The swap toggles the bank
+   (STATUS.STALL set). The register block finds that clock from
+   ``cdb_bin_valid_early`` and ``cdb_bin_half_early``, so that
+   ``regs_bank_swap`` and ``regs_bank_done`` leave registers. The swap toggles the bank
    select as a token does, keeps the active CD_TRIM and CD_EDGE, and loads
    the timing correction as a token does. CD_ACTIVE takes T, and
    ``regs_bank_done`` pulses in the clock of the swap.
@@ -561,6 +563,11 @@ Ports
      - out
      - 1
      - Sequencer values of the CTRL fields.
+   * - ``seq_foe_acq``
+     - out
+     - 1
+     - Sequencer value of FOE_CTRL.ACQ, high in FREQ_ACQ and registered with
+       the state.
    * - ``seq_mimo_mode``
      - out
      - 2

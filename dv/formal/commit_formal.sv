@@ -1,5 +1,5 @@
 module commit_formal #(
-    parameter int GEN_MAX = 2,
+    parameter int GEN_MAX = 4,
     parameter int FLIGHT_MAX = 3
 ) (
     input logic        clk,
@@ -15,8 +15,8 @@ module commit_formal #(
     input logic        pk_token_out,
     input logic        cdc_done,
     input logic        bank_req,
-    input logic        bin_valid,
-    input logic        bin_half
+    input logic        bin_valid_early,
+    input logic        bin_half_early
 );
 
   logic rst_n = 1'b0;
@@ -36,6 +36,7 @@ module commit_formal #(
       .clk            (clk),
       .rst_n          (rst_n),
       .commit_req     (commit_req),
+      .commit_coming  (1'b0),
       .stall_clocks   (stall_clocks),
       .auto_mode      (auto_mode),
       .scan_est       (scan_est),
@@ -47,17 +48,19 @@ module commit_formal #(
       .pk_token_out   (pk_token_out),
       .cdc_done       (cdc_done),
       .bank_req       (bank_req),
-      .bin_valid      (bin_valid),
-      .bin_half       (bin_half),
+      .bin_valid_early(bin_valid_early),
+      .bin_half_early (bin_half_early),
       .ing_token_in   (ing_token_in),
       .commit_now     (commit_now),
       .commit_done    (commit_done),
+      .format_done    (),
       .bank_done      (bank_done),
       .bank_swap      (bank_swap),
       .cdc_start      (cdc_start),
       .cdc_disp       (),
       .busy           (busy),
       .bank_busy      (bank_busy),
+      .gen_wait       (),
       .stall          (stall),
       .cd_active      (),
       .cd_secsum      (),
@@ -95,7 +98,9 @@ module commit_formal #(
   // section sum is left out because it only delays the bulk value by its pipeline.
   always_comb assume (!bank_req && stall_clocks == 16'd3 && sh_sec_bypass == 6'h3F);
 
-  // coefficient generator: one done within GEN_MAX clocks of its last start
+  // Coefficient generator: one done within GEN_MAX clocks of its last start. The unit registers
+  // cdc_start and the register block samples cdc_done, so no done comes in the two clocks after a
+  // start.
   logic       generating;
   logic [7:0] gen_clocks;
 
@@ -114,7 +119,7 @@ module commit_formal #(
   end
 
   always_comb begin
-    if (!generating || cdc_start) assume (!cdc_done);
+    if (!generating || cdc_start || gen_clocks < 8'd2) assume (!cdc_done);
     if (generating && !cdc_start && gen_clocks == 8'(GEN_MAX - 1)) assume (cdc_done);
   end
 
@@ -146,7 +151,12 @@ module commit_formal #(
   logic [19:0] busy_clocks;
   logic [19:0] busy_limit;
 
-  assign busy_limit = 20'(2 + GEN_MAX + 1 + 2 * 3 + 3 + FLIGHT_MAX);
+  assign busy_limit = 20'(2 + GEN_MAX + 1 + 2 * 3 + 3 + FLIGHT_MAX + 2);
+
+  // adc_valid is one clock ahead of the ingress input, which the token and commit_now follow
+  logic valid_chain;
+
+  always_ff @(posedge clk) valid_chain <= adc_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !busy) begin
@@ -160,8 +170,8 @@ module commit_formal #(
 
   always_comb begin
     if (rst_n) begin
-      if (ing_token_in) assert (busy && adc_valid && !commit_now && tokens == 2'd0);
-      if (commit_now) assert (busy && stall && !adc_valid);
+      if (ing_token_in) assert (busy && valid_chain && !commit_now && tokens == 2'd0);
+      if (commit_now) assert (busy && stall && !valid_chain);
       if (cdc_start) assert (busy);
       if (pk_token_out && busy) assert (tokens == 2'd1);
       assert (tokens <= 2'd1);

@@ -20,6 +20,7 @@ module regs_formal #(
 
   localparam int LEVELS = ($clog2(LANES) + 1) / 2;
   localparam int WAIT_MAX = LEVELS + 1;
+  localparam int ADDR_W = 22;
 
   logic        rst_n = 1'b0;
   logic [31:0] prdata;
@@ -124,12 +125,24 @@ module regs_formal #(
 
   always_ff @(posedge clk) shadow_q <= shadow;
 
-  // capture read-out wait states, counted once the access logic has left reset
+  // Capture read-out wait states, counted once the access logic has left reset. The register block
+  // decides a wait from status sampled a clock earlier, so the read-out state is checked as it was
+  // in the clock of the decision.
   logic [3:0] wait_clocks;
+  logic       read_prev_q;
+  logic       write_prev_q;
+  logic [ADDR_W-1:0] addr_prev_q;
+  logic [ADDR_W-1:0] addr_q;
+  logic [1:0] settle_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !(dut.access && !pready)) wait_clocks <= 4'd0;
+    if (!rst_n || !dut.cap_wait) wait_clocks <= 4'd0;
     else if (wait_clocks != 4'hF) wait_clocks <= wait_clocks + 4'd1;
+    read_prev_q  <= u_read.read_prev;
+    write_prev_q <= u_read.write_prev;
+    addr_prev_q  <= u_read.addr_prev;
+    addr_q       <= {cap_word, cap_lane};
+    settle_q     <= u_read.settle;
   end
 
   always_comb begin
@@ -138,8 +151,8 @@ module regs_formal #(
       if (pslverr) assert (psel && penable && pready);
       assert (wait_clocks <= 4'(WAIT_MAX));
       if (wait_clocks != 4'd0) begin
-        assert (u_read.read_prev && !u_read.write_prev && u_read.addr_prev == {cap_word, cap_lane});
-        assert (u_read.settle >= 2'(wait_clocks - 4'd1));
+        assert (read_prev_q && !write_prev_q && addr_prev_q == addr_q);
+        assert (settle_q >= 2'(wait_clocks - 4'd1));
       end
     end
   end

@@ -129,6 +129,7 @@ module seq_formal #(
       .rst_n          (rst_n),
       .write          (write),
       .word           (word),
+      .write_word     (word),
       .merged         (merged),
       .seq_llr_en     (seq_llr_en),
       .seq_tr_en      (seq_tr_en),
@@ -159,9 +160,20 @@ module seq_formal #(
       .read_value     ()
   );
 
-  // host copy of CTRL
+  // host copy of CTRL, and the copy of the clock before, which the effective LLR_EN follows
   logic host_auto;
   logic host_llr_en;
+  logic host_auto_q;
+  logic host_llr_en_q;
+  logic format_changing_q;
+  logic rst_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    rst_q             <= rst_n;
+    host_auto_q       <= host_auto;
+    host_llr_en_q     <= host_llr_en;
+    format_changing_q <= format_changing;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -197,7 +209,8 @@ module seq_formal #(
 
   always_comb begin
     if (rst_n) begin
-      assert (!eff_llr_en || (host_auto ? st_seq_state == ST_LOCKED : host_llr_en));
+      if (rst_q) assert (!eff_llr_en || (!format_changing_q &&
+          (host_auto_q ? state_q == ST_LOCKED : host_llr_en_q)));
       assert (st_seq_state <= ST_LOCKED);
       assert (seq_llr_en == (st_seq_state == ST_LOCKED));
       assert (u_ctrl.ctrl_auto == host_auto && u_ctrl.ctrl_llr_en == host_llr_en);

@@ -8,7 +8,7 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang -I include ldb_top.v ldb_rst_sync.v ldb_regs.v ldb_regs_cd.v ldb_regs_commit.v ldb_regs_counter.v ldb_regs_ctrl.v ldb_regs_events.v ldb_regs_ingress.v ldb_regs_monitor.v ldb_regs_read.v ldb_regs_recovery.v ldb_regs_sections.v ldb_round_sat.v ldb_seq.v ldb_llr_pack.v ldb_fifo.v ldb_ingress.v ldb_cd_bulk.v ldb_cd_scan.v ldb_timing.v ldb_dbp_chain.v ldb_mimo_eq.v ldb_foe.v ldb_cpr.v ldb_demap.v ldb_pmon.v ldb_capture.v ldb_capture_tap.v ldb_capture_llr.v ldb_fanout.v top_formal.sv --top top_formal
+read_slang -I include ldb_top.v ldb_rst_sync.v ldb_regs.v ldb_regs_apb.v ldb_regs_cd.v ldb_regs_commit.v ldb_regs_counter.v ldb_regs_ctrl.v ldb_regs_events.v ldb_regs_ingress.v ldb_regs_monitor.v ldb_regs_read.v ldb_regs_recovery.v ldb_regs_sections.v ldb_round_sat.v ldb_seq.v ldb_llr_pack.v ldb_fifo.v ldb_ingress.v ldb_cd_bulk.v ldb_cd_scan.v ldb_timing.v ldb_dbp_chain.v ldb_mimo_eq.v ldb_foe.v ldb_cpr.v ldb_demap.v ldb_pmon.v ldb_capture.v ldb_capture_tap.v ldb_capture_llr.v ldb_fanout.v top_formal.sv --top top_formal
 prep -top top_formal
 flatten
 memory_map
@@ -22,6 +22,7 @@ rtl/ldb_fanout.v
 rtl/ldb_top.v
 rtl/ldb_rst_sync.v
 rtl/ldb_regs.v
+rtl/ldb_regs_apb.v
 rtl/ldb_regs_cd.v
 rtl/ldb_regs_commit.v
 rtl/ldb_regs_counter.v

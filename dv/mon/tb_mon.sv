@@ -135,7 +135,8 @@ module tb_mon;
     bit [31:0] expected_sig;
     bit [31:0] expected_err;
     apb_read(pol ? ADDR_PMON_SIG_Y : ADDR_PMON_SIG_X, sig);
-    a = cycle;
+    // the read is decoded in the clock before it completes, from status sampled a clock earlier
+    a = cycle - 2;
     expected_sig = pmon_visible(a, 2 * pol);
     pair_hold[pol] = pmon_visible(a, 2 * pol + 1);
     apb_read(pol ? ADDR_PMON_ERR_Y : ADDR_PMON_ERR_X, err);
@@ -194,7 +195,8 @@ module tb_mon;
   task automatic cap_status(output logic [31:0] data);
     int view;
     apb_read(ADDR_CAP_STATUS, data);
-    view = mon_cap_view(mon, int'(cycle));
+    // the read is decoded in the clock before it completes, from status sampled a clock earlier
+    view = mon_cap_view(mon, int'(cycle) - 2);
     if (view >= 0)
       check(data[1:0] === 2'(view), $sformatf(
             "CAP_STATUS %h in clock %0d, model busy %0d done %0d",
@@ -244,6 +246,9 @@ module tb_mon;
       if (64'(mon_cap_done_clock(mon)) + 1 + LEVELS > ready)
         ready = 64'(mon_cap_done_clock(mon)) + 1 + LEVELS;
     end
+    // the register block answers two clocks later, because it samples the ready flag and registers
+    // its answer, and an access without a wait has two wait states
+    ready += 2;
     expected = mon_cap_read(mon, word, lane, model_error);
     check(error === 1'(model_error) && data === 32'(expected) && cycle == ready, $sformatf(
           "CAP_DATA word %0d lane %0d: %h PSLVERR %b in clock %0d, model %h PSLVERR %0d in clock %0d",
@@ -732,6 +737,8 @@ module tb_mon;
     adc_gap_percent = 0;
     adc_on = 1'b1;
     while (cap_last_clock == last) @(posedge clk);
+    // The read sees the status of its first access clock and completes two clocks after the
+    // aimed clock, because of its two wait states.
     target = cap_last_clock + offset;
     while (cycle < target - 2) @(posedge clk);
     if (address == ADDR_CAP_STATUS) cap_status(data);
@@ -754,9 +761,10 @@ module tb_mon;
             ));
     end else apb_read(address, data);
     adc_on = 1'b0;
-    check(cycle == target, $sformatf("read aimed at clock %0d came in %0d", target, cycle));
+    check(cycle == target + 2, $sformatf("read aimed at clock %0d came in %0d", target + 2, cycle));
+    // IRQ_STATUS takes ev_cap_done through its port sample
     if (address == ADDR_IRQ_STATUS)
-      check(data[IRQ_CAP_DONE_BIT] == (offset >= 4), $sformatf(
+      check(data[IRQ_CAP_DONE_BIT] == (offset >= 5), $sformatf(
             "IRQ_STATUS %h %0d clocks after the 64th word", data, offset));
     cap_wait_done(100);
   endtask

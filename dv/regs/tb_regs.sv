@@ -41,12 +41,16 @@ module tb_regs #(
   wire regs_commit_busy, regs_stall;
   wire regs_bank_busy, regs_bank_done, regs_bank_swap;
   logic seq_bank_req = 1'b0;
-  logic cdb_bin_valid = 1'b0;
-  logic cdb_bin_half = 1'b0;
+  logic cdb_bin_valid_early = 1'b0;
+  logic cdb_bin_half_early = 1'b0;
+  logic [1:0] bin_valid_pipe = 2'b00;
+  logic [1:0] bin_half_pipe = 2'b00;
+  wire cdb_bin_valid = bin_valid_pipe[1];
+  wire cdb_bin_half = bin_half_pipe[1];
   wire [15:0] regs_cd_active, regs_cd_secsum;
 
   // unit status and sequencer
-  logic seq_llr_en, seq_tr_en, seq_foe_en, seq_cpr_en;
+  logic seq_llr_en, seq_tr_en, seq_foe_en, seq_cpr_en, seq_foe_acq;
   logic [ 1:0] seq_mimo_mode;
   logic [15:0] seq_scan_est;
   logic [ 3:0] st_seq_state;
@@ -165,8 +169,8 @@ module tb_regs #(
       .regs_bank_busy            (regs_bank_busy),
       .regs_stall                (regs_stall),
       .seq_bank_req              (seq_bank_req),
-      .cdb_bin_valid             (cdb_bin_valid),
-      .cdb_bin_half              (cdb_bin_half),
+      .cdb_bin_valid_early       (cdb_bin_valid_early),
+      .cdb_bin_half_early        (cdb_bin_half_early),
       .regs_bank_done            (regs_bank_done),
       .regs_bank_swap            (regs_bank_swap),
       .regs_format_active        (),
@@ -256,6 +260,7 @@ module tb_regs #(
       .seq_llr_en                (seq_llr_en),
       .seq_tr_en                 (seq_tr_en),
       .seq_foe_en                (seq_foe_en),
+      .seq_foe_acq               (seq_foe_acq),
       .seq_cpr_en                (seq_cpr_en),
       .seq_mimo_mode             (seq_mimo_mode),
       .seq_scan_est              (seq_scan_est),
@@ -412,8 +417,8 @@ module tb_regs #(
   logic pk_token_q = 1'b0;
   logic bank_req_q = 1'b0;
   logic bank_done_q = 1'b0;
-  int idle_port = 0;
-  int idle_port_last = 0;
+  int idle_chain = 0;
+  int stall_setting_last = 1024;
 
   always @(posedge clk) begin
     adc_valid_chain <= dut.rst_copy_n[dut.RST_COMMIT] && adc_valid;
@@ -422,16 +427,18 @@ module tb_regs #(
     bank_done_q <= regs_bank_done;
   end
 
-  // block bins at the bank multiply, two clocks per block
+  // block bins at the bank multiply, two clocks per block, flagged two clocks ahead
   always @(posedge clk) begin
-    cdb_bin_valid <= bins_on && !cdb_bin_valid;
-    if (cdb_bin_valid) cdb_bin_half <= !cdb_bin_half;
+    cdb_bin_valid_early <= bins_on && !cdb_bin_valid_early;
+    if (cdb_bin_valid_early) cdb_bin_half_early <= !cdb_bin_half_early;
+    bin_valid_pipe <= {bin_valid_pipe[0], cdb_bin_valid_early};
+    bin_half_pipe <= {bin_half_pipe[0], cdb_bin_half_early};
   end
 
   always @(posedge clk) begin
     bit stalled;
-    bit stalled_port;
     bit even;
+    bit commit_decoding;
 
     if (!rst_n) begin
       cdc_busy <= 1'b0;
@@ -446,23 +453,15 @@ module tb_regs #(
       bank_running = 1'b0;
       seq_bank_req <= 1'b0;
       expect_place_from = NEVER;
-      idle_port = 0;
-      idle_port_last = 0;
+      idle_chain = 0;
+      stall_setting_last = 1024;
     end else begin
-      // STALL is the stall of the port one clock late
-      stalled = (idle_port_last >= stall_setting);
-      stalled_port = (idle_port >= stall_setting);
+      // STALL counts the clocks without a word at the ingress input
+      stalled = (idle_chain >= stall_setting_last);
+      // a COMMIT in its first access clock, which holds off a bank update
+      commit_decoding = psel && penable && !pready && pwrite && paddr == 16'h000C && pstrb[0] &&
+          pwdata[0] && !model_busy;
       even = (words % 2 == 0);
-
-      // an accepted COMMIT raises COMMIT_BUSY in the clock in which its access completes
-      if (psel && penable && pready && pwrite && !pslverr && paddr == 16'h000C && pstrb[0] &&
-          pwdata[0]) begin
-        model_busy = 1'b1;
-        commit_active = 1'b1;
-        token_seen = 1'b0;
-        expect_place_from = cycle + 3;
-        expect_now_from = cycle + 9;
-      end
 
       check(regs_stall == stalled, $sformatf("STALL output at clock %0d", cycle));
       check(regs_commit_busy == model_busy, $sformatf("COMMIT_BUSY at clock %0d", cycle));
@@ -472,7 +471,7 @@ module tb_regs #(
       if (regs_bank_swap) begin
         bank_swaps++;
         check(bank_running && !cdc_busy &&
-              (!adc_valid && stalled_port || cdb_bin_valid && !cdb_bin_half),
+              (stalled || cdb_bin_valid && !cdb_bin_half),
               $sformatf("bank swap not expected at clock %0d", cycle));
       end
       if (regs_bank_done) begin
@@ -481,7 +480,7 @@ module tb_regs #(
         bank_running = 1'b0;
         model_busy = 1'b0;
         seq_bank_req <= 1'b0;
-      end else if (bank_req_q && !bank_done_q && !model_busy) begin
+      end else if (bank_req_q && !bank_done_q && !model_busy && !commit_decoding) begin
         bank_running = 1'b1;
         model_busy = 1'b1;
       end
@@ -551,9 +550,10 @@ module tb_regs #(
       end
 
       if (adc_valid_chain) words++;
-      idle_port_last = idle_port;
-      if (adc_valid) idle_port = 0;
-      else if (idle_port < 65535) idle_port++;
+      stall_setting_last = stall_setting;
+      // the stall counter leaves reset with the commit state machine
+      if (adc_valid_chain || !dut.rst_copy_n[dut.RST_COMMIT]) idle_chain = 0;
+      else if (idle_chain < 65535) idle_chain++;
     end
   end
 
@@ -603,6 +603,8 @@ module tb_regs #(
     pstrb = 4'hF;
     @(negedge clk);
     penable = 1'b1;
+    // the event in the second access clock reaches the register at the edge of the clear
+    @(negedge clk);
     if (which == 0) inc_overflow = 1'b1;
     else inc_clip_xi = 7;
     @(negedge clk);
@@ -673,10 +675,14 @@ module tb_regs #(
     clocks(1);
   endtask
 
-  // accepted commit, taken up by the commit model in its completing clock
+  // accepted commit: busy from the clock after the write, the first token a clock after PLACE
   task automatic commit_ok;
     wr(16'h000C, 32'd1);
-    check(model_busy, "COMMIT accepted");
+    model_busy = 1'b1;
+    commit_active = 1'b1;
+    token_seen = 1'b0;
+    expect_place_from = last_edge + 3;
+    expect_now_from = last_edge + 9;
   endtask
 
   task automatic wait_commit_done;
@@ -1002,7 +1008,7 @@ module tb_regs #(
       int held_from;
       held_from = cycle;
       rd(16'h0E04, 32'h2);
-      check(last_edge - held_from <= 3, "CAP_STATUS read held");
+      check(last_edge - held_from <= 4, "CAP_STATUS read held");
       held_from = cycle;
       fork
         begin
@@ -1114,12 +1120,15 @@ module tb_regs #(
     wr(16'h0014, 32'h0F0, 1'b0, 4'b0001);
     rd(16'h0014, 32'h00A);
 
-    // enable masks
+    // enable masks, seen on irq one clock after the write
     wr(16'h0018, 32'h004);
+    clocks(1);
     check(!irq, "interrupt masked");
     wr(16'h0018, 32'h008);
+    clocks(1);
     check(irq, "interrupt enabled by bit 3");
     wr(16'h0014, 32'h1FF);
+    clocks(1);
     check(!irq, "interrupt cleared by W1C");
 
     // an event in the clock of the clear
@@ -1208,6 +1217,7 @@ module tb_regs #(
               cfg_eff_mimo_mode == 2'd2 && !cfg_ctrl_auto,
         "manual effective fields");
     wr(16'h0248, 32'h0000_0123);
+    clocks(1);
     check(cfg_eff_scan_est == 16'h0123, "manual SCAN_EST in effect");
     rd(16'h0C18, 32'h0000_0123);
     seq_llr_en = 1'b0;
@@ -1228,11 +1238,12 @@ module tb_regs #(
     check(cfg_ctrl_auto && cfg_eff_scan_est == 16'h1234 && cfg_eff_mimo_mode == 2'd3,
           "automatic effective fields");
 
-    // FOE_CTRL.ACQ follows the sequencer in automatic mode, set in FREQ_ACQ only
+    // FOE_CTRL.ACQ follows the sequencer in automatic mode, set in FREQ_ACQ only, one clock late
     wr(16'h0900, 32'h0000_0404);
     foreach (acq_states[k]) begin
       st_seq_state = acq_states[k];
-      clocks(2);
+      seq_foe_acq = (acq_states[k] == 4'd5);
+      clocks(1);
       check(cfg_foe_ctrl_acq == (acq_states[k] == 4'd5),
             $sformatf("sequencer ACQ in state %0d", acq_states[k]));
     end
@@ -1249,11 +1260,13 @@ module tb_regs #(
     check(cfg_eff_scan_est == 16'h0456, "host SCAN_EST back in effect");
     rd(16'h0C18, 32'h0000_0456);
     st_seq_state = 4'd5;
-    #1;
+    seq_foe_acq = 1'b1;
+    clocks(1);
     check(!cfg_foe_ctrl_acq, "host ACQ of 0 in manual mode");
     wr(16'h0900, 32'h0001_0404);
     st_seq_state = 4'd7;
-    #1;
+    seq_foe_acq = 1'b0;
+    clocks(1);
     check(cfg_foe_ctrl_acq, "host ACQ of 1 in manual mode");
     st_seq_state = 4'd0;
     seq_tr_en = 1'b0;
@@ -1340,6 +1353,7 @@ module tb_regs #(
       rd(16'h0014, 32'h300);
       check(irq, "interrupt from BULK_SAT");
       wr(16'h0014, 32'h300);
+      clocks(1);
       check(!irq, "BULK_SAT cleared");
     end
 
@@ -1655,6 +1669,7 @@ module tb_regs #(
     seq_llr_en = 1'b0;
     seq_tr_en = 1'b0;
     seq_foe_en = 1'b0;
+    seq_foe_acq = 1'b0;
     seq_cpr_en = 1'b0;
     seq_mimo_mode = 2'd0;
     seq_scan_est = 16'h0;

@@ -95,12 +95,19 @@ module tb_eff_mon (
     end
   end
 
+  int want_last[EFF_FIELDS];
+  bit open_last;
+
   always @(negedge clk) begin
     if (!rst_n || !reset_seen || !tb_acq_pkg::compare_on) begin
       eff_known = 1'b0;
+      want_last = '{default: -1};
+      open_last = 1'b1;
     end else begin
       bit auto_mode;
+      bit open_now;
       int want[EFF_FIELDS];
+      int want_now[EFF_FIELDS];
       int seen[EFF_FIELDS];
       auto_mode = host_ctrl[0];
       want[EFF_LLR] = int'((auto_mode ? seq_llr_en : host_ctrl[1]) && !format_hold);
@@ -109,6 +116,12 @@ module tb_eff_mon (
       want[EFF_CPR] = int'(auto_mode ? seq_cpr_en : host_ctrl[4]);
       want[EFF_MIMO] = int'(auto_mode ? seq_mimo_mode : host_ctrl[6:5]);
       want[EFF_ACQ] = int'(auto_mode ? st_seq_state == 4'(FREQ_ACQ) : host_acq);
+      // every field is a register that follows its sources one clock late
+      want_now = want;
+      want = want_last;
+      open_now = llr_open || open_last;
+      want_last = want_now;
+      open_last = llr_open;
       seen = '{int'(cfg_eff_llr_en), int'(cfg_eff_tr_en), int'(cfg_eff_foe_en), int'(cfg_eff_cpr_en),
                int'(cfg_eff_mimo_mode), int'(cfg_foe_ctrl_acq)};
       checks++;
@@ -118,7 +131,7 @@ module tb_eff_mon (
         mismatch("effective fields have unknown bits");
       end else begin
         for (int f = 0; f < EFF_FIELDS; f++)
-          if (seen[f] != want[f] && !(f == EFF_LLR && llr_open))
+          if (want[f] >= 0 && seen[f] != want[f] && !(f == EFF_LLR && open_now))
             mismatch($sformatf(
                      "effective field %0d is %0d, expected %0d (AUTO %b, state %0d, format commit %b)",
                      f,

@@ -117,7 +117,9 @@ module tb_seqtop;
       begin
         repeat (2) @(posedge clk);
         tb_auto_pkg::top_model_place(model, 0);
-        repeat (GEN_CLOCKS + 1) @(posedge clk);
+        // the generator sees cdc_start a clock late, and its done reaches the register block a
+        // clock late
+        repeat (GEN_CLOCKS + 3) @(posedge clk);
         tb_auto_pkg::top_model_place(model, 1);
       end
     join_none

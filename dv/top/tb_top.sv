@@ -189,7 +189,9 @@ module tb_top;
         begin
           repeat (2) @(posedge clk);
           tb_auto_pkg::top_model_place(model, 0);
-          repeat (GEN_CLOCKS + 1) @(posedge clk);
+          // the generator sees cdc_start a clock late, and its done reaches the register block a
+          // clock late
+          repeat (GEN_CLOCKS + 3) @(posedge clk);
           tb_auto_pkg::top_model_place(model, 1);
         end
       join_none
@@ -414,11 +416,10 @@ module tb_top;
                      prdata));
     else if (with_commit) begin
       // The model takes the next even word it is given, so it is told at the start of PLACE, two
-      // clocks after the edge that ends the first access clock, because the reset values need no
-      // bank.
+      // clocks after the accepting edge, because the reset values need no bank.
       fork
         begin
-          @(posedge clk);
+          repeat (2) @(posedge clk);
           model_commit();
         end
       join_none
@@ -1074,6 +1075,8 @@ module tb_top;
 
   // every register of the map read after reset against the reset values of the specification, then each
   // reset value written back and the map read again
+  longint regmap_start;
+
   task automatic regmap_pass(input string path, input bit write);
     int file;
     int address;
@@ -1085,6 +1088,12 @@ module tb_top;
     if (file == 0) $fatal(1, "tb_top: cannot open %s", path);
     count = 0;
     while ($fscanf(file, "%h %h %h %d", address, mask, value, rule) == 4) begin
+      // STATUS.STALL is set once STALL_CLOCKS (1,024 after reset) clocks have passed without a word,
+      // which a pass of two-wait-state accesses reaches, and is left open near that clock
+      if (!write && address == int'(ADDR_STATUS)) begin
+        if (cycle - regmap_start >= 1100) value |= 1 << STATUS_STALL_BIT;
+        else if (cycle - regmap_start > 1000) mask &= ~(1 << STATUS_STALL_BIT);
+      end
       if (!write) apb_expect(16'(address), 32'(mask), 32'(value));
       else if (rule == 1) apb_write(16'(address), 32'(value));
       else if (rule == 2) apb_write(16'(address), 32'(value), 1'b1);
@@ -1097,6 +1106,7 @@ module tb_top;
   task automatic regmap_case(input string path);
     model = top_model_new(LANES);
     reset_block(6);
+    regmap_start = cycle;
     wait_clocks(3);
     regmap_pass(path, 1'b0);
     regmap_pass(path, 1'b1);
