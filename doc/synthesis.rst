@@ -432,6 +432,59 @@ sections and of the capture groups taken together.
        ``sh_sec_disp``, ``tr_band_x``, ``tr_band_y``, ``tr_bin_valid``,
        ``tr_phase_wr``, ``tr_swap``
 
+The register block and the ports of the bulk CD unit were then reworked
+(register block page, APB access, Port samples and Token placement and input
+stall, and bulk CD page, Select fan-out). Every output of ``ldb_regs`` now
+leaves a register, its unit inputs are registered at the port, and
+``adc_valid`` meets one gate before its registers. The ADC word is
+registered once at the top, so that the token and ``commit_now`` can leave
+registers and still stay on their word. The bank swap is decided one clock
+ahead from the early bin flags of the forward FFT. ``ldb_cd_mult`` registers
+``commit_now``, ``seq_swap``, the shadow trim and edge and the bin controls
+at its ports, and the root of the select tree is formed from these
+registers. ``ldb_cd_bulk`` registers ``cdc_start`` and ``commit_now`` and
+drives ``cdc_busy`` from a register. ``make synth LANES=16`` passes with
+these changes (linked top 331 ps, worst block 0 ps), and ``make boundary
+LANES=16`` took 257 s on its netlist. The ports of the control plane that
+still break the rule at LANES = 16 are listed below. The count of all ports
+that break the rule at LANES = 16 fell from 283 to 185.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance at LANES = 16
+     - Outputs not driven by a register (levels)
+     - Inputs with more than one level to the next register
+   * - ``u_regs``
+     -
+     - ``ev_cap_done`` (the output of ``u_capture``), ``seq_llr_en`` (2)
+   * - ``u_cd_bulk``
+     -
+     -
+   * - ``u_seq``
+     - ``scan_host_done`` (1)
+     - ``adc_valid``, ``cfg_ctrl_auto``, ``cfg_foe_ctrl_log2_avg``,
+       ``cfg_ing_ctrl_clip_freeze``, ``cfg_ing_los_thresh``, the
+       ``cfg_seq_*`` limits, the ``inc_*`` counts, ``pmon_snr_low``,
+       ``regs_bank_done``, ``regs_format_active``, ``regs_format_done``,
+       ``regs_stall``, ``scan_bin_half``, ``scan_bin_valid``, ``scan_done``,
+       ``st_ing_power``, ``st_los``, ``st_tr_err``
+   * - ``u_timing``
+     -
+     - ``cfg_tr_gain_ki_shift``, ``cfg_tr_gain_kp_shift``, ``cfg_tr_phase``,
+       ``commit_now``, ``sh_sec_ctrl_bypass``, ``sh_sec_disp``,
+       ``tr_band_x``, ``tr_band_y``, ``tr_bin_valid``, ``tr_phase_wr``
+   * - ``u_cd_scan``
+     - ``scan_busy`` (2)
+     - ``cfg_scan_ctrl_log2_blocks``, ``cfg_scan_step_coarse``,
+       ``cfg_scan_step_fine``, ``scan_abort``, ``scan_band_x``,
+       ``scan_band_y``, ``scan_bin_half``, ``scan_bin_valid``, ``scan_start``
+   * - ``u_capture``
+     - ``ev_cap_done`` (3+), ``st_cap_data`` (1), ``st_cap_ready`` (1)
+     - ``cap_start``, ``cfg_cap_addr_lane``, ``cfg_cap_addr_word``,
+       ``cfg_cap_ctrl_pol``, ``cfg_cap_ctrl_tap``, ``cfg_cap_ctrl_trig``,
+       ``inc_slip_x``, ``inc_slip_y``
+
 In that run ``ldb_cd_bulk`` timed with its units missed on the trim select
 (``mul_trim``), which one register of ``ldb_cd_mult`` drove into all 512
 multiplier slices, and ``ldb_ing_skew`` missed on the delay select that one

@@ -221,16 +221,14 @@ zero.
 
 The read-out is pipelined. With L the number of 4:1 select levels over the
 entries, ⌈log4 LANES⌉ (2, 3 and 4 at LANES = 16, 64 and 256), CAP_DATA holds
-the selected entry from clock t+2+L, where t is the clock of the access
-phase of the last CAP_ADDR write, and from clock d+1+L, where d is the clock
-in which DONE is first read as set. A CAP_DATA read whose access phase comes
-earlier is held with PREADY low and completes two clocks after that clock,
-because the register block samples the ready flag at its port and answers
-from a register. The register block also holds a CAP_DATA read that starts
-in the second clock after ``cap_addr_wr``, in which the sampled flag still
-belongs to the old address. A read right after a CAP_ADDR write therefore
-waits L + 2 clocks, and every other access has the one wait state of the
-register block.
+the selected entry from clock t+2+L, where t is the last clock of the
+access of the last CAP_ADDR write (the clock of ``cap_addr_wr``), and from
+clock d+1+L, where d is the clock in which DONE is first read as set. A
+CAP_DATA read whose access phase comes earlier is held with PREADY low and
+completes two clocks after that clock, because the register block samples
+the ready flag at its port and answers from a register. A read right after a
+CAP_ADDR write therefore waits L + 2 clocks, and every other access has the
+two wait states of the register block.
 
 Requests during a capture
 -------------------------

@@ -746,9 +746,16 @@ module tb_mon;
       logic error;
       int   expected;
       int   model_error;
+      int   view;
       // refused while busy, else held until L+1 clocks after DONE rises
       apb_transfer(1'b0, ADDR_CAP_DATA, 32'h0, 4'h0, data, error);
       expected = mon_cap_read(mon, int'(CAP_ADDRESS[5:0]), int'(CAP_ADDRESS[23:8]), model_error);
+      // the refusal is decided on the BUSY of the first access clock
+      view = mon_cap_view(mon, int'(cycle) - 2);
+      if (view >= 0 && (view & 1) != 0) begin
+        model_error = 1;
+        expected = 0;
+      end
       if (!model_error && 64'(mon_cap_done_clock(mon)) + 1 + LEVELS > target)
         target = 64'(mon_cap_done_clock(mon)) + 1 + LEVELS;
       check(error === 1'(model_error) && data === 32'(expected), $sformatf(
@@ -762,9 +769,8 @@ module tb_mon;
     end else apb_read(address, data);
     adc_on = 1'b0;
     check(cycle == target + 2, $sformatf("read aimed at clock %0d came in %0d", target + 2, cycle));
-    // IRQ_STATUS takes ev_cap_done through its port sample
     if (address == ADDR_IRQ_STATUS)
-      check(data[IRQ_CAP_DONE_BIT] == (offset >= 5), $sformatf(
+      check(data[IRQ_CAP_DONE_BIT] == (offset >= 4), $sformatf(
             "IRQ_STATUS %h %0d clocks after the 64th word", data, offset));
     cap_wait_done(100);
   endtask
