@@ -422,8 +422,10 @@ Counters
 ~~~~~~~~
 
 Every counter is of type CNT: it saturates at 2^32-1, and any write with a
-strobe set clears it. A clear in the same clock as an increment leaves the
-increment as the new value.
+strobe set clears it. The increments of a clock are added at the edge that
+ends the next clock, and a write takes effect at the edge that ends its
+access. A clear and an increment added at the same edge leave the increment
+as the new value.
 
 .. list-table::
    :header-rows: 1

@@ -89,7 +89,9 @@ Every status, event and handshake input (``st_*``, ``inc_*``, ``ev_*``,
 ``scan_result``, ``scan_host_done``, ``cdc_busy``, ``cdc_done``,
 ``seq_bank_req`` and ``pk_token_out``) is registered at the port before any
 logic. Status reads, counters, IRQ_STATUS and the commit state machine
-therefore see their unit one clock late. STATUS takes its own bits
+therefore see their unit one clock late. A host scan result loads SCAN_EST
+at the edge that ends the clock after ``scan_done``, and it wins over a
+SCAN_EST write that takes effect at the same edge. STATUS takes its own bits
 (COMMIT_BUSY, STALL) one clock late as well, so that a read shows one
 clock of the whole block. STATUS.CD_GEN_BUSY is set while ``cdc_busy`` is
 high or the commit state machine waits for ``cdc_done`` (GEN and the bank

@@ -965,7 +965,9 @@ module tb_seqtop;
     do apb_read(ADDR_STATUS, status); while (status[STATUS_COMMIT_BUSY_BIT]);
 
     // short host scans with a SCAN_EST write aimed at the clock before, of and after the hardware load,
-    // which is made at the edge that ends the scan_done clock
+    // which is made at the edge that ends the clock after scan_done, because the register block
+    // samples scan_host_done; a write lands at the edge that ends its access, two clocks after the
+    // setup clock
     for (int offset = -1; offset <= 1; offset++) begin
       longint due;
       longint access;
@@ -977,18 +979,18 @@ module tb_seqtop;
       apb_write(ADDR_SCAN_CTRL, 32'h1 | (32'd3 << 8));
       while (tb_acq_pkg::scan_model_due < 0 && int'(adc_words_sent) < record_words) @(negedge clk);
       due = tb_acq_pkg::scan_model_due;
-      while (cycle < due + offset - 2) @(posedge clk);
+      while (cycle < due + offset - 3) @(posedge clk);
       apb_write(ADDR_SCAN_EST, 32'(written));
       @(negedge clk);
       access = tb_eff_pkg::apb_write_clock;
       check(tb_eff_pkg::apb_write_address == ADDR_SCAN_EST, "the SCAN_EST write was not seen");
       while (tb_acq_pkg::scan_model_done == done_before && int'(adc_words_sent) < record_words) @(negedge clk);
       wait_clocks(4);
-      expected = access <= due ? tb_acq_pkg::scan_model_estimate : written;
+      expected = access <= due + 1 ? tb_acq_pkg::scan_model_estimate : written;
       $display("%s: SCAN_EST written %0d clocks after scan_done, estimate %0d", name, access - due,
                tb_acq_pkg::scan_model_estimate);
       apb_expect(ADDR_SCAN_EST, 32'hFFFF, 32'(expected));
-      race_offsets[int'(access-due)] = 1'b1;
+      race_offsets[int'(access-due-1)] = 1'b1;
       host_estimate = expected;
     end
     check(race_offsets.exists(0) && race_offsets.exists(1), "the SCAN_EST writes missed the load clock");
