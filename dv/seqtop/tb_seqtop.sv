@@ -892,8 +892,9 @@ module tb_seqtop;
       @(posedge clk);
       waited++;
     end while (!pready && waited < 8);
-    // two synchronizer stages and two tree stages, then the first clock out of reset
-    check(waited == 5 && pready === 1'b1 && pslverr === 1'b0 && prdata === 32'h0, $sformatf(
+    // two synchronizer stages and two tree stages, then the first clock out of reset, in which the
+    // held access is decoded, and the clock of its answer
+    check(waited == 6 && pready === 1'b1 && pslverr === 1'b0 && prdata === 32'h0, $sformatf(
           "first access after the release: %0d clocks, STATUS %h, PSLVERR %b", waited, prdata, pslverr));
     @(negedge clk);
     psel <= 1'b0;
@@ -966,8 +967,7 @@ module tb_seqtop;
 
     // short host scans with a SCAN_EST write aimed at the clock before, of and after the hardware load,
     // which is made at the edge that ends the clock after scan_done, because the register block
-    // samples scan_host_done; a write lands at the edge that ends its access, two clocks after the
-    // setup clock
+    // samples scan_host_done; a write lands at the edge that ends its third access clock
     for (int offset = -1; offset <= 1; offset++) begin
       longint due;
       longint access;
@@ -1170,7 +1170,8 @@ module tb_seqtop;
       due = tb_acq_pkg::scan_model_due;
       aborts_before = tb_acq_pkg::seq_model_abort;
       reacq_before = tb_acq_pkg::seq_model_reacq;
-      while (cycle < due + offset - 3) @(posedge clk);
+      // the write lands three clocks after its setup clock
+      while (cycle < due + offset - 5) @(posedge clk);
       apb_write(ADDR_SEQ_TO_SCAN, 32'h1);
       @(negedge clk);
       check(tb_eff_pkg::apb_write_address == ADDR_SEQ_TO_SCAN, "the SEQ_TO_SCAN write was not seen");

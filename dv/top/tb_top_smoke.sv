@@ -212,7 +212,7 @@ module tb_top_smoke #(
     check(pready === 1'b0, "PREADY high with the access held in reset");
     rst_n = 1'b1;
 
-    // the held read completes in the first clock after reset
+    // the held read is decoded in the first clock after reset and completes in the next
     #1;
     while (!pready) begin
       @(negedge clk);
