@@ -67,10 +67,12 @@ Proofs
      - The datapath of every cut unit.
    * - ``regs``
      - ``ldb_regs`` and ``ldb_capture_read``, LANES = 16
-     - 8 clocks (BMC)
+     - 12 clocks (BMC), enough for a COMMIT and a shadow write after it
+       with two wait states each
      - No shadow field changes while a host commit is busy. PSLVERR only
        in a completing access. A capture read-out holds an access for at
-       most (log2(LANES) + 1)/2 + 1 clocks (3 at LANES = 16).
+       most (log2(LANES) + 1)/2 + 1 clocks (3 at LANES = 16) beyond its
+       two wait states.
      - The capture buffer, whose status is free.
    * - ``commit``
      - ``ldb_regs_commit``
@@ -78,12 +80,14 @@ Proofs
      - One token per commit, on a valid word in a commit, never with
        ``commit_now``. ``commit_now`` only in a stall without a valid word.
        ``pk_token_out`` only with the one token of the commit. COMMIT_BUSY
-       ends within 2 + G + 1 + 2·STALL_CLOCKS + 3 + F clocks.
-     - The generator is modelled as done within G = 2 clocks of its last
+       ends within 2 + G + 1 + 2·STALL_CLOCKS + 3 + F + 2 clocks. The
+       token and ``commit_now`` are checked against ``adc_valid`` of the
+       clock before, which is the valid of the ingress input.
+     - The generator is modelled as done 3 to G = 4 clocks after its last
        start and the chain as returning the token within F = 3 clocks,
        dropped by ``commit_now``. STALL_CLOCKS is 3, every section is
        bypassed and the settings hold from the COMMIT write on, so the bound
-       is 17 clocks. Sequencer bank updates are excluded.
+       is 21 clocks. Sequencer bank updates are excluded.
    * - ``cdb``
      - ``ldb_cd_bulk``, LANES = 16, with the FFT and IFFT engines, the
        coefficient generator and the lane multipliers cut
