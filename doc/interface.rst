@@ -109,9 +109,10 @@ All ports are synchronous to the rising edge of ``clk`` except ``rst_n``.
    * - ``pready``
      - out
      - 1
-     - High in the access phase of every access, low while the block is in
-       reset. The one exception is a CAP_DATA read, which is held with
-       PREADY low until the capture read-out is ready (`Capture`_).
+     - Low in the first two clocks of the access phase and high in the
+       third, so every access has two wait states. Low while the block is in
+       reset. A CAP_DATA read is held longer, with PREADY low until the
+       capture read-out is ready (`Capture`_).
    * - ``pslverr``
      - out
      - 1
@@ -136,8 +137,9 @@ The release is counted in rising edges of ``clk``, edge 1 being the first
 edge at which ``rst_n`` is high. Two synchronizer registers and the two
 stages of the reset tree take edges 1 to 4, and every unit leaves reset at
 edge 4. The clock that starts at edge 4 is the first clock out of reset. An
-APB access in its access phase in that clock completes with PREADY high at
-edge 5, and an ADC word presented in that clock is accepted at edge 5. A
+APB access whose access phase was held through the release is decoded in
+that clock and completes with PREADY high at edge 6, and an ADC word
+presented in that clock is accepted at edge 5. A
 COMMIT write or a capture START in that clock is taken like any later one.
 From the assertion of ``rst_n`` up to edge 4, PREADY, TVALID, ``tr_valid``
 and ``irq`` are low.
@@ -326,7 +328,8 @@ Control and status
      - CD_GEN_BUSY
      - RO
      - 0
-     - The coefficient generator is writing a CD bank.
+     - The coefficient generator is writing a CD bank, or the register
+       block has started it and waits for its end.
    * -
      -
      - 2
@@ -419,8 +422,10 @@ Counters
 ~~~~~~~~
 
 Every counter is of type CNT: it saturates at 2^32-1, and any write with a
-strobe set clears it. A clear in the same clock as an increment leaves the
-increment as the new value.
+strobe set clears it. The increments of a clock are added at the edge that
+ends the next clock, and a write takes effect at the edge that ends its
+access. A clear and an increment added at the same edge leave the increment
+as the new value.
 
 .. list-table::
    :header-rows: 1
@@ -1374,6 +1379,6 @@ COMMIT_BUSY rises in the clock after the accepting write. If the bulk
 dispersion to commit differs from the active one, the coefficient generator
 writes the inactive bank first (CD_GEN_BUSY). The token is then placed on the
 next valid even word at the ingress input, travels with the data, and
-COMMIT_BUSY falls in the clock after the token leaves the packer, or after
+COMMIT_BUSY falls two clocks after the token leaves the packer, or after
 ``commit_now`` when the input is stalled. IRQ_STATUS.COMMIT_DONE is set at
 the same time.

@@ -72,6 +72,26 @@ module ldb_top #(
       .rst_n_early(rst_early_n)
   );
 
+  // The ADC word waits one clock here. The register block sees adc_valid at the port, one clock
+  // ahead of the chain, so it can place the token and commit_now from registers.
+  reg               adc_valid_q;
+  reg [8*LANES-1:0] adc_xi_q;
+  reg [8*LANES-1:0] adc_xq_q;
+  reg [8*LANES-1:0] adc_yi_q;
+  reg [8*LANES-1:0] adc_yq_q;
+
+  always @(posedge clk or negedge rst_sync_n[RST_INGRESS]) begin
+    if (!rst_sync_n[RST_INGRESS]) adc_valid_q <= 1'b0;
+    else adc_valid_q <= adc_valid;
+  end
+
+  always @(posedge clk) begin
+    adc_xi_q <= adc_xi;
+    adc_xq_q <= adc_xq;
+    adc_yi_q <= adc_yi;
+    adc_yq_q <= adc_yq;
+  end
+
   // commit control
   wire ing_token_in;
   wire commit_now;
@@ -193,6 +213,7 @@ module ldb_top #(
   wire seq_llr_en;
   wire seq_tr_en;
   wire seq_foe_en;
+  wire seq_foe_acq;
   wire seq_cpr_en;
   wire [1:0] seq_mimo_mode;
   wire seq_mimo_init;
@@ -205,6 +226,8 @@ module ldb_top #(
   wire seq_bank_req;
   wire cdb_bin_valid;
   wire cdb_bin_half;
+  wire cdb_bin_valid_early;
+  wire cdb_bin_half_early;
   wire regs_bank_done;
   wire regs_bank_swap;
   wire [1:0] regs_format_active;
@@ -269,8 +292,8 @@ module ldb_top #(
       .regs_bank_busy            (regs_bank_busy),
       .regs_stall                (regs_stall),
       .seq_bank_req              (seq_bank_req),
-      .cdb_bin_valid             (cdb_bin_valid),
-      .cdb_bin_half              (cdb_bin_half),
+      .cdb_bin_valid_early       (cdb_bin_valid_early),
+      .cdb_bin_half_early        (cdb_bin_half_early),
       .regs_bank_done            (regs_bank_done),
       .regs_bank_swap            (regs_bank_swap),
       .regs_format_active        (regs_format_active),
@@ -361,6 +384,7 @@ module ldb_top #(
       .seq_llr_en                (seq_llr_en),
       .seq_tr_en                 (seq_tr_en),
       .seq_foe_en                (seq_foe_en),
+      .seq_foe_acq               (seq_foe_acq),
       .seq_cpr_en                (seq_cpr_en),
       .seq_mimo_mode             (seq_mimo_mode),
       .seq_scan_est              (seq_scan_est),
@@ -416,11 +440,11 @@ module ldb_top #(
   ) u_ingress (
       .clk                       (clk),
       .rst_n                     (rst_sync_n[RST_INGRESS]),
-      .ing_xi_in                 (adc_xi),
-      .ing_xq_in                 (adc_xq),
-      .ing_yi_in                 (adc_yi),
-      .ing_yq_in                 (adc_yq),
-      .ing_valid_in              (adc_valid),
+      .ing_xi_in                 (adc_xi_q),
+      .ing_xq_in                 (adc_xq_q),
+      .ing_yi_in                 (adc_yi_q),
+      .ing_yq_in                 (adc_yq_q),
+      .ing_valid_in              (adc_valid_q),
       .ing_token_in              (ing_token_in),
       .commit_now                (commit_now),
       .sh_ing_skew_int           (sh_ing_skew_int),
@@ -463,30 +487,32 @@ module ldb_top #(
   ldb_cd_bulk #(
       .LANES(LANES)
   ) u_cd_bulk (
-      .clk           (clk),
-      .rst_n         (rst_sync_n[RST_CD_BULK]),
-      .cdb_x_in      (ing_x_out),
-      .cdb_y_in      (ing_y_out),
-      .cdb_valid_in  (ing_valid_out),
-      .cdb_token_in  (ing_token_out),
-      .cdb_x_out     (cdb_x_out),
-      .cdb_y_out     (cdb_y_out),
-      .cdb_valid_out (cdb_valid_out),
-      .cdb_token_out (cdb_token_out),
-      .sh_cd_trim    (sh_cd_trim),
-      .sh_cd_edge    (sh_cd_edge),
-      .commit_now    (commit_now),
-      .seq_swap      (regs_bank_swap),
-      .cdc_start     (cdc_start),
-      .cdc_disp      (cdc_disp),
-      .cdc_busy      (cdc_busy),
-      .cdc_done      (cdc_done),
-      .st_cd_bank_sel(st_cd_bank_sel),
-      .cdb_band_x    (cdb_band_x),
-      .cdb_band_y    (cdb_band_y),
-      .cdb_bin_valid (cdb_bin_valid),
-      .cdb_bin_half  (cdb_bin_half),
-      .cdb_bin_token (cdb_bin_token)
+      .clk                (clk),
+      .rst_n              (rst_sync_n[RST_CD_BULK]),
+      .cdb_x_in           (ing_x_out),
+      .cdb_y_in           (ing_y_out),
+      .cdb_valid_in       (ing_valid_out),
+      .cdb_token_in       (ing_token_out),
+      .cdb_x_out          (cdb_x_out),
+      .cdb_y_out          (cdb_y_out),
+      .cdb_valid_out      (cdb_valid_out),
+      .cdb_token_out      (cdb_token_out),
+      .sh_cd_trim         (sh_cd_trim),
+      .sh_cd_edge         (sh_cd_edge),
+      .commit_now         (commit_now),
+      .seq_swap           (regs_bank_swap),
+      .cdc_start          (cdc_start),
+      .cdc_disp           (cdc_disp),
+      .cdc_busy           (cdc_busy),
+      .cdc_done           (cdc_done),
+      .st_cd_bank_sel     (st_cd_bank_sel),
+      .cdb_band_x         (cdb_band_x),
+      .cdb_band_y         (cdb_band_y),
+      .cdb_bin_valid      (cdb_bin_valid),
+      .cdb_bin_half       (cdb_bin_half),
+      .cdb_bin_token      (cdb_bin_token),
+      .cdb_bin_valid_early(cdb_bin_valid_early),
+      .cdb_bin_half_early (cdb_bin_half_early)
   );
 
   // timing recovery
@@ -544,7 +570,7 @@ module ldb_top #(
       .clk                     (clk),
       .rst_n                   (rst_sync_n[RST_SEQ]),
       .cfg_ctrl_auto           (cfg_ctrl_auto),
-      .adc_valid               (adc_valid),
+      .adc_valid               (adc_valid_q),
       .st_los                  (st_los),
       .regs_stall              (regs_stall),
       .st_ing_power            (st_ing_power),
@@ -584,6 +610,7 @@ module ldb_top #(
       .seq_llr_en              (seq_llr_en),
       .seq_tr_en               (seq_tr_en),
       .seq_foe_en              (seq_foe_en),
+      .seq_foe_acq             (seq_foe_acq),
       .seq_cpr_en              (seq_cpr_en),
       .seq_mimo_mode           (seq_mimo_mode),
       .seq_mimo_init           (seq_mimo_init),

@@ -117,7 +117,9 @@ module tb_seqtop;
       begin
         repeat (2) @(posedge clk);
         tb_auto_pkg::top_model_place(model, 0);
-        repeat (GEN_CLOCKS + 1) @(posedge clk);
+        // the generator sees cdc_start a clock late, and its done reaches the register block a
+        // clock late
+        repeat (GEN_CLOCKS + 3) @(posedge clk);
         tb_auto_pkg::top_model_place(model, 1);
       end
     join_none
@@ -890,8 +892,9 @@ module tb_seqtop;
       @(posedge clk);
       waited++;
     end while (!pready && waited < 8);
-    // two synchronizer stages and two tree stages, then the first clock out of reset
-    check(waited == 5 && pready === 1'b1 && pslverr === 1'b0 && prdata === 32'h0, $sformatf(
+    // two synchronizer stages and two tree stages, then the first clock out of reset, in which the
+    // held access is decoded, and the clock of its answer
+    check(waited == 6 && pready === 1'b1 && pslverr === 1'b0 && prdata === 32'h0, $sformatf(
           "first access after the release: %0d clocks, STATUS %h, PSLVERR %b", waited, prdata, pslverr));
     @(negedge clk);
     psel <= 1'b0;
@@ -963,7 +966,8 @@ module tb_seqtop;
     do apb_read(ADDR_STATUS, status); while (status[STATUS_COMMIT_BUSY_BIT]);
 
     // short host scans with a SCAN_EST write aimed at the clock before, of and after the hardware load,
-    // which is made at the edge that ends the scan_done clock
+    // which is made at the edge that ends the clock after scan_done, because the register block
+    // samples scan_host_done; a write lands at the edge that ends its third access clock
     for (int offset = -1; offset <= 1; offset++) begin
       longint due;
       longint access;
@@ -975,18 +979,18 @@ module tb_seqtop;
       apb_write(ADDR_SCAN_CTRL, 32'h1 | (32'd3 << 8));
       while (tb_acq_pkg::scan_model_due < 0 && int'(adc_words_sent) < record_words) @(negedge clk);
       due = tb_acq_pkg::scan_model_due;
-      while (cycle < due + offset - 2) @(posedge clk);
+      while (cycle < due + offset - 3) @(posedge clk);
       apb_write(ADDR_SCAN_EST, 32'(written));
       @(negedge clk);
       access = tb_eff_pkg::apb_write_clock;
       check(tb_eff_pkg::apb_write_address == ADDR_SCAN_EST, "the SCAN_EST write was not seen");
       while (tb_acq_pkg::scan_model_done == done_before && int'(adc_words_sent) < record_words) @(negedge clk);
       wait_clocks(4);
-      expected = access <= due ? tb_acq_pkg::scan_model_estimate : written;
+      expected = access <= due + 1 ? tb_acq_pkg::scan_model_estimate : written;
       $display("%s: SCAN_EST written %0d clocks after scan_done, estimate %0d", name, access - due,
                tb_acq_pkg::scan_model_estimate);
       apb_expect(ADDR_SCAN_EST, 32'hFFFF, 32'(expected));
-      race_offsets[int'(access-due)] = 1'b1;
+      race_offsets[int'(access-due-1)] = 1'b1;
       host_estimate = expected;
     end
     check(race_offsets.exists(0) && race_offsets.exists(1), "the SCAN_EST writes missed the load clock");
@@ -1166,7 +1170,8 @@ module tb_seqtop;
       due = tb_acq_pkg::scan_model_due;
       aborts_before = tb_acq_pkg::seq_model_abort;
       reacq_before = tb_acq_pkg::seq_model_reacq;
-      while (cycle < due + offset - 3) @(posedge clk);
+      // the write lands three clocks after its setup clock
+      while (cycle < due + offset - 5) @(posedge clk);
       apb_write(ADDR_SEQ_TO_SCAN, 32'h1);
       @(negedge clk);
       check(tb_eff_pkg::apb_write_address == ADDR_SEQ_TO_SCAN, "the SEQ_TO_SCAN write was not seen");

@@ -164,7 +164,9 @@ module tb_top;
         begin
           repeat (2) @(posedge clk);
           tb_auto_pkg::top_model_place(model, 0);
-          repeat (GEN_CLOCKS + 1) @(posedge clk);
+          // the generator sees cdc_start a clock late, and its done reaches the register block a
+          // clock late
+          repeat (GEN_CLOCKS + 3) @(posedge clk);
           tb_auto_pkg::top_model_place(model, 1);
         end
       join_none
@@ -283,9 +285,9 @@ module tb_top;
       @(posedge clk);
       waited++;
     end while (!pready && waited < 8);
-    // the synchronizer and the tree, then the first clock out of reset
+    // the synchronizer and the tree, then the first clock out of reset and its wait state
     checks++;
-    if (waited != RESET_EDGES + 1 || !pready)
+    if (waited != RESET_EDGES + 2 || !pready)
       fail($sformatf("first access after the release took %0d clocks", waited));
     else if (prdata !== RST_ID || pslverr !== 1'b0)
       fail($sformatf("first access after reset: %h PSLVERR %b", prdata, pslverr));
@@ -301,8 +303,8 @@ module tb_top;
   // reset, idle or in mid-traffic, with a STALL_CLOCKS write or a COMMIT held across it and words in
   // every clock. The release comes a quarter clock after a rising edge, so the synchronizer and the
   // reset tree take the next four edges and the fifth ends the first clock out of reset, in which
-  // the access must complete and the word driven at the falling edge before it is the first one
-  // accepted.
+  // the access is decoded and the word driven at the falling edge before it is the first one
+  // accepted. The access completes in the clock after it.
   task automatic reset_first_clock(input bit with_traffic, input bit with_commit);
     longint beats_before;
     int waited;
@@ -380,8 +382,12 @@ module tb_top;
     adc_on = 1'b1;
     @(posedge clk);
     checks++;
+    if (pready !== 1'b0)
+      fail("first clock out of reset: PREADY high without its wait state");
+    @(posedge clk);
+    checks++;
     if (pready !== 1'b1 || pslverr !== 1'b0 || prdata !== 32'h0)
-      fail($sformatf("first clock out of reset: PREADY %b PSLVERR %b PRDATA %h", pready, pslverr,
+      fail($sformatf("second clock out of reset: PREADY %b PSLVERR %b PRDATA %h", pready, pslverr,
                      prdata));
     else if (with_commit) begin
       // The model takes the next even word it is given, so it is told at the start of PLACE, two
@@ -1044,6 +1050,8 @@ module tb_top;
 
   // every register of the map read after reset against the reset values of the specification, then each
   // reset value written back and the map read again
+  longint regmap_start;
+
   task automatic regmap_pass(input string path, input bit write);
     int file;
     int address;
@@ -1055,6 +1063,12 @@ module tb_top;
     if (file == 0) $fatal(1, "tb_top: cannot open %s", path);
     count = 0;
     while ($fscanf(file, "%h %h %h %d", address, mask, value, rule) == 4) begin
+      // STATUS.STALL is set once STALL_CLOCKS (1,024 after reset) clocks have passed without a word,
+      // which a pass of two-wait-state accesses reaches, and is left open near that clock
+      if (!write && address == int'(ADDR_STATUS)) begin
+        if (cycle - regmap_start >= 1100) value |= 1 << STATUS_STALL_BIT;
+        else if (cycle - regmap_start > 1000) mask &= ~(1 << STATUS_STALL_BIT);
+      end
       if (!write) apb_expect(16'(address), 32'(mask), 32'(value));
       else if (rule == 1) apb_write(16'(address), 32'(value));
       else if (rule == 2) apb_write(16'(address), 32'(value), 1'b1);
@@ -1067,6 +1081,7 @@ module tb_top;
   task automatic regmap_case(input string path);
     model = top_model_new(LANES);
     reset_block(6);
+    regmap_start = cycle;
     wait_clocks(3);
     regmap_pass(path, 1'b0);
     regmap_pass(path, 1'b1);
