@@ -285,3 +285,8 @@ In ``ldb_top`` each unit boundary is a set of wires named
 ``<prefix>_token_out`` for the prefixes ``ing`` (ingress), ``cdb`` (bulk CD),
 ``dbp`` (last section), ``mimo``, ``foe`` and ``cpr``. Testbench monitors
 bind to these names.
+
+Two feedback paths run against the data from the CPR: its decision-directed
+error words to the MIMO update (``cpr_err_x``, ``cpr_err_y``) and its phase
+increment of each word to the FOE frequency loop (``cpr_ft_inc``,
+``cpr_ft_valid``). Both leave registers.

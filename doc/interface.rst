@@ -980,6 +980,23 @@ Frequency offset and carrier phase
      - 1 sets the frequency from each estimate (open loop), 0 tracks. In
        automatic mode the sequencer's value is used instead (sequencer
        page, Effective fields).
+   * -
+     -
+     - 17
+     - TRACK
+     - RW
+     - 0
+     - 1 freezes the estimator and lets the decision-aided loop follow the
+       CPR's phase increments. In automatic mode the sequencer's value is
+       used instead.
+   * -
+     -
+     - 18
+     - FREEZE
+     - RW
+     - 0
+     - 1 holds the frequency in manual mode, where only a FOE_FREQ write
+       changes it. No effect in automatic mode.
    * - 0x0904
      - FOE_FREQ
      - 23:0
@@ -995,6 +1012,23 @@ Frequency offset and carrier phase
      - RO
      - 0
      - Last frequency estimate, same units.
+   * - 0x090C
+     - FOE_TRACK
+     - 7:0
+     - GAIN
+     - RW
+     - 32
+     - Gain of the decision-aided loop, GAIN/8192 of the measured residual
+       per word, 0 to 96. A write of a larger value stores 96.
+   * - 0x0910
+     - FOE_TRACK_SUM
+     - 27:0
+     - SUM
+     - RO
+     - 0
+     - Sum of the corrections the decision-aided loop has applied since
+       the frequency was last set by a write or the estimator, signed, in
+       2^-28 turn per symbol.
    * - 0x0A00
      - CPR_WIN
      - 2:0
@@ -1347,7 +1381,9 @@ Where requests meet on one register or resource, the outcome is as follows.
    * - TR_PHASE write in the clock of a loop update
      - The write wins.
    * - FOE_FREQ write in the clock of a tracking update
-     - The write wins.
+     - The write wins. The decision-aided loop drops its corrections in
+       the update of that word and of the next D_FT valid words
+       (``units/foe.rst``).
    * - PMON_SIG_X or PMON_SIG_Y read in the clock before the monitor sums
        load
      - The read returns the old signal sum and holds the old error sum.

@@ -10,7 +10,8 @@ decision-aided pass refines the phase of every group before the
 derotation. Steps of the unwrapped phase that come close to an eighth of a
 turn are counted as cycle slips. The unit also returns the
 decision-directed error of the MIMO update symbols, turned back by the exact
-conjugate of the FOE and CPR rotations applied to them.
+conjugate of the FOE and CPR rotations applied to them, and the phase
+increment of every word, on which the FOE tracks the frequency.
 
 The two polarizations are estimated independently with the same
 arithmetic. A word holds SYMS = LANES/2 symbols per polarization, so it
@@ -128,6 +129,15 @@ Ports
      - 9
      - Cycle slips of the output word, for CNT_SLIP_X and CNT_SLIP_Y (see
        `Cycle slips`_).
+   * - ``cpr_ft_inc``
+     - out
+     - 10
+     - Phase increment of a word, signed, in 2^−7 turn (see `Frequency
+       increment`_).
+   * - ``cpr_ft_valid``
+     - out
+     - 1
+     - ``cpr_ft_inc`` holds a new increment.
 
 Phase search
 ------------
@@ -397,6 +407,45 @@ half turn. A jump of an exact multiple of a quarter turn, 180° included, is
 not seen and not counted, because every format is symmetric under a quarter
 turn. The quarter-turn ambiguity is left to the FEC framer.
 
+Frequency increment
+-------------------
+
+For every valid output word the unit sends the FOE the phase the carrier
+has turned through over the word, measured on the first-pass steps of
+`Unwrap`_. For each polarization it adds the steps ``delta_k`` of groups
+k = 0 to GROUPS−1 of the word, group 0 stepping from the last group of the
+previous output word, so the word boundary is counted once in every word. A
+step is left out (counts zero) when
+
+- it counts as a cycle slip, ``512*|delta_k| >= THRESH`` with the THRESH of
+  `Cycle slips`_, sampled in the same clock, or
+- it is the step of group 0 of the first output word after reset.
+
+The sums of X and Y are 9 bits signed (−256 to 240), and the increment is
+their sum
+
+.. code-block:: text
+
+   I = sum_x + sum_y      (10 bits signed, -512 to 480, in 2^-7 turn)
+
+A residual frequency of f turn per symbol gives I of about 2·SYMS·128·f.
+The unwrap is not changed: ``theta`` adds every step, slips included, and
+a slip is only counted. Leaving a step out of the unwrap would turn every
+later symbol by an angle that is not a quarter turn, which no ambiguity
+resolution removes.
+
+The increment does not depend on CPR_EN or on the format. The test phases
+and the carried phase are the same for every format, so the step across a
+format commit is taken like any other. The window of the groups next to the
+commit is shorter (see `Phase search`_), which makes their steps noisier
+but not biased. Gaps in ``cpr_valid_in`` do not change the increments.
+
+The increment of output word n is on ``cpr_ft_inc`` with ``cpr_ft_valid``
+high in the clock 18 clocks after input word n+1 was on ``cpr_x_in``, 31
+clocks before the output word leaves. ``cpr_ft_valid`` is high for one
+clock per output word, and ``cpr_ft_inc`` holds its value until the next
+increment. Both leave registers.
+
 Derotation
 ----------
 
@@ -564,11 +613,17 @@ inside the RAM wrapper does not lead into the derotation products.
    * - 9 to 13
      - Argmin over 32 test phases.
    * - 14
-     - Wrapped steps delta, slip test of every group.
+     - Wrapped steps delta, slip test of every group, steps kept for the
+       increment.
    * - 15
-     - Prefix level 1, slips of the word counted.
-   * - 16 to 18
-     - Prefix levels 2 to 4. First delay-line read in stage 18.
+     - Prefix level 1, slips of the word counted, increment sums of four
+       groups.
+   * - 16
+     - Prefix level 2, increment sum of each polarization.
+   * - 17
+     - Prefix level 3, increment of the word into ``cpr_ft_inc``.
+   * - 18
+     - Prefix level 4. First delay-line read.
    * - 19
      - Group phases theta and the carried phase. First delay-line data
        registered.
@@ -611,8 +666,8 @@ at LANES = 256 is 56 clocks.
 After reset no word leaves until the second valid input word has arrived.
 Gaps in ``cpr_valid_in`` do not change the output words. Reset clears the
 valid and token tags, the word history, the active copies (QPSK and M1 = 7),
-the delay-line address, ``theta_c``, ``b_(−1)`` and the mark of the first
-step.
+the delay-line address, ``theta_c``, ``b_(−1)``, the mark of the first
+step, ``cpr_ft_inc`` and ``cpr_ft_valid``.
 
 Fan-out
 -------

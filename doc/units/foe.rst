@@ -9,12 +9,16 @@ before derotation. It raises the product of neighbouring symbols to the
 fourth power, averages over 2^LOG2_AVG valid words and takes the angle with
 a pipelined CORDIC, so no divide is needed. The estimate sets the frequency
 directly during acquisition (FOE_CTRL.ACQ = 1) or through a first-order
-loop while tracking (ACQ = 0).
+loop (ACQ = 0). While tracking (TRACK = 1) the estimator is frozen, and a
+decision-aided loop moves the frequency by the phase increments that the
+carrier phase recovery measures on every word.
 
 Frequencies and phases are fractions of a turn in two's complement. The NCO
 frequency F and the estimate E are in units of 2^−24 turn per symbol, so
 one LSB is 3.66 kHz at 61.44 GBd and ±2.5 GHz is ±682,667. The estimator
-covers ±1/8 turn per symbol (±7.68 GHz).
+covers ±1/8 turn per symbol (±7.68 GHz). The decision-aided loop carries F
+with four fraction bits, F' = 16·F + F_frac in units of 2^−28 turn per
+symbol, and the NCO uses F alone.
 
 Ports
 -----
@@ -50,6 +54,14 @@ word.
      - in
      - 1
      - FOE_CTRL.ACQ.
+   * - ``cfg_foe_ctrl_track``, ``cfg_foe_ctrl_freeze``
+     - in
+     - 1
+     - Effective TRACK and FREEZE (`Decision-aided tracking`_).
+   * - ``cfg_foe_track_gain``
+     - in
+     - 8
+     - FOE_TRACK.GAIN, 0 to 96.
    * - ``cfg_foe_freq``, ``foe_freq_wr``
      - in
      - 24, 1
@@ -58,6 +70,15 @@ word.
      - out
      - 24
      - FOE_EST and the frequency in use (read at FOE_FREQ).
+   * - ``st_foe_track_sum``
+     - out
+     - 28
+     - FOE_TRACK_SUM.
+   * - ``foe_ft_inc``, ``foe_ft_valid``
+     - in
+     - 10, 1
+     - Phase increment of a word and its valid, from ``cpr_ft_inc`` and
+       ``cpr_ft_valid`` of the CPR.
    * - ``foe_x_in``, ``foe_y_in``
      - in
      - SYM_BUS_W
@@ -194,13 +215,99 @@ later the frequency becomes
 ACQ and FOE_EN are taken in the clock of the change. ACQ is FOE_CTRL.ACQ
 in manual mode and the sequencer's value in automatic mode. With
 FOE_EN clear the frequency is not changed by the estimator, but the
-estimator keeps running and FOE_EST follows it.
+estimator keeps running and FOE_EST follows it. With TRACK or FREEZE set
+(`Decision-aided tracking`_) the estimator update is dropped, and FOE_EST
+still follows the estimator. An update that sets F also clears F_frac.
 
 A ``foe_freq_wr`` pulse loads ``cfg_foe_freq`` into F at the next valid
-input word in a later clock. That word still uses the old frequency and the
-next word uses the written one. The write wins over an update in the same
-clock, and the update of the next valid word is discarded as well, because
-its difference was taken from the old frequency.
+input word in a later clock, and clears F_frac. That word still uses the
+old frequency and the next word uses the written one. The write wins over
+an update in the same clock, and the update of the next valid word is
+discarded as well, because its difference was taken from the old
+frequency. A write is taken whatever FOE_EN, TRACK and FREEZE.
+
+Decision-aided tracking
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Once per output word the CPR sends the increment I_n of word n, the sum over
+both polarizations of the wrapped phase steps between its groups, in units
+of 2^−7 turn, with steps beyond the slip threshold left out (CPR page,
+Frequency increment). I_n is 10 bits signed. Word n of the CPR is word n of
+the FOE, because the FOE delays no valid word. A residual frequency of f
+turn per symbol gives I_n of about 2·SYMS·128·f, so the correction
+
+.. code-block:: text
+
+   c_n = (GAIN · I_n) · 2^(7 − log2(SYMS))
+
+in units of 2^−28 turn per symbol moves F by GAIN/8192 of the residual.
+GAIN is the unsigned FOE_TRACK.GAIN (8 bits, 0 to 96), the product is
+exact (18 bits signed) and the scaling is a left shift by 0 at LANES = 256
+up to 4 at LANES = 16, so c_n is exact in 22 bits and nothing is rounded.
+
+The loop delay is D_FT = 60 valid words (``FOE_D_FT`` in
+``rtl/include/ldb_params.vh``). Correction c_n is taken in the update of
+valid input word n + D_FT − 1, so word n + D_FT is the first to use it. In
+the clock of word m the frequency becomes
+
+.. code-block:: text
+
+   F' ← (F' + c_(m − D_FT + 1)) mod 2^28
+
+when all of these hold in that clock, and the correction is dropped
+otherwise:
+
+- FOE_EN is set, TRACK is set and FREEZE is clear,
+- no FOE_FREQ write is taken with word m,
+- m is at least D_FT − 1 counted from word 0 after reset,
+- the hold count H is zero.
+
+H keeps the loop from applying corrections of words that were measured
+with a frequency it did not set. It is loaded with D_FT at every valid word
+that takes a FOE_FREQ write, that is taken with FOE_EN clear, or whose
+estimator update changes F (`Frequency update`_). At every other valid word
+it counts down by one, stopping at zero. The test above uses H as it was
+before the word. After such an event at word m the corrections of words up
+to m + 1 are dropped, and c_(m+2) at word m + D_FT + 1 is the first applied.
+H is zero after reset.
+
+TRACK is FOE_CTRL.TRACK in manual mode and the sequencer's value in
+automatic mode (set from RADIUS on, in DD and LOCKED). FREEZE is
+FOE_CTRL.FREEZE in manual mode and zero in automatic mode. Both are taken in
+the clock of the word. With TRACK set the estimator never changes F. With
+FREEZE set only a FOE_FREQ write changes F, H counts as usual, and the
+corrections of the frozen words are dropped.
+
+``st_foe_track_sum`` (FOE_TRACK_SUM) is the sum of the applied corrections
+modulo 2^28, in units of 2^−28 turn per symbol. It is cleared when F is set
+by a write or by the estimator, and at reset.
+
+The loop is first order, with F as the integrator. With the loop delay of
+D_FT words it is stable for GAIN up to 216 and free of overshoot up to
+about 48, so GAIN is limited to 96, and the reset value 32 is near
+1/(4·D_FT). A write of a larger value stores 96. A linear frequency drift
+of r turn per symbol per word leaves a constant error of r·8192/GAIN turn
+per symbol, which the CPR window absorbs.
+
+Increment queue
+~~~~~~~~~~~~~~~
+
+The increment is registered at the input. In the next clock it is
+multiplied by GAIN of that clock, and in the clock after the product enters
+a queue of 64 entries, from which it can be used one clock later. The queue
+is read at every valid input word from word D_FT − 1 after reset on, whether
+the correction is applied or dropped, so word m always meets c_(m − D_FT + 1).
+
+The CPR sends I_n 24 clocks after FOE input word n + 1, so c_n can be used
+27 clocks after word n + 1. Word n + D_FT − 1 comes at least D_FT − 2 clocks
+after word n + 1, so every correction waits in the queue for its word, and
+gaps in ``foe_valid_in`` change neither F nor any output word. The 31 clocks
+to spare allow port registers on the path. At most D_FT − 1 products wait.
+
+The FOE has no format. A format commit changes nothing in the loop, and the
+increments across it are formed as at any other word (CPR page). With TRACK
+clear the queue is read all the same, so the loop starts from current
+increments when TRACK is set.
 
 Loop delay
 ~~~~~~~~~~
@@ -268,8 +375,9 @@ token of every word inside the unit.
 Reset
 -----
 
-P, F, E, the block counter, the write request, the stage 0 copies of P_n,
-F_n and FOE_EN, and the valid and token bits of every stage are reset to
+P, F, F_frac, E, the block counter, the write request, the stage 0 copies
+of P_n, F_n and FOE_EN, the valid and token bits of every stage, the
+increment queue (empty), its word count, H and FOE_TRACK_SUM are reset to
 zero. Symbol, product and sum registers are not
 reset, and the block sum is cleared by the first word of each block.
 

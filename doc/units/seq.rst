@@ -145,9 +145,11 @@ clock of a state.
      - CPR_EN
      - LLR_EN
      - FOE ACQ
+     - FOE TRACK
    * - IDLE, SIGNAL_DETECT, CD_SCAN
      - 0
      - 0 (held)
+     - 0
      - 0
      - 0
      - 0
@@ -159,9 +161,11 @@ clock of a state.
      - 0
      - 0
      - 0
+     - 0
    * - CMA
      - 1
      - 1 (CMA)
+     - 0
      - 0
      - 0
      - 0
@@ -173,6 +177,7 @@ clock of a state.
      - 0
      - 0
      - 1
+     - 0
    * - RADIUS
      - 1
      - 2 (radius-directed)
@@ -180,6 +185,7 @@ clock of a state.
      - 1
      - 0
      - 0
+     - 1
    * - DD
      - 1
      - 3 (decision-directed)
@@ -187,6 +193,7 @@ clock of a state.
      - 1
      - 0
      - 0
+     - 1
    * - LOCKED
      - 1
      - 3 (decision-directed)
@@ -194,14 +201,18 @@ clock of a state.
      - 1
      - 1
      - 0
+     - 1
 
 FOE ACQ takes the place of FOE_CTRL.ACQ in automatic mode. The estimator
-sets the frequency from each estimate in FREQ_ACQ, and the first-order loop
-of the frequency-offset page tracks it from RADIUS on. The fourth-power
+sets the frequency from each estimate in FREQ_ACQ. The fourth-power
 estimate of 16QAM and 64QAM is noisy, and taken as the frequency while the
-phase recovery runs it makes the phase search slip. The host value of
-FOE_CTRL.ACQ applies in manual mode, and CTRL_EFF does not show the
-sequencer's value.
+phase recovery runs it makes the phase search slip. FOE TRACK takes the
+place of FOE_CTRL.TRACK in automatic mode. From RADIUS on (from DD for
+QPSK, which has no RADIUS) the estimator is frozen and the decision-aided
+loop of the frequency-offset page follows the CPR's phase increments.
+FOE_CTRL.FREEZE has no effect in automatic mode. The host values of
+FOE_CTRL.ACQ, TRACK and FREEZE apply in manual mode, and CTRL_EFF does not
+show the sequencer's values.
 
 STATUS.LOCKED is set in LOCKED. LLR enable falls in the first clock after
 LOCKED, and the packer then stops at a beat boundary, drops a partial beat
@@ -561,6 +572,10 @@ Ports
      - out
      - 1
      - Sequencer values of the CTRL fields.
+   * - ``seq_foe_track``
+     - out
+     - 1
+     - Sequencer value of FOE_CTRL.TRACK.
    * - ``seq_mimo_mode``
      - out
      - 2

@@ -25,3 +25,9 @@ localparam [1:0] MIMO_MODE_HOLD = 2'd0;
 localparam [1:0] MIMO_MODE_CMA = 2'd1;
 localparam [1:0] MIMO_MODE_RDE = 2'd2;
 localparam [1:0] MIMO_MODE_DD = 2'd3;
+
+localparam integer FOE_D_FT = 60;
+localparam integer FOE_TRACK_GAIN_W = 8;
+localparam integer FOE_TRACK_GAIN_MAX = 96;
+localparam integer FOE_TRACK_FRAC_W = 4;
+localparam integer FOE_TRACK_INC_W = 10;
