@@ -28,7 +28,9 @@ module ldb_cpr #(
     output wire [            15:0] st_cpr_phase_y,
     input  wire [            15:0] cfg_cpr_slip,
     output wire [             8:0] inc_slip_x,
-    output wire [             8:0] inc_slip_y
+    output wire [             8:0] inc_slip_y,
+    output reg  [             9:0] cpr_ft_inc,
+    output reg                     cpr_ft_valid
 );
 
   `include "ldb_params.vh"
@@ -54,6 +56,7 @@ module ldb_cpr #(
   localparam integer ST_INDEX = 13;
   localparam integer ST_PREFIX = 18;
   localparam integer ST_SLIP = 15;
+  localparam integer ST_INCREMENT = 16;
   localparam integer ST_READ = 19;
   localparam integer ST_HISTORY = 28;
   localparam integer ST_CHOICE = 43;
@@ -268,6 +271,8 @@ module ldb_cpr #(
   wire [16*GROUPS-1:0] theta_y;
   wire [4:0] slip_count_x;
   wire [4:0] slip_count_y;
+  wire [8:0] increment_x;
+  wire [8:0] increment_y;
 
   ldb_cpr_est #(
       .LANES(LANES)
@@ -286,7 +291,8 @@ module ldb_cpr #(
       .slip_thresh   (cfg_cpr_slip),
       .theta_s19     (theta_x),
       .theta_carry   (st_cpr_phase_x),
-      .slip_count_s15(slip_count_x)
+      .slip_count_s15(slip_count_x),
+      .increment_s16 (increment_x)
   );
 
   ldb_cpr_est #(
@@ -306,8 +312,21 @@ module ldb_cpr #(
       .slip_thresh   (cfg_cpr_slip),
       .theta_s19     (theta_y),
       .theta_carry   (st_cpr_phase_y),
-      .slip_count_s15(slip_count_y)
+      .slip_count_s15(slip_count_y),
+      .increment_s16 (increment_y)
   );
+
+  // frequency increment of the word, stage 17
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpr_ft_inc   <= 10'd0;
+      cpr_ft_valid <= 1'b0;
+    end else begin
+      cpr_ft_valid <= out_valid[ST_INCREMENT];
+      if (out_valid[ST_INCREMENT])
+        cpr_ft_inc <= {increment_y[8], increment_y} + {increment_x[8], increment_x};
+    end
+  end
 
   reg [9:0] slips[ST_SLIP+1:ST_OUT];
 

@@ -17,7 +17,8 @@ module ldb_cpr_est #(
     input  wire [             15:0] slip_thresh,
     output wire [16*(LANES/16)-1:0] theta_s19,
     output wire [             15:0] theta_carry,
-    output reg  [              4:0] slip_count_s15
+    output reg  [              4:0] slip_count_s15,
+    output reg  [              8:0] increment_s16
 );
 
   `include "ldb_params.vh"
@@ -258,6 +259,61 @@ module ldb_cpr_est #(
       end
     end
   endgenerate
+
+  // steps for the frequency increment, slips and the first step after reset left out
+  localparam integer KEPT = 16;
+  localparam integer QUAD_W = 7;
+
+  reg [4:0] kept_s14[0:KEPT-1];
+
+  generate
+    for (k = 0; k < KEPT; k = k + 1) begin : g_kept
+      if (k < GROUPS) begin : g_group
+        wire [4:0] index_before = (k == 0) ? index_last : index_s13[(k+GROUPS-1)%GROUPS];
+        wire [4:0] step = index_s13[k] - index_before;
+        wire [4:0] magnitude = step[4] ? 5'd0 - step : step;
+        wire tested = (k != 0) || index_seen;
+
+        always @(posedge clk) begin
+          kept_s14[k] <= (tested && ({2'b00, magnitude, 9'd0} < slip_thresh)) ? step : 5'd0;
+        end
+      end else begin : g_pad
+        always @(posedge clk) begin
+          kept_s14[k] <= 5'd0;
+        end
+      end
+    end
+  endgenerate
+
+  // increment sums, four groups at stage 15, the polarization at stage 16
+  reg [QUAD_W-1:0] quad_s15[0:3];
+  integer q;
+
+  always @(posedge clk) begin
+    for (q = 0; q < 4; q = q + 1) begin
+      quad_s15[q] <= extend_step(kept_s14[4*q]) + extend_step(kept_s14[4*q+1]) +
+          extend_step(kept_s14[4*q+2]) + extend_step(kept_s14[4*q+3]);
+    end
+  end
+
+  always @(posedge clk) begin
+    increment_s16 <= extend_quad(quad_s15[0]) + extend_quad(quad_s15[1]) +
+        extend_quad(quad_s15[2]) + extend_quad(quad_s15[3]);
+  end
+
+  function [QUAD_W-1:0] extend_step;
+    input [4:0] value;
+    begin
+      extend_step = {{(QUAD_W - 5) {value[4]}}, value};
+    end
+  endfunction
+
+  function [8:0] extend_quad;
+    input [QUAD_W-1:0] value;
+    begin
+      extend_quad = {{(9 - QUAD_W) {value[QUAD_W-1]}}, value};
+    end
+  endfunction
 
   integer g;
   reg [4:0] slip_sum;
