@@ -63,6 +63,7 @@ rtl/ldb_mimo_eq.v
 rtl/ldb_foe_cordic.v
 rtl/ldb_foe_power.v
 rtl/ldb_foe_est.v
+rtl/ldb_foe_queue.v
 rtl/ldb_foe_rotate.v
 rtl/ldb_foe.v
 rtl/ldb_cpr_slice.v

@@ -8,10 +8,16 @@ module ldb_foe (
     cfg_foe_ctrl_log2_avg,
     cfg_foe_ctrl_gain_shift,
     cfg_foe_ctrl_acq,
+    cfg_foe_ctrl_track,
+    cfg_foe_ctrl_freeze,
+    cfg_foe_track_gain,
     cfg_foe_freq,
     foe_freq_wr,
     st_foe_est,
     st_foe_freq,
+    st_foe_track_sum,
+    foe_ft_inc,
+    foe_ft_valid,
     foe_x_in,
     foe_y_in,
     foe_valid_in,
@@ -37,6 +43,15 @@ module ldb_foe (
   localparam integer WORD_SHIFT = $clog2(SYMS);
   localparam signed [DIFF_W:0] STEP_MAX = (1 << (FREQ_W - 1)) - 1;
   localparam signed [DIFF_W:0] STEP_MIN = -STEP_MAX;
+  localparam integer TRACK_W = FREQ_W + FOE_TRACK_FRAC_W;
+  localparam integer PRODUCT_W = FOE_TRACK_GAIN_W + FOE_TRACK_INC_W;
+  localparam integer TRACK_SHIFT = 7 - WORD_SHIFT;
+  localparam integer QUEUE_DEPTH = 64;
+  localparam integer START_W = 6;
+  localparam [31:0] START_COUNT = FOE_D_FT - 1;
+  localparam [31:0] HOLD_COUNT = FOE_D_FT;
+  localparam [START_W-1:0] START_WORDS = START_COUNT[START_W-1:0];
+  localparam [START_W-1:0] HOLD_WORDS = HOLD_COUNT[START_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -45,10 +60,16 @@ module ldb_foe (
   input wire [3:0] cfg_foe_ctrl_log2_avg;
   input wire [3:0] cfg_foe_ctrl_gain_shift;
   input wire cfg_foe_ctrl_acq;
+  input wire cfg_foe_ctrl_track;
+  input wire cfg_foe_ctrl_freeze;
+  input wire [FOE_TRACK_GAIN_W-1:0] cfg_foe_track_gain;
   input wire [FREQ_W-1:0] cfg_foe_freq;
   input wire foe_freq_wr;
   output wire [FREQ_W-1:0] st_foe_est;
   output wire [FREQ_W-1:0] st_foe_freq;
+  output wire [TRACK_W-1:0] st_foe_track_sum;
+  input wire [FOE_TRACK_INC_W-1:0] foe_ft_inc;
+  input wire foe_ft_valid;
   input wire [SYM_BUS_W-1:0] foe_x_in;
   input wire [SYM_BUS_W-1:0] foe_y_in;
   input wire foe_valid_in;
@@ -76,6 +97,59 @@ module ldb_foe (
       .est_angle            (foe_est_angle)
   );
 
+  // decision-aided increments, registered, scaled by the gain and queued for their word
+  reg [FOE_TRACK_INC_W-1:0] track_inc;
+  reg track_inc_valid;
+  reg signed [PRODUCT_W-1:0] track_product;
+  reg track_product_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_inc_valid <= 1'b0;
+      track_product_valid <= 1'b0;
+    end else begin
+      track_inc_valid <= foe_ft_valid;
+      track_product_valid <= track_inc_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (foe_ft_valid) track_inc <= foe_ft_inc;
+    track_product <= $signed({1'b0, cfg_foe_track_gain}) * $signed(track_inc);
+  end
+
+  reg [START_W-1:0] track_words;
+  wire track_pop = foe_valid_in && (track_words == START_WORDS);
+  wire [PRODUCT_W-1:0] track_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire track_empty;
+  wire track_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) track_words <= {START_W{1'b0}};
+    else if (foe_valid_in && (track_words != START_WORDS)) track_words <= track_words + 1'b1;
+  end
+
+  ldb_foe_queue #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH(PRODUCT_W)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (track_product_valid),
+      .push_data(track_product),
+      .pop      (track_pop),
+      .head     (track_head),
+      .empty    (track_empty),
+      .full     (track_full)
+  );
+
+  wire signed [TRACK_W-1:0] track_head_wide = {
+    {(TRACK_W - PRODUCT_W) {track_head[PRODUCT_W-1]}}, track_head
+  };
+  wire [TRACK_W-1:0] track_correction = track_head_wide <<< TRACK_SHIFT;
+
   // frequency loop, one stage per valid word
   reg [FREQ_W-1:0] foe_phase;
   reg [FREQ_W-1:0] foe_freq;
@@ -85,6 +159,9 @@ module ldb_foe (
   reg foe_diff_valid;
   reg foe_write_req;
   reg [FREQ_W-1:0] foe_write_value;
+  reg [FOE_TRACK_FRAC_W-1:0] foe_frac;
+  reg [TRACK_W-1:0] foe_track_sum;
+  reg [START_W-1:0] foe_hold;
 
   wire foe_write_now = foe_valid_in & foe_write_req;
   wire [FREQ_W-1:0] foe_est_next = {
@@ -100,6 +177,13 @@ module ldb_foe (
   wire [FREQ_W-1:0] foe_step = limit(foe_step_wide);
   wire [FREQ_W-1:0] foe_tracked = foe_freq + foe_step;
 
+  // the estimator is frozen while the decision-aided loop tracks
+  wire foe_est_apply = foe_diff_valid && cfg_eff_foe_en && !cfg_foe_ctrl_track &&
+      !cfg_foe_ctrl_freeze;
+  wire foe_track_apply = track_pop && cfg_eff_foe_en && cfg_foe_ctrl_track &&
+      !cfg_foe_ctrl_freeze && (foe_hold == {START_W{1'b0}});
+  wire [TRACK_W-1:0] foe_track_next = {foe_freq, foe_frac} + track_correction;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       foe_phase <= {FREQ_W{1'b0}};
@@ -110,6 +194,9 @@ module ldb_foe (
       foe_diff_valid <= 1'b0;
       foe_write_req <= 1'b0;
       foe_write_value <= {FREQ_W{1'b0}};
+      foe_frac <= {FOE_TRACK_FRAC_W{1'b0}};
+      foe_track_sum <= {TRACK_W{1'b0}};
+      foe_hold <= {START_W{1'b0}};
     end else begin
       if (foe_freq_wr) begin
         foe_write_req   <= 1'b1;
@@ -128,15 +215,28 @@ module ldb_foe (
         end
         foe_diff_valid <= foe_est_valid & ~foe_write_req;
 
-        if (foe_write_req) foe_freq <= foe_write_value;
-        else if (foe_diff_valid && cfg_eff_foe_en)
+        if (foe_write_req) begin
+          foe_freq <= foe_write_value;
+          foe_frac <= {FOE_TRACK_FRAC_W{1'b0}};
+          foe_track_sum <= {TRACK_W{1'b0}};
+        end else if (foe_track_apply) begin
+          {foe_freq, foe_frac} <= foe_track_next;
+          foe_track_sum <= foe_track_sum + track_correction;
+        end else if (foe_est_apply) begin
           foe_freq <= cfg_foe_ctrl_acq ? foe_est : foe_tracked;
+          foe_frac <= {FOE_TRACK_FRAC_W{1'b0}};
+          foe_track_sum <= {TRACK_W{1'b0}};
+        end
+
+        if (foe_write_req || !cfg_eff_foe_en || foe_est_apply) foe_hold <= HOLD_WORDS;
+        else if (foe_hold != {START_W{1'b0}}) foe_hold <= foe_hold - 1'b1;
       end
     end
   end
 
   assign st_foe_est  = foe_est;
   assign st_foe_freq = foe_freq;
+  assign st_foe_track_sum = foe_track_sum;
 
   // derotator, stage 0 takes the word with its phase and frequency
   reg [PIPE_DEPTH:0] foe_valid_pipe;

@@ -98,6 +98,9 @@ module ldb_regs #(
     output wire [            3:0] cfg_foe_ctrl_log2_avg,
     output wire [            3:0] cfg_foe_ctrl_gain_shift,
     output wire                   cfg_foe_ctrl_acq,
+    output wire                   cfg_foe_ctrl_track,
+    output wire                   cfg_foe_ctrl_freeze,
+    output wire [            7:0] cfg_foe_track_gain,
     output wire [           23:0] cfg_foe_freq,
     output wire                   foe_freq_wr,
     output wire [           15:0] cfg_cpr_slip,
@@ -124,6 +127,7 @@ module ldb_regs #(
     input  wire                   seq_tr_en,
     input  wire                   seq_foe_en,
     input  wire                   seq_cpr_en,
+    input  wire                   seq_foe_track,
     input  wire [            1:0] seq_mimo_mode,
     input  wire [           15:0] seq_scan_est,
     input  wire [            3:0] st_seq_state,
@@ -147,6 +151,7 @@ module ldb_regs #(
     input  wire [           31:0] st_mimo_tap,
     input  wire [           23:0] st_foe_est,
     input  wire [           23:0] st_foe_freq,
+    input  wire [           27:0] st_foe_track_sum,
     input  wire [           15:0] st_cpr_phase_x,
     input  wire [           15:0] st_cpr_phase_y,
     input  wire [           31:0] st_pmon_sig_x,
@@ -393,8 +398,12 @@ module ldb_regs #(
   // FOE_CTRL.ACQ is the sequencer's in automatic mode, set only in FREQ_ACQ
   localparam [3:0] SEQ_STATE_FREQ = 4'd5;
   wire foe_acq_host;
+  wire foe_track_host;
+  wire foe_freeze_host;
 
   assign cfg_foe_ctrl_acq = ctrl_auto ? (st_seq_state == SEQ_STATE_FREQ) : foe_acq_host;
+  assign cfg_foe_ctrl_track = ctrl_auto ? seq_foe_track : foe_track_host;
+  assign cfg_foe_ctrl_freeze = !ctrl_auto && foe_freeze_host;
 
   ldb_regs_recovery u_recovery (
       .clk            (clk),
@@ -405,6 +414,7 @@ module ldb_regs #(
       .st_mimo_tap    (st_mimo_tap),
       .st_foe_est     (st_foe_est),
       .st_foe_freq    (st_foe_freq),
+      .st_foe_track_sum(st_foe_track_sum),
       .st_cpr_phase_x (st_cpr_phase_x),
       .st_cpr_phase_y (st_cpr_phase_y),
       .mimo_mu_shift  (cfg_mimo_ctrl_mu_shift),
@@ -419,6 +429,9 @@ module ldb_regs #(
       .foe_log2_avg   (cfg_foe_ctrl_log2_avg),
       .foe_gain_shift (cfg_foe_ctrl_gain_shift),
       .foe_acq        (foe_acq_host),
+      .foe_track      (foe_track_host),
+      .foe_freeze     (foe_freeze_host),
+      .foe_track_gain (cfg_foe_track_gain),
       .cpr_win        (sh_cpr_win),
       .cpr_slip       (cfg_cpr_slip),
       .format         (format),

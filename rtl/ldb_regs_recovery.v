@@ -9,6 +9,7 @@ module ldb_regs_recovery (
     input  wire [31:0] st_mimo_tap,
     input  wire [23:0] st_foe_est,
     input  wire [23:0] st_foe_freq,
+    input  wire [27:0] st_foe_track_sum,
     input  wire [15:0] st_cpr_phase_x,
     input  wire [15:0] st_cpr_phase_y,
     output reg  [ 3:0] mimo_mu_shift,
@@ -23,6 +24,9 @@ module ldb_regs_recovery (
     output reg  [ 3:0] foe_log2_avg,
     output reg  [ 3:0] foe_gain_shift,
     output reg         foe_acq,
+    output reg         foe_track,
+    output reg         foe_freeze,
+    output reg  [ 7:0] foe_track_gain,
     output reg  [ 2:0] cpr_win,
     output reg  [15:0] cpr_slip,
     output reg  [ 1:0] format,
@@ -41,7 +45,10 @@ module ldb_regs_recovery (
   // register images
   wire [31:0] image_mimo_ctrl = {22'd0, mimo_init_spike, 1'b0, 4'd0, mimo_mu_shift};
   wire [31:0] image_mimo_tap_sel = {20'd0, mimo_tap_index, 6'd0, mimo_tap_filter};
-  wire [31:0] image_foe_ctrl = {15'd0, foe_acq, 4'd0, foe_gain_shift, 4'd0, foe_log2_avg};
+  wire [31:0] image_foe_ctrl = {
+    13'd0, foe_freeze, foe_track, foe_acq, 4'd0, foe_gain_shift, 4'd0, foe_log2_avg
+  };
+  localparam [7:0] GAIN_MAX = 8'd96;
 
   // readback
   always @(*) begin
@@ -66,6 +73,11 @@ module ldb_regs_recovery (
       ADDR_FOE_FREQ[15:2]: read_value = {8'd0, st_foe_freq};
       ADDR_FOE_EST[15:2]: begin
         read_value = {8'd0, st_foe_est};
+        read_only  = 1'b1;
+      end
+      ADDR_FOE_TRACK[15:2]: read_value = {24'd0, foe_track_gain};
+      ADDR_FOE_TRACK_SUM[15:2]: begin
+        read_value = {4'd0, st_foe_track_sum};
         read_only  = 1'b1;
       end
       ADDR_CPR_WIN[15:2]: begin
@@ -109,6 +121,9 @@ module ldb_regs_recovery (
       foe_log2_avg    <= RST_FOE_LOG2_AVG;
       foe_gain_shift  <= RST_FOE_GAIN_SHIFT;
       foe_acq         <= RST_FOE_ACQ;
+      foe_track       <= RST_FOE_TRACK;
+      foe_freeze      <= RST_FOE_FREEZE;
+      foe_track_gain  <= RST_FOE_TRACK_GAIN;
       cpr_win         <= RST_CPR_WIN;
       cpr_slip        <= RST_CPR_SLIP;
       format          <= 2'd0;
@@ -135,7 +150,10 @@ module ldb_regs_recovery (
           foe_log2_avg   <= merged[3:0];
           foe_gain_shift <= merged[FOE_CTRL_GAIN_SHIFT_LSB+:4];
           foe_acq        <= merged[FOE_CTRL_ACQ_BIT];
+          foe_track      <= merged[FOE_CTRL_TRACK_BIT];
+          foe_freeze     <= merged[FOE_CTRL_FREEZE_BIT];
         end
+        ADDR_FOE_TRACK[15:2]: foe_track_gain <= (merged[7:0] > GAIN_MAX) ? GAIN_MAX : merged[7:0];
         ADDR_CPR_WIN[15:2]: cpr_win <= merged[2:0];
         ADDR_CPR_SLIP[15:2]: cpr_slip <= merged[15:0];
         ADDR_FORMAT[15:2]: format <= merged[1:0];

@@ -47,6 +47,7 @@ module ldb_seq #(
     output reg                    seq_tr_en,
     output reg                    seq_foe_en,
     output reg                    seq_cpr_en,
+    output reg                    seq_foe_track,
     output reg  [            1:0] seq_mimo_mode,
     output reg                    seq_mimo_init,
     output reg  [           15:0] seq_scan_est,
@@ -269,6 +270,7 @@ module ldb_seq #(
       seq_tr_en     <= 1'b0;
       seq_foe_en    <= 1'b0;
       seq_cpr_en    <= 1'b0;
+      seq_foe_track <= 1'b0;
       seq_mimo_mode <= MIMO_MODE_HOLD;
       seq_mimo_init <= 1'b0;
       seq_start     <= 1'b0;
@@ -282,6 +284,7 @@ module ldb_seq #(
       seq_tr_en <= (next_state >= ST_TIMING);
       seq_foe_en <= (next_state >= ST_FREQ);
       seq_cpr_en <= (next_state >= ST_RADIUS);
+      seq_foe_track <= (next_state >= ST_RADIUS);
       seq_mimo_mode <= (next_state >= ST_RADIUS && next_state != ST_RADIUS) ? MIMO_MODE_DD :
           (next_state == ST_RADIUS) ? MIMO_MODE_RDE :
           (next_state == ST_CMA || next_state == ST_FREQ) ? MIMO_MODE_CMA : MIMO_MODE_HOLD;

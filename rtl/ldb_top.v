@@ -146,6 +146,13 @@ module ldb_top #(
   wire [3:0] cfg_foe_ctrl_log2_avg;
   wire [3:0] cfg_foe_ctrl_gain_shift;
   wire cfg_foe_ctrl_acq;
+  wire cfg_foe_ctrl_track;
+  wire cfg_foe_ctrl_freeze;
+  wire [7:0] cfg_foe_track_gain;
+  wire [27:0] st_foe_track_sum;
+  wire seq_foe_track;
+  wire [9:0] cpr_ft_inc;
+  wire cpr_ft_valid;
   wire [23:0] cfg_foe_freq;
   wire foe_freq_wr;
   wire [15:0] cfg_cpr_slip;
@@ -336,6 +343,9 @@ module ldb_top #(
       .cfg_foe_ctrl_log2_avg     (cfg_foe_ctrl_log2_avg),
       .cfg_foe_ctrl_gain_shift   (cfg_foe_ctrl_gain_shift),
       .cfg_foe_ctrl_acq          (cfg_foe_ctrl_acq),
+      .cfg_foe_ctrl_track        (cfg_foe_ctrl_track),
+      .cfg_foe_ctrl_freeze       (cfg_foe_ctrl_freeze),
+      .cfg_foe_track_gain        (cfg_foe_track_gain),
       .cfg_foe_freq              (cfg_foe_freq),
       .foe_freq_wr               (foe_freq_wr),
       .cfg_cpr_slip              (cfg_cpr_slip),
@@ -362,6 +372,7 @@ module ldb_top #(
       .seq_tr_en                 (seq_tr_en),
       .seq_foe_en                (seq_foe_en),
       .seq_cpr_en                (seq_cpr_en),
+      .seq_foe_track             (seq_foe_track),
       .seq_mimo_mode             (seq_mimo_mode),
       .seq_scan_est              (seq_scan_est),
       .st_seq_state              (st_seq_state),
@@ -382,6 +393,7 @@ module ldb_top #(
       .st_mimo_tap               (st_mimo_tap),
       .st_foe_est                (st_foe_est),
       .st_foe_freq               (st_foe_freq),
+      .st_foe_track_sum          (st_foe_track_sum),
       .st_cpr_phase_x            (st_cpr_phase_x),
       .st_cpr_phase_y            (st_cpr_phase_y),
       .st_pmon_sig_x             (st_pmon_sig_x),
@@ -585,6 +597,7 @@ module ldb_top #(
       .seq_tr_en               (seq_tr_en),
       .seq_foe_en              (seq_foe_en),
       .seq_cpr_en              (seq_cpr_en),
+      .seq_foe_track           (seq_foe_track),
       .seq_mimo_mode           (seq_mimo_mode),
       .seq_mimo_init           (seq_mimo_init),
       .seq_scan_est            (seq_scan_est),
@@ -699,10 +712,16 @@ module ldb_top #(
       .cfg_foe_ctrl_log2_avg  (cfg_foe_ctrl_log2_avg),
       .cfg_foe_ctrl_gain_shift(cfg_foe_ctrl_gain_shift),
       .cfg_foe_ctrl_acq       (cfg_foe_ctrl_acq),
+      .cfg_foe_ctrl_track     (cfg_foe_ctrl_track),
+      .cfg_foe_ctrl_freeze    (cfg_foe_ctrl_freeze),
+      .cfg_foe_track_gain     (cfg_foe_track_gain),
       .cfg_foe_freq           (cfg_foe_freq),
       .foe_freq_wr            (foe_freq_wr),
       .st_foe_est             (st_foe_est),
       .st_foe_freq            (st_foe_freq),
+      .st_foe_track_sum       (st_foe_track_sum),
+      .foe_ft_inc             (cpr_ft_inc),
+      .foe_ft_valid           (cpr_ft_valid),
       .foe_x_in               (mimo_x_out),
       .foe_y_in               (mimo_y_out),
       .foe_valid_in           (mimo_valid_out),
@@ -747,7 +766,9 @@ module ldb_top #(
       .st_cpr_phase_y(st_cpr_phase_y),
       .cfg_cpr_slip  (cfg_cpr_slip),
       .inc_slip_x    (inc_slip_x),
-      .inc_slip_y    (inc_slip_y)
+      .inc_slip_y    (inc_slip_y),
+      .cpr_ft_inc    (cpr_ft_inc),
+      .cpr_ft_valid  (cpr_ft_valid)
   );
 
   // demapper

@@ -253,6 +253,7 @@ the clock of word m the frequency becomes
 .. code-block:: text
 
    F' ← (F' + c_(m − D_FT + 1)) mod 2^28
+   F = F'[27:4],  F_frac = F'[3:0]
 
 when all of these hold in that clock, and the correction is dropped
 otherwise:
@@ -265,7 +266,7 @@ otherwise:
 H keeps the loop from applying corrections of words that were measured
 with a frequency it did not set. It is loaded with D_FT at every valid word
 that takes a FOE_FREQ write, that is taken with FOE_EN clear, or whose
-estimator update changes F (`Frequency update`_). At every other valid word
+estimator update is applied to F (`Frequency update`_). At every other valid word
 it counts down by one, stopping at zero. The test above uses H as it was
 before the word. After such an event at word m the corrections of words up
 to m + 1 are dropped, and c_(m+2) at word m + D_FT + 1 is the first applied.
