@@ -31,7 +31,8 @@ export SYN_NO_LANES := ldb_cpr_dist ldb_ing_skew_sample
 export SYN_MEMORY_LIMIT ?= 7000000000
 
 # inter-unit paths reported on their own: the decision-directed error from the CPR to the MIMO
-export SYN_TOP_THROUGH := u_cpr/cpr_err_*
+# and the phase increment from the CPR to the FOE
+export SYN_TOP_THROUGH := u_cpr/cpr_err_* u_cpr/cpr_ft_*
 
 .PHONY: synth synth-units equiv boundary
 
