@@ -46,12 +46,13 @@ module tb_regs #(
   wire [15:0] regs_cd_active, regs_cd_secsum;
 
   // unit status and sequencer
-  logic seq_llr_en, seq_tr_en, seq_foe_en, seq_cpr_en;
+  logic seq_llr_en, seq_tr_en, seq_foe_en, seq_cpr_en, seq_foe_track;
   logic [ 1:0] seq_mimo_mode;
   logic [15:0] seq_scan_est;
   logic [ 3:0] st_seq_state;
   logic st_locked, st_los, st_cd_bank_sel, st_cap_busy, st_cap_done, st_cap_ready;
   logic [23:0] st_cap_data, st_foe_est, st_foe_freq;
+  logic [27:0] st_foe_track_sum;
   logic [27:0] st_ing_iq_x, st_ing_iq_y;
   logic [79:0] st_ing_power;
   logic [63:0] st_ing_dc;
@@ -106,6 +107,9 @@ module tb_regs #(
   wire mimo_tap_wr;
   wire [3:0] cfg_foe_ctrl_log2_avg, cfg_foe_ctrl_gain_shift;
   wire cfg_foe_ctrl_acq;
+  wire cfg_foe_ctrl_track;
+  wire cfg_foe_ctrl_freeze;
+  wire [7:0] cfg_foe_track_gain;
   wire [23:0] cfg_foe_freq;
   wire foe_freq_wr;
   wire [15:0] cfg_cpr_slip;
@@ -232,6 +236,9 @@ module tb_regs #(
       .cfg_foe_ctrl_log2_avg     (cfg_foe_ctrl_log2_avg),
       .cfg_foe_ctrl_gain_shift   (cfg_foe_ctrl_gain_shift),
       .cfg_foe_ctrl_acq          (cfg_foe_ctrl_acq),
+      .cfg_foe_ctrl_track        (cfg_foe_ctrl_track),
+      .cfg_foe_ctrl_freeze       (cfg_foe_ctrl_freeze),
+      .cfg_foe_track_gain        (cfg_foe_track_gain),
       .cfg_foe_freq              (cfg_foe_freq),
       .foe_freq_wr               (foe_freq_wr),
       .cfg_cpr_slip              (cfg_cpr_slip),
@@ -257,7 +264,7 @@ module tb_regs #(
       .seq_tr_en                 (seq_tr_en),
       .seq_foe_en                (seq_foe_en),
       .seq_cpr_en                (seq_cpr_en),
-      .seq_foe_track             (1'b0),
+      .seq_foe_track             (seq_foe_track),
       .seq_mimo_mode             (seq_mimo_mode),
       .seq_scan_est              (seq_scan_est),
       .st_seq_state              (st_seq_state),
@@ -278,7 +285,7 @@ module tb_regs #(
       .st_mimo_tap               (st_mimo_tap),
       .st_foe_est                (st_foe_est),
       .st_foe_freq               (st_foe_freq),
-      .st_foe_track_sum          (28'd0),
+      .st_foe_track_sum          (st_foe_track_sum),
       .st_cpr_phase_x            (st_cpr_phase_x),
       .st_cpr_phase_y            (st_cpr_phase_y),
       .st_pmon_sig_x             (st_pmon_sig_x),
@@ -740,9 +747,11 @@ module tb_regs #(
     add(16'h0810, 32'h0, 32'h0F03, K_RW);
     add(16'h0814, 32'h0, 32'h0, K_UNIT);
     add(16'h0818, 32'h0110, 32'h01FF, K_RW);
-    add(16'h0900, 32'h0001_0404, 32'h0001_0F0F, K_RW);
+    add(16'h0900, 32'h0001_0404, 32'h0007_0F0F, K_RW);
     add(16'h0904, 32'h0, 32'h0, K_UNIT);
     add(16'h0908, 32'h0, 32'h0, K_RO);
+    add(16'h090C, 32'd32, 32'd96, K_RW);
+    add(16'h0910, 32'h0, 32'h0, K_RO);
     add(16'h0A00, 32'd7, 32'h7, K_SH);
     add(16'h0A04, 32'h1C00, 32'hFFFF, K_RW);
     add(16'h0A08, 32'h0, 32'h0, K_RO);
@@ -786,7 +795,7 @@ module tb_regs #(
       16'h0740,
       16'h07FC,
       16'h081C,
-      16'h090C,
+      16'h0914,
       16'h0A10,
       16'h0B08,
       16'h0C1C,
@@ -1027,6 +1036,10 @@ module tb_regs #(
     st_pmon_sig_y = 32'h7FFF_0001;
     rd(16'h0228, 32'h0000_8765);
     rd(16'h0908, 32'h00FE_DCBA);
+    st_foe_track_sum = 28'hFED_CBA9;
+    rd(16'h0910, 32'h0FED_CBA9);
+    wr(16'h0910, 32'h0, 1'b1);
+    st_foe_track_sum = 28'h0;
     rd(16'h0A08, 32'h0000_A5A5);
     rd(16'h0A0C, 32'h0000_5A5A);
     rd(16'h0C04, 32'h0102_0304);
@@ -1233,6 +1246,40 @@ module tb_regs #(
     st_seq_state = 4'd7;
     #1;
     check(cfg_foe_ctrl_acq, "host ACQ of 1 in manual mode");
+
+    // FOE_TRACK.GAIN is limited to 96
+    wr(16'h090C, 32'd95);
+    rd(16'h090C, 32'd95);
+    check(cfg_foe_track_gain == 8'd95, "gain of 95 in use");
+    wr(16'h090C, 32'd96);
+    rd(16'h090C, 32'd96);
+    wr(16'h090C, 32'd97);
+    rd(16'h090C, 32'd96);
+    check(cfg_foe_track_gain == 8'd96, "gain of 97 stored as 96");
+    wr(16'h090C, 32'h0000_01FF);
+    rd(16'h090C, 32'd96);
+    wr(16'h090C, 32'd32);
+
+    // TRACK is the sequencer's in automatic mode, FREEZE acts in manual mode only
+    wr(16'h0900, 32'h0006_0404);
+    seq_foe_track = 1'b0;
+    #1;
+    check(cfg_foe_ctrl_track && cfg_foe_ctrl_freeze, "host TRACK and FREEZE in manual mode");
+    wr(16'h0008, 32'h01);
+    #1;
+    check(!cfg_foe_ctrl_track && !cfg_foe_ctrl_freeze, "sequencer TRACK of 0, no FREEZE in automatic mode");
+    seq_foe_track = 1'b1;
+    #1;
+    check(cfg_foe_ctrl_track, "sequencer TRACK of 1 in automatic mode");
+    rd(16'h0900, 32'h0006_0404);
+    wr(16'h0900, 32'h0000_0404);
+    #1;
+    check(cfg_foe_ctrl_track && !cfg_foe_ctrl_freeze, "host TRACK of 0 ignored in automatic mode");
+    wr(16'h0008, 32'h00);
+    #1;
+    check(!cfg_foe_ctrl_track && !cfg_foe_ctrl_freeze, "host TRACK of 0 back in manual mode");
+    seq_foe_track = 1'b0;
+    wr(16'h0900, 32'h0001_0404);
     st_seq_state = 4'd0;
     seq_tr_en = 1'b0;
     seq_cpr_en = 1'b0;
@@ -1634,6 +1681,7 @@ module tb_regs #(
     seq_tr_en = 1'b0;
     seq_foe_en = 1'b0;
     seq_cpr_en = 1'b0;
+    seq_foe_track = 1'b0;
     seq_mimo_mode = 2'd0;
     seq_scan_est = 16'h0;
     st_seq_state = 4'd0;
@@ -1654,6 +1702,7 @@ module tb_regs #(
     st_mimo_tap = 32'h0;
     st_foe_est = 24'h0;
     st_foe_freq = 24'h0;
+    st_foe_track_sum = 28'h0;
     st_cpr_phase_x = 16'h0;
     st_cpr_phase_y = 16'h0;
     st_pmon_sig_x = 32'h0;
