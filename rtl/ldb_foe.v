@@ -121,14 +121,23 @@ module ldb_foe (
   reg [START_W-1:0] track_words;
   wire track_pop = foe_valid_in && (track_words == START_WORDS);
   wire [PRODUCT_W-1:0] track_head;
+  wire [PRODUCT_W-1:0] track_second;
+  reg track_popped;
   /* verilator lint_off UNUSEDSIGNAL */
   wire track_empty;
   wire track_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The queue moves one clock after the word that reads it, so the input valid does not reach
+  // every entry. Until then the word after it reads the second entry.
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) track_words <= {START_W{1'b0}};
-    else if (foe_valid_in && (track_words != START_WORDS)) track_words <= track_words + 1'b1;
+    if (!rst_n) begin
+      track_words  <= {START_W{1'b0}};
+      track_popped <= 1'b0;
+    end else begin
+      if (foe_valid_in && (track_words != START_WORDS)) track_words <= track_words + 1'b1;
+      track_popped <= track_pop;
+    end
   end
 
   ldb_foe_queue #(
@@ -139,14 +148,16 @@ module ldb_foe (
       .rst_n    (rst_n),
       .push     (track_product_valid),
       .push_data(track_product),
-      .pop      (track_pop),
+      .pop      (track_popped),
       .head     (track_head),
+      .second   (track_second),
       .empty    (track_empty),
       .full     (track_full)
   );
 
+  wire [PRODUCT_W-1:0] track_next = track_popped ? track_second : track_head;
   wire signed [TRACK_W-1:0] track_head_wide = {
-    {(TRACK_W - PRODUCT_W) {track_head[PRODUCT_W-1]}}, track_head
+    {(TRACK_W - PRODUCT_W) {track_next[PRODUCT_W-1]}}, track_next
   };
   wire [TRACK_W-1:0] track_correction = track_head_wide <<< TRACK_SHIFT;
 

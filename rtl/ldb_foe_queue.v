@@ -10,6 +10,7 @@ module ldb_foe_queue #(
     input  wire [WIDTH-1:0] push_data,
     input  wire             pop,
     output wire [WIDTH-1:0] head,
+    output wire [WIDTH-1:0] second,
     output reg              empty,
     output reg              full
 );
@@ -66,7 +67,8 @@ module ldb_foe_queue #(
     end
   endgenerate
 
-  assign head = slot[0];
+  assign head   = slot[0];
+  assign second = slot[1];
 
 endmodule
 
