@@ -211,6 +211,7 @@ typedef struct {
     int first_step_done;
     int slips[2];
     long slip_total[2];
+    int ft_inc;
     uint32_t applied[2][LDBM_MAX_GROUPS];
 } ldbm_cpr;
 
@@ -283,12 +284,18 @@ int ldbm_flow_dropped(void *handle);
 /* frequency offset */
 #define LDBM_FOE_DELAY 35
 #define LDBM_FOE_QUEUE 64
+#define LDBM_FOE_D_FT 60
+#define LDBM_FOE_TRACK_MAX 96
+#define LDBM_FOE_CORRECTIONS 256
 
 typedef struct {
     int foe_en;
     int log2_avg;
     int gain_shift;
     int acq;
+    int track;
+    int freeze;
+    int track_gain;
 } ldbm_foe_cfg;
 
 typedef struct {
@@ -315,10 +322,17 @@ typedef struct {
     long discard_word;
     ldbm_foe_update queue[LDBM_FOE_QUEUE];
     int queued;
+    uint32_t frac;
+    int hold;
+    uint32_t track_sum;
+    int32_t correction[LDBM_FOE_CORRECTIONS];
+    long corrections;
+    long late_corrections;
 } ldbm_foe;
 
 void ldbm_foe_init(ldbm_foe *foe, int lanes, int upd);
 void ldbm_foe_write(ldbm_foe *foe, uint32_t freq);
+void ldbm_foe_increment(ldbm_foe *foe, int increment, int gain);
 void ldbm_foe_step(ldbm_foe *foe, const ldbm_foe_cfg *cfg, const ldbm_cplx *x, const ldbm_cplx *y,
                    ldbm_cplx *x_out, ldbm_cplx *y_out, ldbm_cplx *rot);
 int32_t ldbm_cordic_angle(int64_t x, int64_t y);
@@ -605,6 +619,7 @@ typedef struct {
     int llr_en;
     int tr_en;
     int foe_en;
+    int foe_track;
     int cpr_en;
     int mimo_mode;
     int mimo_init;

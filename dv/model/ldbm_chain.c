@@ -27,6 +27,7 @@ void ldbm_direct_reset(ldbm_direct *direct)
     direct->foe.log2_avg = 4;
     direct->foe.gain_shift = 4;
     direct->foe.acq = 1;
+    direct->foe.track_gain = 32;
     direct->cpr_slip = 0x1c00;
 }
 
@@ -244,6 +245,7 @@ int ldbm_chain_step(ldbm_chain *chain, const int32_t raw[LDBM_ADC_LANES][LDBM_MA
             continue;
         recovered->valid = 1;
         chain->cpr_out.count++;
+        ldbm_foe_increment(&chain->foe, chain->cpr.ft_inc, chain->direct.foe.track_gain);
         ldbm_mimo_dd_error(&chain->mimo, err_x, err_y);
 
         ldbm_demap_step(&chain->demap, &demap, recovered->x, recovered->y, recovered->token, llr, &format);

@@ -309,15 +309,20 @@ int ldbm_cpr_step(ldbm_cpr *cpr, const ldbm_cpr_cfg *cfg, const ldbm_cplx *x, co
             }
         }
 
-        /* unwrap and slips */
+        /* unwrap, slips and the frequency increment */
         cpr->slips[pol] = 0;
+        if (!pol)
+            cpr->ft_inc = 0;
         for (k = 0; k < groups; k++) {
             int previous = k ? index[k - 1] : cpr->last_index[pol];
             int delta = ((index[k] - previous + 16) & 31) - 16;
             int size = delta < 0 ? -delta : delta;
+            int tested = k || cpr->first_step_done;
 
-            if ((k || cpr->first_step_done) && 512u * (uint32_t)size >= (uint32_t)cfg->slip_thresh)
+            if (tested && 512u * (uint32_t)size >= (uint32_t)cfg->slip_thresh)
                 cpr->slips[pol]++;
+            else if (tested)
+                cpr->ft_inc += delta;
             prefix = (prefix + delta) & 127;
             theta[k] = (cpr->theta[pol] + 512u * (uint32_t)prefix) & 0xffffu;
         }

@@ -475,6 +475,12 @@ int ldbm_dpi_cpr_phase(void *handle, int pol)
     return (int)((dpi_cpr *)handle)->cpr.theta[pol];
 }
 
+/* frequency increment of the last output word */
+int ldbm_dpi_cpr_ft_inc(void *handle)
+{
+    return ((dpi_cpr *)handle)->cpr.ft_inc;
+}
+
 /* frequency offset */
 
 typedef struct {
@@ -501,9 +507,33 @@ void ldbm_dpi_foe_cfg(void *handle, int foe_en, int log2_avg, int gain_shift, in
     unit->cfg.acq = acq;
 }
 
+void ldbm_dpi_foe_track_cfg(void *handle, int track, int freeze)
+{
+    dpi_foe *unit = (dpi_foe *)handle;
+
+    unit->cfg.track = track;
+    unit->cfg.freeze = freeze;
+}
+
 void ldbm_dpi_foe_write(void *handle, int freq)
 {
     ldbm_foe_write(&((dpi_foe *)handle)->foe, (uint32_t)freq);
+}
+
+void ldbm_dpi_foe_increment(void *handle, int increment, int gain)
+{
+    ldbm_foe_increment(&((dpi_foe *)handle)->foe, (int)ldbm_sext((uint32_t)increment, 10), gain);
+}
+
+int ldbm_dpi_foe_track_sum(void *handle)
+{
+    return (int)((dpi_foe *)handle)->foe.track_sum;
+}
+
+/* words that met no correction in the queue */
+int ldbm_dpi_foe_late(void *handle)
+{
+    return (int)((dpi_foe *)handle)->foe.late_corrections;
 }
 
 void ldbm_dpi_foe_step(void *handle, const svBitVecVal *x_in, const svBitVecVal *y_in, svBitVecVal *x_out,

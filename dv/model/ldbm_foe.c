@@ -5,6 +5,7 @@
 
 #define PI 3.14159265358979323846
 #define TURN_MASK 0xffffffu
+#define FINE_MASK 0xfffffffu
 #define CORDIC_STEPS 20
 
 static int32_t round_real(double value)
@@ -87,6 +88,10 @@ void ldbm_foe_step(ldbm_foe *foe, const ldbm_foe_cfg *cfg, const ldbm_cplx *x, c
     int64_t word_re = 0;
     int64_t word_im = 0;
     int written = 0;
+    int estimated = 0;
+    int corrected = 0;
+    int32_t correction = 0;
+    int hold;
     int k;
     int i;
 
@@ -147,8 +152,21 @@ void ldbm_foe_step(ldbm_foe *foe, const ldbm_foe_cfg *cfg, const ldbm_cplx *x, c
     }
 
     /* frequency change after this word */
+    hold = foe->hold;
+    if (word >= LDBM_FOE_D_FT - 1) {
+        long source = word - (LDBM_FOE_D_FT - 1);
+
+        if (source < foe->corrections && foe->corrections - source <= LDBM_FOE_CORRECTIONS) {
+            correction = foe->correction[source % LDBM_FOE_CORRECTIONS];
+            corrected = 1;
+        } else
+            foe->late_corrections++;
+    }
+
     if (foe->write_pending) {
         foe->freq = foe->write_value;
+        foe->frac = 0;
+        foe->track_sum = 0;
         foe->write_pending = 0;
         foe->discard_word = word + 1;
         written = 1;
@@ -159,12 +177,43 @@ void ldbm_foe_step(ldbm_foe *foe, const ldbm_foe_cfg *cfg, const ldbm_cplx *x, c
         if (update->due + 1 != word)
             continue;
         update->due = -10;
-        if (written || foe->discard_word == word || !cfg->foe_en)
+        if (written || foe->discard_word == word || !cfg->foe_en || cfg->track || cfg->freeze)
             continue;
         if (cfg->acq)
             foe->freq = (uint32_t)update->estimate & TURN_MASK;
         else
             foe->freq = (uint32_t)(foe->freq + ldbm_round(update->difference, update->gain_shift, 24)) & TURN_MASK;
+        foe->frac = 0;
+        foe->track_sum = 0;
+        estimated = 1;
     }
+
+    /* decision-aided correction */
+    if (corrected && !written && cfg->foe_en && cfg->track && !cfg->freeze && hold == 0) {
+        uint32_t fine = ((foe->freq << 4) + foe->frac + (uint32_t)correction) & FINE_MASK;
+
+        foe->freq = fine >> 4;
+        foe->frac = fine & 15u;
+        foe->track_sum = (foe->track_sum + (uint32_t)correction) & FINE_MASK;
+    }
+
+    if (written || estimated || !cfg->foe_en)
+        foe->hold = LDBM_FOE_D_FT;
+    else if (foe->hold)
+        foe->hold--;
     foe->words++;
+}
+
+/* correction of the next output word of the cpr, with the gain of the clock that multiplies it */
+void ldbm_foe_increment(ldbm_foe *foe, int increment, int gain)
+{
+    int syms = foe->lanes / 2;
+    int shift = 7;
+
+    while (syms > 1) {
+        syms >>= 1;
+        shift--;
+    }
+    foe->correction[foe->corrections % LDBM_FOE_CORRECTIONS] = (int32_t)(gain * increment) * (1 << shift);
+    foe->corrections++;
 }

@@ -47,6 +47,7 @@ static void fields_of(int state, ldbm_seq_out *out)
     out->tr_en = state >= LDBM_SEQ_TIMING_LOCK;
     out->foe_en = state >= LDBM_SEQ_FREQ_ACQ;
     out->cpr_en = state >= LDBM_SEQ_RADIUS;
+    out->foe_track = state >= LDBM_SEQ_RADIUS;
     out->llr_en = state == LDBM_SEQ_LOCKED;
     out->locked = state == LDBM_SEQ_LOCKED;
     switch (state) {

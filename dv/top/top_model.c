@@ -385,9 +385,14 @@ static void write_now(top_model *model, int address, int data)
         chain->direct.foe.log2_avg = d & 15;
         chain->direct.foe.gain_shift = (d >> 8) & 15;
         chain->direct.foe.acq = (d >> 16) & 1;
+        chain->direct.foe.track = (d >> 17) & 1;
+        chain->direct.foe.freeze = (d >> 18) & 1;
         break;
     case 0x0904:
         ldbm_foe_write(&chain->foe, d & 0xffffff);
+        break;
+    case 0x090c:
+        chain->direct.foe.track_gain = (d & 0xff) > LDBM_FOE_TRACK_MAX ? LDBM_FOE_TRACK_MAX : (int)(d & 0xff);
         break;
     case 0x0a00:
         chain->shadow.cpr_m1 = d & 7;
@@ -1491,6 +1496,8 @@ static void hook(void *context, int unit)
     case LDBM_AT_FOE:
         chain->direct.foe.foe_en = value & 1;
         chain->direct.foe.acq = (value >> 1) & 1;
+        chain->direct.foe.track = (value >> 3) & 1;
+        chain->direct.foe.freeze = 0;
         break;
     case LDBM_AT_CPR:
         chain->direct.cpr_en = value & 1;
