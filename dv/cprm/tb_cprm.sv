@@ -11,6 +11,7 @@ module tb_cprm;
   localparam int ERR_W = 24 * UPD;
   localparam int LATENCY = 49;
   localparam int ERR_LATENCY = 6;
+  localparam int FT_LATENCY = 18;
   localparam int QUIET = 40;
   localparam int MAX_CYCLES = 100000;
 
@@ -41,6 +42,7 @@ module tb_cprm;
     input chandle handle,
     input int pol
   );
+  import "DPI-C" function int ldbm_dpi_cpr_ft_inc(input chandle handle);
   import "DPI-C" function void ldbm_dpi_cpr_slip_thresh(
     input chandle handle,
     input int thresh
@@ -75,6 +77,8 @@ module tb_cprm;
   logic cpr_err_valid;
   logic [15:0] st_cpr_phase_x;
   logic [15:0] st_cpr_phase_y;
+  logic [9:0] cpr_ft_inc;
+  logic cpr_ft_valid;
 
   ldb_cpr #(
     .LANES(LANES)
@@ -101,7 +105,9 @@ module tb_cprm;
     .st_cpr_phase_x(st_cpr_phase_x),
     .st_cpr_phase_y(st_cpr_phase_y),
     .inc_slip_x(inc_slip_x),
-    .inc_slip_y(inc_slip_y)
+    .inc_slip_y(inc_slip_y),
+    .cpr_ft_inc(cpr_ft_inc),
+    .cpr_ft_valid(cpr_ft_valid)
   );
 
   chandle model;
@@ -126,6 +132,10 @@ module tb_cprm;
   int jump_rate;
   int slips_seen;
   int thresh_changes;
+  int increments;
+  int rising;
+  int falling;
+  logic [9:0] held_increment;
 
   // side bits slip_y, slip_x and token
   word_scoreboard #(
@@ -140,6 +150,11 @@ module tb_cprm;
       .SAMPLE_W(24),
       .PARTS   (2)
   ) err_sb;
+
+  word_scoreboard #(
+      .SAMPLES (1),
+      .SAMPLE_W(10)
+  ) ft_sb;
 
   function automatic bit [11:0] part(real value);
     int rounded;
@@ -221,6 +236,7 @@ module tb_cprm;
                   {9'(ldbm_dpi_cpr_slips(model, 1)), 9'(ldbm_dpi_cpr_slips(model, 0)), token_out[0]},
                   cycle + LATENCY);
       err_sb.push({err_y, err_x}, 1'b0, cycle + LATENCY + ERR_LATENCY);
+      ft_sb.push(10'(ldbm_dpi_cpr_ft_inc(model)), 1'b0, cycle + FT_LATENCY);
     end
     words_in++;
     last_valid_cycle = cycle;
@@ -244,6 +260,22 @@ module tb_cprm;
   task automatic check_error();
     if (cpr_err_valid !== 1'b1) return;
     void'(err_sb.compare({cpr_err_y, cpr_err_x}, 1'b0, cycle));
+  endtask
+
+  // the increment holds its value between words
+  task automatic check_increment();
+    if (cpr_ft_valid !== 1'b1) begin
+      checks++;
+      if (cpr_ft_inc !== held_increment)
+        fail($sformatf("increment changed to %0d without cpr_ft_valid in cycle %0d", $signed(cpr_ft_inc),
+                       cycle));
+      return;
+    end
+    void'(ft_sb.compare(cpr_ft_inc, 1'b0, cycle));
+    held_increment = cpr_ft_inc;
+    increments++;
+    if ($signed(cpr_ft_inc) > 0) rising++;
+    if ($signed(cpr_ft_inc) < 0) falling++;
   endtask
 
   // carried phases are compared once the pipeline is empty
@@ -303,6 +335,8 @@ module tb_cprm;
     out_sb.part_names = '{"x symbol", "y symbol"};
     err_sb = new("error", "none");
     err_sb.part_names = '{"x symbol", "y symbol"};
+    ft_sb = new("increment", "none");
+    held_increment = '0;
     model = ldbm_dpi_cpr_new(LANES, UPD);
     cfg_eff_cpr_en = cpr_enable[0];
     sh_format = (fixed_format >= 0) ? 2'(fixed_format) : 2'd0;
@@ -325,6 +359,7 @@ module tb_cprm;
     if (rst_n) begin
       check_output();
       check_error();
+      check_increment();
       check_phase();
       if (pending_now) begin
         commit_now <= 1'b1;
@@ -333,17 +368,22 @@ module tb_cprm;
         immediate_commits++;
         pending_now = 1'b0;
       end else drive();
-      if (words_in >= WORDS && err_sb.pending() == 0 && cycle - last_valid_cycle > QUIET)
+      if (words_in >= WORDS && err_sb.pending() == 0 && ft_sb.pending() == 0 &&
+          cycle - last_valid_cycle > QUIET)
         finish_test();
     end
     if (cycle > MAX_CYCLES) $fatal(1, "watchdog: cycle %0d", cycle);
   end
 
   task automatic finish_test();
-    $display("cpr: %0d words, %0d commits by token, %0d by commit_now, %0d phase readbacks, %0d slips, %0d threshold changes",
-             words_in, commits, immediate_commits, phase_checks, slips_seen, thresh_changes);
+    $display("cpr: %0d words, %0d commits by token, %0d by commit_now, %0d phase readbacks, %0d slips, %0d threshold changes, %0d increments (%0d up, %0d down)",
+             words_in, commits, immediate_commits, phase_checks, slips_seen, thresh_changes, increments,
+             rising, falling);
     if (commits < 5 || immediate_commits < 1 || slips_seen < 1 || thresh_changes < 1)
       fail("too few commits, slips or threshold changes");
+    if (increments != words_out || rising == 0 || falling == 0)
+      fail($sformatf("%0d increments for %0d output words, %0d up and %0d down", increments, words_out,
+                     rising, falling));
     if (words_out != words_in - 1)
       fail($sformatf("%0d words out for %0d words in", words_out, words_in));
     finish_run(name);

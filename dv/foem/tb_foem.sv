@@ -11,6 +11,7 @@ module tb_foem;
   localparam int LATENCY = 6;
   localparam int QUIET = 20;
   localparam int MAX_CYCLES = 100000;
+  localparam int FT_DELAY = 24;
 
   import "DPI-C" function chandle ldbm_dpi_foe_new(
     input int lanes,
@@ -35,6 +36,19 @@ module tb_foem;
     output bit [SYM_W-1:0] y_out,
     output bit [ROT_BUS_W-1:0] rot_out
   );
+  import "DPI-C" function void ldbm_dpi_foe_track_cfg(
+    input chandle handle,
+    input int track,
+    input int freeze
+  );
+  import "DPI-C" function void ldbm_dpi_foe_increment(
+    input chandle handle,
+    input int increment,
+    input int gain
+  );
+  import "DPI-C" function int ldbm_dpi_foe_track_sum(input chandle handle);
+  import "DPI-C" function int ldbm_dpi_foe_late(input chandle handle);
+  import "DPI-C" function int ldbm_dpi_foe_applied(input chandle handle);
   import "DPI-C" function int ldbm_dpi_foe_estimate(input chandle handle);
   import "DPI-C" function int ldbm_dpi_foe_freq(input chandle handle);
 
@@ -47,6 +61,12 @@ module tb_foem;
   logic [3:0] cfg_foe_ctrl_log2_avg;
   logic [3:0] cfg_foe_ctrl_gain_shift;
   logic cfg_foe_ctrl_acq;
+  logic cfg_foe_ctrl_track;
+  logic cfg_foe_ctrl_freeze;
+  logic [7:0] cfg_foe_track_gain;
+  logic [27:0] st_foe_track_sum;
+  logic [9:0] foe_ft_inc;
+  logic foe_ft_valid;
   logic [23:0] cfg_foe_freq;
   logic foe_freq_wr;
   logic [23:0] st_foe_est;
@@ -71,10 +91,16 @@ module tb_foem;
     .cfg_foe_ctrl_log2_avg(cfg_foe_ctrl_log2_avg),
     .cfg_foe_ctrl_gain_shift(cfg_foe_ctrl_gain_shift),
     .cfg_foe_ctrl_acq(cfg_foe_ctrl_acq),
+    .cfg_foe_ctrl_track(cfg_foe_ctrl_track),
+    .cfg_foe_ctrl_freeze(cfg_foe_ctrl_freeze),
+    .cfg_foe_track_gain(cfg_foe_track_gain),
     .cfg_foe_freq(cfg_foe_freq),
     .foe_freq_wr(foe_freq_wr),
     .st_foe_est(st_foe_est),
     .st_foe_freq(st_foe_freq),
+    .st_foe_track_sum(st_foe_track_sum),
+    .foe_ft_inc(foe_ft_inc),
+    .foe_ft_valid(foe_ft_valid),
     .foe_x_in(foe_x_in),
     .foe_y_in(foe_y_in),
     .foe_valid_in(foe_valid_in),
@@ -99,6 +125,17 @@ module tb_foem;
   bit pending_write;
   real carrier;
   real offset;
+  int track;
+  int freeze;
+  int increment_sent;
+  bit increment_taken;
+  int increments;
+  int gain_changes;
+  int track_checks;
+
+  // increments of the emulated CPR, each due a fixed number of clocks after the next word
+  int increment_due[$];
+  int increment_value[$];
 
   // side bits the rotation bus and the token
   word_scoreboard #(
@@ -135,6 +172,34 @@ module tb_foem;
     return word;
   endfunction
 
+  // mostly the jitter of a locked phase search, now and then a large step or the extremes
+  function automatic int make_increment();
+    case ($urandom_range(19))
+      0: return ($urandom_range(1) != 0) ? 480 : -512;
+      1, 2: return int'($urandom_range(992)) - 512;
+      default: return int'($urandom_range(12)) - 6;
+    endcase
+  endfunction
+
+  // an increment is multiplied with the gain of the clock after the one that carries it
+  task automatic drive_increment();
+    if (increment_taken) begin
+      ldbm_dpi_foe_increment(model, increment_sent, int'(cfg_foe_track_gain));
+      increments++;
+      increment_taken = 1'b0;
+    end
+    foe_ft_valid <= 1'b0;
+    if (increment_due.size() != 0 && increment_due[0] <= cycle) begin
+      increment_sent = increment_value.pop_front();
+      void'(increment_due.pop_front());
+      foe_ft_inc <= 10'(increment_sent);
+      foe_ft_valid <= 1'b1;
+      increment_taken = 1'b1;
+    end else if ($urandom_range(3) == 0) begin
+      foe_ft_inc <= 10'($urandom);
+    end
+  endtask
+
   task automatic drive_word();
     bit [SYM_W-1:0] x;
     bit [SYM_W-1:0] y;
@@ -148,6 +213,8 @@ module tb_foem;
     if ($urandom_range(300) == 0) cfg_foe_ctrl_log2_avg = 4'($urandom_range(5));
     if ($urandom_range(300) == 0) cfg_foe_ctrl_gain_shift = 4'($urandom_range(2, 8));
     if (acq == 2 && $urandom_range(300) == 0) cfg_foe_ctrl_acq = ~cfg_foe_ctrl_acq;
+    if (track == 2 && $urandom_range(250) == 0) cfg_foe_ctrl_track = ~cfg_foe_ctrl_track;
+    if (freeze != 0 && $urandom_range(300) == 0) cfg_foe_ctrl_freeze = ~cfg_foe_ctrl_freeze;
     if ($urandom_range(500) == 0) offset = 6.283185307179586 * real'(uniform(1000)) / 10000.0;
 
     x = make_word(carrier);
@@ -160,7 +227,12 @@ module tb_foem;
     foe_token_in <= token[0];
     ldbm_dpi_foe_cfg(model, cfg_eff_foe_en, cfg_foe_ctrl_log2_avg, cfg_foe_ctrl_gain_shift,
                      cfg_foe_ctrl_acq);
+    ldbm_dpi_foe_track_cfg(model, cfg_foe_ctrl_track, cfg_foe_ctrl_freeze);
     ldbm_dpi_foe_step(model, x, y, x_out, y_out, rot);
+    if (words_in > 0) begin
+      increment_due.push_back(cycle + FT_DELAY);
+      increment_value.push_back(make_increment());
+    end
     out_sb.push({y_out, x_out}, {rot, token[0]}, cycle + LATENCY);
     words_in++;
     last_valid_cycle = cycle;
@@ -177,6 +249,10 @@ module tb_foem;
     if (cycle - last_valid_cycle != QUIET || words_in == 0) return;
     checks++;
     status_checks++;
+    track_checks++;
+    if (st_foe_track_sum !== 28'(ldbm_dpi_foe_track_sum(model)))
+      fail($sformatf("track sum %h in cycle %0d, expected %h", st_foe_track_sum, cycle,
+                     28'(ldbm_dpi_foe_track_sum(model))));
     if (st_foe_est !== 24'(ldbm_dpi_foe_estimate(model)) ||
         st_foe_freq !== 24'(ldbm_dpi_foe_freq(model)))
       fail($sformatf("estimate %h frequency %h in cycle %0d, expected %h %h", st_foe_est,
@@ -211,6 +287,8 @@ module tb_foem;
   initial begin
     if (!$value$plusargs("NAME=%s", name)) name = "foem";
     if (!$value$plusargs("ACQ=%d", acq)) acq = 2;
+    if (!$value$plusargs("TRACK=%d", track)) track = 0;
+    if (!$value$plusargs("FREEZE=%d", freeze)) freeze = 0;
     bench = "foe";
     out_sb = new("output", "rotation and token");
     out_sb.part_names = '{"x symbol", "y symbol"};
@@ -219,6 +297,11 @@ module tb_foem;
     cfg_foe_ctrl_log2_avg = 4'd2;
     cfg_foe_ctrl_gain_shift = 4'd3;
     cfg_foe_ctrl_acq = (acq == 0) ? 1'b0 : 1'b1;
+    cfg_foe_ctrl_track = (track == 0) ? 1'b0 : 1'b1;
+    cfg_foe_ctrl_freeze = 1'b0;
+    cfg_foe_track_gain = 8'd32;
+    foe_ft_inc = '0;
+    foe_ft_valid = 1'b0;
     cfg_foe_freq = '0;
     foe_freq_wr = 1'b0;
     commit_now = 1'b0;
@@ -239,17 +322,29 @@ module tb_foem;
         ldbm_dpi_foe_write(model, int'(cfg_foe_freq));
         pending_write = 1'b0;
       end
+      if ($urandom_range(200) == 0) begin
+        cfg_foe_track_gain = 8'($urandom_range(96));
+        gain_changes++;
+      end
+      drive_increment();
       drive();
-      if (words_in >= WORDS && out_sb.pending() == 0 && cycle - last_valid_cycle > QUIET)
+      if (words_in >= WORDS && out_sb.pending() == 0 && increment_due.size() == 0 && !increment_taken &&
+          cycle - last_valid_cycle > QUIET)
         finish_test();
     end
     if (cycle > MAX_CYCLES) $fatal(1, "watchdog: cycle %0d", cycle);
   end
 
   task automatic finish_test();
-    $display("foe: %0d words, %0d frequency writes, %0d status readbacks", words_in, writes,
-             status_checks);
+    $display("foe: %0d words, %0d frequency writes, %0d status readbacks, %0d increments, %0d applied, %0d gain changes",
+             words_in, writes, status_checks, increments, ldbm_dpi_foe_applied(model), gain_changes);
     if (writes < 3 || status_checks < 5) fail("too few writes or readbacks");
+    if (ldbm_dpi_foe_late(model) != 0)
+      fail($sformatf("%0d words met no correction, the emulated CPR was late", ldbm_dpi_foe_late(model)));
+    if (track != 0 && ldbm_dpi_foe_applied(model) < WORDS / 10)
+      fail($sformatf("only %0d corrections applied", ldbm_dpi_foe_applied(model)));
+    if (track == 0 && ldbm_dpi_foe_applied(model) != 0)
+      fail("corrections applied with TRACK clear");
     finish_run(name);
   endtask
 

@@ -328,6 +328,7 @@ typedef struct {
     int32_t correction[LDBM_FOE_CORRECTIONS];
     long corrections;
     long late_corrections;
+    long applied_corrections;
 } ldbm_foe;
 
 void ldbm_foe_init(ldbm_foe *foe, int lanes, int upd);

@@ -536,6 +536,11 @@ int ldbm_dpi_foe_late(void *handle)
     return (int)((dpi_foe *)handle)->foe.late_corrections;
 }
 
+int ldbm_dpi_foe_applied(void *handle)
+{
+    return (int)((dpi_foe *)handle)->foe.applied_corrections;
+}
+
 void ldbm_dpi_foe_step(void *handle, const svBitVecVal *x_in, const svBitVecVal *y_in, svBitVecVal *x_out,
                        svBitVecVal *y_out, svBitVecVal *rot_out)
 {

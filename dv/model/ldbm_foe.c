@@ -195,6 +195,7 @@ void ldbm_foe_step(ldbm_foe *foe, const ldbm_foe_cfg *cfg, const ldbm_cplx *x, c
         foe->freq = fine >> 4;
         foe->frac = fine & 15u;
         foe->track_sum = (foe->track_sum + (uint32_t)correction) & FINE_MASK;
+        foe->applied_corrections++;
     }
 
     if (written || estimated || !cfg->foe_en)

@@ -34,6 +34,7 @@ MIMO_CMA_R2 = 0x0808
 MIMO_TAP_SEL = 0x0810
 MIMO_TAP_DATA = 0x0814
 FOE_CTRL = 0x0900
+FOE_TRACK = 0x090C
 CPR_WIN = 0x0A00
 FORMAT = 0x0B00
 LLR_SCALE = 0x0B04
@@ -131,8 +132,37 @@ class ProfiledChannel(channel.LinearChannel):
         return phase + self.extra(index // wf.SPS)
 
 
+def extra_frequency(case, symbol):
+    """Extra carrier frequency in Hz at a symbol index, from the case's frequency steps and ramp."""
+    symbol = np.asarray(symbol, dtype=float)
+    hz = np.zeros(symbol.shape)
+    for step in filter(None, case.get("freq_steps", "").split(",")):
+        at, step_hz = step.split(":")
+        hz += np.where(symbol >= int(at), float(step_hz), 0.0)
+    if case.get("freq_ramp"):
+        first, last, ramp_hz = floats(case["freq_ramp"])
+        hz += ramp_hz * np.clip((symbol - first) / (last - first), 0.0, 1.0)
+    return hz
+
+
+def extra_frequency_phase(case, symbol):
+    """Phase in radians that the extra frequency has turned through up to a symbol index."""
+    symbol = np.asarray(symbol, dtype=float)
+    phase = np.zeros(symbol.shape)
+    for step in filter(None, case.get("freq_steps", "").split(",")):
+        at, step_hz = step.split(":")
+        phase += 2 * np.pi * float(step_hz) / wf.BAUD * np.maximum(symbol - int(at), 0.0)
+    if case.get("freq_ramp"):
+        first, last, ramp_hz = floats(case["freq_ramp"])
+        inside = np.clip(symbol, first, last) - first
+        phase += 2 * np.pi * ramp_hz / wf.BAUD * inside ** 2 / (2 * (last - first))
+        phase += 2 * np.pi * ramp_hz / wf.BAUD * np.maximum(symbol - last, 0.0)
+    return phase
+
+
 def phase_profile(case):
-    """Extra carrier phase in radians of a symbol index, from the case's drift, steps and boundaries."""
+    """Extra carrier phase in radians of a symbol index, from the case's drift, steps, boundaries and
+    frequency changes."""
     drift = case.get("phase_drift")
     steps = case.get("phase_steps")
     boundaries = case.get("phase_boundaries")
@@ -152,6 +182,8 @@ def phase_profile(case):
             hold = int(boundaries)
             b = (symbol // hold) % 32
             phase += 2 * np.pi * (b - 16 + 0.5) / 128.0
+        if case.get("freq_steps") or case.get("freq_ramp"):
+            phase += extra_frequency_phase(case, symbol)
         return phase
 
     return extra
@@ -238,6 +270,8 @@ def register_plan(case, lanes):
     if "dd_at" in case:
         third = [(MIMO_CTRL, int(case.get("dd_mu_shift", case.get("mu_shift", 7)))),
                  (FOE_CTRL, int(case.get("dd_foe_ctrl", "0x404"), 0))]
+        if "track_gain" in case:
+            third.append((FOE_TRACK, int(case["track_gain"])))
     return first, second, third
 
 
@@ -328,6 +362,44 @@ def float_reference(base, path, case):
     return snr_db, slips
 
 
+def frequency_lsb(hz):
+    """NCO frequency word of a frequency in Hz, in 2^-24 turn per symbol."""
+    return hz / wf.BAUD * 2 ** 24
+
+
+def tracking_checks(case):
+    """Stretches of FOE words over which the decision-aided loop must hold the NCO frequency within
+    track_tol_khz of the sent offset: from track_settle words after the tracking step and after every
+    frequency step, and along a ramp, where the first-order loop lags by r*8192/GAIN."""
+    syms = int(case["lanes"]) // 2
+    words = int(case["words"])
+    settle = int(case.get("track_settle", 1000))
+    gain = int(case.get("track_gain", 32))
+    offset = float(case["offset_hz"])
+    changes = [int(case["dd_at"])]
+    changes += [int(step.split(":")[0]) // syms for step in filter(None, case.get("freq_steps", "").split(","))]
+    ramp = floats(case["freq_ramp"]) if case.get("freq_ramp") else None
+    if ramp:
+        changes += [int(ramp[0]) // syms]
+    changes = sorted(changes)
+    bounds = changes[1:] + [words - 32]
+    stretches = []
+    for start, end in zip(changes, bounds):
+        first = start + settle
+        if ramp and start == int(ramp[0]) // syms:
+            # along the ramp the loop lags, and the ramp's end is a change of its own
+            ramp_end = int(ramp[1]) // syms
+            slope = frequency_lsb(ramp[2]) / ((ramp[1] - ramp[0]) / syms)
+            lag = slope * 8192.0 / gain
+            if first < min(ramp_end, end):
+                expect = frequency_lsb(offset + extra_frequency(case, first * syms)) - lag
+                stretches.append((first, min(ramp_end, end), expect, slope))
+            first = ramp_end + settle
+        if first < end:
+            stretches.append((first, end, frequency_lsb(offset + extra_frequency(case, first * syms)), 0.0))
+    return stretches
+
+
 def write_case(name, case, out=OUT, link=None):
     """Record, register plan and settings of a case, from the linear channel unless a link is given."""
     if "random_seed" in case:
@@ -376,9 +448,21 @@ def write_case(name, case, out=OUT, link=None):
         for key in ("ctrl", "tr_start", "reset_words", "measure_words", "mimo_init", "loops", "dd_at",
                     "ctrl_dd", "min_snr_db10", "max_ser_ppm", "expect_slips", "expect_turns",
                     "expect_restarts", "swaps", "reset_idle", "swap_gap", "converge", "ready_test",
-                    "jones_limit_cdb", "max_ser_ppm_pol", "restart_by"):
+                    "jones_limit_cdb", "max_ser_ppm_pol", "restart_by", "freeze_from", "freeze_to",
+                    "format_from", "format_to", "track_gaps"):
             if key in case:
                 handle.write("%s=%s\n" % (key, case[key]))
+        if "format_code" in case:
+            handle.write("format_code=%d\n" % wf.FORMATS[case["format_code"]]["code"])
+        if "dd_foe_ctrl" in case:
+            handle.write("dd_foe_ctrl=%d\n" % int(case["dd_foe_ctrl"], 0))
+        if "track_tol_khz" in case:
+            stretches = tracking_checks(case)
+            handle.write("track_tol=%d\ntrack_checks=%d\n" % (
+                int(round(frequency_lsb(1e3 * float(case["track_tol_khz"])))), len(stretches)))
+            for index, (first, last, expect, slope) in enumerate(stretches):
+                handle.write("track_first%d=%d\ntrack_last%d=%d\ntrack_expect%d=%d\ntrack_slope%d=%d\n" % (
+                    index, first, index, last, index, int(round(expect)), index, int(round(1000 * slope))))
         for index, burst in enumerate(b for b in bursts.split(",") if b):
             start, length = burst.split(":")
             handle.write("burst%d_start=%s\nburst%d_words=%s\n" % (index, start, index, length))

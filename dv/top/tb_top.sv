@@ -616,6 +616,123 @@ module tb_top;
     end
   endtask
 
+  // direct writes wait for a drained chain, because the model takes them at once
+  task automatic drained_write(input logic [15:0] address, input logic [31:0] data);
+    wait_clocks(800);
+    apb_write(address, data);
+  endtask
+
+  // FOE_FREQ and FOE_TRACK_SUM against the model, on a drained chain
+  task automatic expect_foe_status();
+    apb_expect(ADDR_FOE_FREQ, 32'h00FF_FFFF, 32'(top_model_foe_status(model, 0)));
+    apb_expect(ADDR_FOE_TRACK_SUM, 32'h0FFF_FFFF, 32'(top_model_foe_status(model, 1)));
+  endtask
+
+  // Tracking stretch: FREEZE set and cleared in manual mode, and a format commit and its return
+  // with the MIMO taps held, each at an ADC word count of the case.
+  task automatic tracking_events(input int words);
+    int freeze_from;
+    int freeze_to;
+    int format_from;
+    int format_to;
+    int frozen_word;
+    int frozen_freq;
+    int foe_ctrl;
+    int ctrl;
+    int gaps;
+    gaps = adc_cfg_int("track_gaps", 20);
+    freeze_from = adc_cfg_int("freeze_from", -1);
+    freeze_to = adc_cfg_int("freeze_to", -1);
+    format_from = adc_cfg_int("format_from", -1);
+    format_to = adc_cfg_int("format_to", -1);
+    foe_ctrl = adc_cfg_int("dd_foe_ctrl", 32'h2_0404);
+    ctrl = adc_cfg_int("ctrl_dd", 32'h7E);
+    frozen_word = -1;
+    for (int event_index = 0; event_index < 4; event_index++) begin
+      int at;
+      at = (event_index == 0) ? freeze_from : (event_index == 1) ? freeze_to :
+           (event_index == 2) ? format_from : format_to;
+      if (at < 0) continue;
+      run_segment(at - int'(adc_words_sent), gaps, READY_ALWAYS);
+      case (event_index)
+        0: begin
+          drained_write(ADDR_FOE_CTRL, 32'(foe_ctrl | (1 << FOE_CTRL_FREEZE_BIT)));
+          expect_foe_status();
+          frozen_word = top_model_foe_status(model, 2);
+          frozen_freq = top_model_freq(model, frozen_word - 1);
+        end
+        1: begin
+          drained_write(ADDR_FOE_CTRL, 32'(foe_ctrl));
+          expect_foe_status();
+          for (int w = frozen_word; w < top_model_foe_status(model, 2); w++) begin
+            checks++;
+            if (top_model_freq(model, w) != frozen_freq)
+              fail($sformatf("FOE word %0d uses frequency %0d while frozen at %0d", w,
+                             top_model_freq(model, w), frozen_freq));
+          end
+          $display("%s: frequency held at %0d over FOE words %0d to %0d", name, frozen_freq,
+                   frozen_word, top_model_foe_status(model, 2) - 1);
+        end
+        2: begin
+          drained_write(A_CTRL, 32'(ctrl & ~32'h62));
+          apb_write(ADDR_FORMAT, 32'(adc_cfg_int("format_code", 0)));
+          commit();
+        end
+        default: begin
+          wait_commit_done(20);
+          apb_write(ADDR_FORMAT, 32'(adc_cfg_int("format", 0)));
+          commit();
+          wait_commit_done(20);
+          drained_write(A_CTRL, 32'(ctrl));
+        end
+      endcase
+    end
+    run_segment(words - int'(adc_words_sent), gaps, READY_ALWAYS);
+  endtask
+
+  // NCO frequency of every FOE word of each checked stretch against the case's expectation
+  task automatic check_tracking();
+    int stretches;
+    int tolerance;
+    stretches = adc_cfg_int("track_checks", 0);
+    tolerance = adc_cfg_int("track_tol", 0);
+    for (int i = 0; i < stretches; i++) begin
+      int first;
+      int last;
+      int expected;
+      int slope;
+      int worst;
+      int worst_word;
+      first = adc_cfg_int($sformatf("track_first%0d", i), 0);
+      last = adc_cfg_int($sformatf("track_last%0d", i), -1);
+      expected = adc_cfg_int($sformatf("track_expect%0d", i), 0);
+      slope = adc_cfg_int($sformatf("track_slope%0d", i), 0);
+      worst = 0;
+      worst_word = first;
+      for (int w = first; w <= last; w++) begin
+        int freq;
+        int deviation;
+        freq = top_model_freq(model, w);
+        checks++;
+        if (freq == 32'sh8000_0000) begin
+          fail($sformatf("no frequency of FOE word %0d", w));
+          break;
+        end
+        deviation = freq - (expected + int'((longint'(slope) * (w - first)) / 1000));
+        if (deviation < 0) deviation = -deviation;
+        if (deviation > worst) begin
+          worst = deviation;
+          worst_word = w;
+        end
+      end
+      $display("result %s tracking %0d: FOE words %0d to %0d, frequency within %0d LSB (%0.2f MHz) of %0d, worst at word %0d",
+               name, i, first, last, worst, real'(worst) * 61440.0 / 16777216.0, expected, worst_word);
+      if (worst > tolerance)
+        fail($sformatf("tracking stretch %0d: the frequency strays %0d LSB from the expected, %0d allowed", i,
+                       worst, tolerance));
+    end
+  endtask
+
   // loop cases: blind start, optional decision-directed step on a drained chain, then the figures
   task automatic loops_case(input int tr_start, output real design_snr);
     int words;
@@ -665,7 +782,7 @@ module tb_top;
       checks++;
       if (data == 0) fail($sformatf("no CMA restart within %0d words", adc_cfg_int("restart_by", 0)));
     end
-    run_segment(words - int'(adc_words_sent), 20, READY_ALWAYS);
+    tracking_events(words);
 
     wait_clocks(600);
     for (int which = 0; which <= Q_TR; which++) begin
@@ -677,6 +794,8 @@ module tb_top;
 
     // the sink stays ready, because the chain model has no output FIFO to overflow
     apb_expect(A_CNT_OVERFLOW, 32'hFFFF_FFFF, 32'h0);
+    expect_foe_status();
+    check_tracking();
     expect_count(A_CNT_CMA_RESTART, top_model_count(model, 0), expected_restarts, "CMA restart");
     expect_count(A_CNT_SLIP_X, top_model_count(model, 1), -1, "slip X");
     expect_count(A_CNT_SLIP_Y, top_model_count(model, 2), -1, "slip Y");

@@ -85,6 +85,14 @@ package tb_top_pkg;
     input int pol,
     input int item
   );
+  import "DPI-C" function int top_model_freq(
+    input chandle model,
+    input int word
+  );
+  import "DPI-C" function int top_model_foe_status(
+    input chandle model,
+    input int which
+  );
   import "DPI-C" function int top_model_count(
     input chandle model,
     input int which

@@ -23,6 +23,7 @@ extern "C" {
 #define CONTROLS 8192
 /* error kind of each mimo update row, taken in the clock after its output word leaves */
 #define ROW_KIND LDBM_AT_UNITS
+#define FREQ_TRACE 65536
 
 static const int boundary_width[BOUNDARIES] = {10, 10, 10, 12, 12, 12};
 static const char *const boundary_name[BOUNDARIES] = {"ing", "cdb", "dbp", "mimo", "foe", "cpr"};
@@ -132,6 +133,8 @@ typedef struct {
     long deferred_errors;
     long compared[BOUNDARIES + 1];
     int pol_figure[2][2][4];
+    int32_t freq_trace[FREQ_TRACE];
+    long freq_words;
 } top_model;
 
 static void hook(void *context, int unit);
@@ -224,6 +227,7 @@ void top_model_reset(void *handle)
     model->last_error = 0;
     memset(model->dumped, 0, sizeof(model->dumped));
     clear_queues(model);
+    model->freq_words = 0;
     clear_record(&model->source[0]);
     clear_record(&model->source[1]);
     model->message[0] = 0;
@@ -616,8 +620,14 @@ static int step_raw(top_model *model, const int32_t raw[LDBM_ADC_LANES][LDBM_MAX
         push_word(&model->queue[2], &chain->dbp_out.word[i], lanes, 10, model, 2);
     for (i = 0; i < chain->mimo_out.count; i++)
         push_word(&model->queue[3], &chain->mimo_out.word[i], lanes / 2, 12, model, 3);
-    for (i = 0; i < chain->foe_out.count; i++)
+    for (i = 0; i < chain->foe_out.count; i++) {
+        long word = chain->foe.words - chain->foe_out.count + i;
+
         push_word(&model->queue[4], &chain->foe_out.word[i], lanes / 2, 12, model, 4);
+        if (word < FREQ_TRACE)
+            model->freq_trace[word] = (int32_t)ldbm_sext(chain->foe.freq_used[word % LDBM_FOE_QUEUE], 24);
+        model->freq_words = word + 1;
+    }
     for (i = 0; i < chain->cpr_out.count; i++) {
         push_word(&model->queue[5], &chain->cpr_out.word[i], lanes / 2, 12, model, 5);
         record_symbols(&model->source[1], chain->cpr_out.word[i].x, chain->cpr_out.word[i].y, lanes / 2);
@@ -1209,6 +1219,26 @@ int top_model_llr_ber(void *handle, int base_beat, int first_word, int last_word
 }
 
 /* restarts, slips on x and slips on y, partial beats dropped, counted by the model, and the sticky IRQ_STATUS.BULK_SAT */
+/* NCO frequency used by FOE word n since reset, or INT32_MIN where no such word was kept */
+int top_model_freq(void *handle, int word)
+{
+    top_model *model = (top_model *)handle;
+
+    if (word < 0 || word >= FREQ_TRACE || word >= model->freq_words)
+        return INT32_MIN;
+    return model->freq_trace[word];
+}
+
+/* FOE_FREQ, FOE_TRACK_SUM and the FOE words so far, as the model holds them */
+int top_model_foe_status(void *handle, int which)
+{
+    ldbm_foe *foe = &((top_model *)handle)->chain.foe;
+
+    if (which == 2)
+        return (int)foe->words;
+    return which ? (int)foe->track_sum : (int)foe->freq;
+}
+
 int top_model_count(void *handle, int which)
 {
     ldbm_chain *chain = &((top_model *)handle)->chain;
