@@ -45,6 +45,7 @@ module tb_seq_mon #(
     input logic                     seq_tr_en,
     input logic                     seq_foe_en,
     input logic                     seq_cpr_en,
+    input logic                     seq_foe_track,
     input logic [              1:0] seq_mimo_mode,
     input logic                     seq_mimo_init,
     input logic [             15:0] seq_scan_est,
@@ -168,7 +169,8 @@ module tb_seq_mon #(
         (int'(seq_tr_en) << 6) | (int'(seq_foe_en) << 7) | (int'(seq_cpr_en) << 8) |
         (int'(seq_mimo_mode) << 9) | (int'(seq_mimo_init) << 11) | (int'(scan_start) << 12) |
         (int'(scan_abort) << 13) | (int'(seq_bank_req) << 14) | (int'(inc_reacq) << 15) |
-        (int'(ev_lock_lost) << 16) | (int'(ev_locked) << 17) | (int'(scan_host_done) << 18);
+        (int'(ev_lock_lost) << 16) | (int'(ev_locked) << 17) | (int'(scan_host_done) << 18) |
+        (int'(seq_foe_track) << 19);
   endfunction
 
   always @(posedge clk) begin

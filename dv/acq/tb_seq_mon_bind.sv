@@ -45,6 +45,7 @@ bind ldb_seq tb_seq_mon #(
     .seq_tr_en               (seq_tr_en),
     .seq_foe_en              (seq_foe_en),
     .seq_cpr_en              (seq_cpr_en),
+    .seq_foe_track           (seq_foe_track),
     .seq_mimo_mode           (seq_mimo_mode),
     .seq_mimo_init           (seq_mimo_init),
     .seq_scan_est            (seq_scan_est),

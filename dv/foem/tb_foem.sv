@@ -209,12 +209,16 @@ module tb_foem;
     int token;
 
     // settings taken with the word
-    if ($urandom_range(400) == 0) cfg_eff_foe_en = ~cfg_eff_foe_en;
+    if (track == 0 && $urandom_range(400) == 0) cfg_eff_foe_en = ~cfg_eff_foe_en;
+    if (track != 0 && $urandom_range(cfg_eff_foe_en ? 800 : 100) == 0) cfg_eff_foe_en = ~cfg_eff_foe_en;
     if ($urandom_range(300) == 0) cfg_foe_ctrl_log2_avg = 4'($urandom_range(5));
     if ($urandom_range(300) == 0) cfg_foe_ctrl_gain_shift = 4'($urandom_range(2, 8));
     if (acq == 2 && $urandom_range(300) == 0) cfg_foe_ctrl_acq = ~cfg_foe_ctrl_acq;
-    if (track == 2 && $urandom_range(250) == 0) cfg_foe_ctrl_track = ~cfg_foe_ctrl_track;
-    if (freeze != 0 && $urandom_range(300) == 0) cfg_foe_ctrl_freeze = ~cfg_foe_ctrl_freeze;
+    // tracking for most words, frozen now and then
+    if (track == 2 && $urandom_range(cfg_foe_ctrl_track ? 400 : 100) == 0)
+      cfg_foe_ctrl_track = ~cfg_foe_ctrl_track;
+    if (freeze != 0 && $urandom_range(cfg_foe_ctrl_freeze ? 100 : 500) == 0)
+      cfg_foe_ctrl_freeze = ~cfg_foe_ctrl_freeze;
     if ($urandom_range(500) == 0) offset = 6.283185307179586 * real'(uniform(1000)) / 10000.0;
 
     x = make_word(carrier);

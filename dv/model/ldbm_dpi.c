@@ -1055,7 +1055,7 @@ static int pack_seq_out(const ldbm_seq_out *out)
     return (out->state & 15) | (out->locked << 4) | (out->llr_en << 5) | (out->tr_en << 6) | (out->foe_en << 7) |
            (out->cpr_en << 8) | ((out->mimo_mode & 3) << 9) | (out->mimo_init << 11) | (out->scan_start << 12) |
            (out->scan_abort << 13) | (out->bank_req << 14) | (out->inc_reacq << 15) | (out->ev_lock_lost << 16) |
-           (out->ev_locked << 17) | (out->scan_host_done << 18);
+           (out->ev_locked << 17) | (out->scan_host_done << 18) | (out->foe_track << 19);
 }
 
 /*
@@ -1064,7 +1064,7 @@ static int pack_seq_out(const ldbm_seq_out *out)
  * 5 bin_half, 6 cma_restart, 7 snr_low, 8 format_done, 9 scan_done, 10 bank_done,
  * 11 host_scan_start. Outputs: bits 3:0 state, 4 locked, 5 llr_en, 6 tr_en, 7 foe_en,
  * 8 cpr_en, 10:9 mimo_mode, 11 mimo_init, 12 scan_start, 13 scan_abort, 14 bank_req,
- * 15 inc_reacq, 16 ev_lock_lost, 17 ev_locked, 18 scan_host_done.
+ * 15 inc_reacq, 16 ev_lock_lost, 17 ev_locked, 18 scan_host_done, 19 foe_track.
  */
 int ldbm_dpi_seq_clock(void *handle, int flags, const svBitVecVal *power, const svBitVecVal *clip, int clip_width,
                        int tr_err, int slip_x, int slip_y, int format_active, int scan_est, int *expected_est)

@@ -44,6 +44,7 @@ module tb_seqm;
   wire tr_en;
   wire foe_en;
   wire cpr_en;
+  wire foe_track;
   wire [1:0] mimo_mode;
   wire mimo_init;
   wire [15:0] seq_scan_est;
@@ -108,6 +109,7 @@ module tb_seqm;
       .seq_tr_en               (tr_en),
       .seq_foe_en              (foe_en),
       .seq_cpr_en              (cpr_en),
+      .seq_foe_track           (foe_track),
       .seq_mimo_mode           (mimo_mode),
       .seq_mimo_init           (mimo_init),
       .seq_scan_est            (seq_scan_est),

@@ -15,13 +15,16 @@ module tb_eff_mon (
     input logic        seq_foe_en,
     input logic        seq_cpr_en,
     input logic [ 1:0] seq_mimo_mode,
+    input logic        seq_foe_track,
     input logic [ 3:0] st_seq_state,
     input logic        cfg_eff_llr_en,
     input logic        cfg_eff_tr_en,
     input logic        cfg_eff_foe_en,
     input logic        cfg_eff_cpr_en,
     input logic [ 1:0] cfg_eff_mimo_mode,
-    input logic        cfg_foe_ctrl_acq
+    input logic        cfg_foe_ctrl_acq,
+    input logic        cfg_foe_ctrl_track,
+    input logic        cfg_foe_ctrl_freeze
 );
 
   import ldb_tb_pkg::*;
@@ -32,6 +35,8 @@ module tb_eff_mon (
   // host copies of the fields, as the writes left them
   logic [6:0] host_ctrl;
   logic host_acq;
+  logic host_track;
+  logic host_freeze;
   logic [1:0] shadow_format;
   logic [1:0] active_format;
   logic [1:0] committed_format;
@@ -68,6 +73,8 @@ module tb_eff_mon (
       reset_seen = 1'b1;
       host_ctrl = '0;
       host_acq = 1'b1;
+      host_track = 1'b0;
+      host_freeze = 1'b0;
       shadow_format = '0;
       active_format = '0;
       format_hold = 1'b0;
@@ -82,7 +89,11 @@ module tb_eff_mon (
       busy_before = regs_commit_busy;
       if (psel && penable && pready && pwrite && !pslverr) begin
         if (paddr[15:2] == ADDR_CTRL[15:2] && pstrb[0]) host_ctrl = pwdata[6:0];
-        if (paddr[15:2] == ADDR_FOE_CTRL[15:2] && pstrb[2]) host_acq = pwdata[16];
+        if (paddr[15:2] == ADDR_FOE_CTRL[15:2] && pstrb[2]) begin
+          host_acq = pwdata[FOE_CTRL_ACQ_BIT];
+          host_track = pwdata[FOE_CTRL_TRACK_BIT];
+          host_freeze = pwdata[FOE_CTRL_FREEZE_BIT];
+        end
         if (paddr[15:2] == ADDR_FORMAT[15:2] && pstrb[0]) shadow_format = pwdata[1:0];
         if (paddr[15:2] == ADDR_COMMIT[15:2] && pstrb[0] && pwdata[0]) begin
           committed_format = shadow_format;
@@ -109,12 +120,15 @@ module tb_eff_mon (
       want[EFF_CPR] = int'(auto_mode ? seq_cpr_en : host_ctrl[4]);
       want[EFF_MIMO] = int'(auto_mode ? seq_mimo_mode : host_ctrl[6:5]);
       want[EFF_ACQ] = int'(auto_mode ? st_seq_state == 4'(FREQ_ACQ) : host_acq);
+      want[EFF_TRACK] = int'(auto_mode ? seq_foe_track : host_track);
+      want[EFF_FREEZE] = int'(!auto_mode && host_freeze);
       seen = '{int'(cfg_eff_llr_en), int'(cfg_eff_tr_en), int'(cfg_eff_foe_en), int'(cfg_eff_cpr_en),
-               int'(cfg_eff_mimo_mode), int'(cfg_foe_ctrl_acq)};
+               int'(cfg_eff_mimo_mode), int'(cfg_foe_ctrl_acq), int'(cfg_foe_ctrl_track),
+               int'(cfg_foe_ctrl_freeze)};
       checks++;
       eff_regs_checks++;
       if ($isunknown({cfg_eff_llr_en, cfg_eff_tr_en, cfg_eff_foe_en, cfg_eff_cpr_en, cfg_eff_mimo_mode,
-                      cfg_foe_ctrl_acq})) begin
+                      cfg_foe_ctrl_acq, cfg_foe_ctrl_track, cfg_foe_ctrl_freeze})) begin
         mismatch("effective fields have unknown bits");
       end else begin
         for (int f = 0; f < EFF_FIELDS; f++)

@@ -6,7 +6,9 @@ package tb_eff_pkg;
   localparam int EFF_CPR = 3;
   localparam int EFF_MIMO = 4;
   localparam int EFF_ACQ = 5;
-  localparam int EFF_FIELDS = 6;
+  localparam int EFF_TRACK = 6;
+  localparam int EFF_FREEZE = 7;
+  localparam int EFF_FIELDS = 8;
 
   // register block outputs of the present clock, written at its falling edge
   int eff_value[EFF_FIELDS];

@@ -369,8 +369,10 @@ def frequency_lsb(hz):
 
 def tracking_checks(case):
     """Stretches of FOE words over which the decision-aided loop must hold the NCO frequency within
-    track_tol_khz of the sent offset: from track_settle words after the tracking step and after every
-    frequency step, and along a ramp, where the first-order loop lags by r*8192/GAIN."""
+    track_tol_khz of the sent offset: from track_settle words after the tracking step, after every frequency
+    step, after FREEZE is cleared and after the format returns, and along a ramp, where the first-order loop lags
+    by r*8192/GAIN. A stretch ends where FREEZE is set or the format changes, and none starts before the end of
+    either."""
     syms = int(case["lanes"]) // 2
     words = int(case["words"])
     settle = int(case.get("track_settle", 1000))
@@ -381,8 +383,18 @@ def tracking_checks(case):
     ramp = floats(case["freq_ramp"]) if case.get("freq_ramp") else None
     if ramp:
         changes += [int(ramp[0]) // syms]
+    frozen = None
+    if "freeze_from" in case:
+        frozen = (int(case["freeze_from"]), int(case["freeze_to"]))
+    elif "format_from" in case:
+        frozen = (int(case["format_from"]), int(case["format_to"]))
+    if frozen:
+        changes += [frozen[1]]
     changes = sorted(changes)
     bounds = changes[1:] + [words - 32]
+    if frozen:
+        bounds = [frozen[0] if start < frozen[0] < end else end for start, end in zip(changes, bounds)]
+        changes = [words if frozen[0] <= start < frozen[1] else start for start in changes]
     stretches = []
     for start, end in zip(changes, bounds):
         first = start + settle
@@ -449,7 +461,7 @@ def write_case(name, case, out=OUT, link=None):
                     "ctrl_dd", "min_snr_db10", "max_ser_ppm", "expect_slips", "expect_turns",
                     "expect_restarts", "swaps", "reset_idle", "swap_gap", "converge", "ready_test",
                     "jones_limit_cdb", "max_ser_ppm_pol", "restart_by", "freeze_from", "freeze_to",
-                    "format_from", "format_to", "track_gaps"):
+                    "format_from", "format_to", "track_gaps", "min_slips"):
             if key in case:
                 handle.write("%s=%s\n" % (key, case[key]))
         if "format_code" in case:

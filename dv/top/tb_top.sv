@@ -629,7 +629,7 @@ module tb_top;
   endtask
 
   // Tracking stretch: FREEZE set and cleared in manual mode, and a format commit and its return
-  // with the MIMO taps held, each at an ADC word count of the case.
+  // in input stalls with the MIMO taps held, each at an ADC word count of the case.
   task automatic tracking_events(input int words);
     int freeze_from;
     int freeze_to;
@@ -676,14 +676,12 @@ module tb_top;
         2: begin
           drained_write(A_CTRL, 32'(ctrl & ~32'h62));
           apb_write(ADDR_FORMAT, 32'(adc_cfg_int("format_code", 0)));
-          commit();
+          commit_in_stall();
         end
         default: begin
-          wait_commit_done(20);
-          apb_write(ADDR_FORMAT, 32'(adc_cfg_int("format", 0)));
-          commit();
-          wait_commit_done(20);
-          drained_write(A_CTRL, 32'(ctrl));
+          drained_write(ADDR_FORMAT, 32'(adc_cfg_int("format", 0)));
+          commit_in_stall();
+          apb_write(A_CTRL, 32'(ctrl));
         end
       endcase
     end
@@ -805,6 +803,13 @@ module tb_top;
         fail($sformatf("%0d slips counted on X and Y after the tracking step, the case expects %0d",
                        top_model_count(model, 1) + top_model_count(model, 2) - slips_before,
                        expected_slips));
+    end
+    if (adc_cfg_int("min_slips", -1) >= 0) begin
+      checks++;
+      if (top_model_count(model, 1) + top_model_count(model, 2) - slips_before < adc_cfg_int("min_slips", -1))
+        fail($sformatf("%0d slips counted on X and Y after the tracking step, the case expects at least %0d",
+                       top_model_count(model, 1) + top_model_count(model, 2) - slips_before,
+                       adc_cfg_int("min_slips", -1)));
     end
     apb_read(A_IRQ_STATUS, data);
     checks++;
