@@ -165,6 +165,8 @@ int main(int argc, char **argv)
         chain->direct.mimo.mode = out.mimo_mode;
         chain->direct.foe.foe_en = out.foe_en;
         chain->direct.foe.acq = out.state == LDBM_SEQ_FREQ_ACQ;
+        chain->direct.foe.track = out.foe_track;
+        chain->direct.foe.freeze = 0;
         chain->direct.cpr_en = out.cpr_en;
         chain->direct.llr_en = out.llr_en;
         if (out.mimo_init)

@@ -5,7 +5,7 @@ bind ldb_cd_bulk tb_auto_tap #(
     .clk   (clk),
     .rst_n (rst_n),
     .strobe(cdb_bin_valid & ~cdb_bin_half),
-    .value (2'b00),
+    .value (4'b0000),
     .mark  (seq_swap)
 );
 
@@ -15,7 +15,7 @@ bind ldb_mimo_eq tb_auto_tap #(
     .clk   (clk),
     .rst_n (rst_n),
     .strobe(mimo_valid_in),
-    .value (cfg_eff_mimo_mode),
+    .value ({2'b00, cfg_eff_mimo_mode}),
     .mark  (mimo_init)
 );
 
@@ -26,7 +26,7 @@ bind ldb_mimo_eq tb_auto_tap #(
     .clk   (clk),
     .rst_n (rst_n),
     .strobe(mimo_valid_out),
-    .value (cfg_eff_mimo_mode),
+    .value ({2'b00, cfg_eff_mimo_mode}),
     .mark  (1'b0)
 );
 
@@ -36,7 +36,7 @@ bind ldb_foe tb_auto_tap #(
     .clk   (clk),
     .rst_n (rst_n),
     .strobe(foe_valid_in),
-    .value ({cfg_foe_ctrl_acq, cfg_eff_foe_en}),
+    .value ({cfg_foe_ctrl_track, 1'b0, cfg_foe_ctrl_acq, cfg_eff_foe_en}),
     .mark  (1'b0)
 );
 
@@ -48,7 +48,7 @@ bind ldb_cpr tb_auto_tap #(
     .clk   (clk),
     .rst_n (rst_n),
     .strobe(cpr_valid_out),
-    .value ({1'b0, cfg_eff_cpr_en}),
+    .value ({3'b000, cfg_eff_cpr_en}),
     .mark  (1'b0)
 );
 
@@ -58,7 +58,7 @@ bind ldb_llr_pack tb_auto_tap #(
     .clk   (clk),
     .rst_n (rst_n),
     .strobe(pk_valid_in),
-    .value ({1'b0, cfg_eff_llr_en}),
+    .value ({3'b000, cfg_eff_llr_en}),
     .mark  (1'b0)
 );
 

@@ -7,7 +7,7 @@ module tb_auto_tap #(
     input logic       clk,
     input logic       rst_n,
     input logic       strobe,
-    input logic [1:0] value,
+    input logic [3:0] value,
     input logic       mark
 );
 
@@ -16,7 +16,7 @@ module tb_auto_tap #(
   import tb_acq_pkg::*;
   import tb_auto_pkg::*;
 
-  logic [1:0] history[DELAY+1];
+  logic [3:0] history[DELAY+1];
   bit held;
   bit strobe_before;
 

@@ -86,6 +86,15 @@ def per_section(case, key, count, kind):
     return values[:count]
 
 
+FORMAT_SETTINGS = {
+    "16qam": {"cma_r2": "873856", "foe_ctrl": "0x10408", "swap_dd": "1", "dd_mu_shift": "11",
+              "dd_foe_ctrl": "0x20408", "ctrl_dd": "0x7E", "min_snr_db10": "180", "max_ser_ppm": "2000"},
+    "64qam": {"cma_r2": "955597", "mimo_start": "matched", "foe_ctrl": "0x1040A", "swap_dd": "1",
+              "dd_mu_shift": "12", "dd_foe_ctrl": "0x2040A", "ctrl_dd": "0x7E", "min_snr_db10": "200",
+              "max_ser_ppm": "22000"},
+}
+
+
 def random_case(case):
     """Fills the run-time settings of a case from its random_seed, within the ranges of the pages."""
     rng = np.random.default_rng(int(case["random_seed"]))
@@ -109,8 +118,12 @@ def random_case(case):
         "cpr_win": str(int(rng.integers(0, 8))),
         "swap_bulk": "%.1f" % (disp - sum(section_disp)),
         "snr_db": {"qpsk": "15", "16qam": "21", "64qam": "27"}[fmt],
-        "mu_shift": {"qpsk": "10", "16qam": "11", "64qam": "12"}[fmt],
+        "mu_shift": {"qpsk": "10", "16qam": "10", "64qam": "10"}[fmt],
     }
+    # 16QAM and 64QAM take the settings of their loop cases, and switch to decision-directed
+    # updates with frequency tracking before the first swap
+    if fmt != "qpsk":
+        filled.update(FORMAT_SETTINGS[fmt])
     for key, value in filled.items():
         case.setdefault(key, value)
     return case
@@ -267,7 +280,7 @@ def register_plan(case, lanes):
 
     # decision-directed step, written while no word is in flight
     third = []
-    if "dd_at" in case:
+    if "dd_at" in case or "swap_dd" in case:
         third = [(MIMO_CTRL, int(case.get("dd_mu_shift", case.get("mu_shift", 7)))),
                  (FOE_CTRL, int(case.get("dd_foe_ctrl", "0x404"), 0))]
         if "track_gain" in case:
@@ -461,7 +474,8 @@ def write_case(name, case, out=OUT, link=None):
                     "ctrl_dd", "min_snr_db10", "max_ser_ppm", "expect_slips", "expect_turns",
                     "expect_restarts", "swaps", "reset_idle", "swap_gap", "converge", "ready_test",
                     "jones_limit_cdb", "max_ser_ppm_pol", "restart_by", "freeze_from", "freeze_to",
-                    "format_from", "format_to", "track_gaps", "min_slips"):
+                    "format_from", "format_to", "track_gaps", "min_slips",
+                    "swap_dd"):
             if key in case:
                 handle.write("%s=%s\n" % (key, case[key]))
         if "format_code" in case:

@@ -474,6 +474,15 @@ module tb_top;
     checks++;
     if (snr[0] != snr[1] || symbol_errors[0] != symbol_errors[1] || turns[0] != turns[1])
       fail("design and model figures differ");
+
+    // convergence of the model's output against the sent symbols, where the case gives limits
+    if (adc_cfg_int("min_snr_db10", -1) >= 0) begin
+      checks++;
+      if (snr[1] * 10.0 < real'(adc_cfg_int("min_snr_db10", -1)) ||
+          longint'(symbol_errors[1]) * 1000000 > longint'(adc_cfg_int("max_ser_ppm", 1000)) * symbols[1])
+        fail($sformatf("the chain did not converge: model SNR %0.2f dB with %0d symbol errors in %0d",
+                       snr[1], symbol_errors[1], symbols[1]));
+    end
   endtask
 
   task automatic report_and_check();
@@ -1339,6 +1348,13 @@ module tb_top;
     swap_at = words / 3;
     segment = 1;
     run_segment(swap_at, 30, READY_RANDOM);
+
+    // decision-directed step with tracking, on a drained chain before the first swap
+    if (adc_cfg_int("swap_dd", 0) != 0) begin
+      wait_clocks(800);
+      load_registers({case_base, ".regs"}, 3);
+      apb_write(ADDR_CTRL, 32'(adc_cfg_int("ctrl_dd", 32'h7E)));
+    end
 
     // new banks for the bulk filter and the sections under traffic, alternating between the two plans
     swaps = adc_cfg_int("swaps", 1);
