@@ -475,6 +475,12 @@ int ldbm_dpi_cpr_phase(void *handle, int pol)
     return (int)((dpi_cpr *)handle)->cpr.theta[pol];
 }
 
+/* frequency increment of the last output word */
+int ldbm_dpi_cpr_ft_inc(void *handle)
+{
+    return ((dpi_cpr *)handle)->cpr.ft_inc;
+}
+
 /* frequency offset */
 
 typedef struct {
@@ -501,9 +507,38 @@ void ldbm_dpi_foe_cfg(void *handle, int foe_en, int log2_avg, int gain_shift, in
     unit->cfg.acq = acq;
 }
 
+void ldbm_dpi_foe_track_cfg(void *handle, int track, int freeze)
+{
+    dpi_foe *unit = (dpi_foe *)handle;
+
+    unit->cfg.track = track;
+    unit->cfg.freeze = freeze;
+}
+
 void ldbm_dpi_foe_write(void *handle, int freq)
 {
     ldbm_foe_write(&((dpi_foe *)handle)->foe, (uint32_t)freq);
+}
+
+void ldbm_dpi_foe_increment(void *handle, int increment, int gain)
+{
+    ldbm_foe_increment(&((dpi_foe *)handle)->foe, (int)ldbm_sext((uint32_t)increment, 10), gain);
+}
+
+int ldbm_dpi_foe_track_sum(void *handle)
+{
+    return (int)((dpi_foe *)handle)->foe.track_sum;
+}
+
+/* words that met no correction in the queue */
+int ldbm_dpi_foe_late(void *handle)
+{
+    return (int)((dpi_foe *)handle)->foe.late_corrections;
+}
+
+int ldbm_dpi_foe_applied(void *handle)
+{
+    return (int)((dpi_foe *)handle)->foe.applied_corrections;
 }
 
 void ldbm_dpi_foe_step(void *handle, const svBitVecVal *x_in, const svBitVecVal *y_in, svBitVecVal *x_out,
@@ -1020,7 +1055,7 @@ static int pack_seq_out(const ldbm_seq_out *out)
     return (out->state & 15) | (out->locked << 4) | (out->llr_en << 5) | (out->tr_en << 6) | (out->foe_en << 7) |
            (out->cpr_en << 8) | ((out->mimo_mode & 3) << 9) | (out->mimo_init << 11) | (out->scan_start << 12) |
            (out->scan_abort << 13) | (out->bank_req << 14) | (out->inc_reacq << 15) | (out->ev_lock_lost << 16) |
-           (out->ev_locked << 17) | (out->scan_host_done << 18);
+           (out->ev_locked << 17) | (out->scan_host_done << 18) | (out->foe_track << 19);
 }
 
 /*
@@ -1029,7 +1064,7 @@ static int pack_seq_out(const ldbm_seq_out *out)
  * 5 bin_half, 6 cma_restart, 7 snr_low, 8 format_done, 9 scan_done, 10 bank_done,
  * 11 host_scan_start. Outputs: bits 3:0 state, 4 locked, 5 llr_en, 6 tr_en, 7 foe_en,
  * 8 cpr_en, 10:9 mimo_mode, 11 mimo_init, 12 scan_start, 13 scan_abort, 14 bank_req,
- * 15 inc_reacq, 16 ev_lock_lost, 17 ev_locked, 18 scan_host_done.
+ * 15 inc_reacq, 16 ev_lock_lost, 17 ev_locked, 18 scan_host_done, 19 foe_track.
  */
 int ldbm_dpi_seq_clock(void *handle, int flags, const svBitVecVal *power, const svBitVecVal *clip, int clip_width,
                        int tr_err, int slip_x, int slip_y, int format_active, int scan_est, int *expected_est)
