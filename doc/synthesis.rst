@@ -820,6 +820,9 @@ Results of single units
 The table was measured with the commands given in its last column, on one
 machine with 8 threads. The slack is near zero wherever the clock is met,
 because synthesis trades every picosecond to spare for area.
+The rows of ``ldb_foe`` and ``ldb_cpr`` at 16 lanes include the
+decision-aided frequency loop, and the row of ``ldb_foe`` at 64 lanes was
+measured before it.
 
 .. list-table::
    :header-rows: 1
@@ -889,10 +892,10 @@ because synthesis trades every picosecond to spare for area.
      - ``make synth UNIT=ldb_mimo_eq LANES=16``
    * - ``ldb_foe``
      - 16
-     - 108,177
-     - 5
-     - ``u_est.g_pol[0].g_sym[0].u_power.square_im[3]``
-     - ``u_est.g_pol[0].g_sym[0].u_power.ss_ri[30]``
+     - 112,670
+     - 24
+     - ``foe_gain[2]``
+     - ``foe_freq[22]``
      - ``make synth UNIT=ldb_foe LANES=16``
    * - ``ldb_foe``
      - 64
@@ -903,10 +906,10 @@ because synthesis trades every picosecond to spare for area.
      - ``make synth UNIT=ldb_foe LANES=64``
    * - ``ldb_cpr``
      - 16
-     - 391,264
-     - 27
-     - ``y_s0[97]``
-     - ``u_est_y.g_sym[4].u_dist.g_step[16].cos_i[18]``
+     - 393,032
+     - 5
+     - ``u_est_x.format_s2[6]``
+     - ``u_est_x.g_sym[3].u_dist.g_phase[30].err_q_s3[0]``
      - ``make synth UNIT=ldb_cpr LANES=16``
    * - ``ldb_demap``
      - 16

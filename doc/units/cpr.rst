@@ -722,10 +722,10 @@ synthesis estimate of the layout, not a routed result.
      - Longest path
      - Measured by
    * - 16
-     - 392,194
-     - 70,068
-     - 59,942
-     - +1
+     - 393,032
+     - 70,104
+     - 60,039
+     - +5
      - Format copy of a symbol to the slicer of a test phase
      - ``make synth UNIT=ldb_cpr LANES=16``
    * - 64
@@ -745,7 +745,7 @@ fan-out trees and the registered delay-line reads. At 16 lanes, with the
 trees and with the delay lines read straight into the derotation, the
 worst path ran from the row select of a RAM wrapper to the derotation
 products with 7 ps to spare. The row at 16 lanes is with the registered
-reads.
+reads and the frequency increment.
 
 At 256 lanes the unit was built from its blocks as in the full-width
 synthesis, with the estimator and the refinement timed from their models
