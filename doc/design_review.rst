@@ -364,6 +364,32 @@ known-issues list in the README carries it.
        525 ps/nm (8,400 ps/nm scaled to LANES = 16), the lock is reached
        with it, and a host commit with an in-range bulk leaves BULK_SAT
        clear.
+   * - T2
+     - 16QAM at 10 to 12 dB with a window of 8 symbols, where a carrier step
+       of 0.23π crosses a slip threshold near 0.22π. If the slip rule took
+       the step out of the unwrap, every later symbol would be turned by
+       about 41 degrees, which no quarter-turn ambiguity resolution removes.
+     - high
+     - The unwrap adds every wrapped step and only counts slips. The CPR
+       sends the FOE the sum of the steps of each word with the slips left
+       out, and the decision-aided loop of the FOE adds GAIN/8192 of it to
+       the NCO frequency D_FT = 60 valid words later. GAIN is limited to 96,
+       below the stability limit of 216 for that delay. The fourth-power
+       estimator acquires in FREQ_ACQ and is frozen from RADIUS on.
+     - ``cprm``, ``cprm_l64``, ``cprm_q64`` and ``cprm_q64_l64`` compare
+       the increment of every word with the model, and ``foem_da``,
+       ``foem_da_on`` and ``foem_da_l64`` the loop with its freeze, writes
+       and gaps. At LANES = 16, ``top_ft_slips`` injects carrier jumps of
+       +50 and −50 degrees while tracking near 2 GHz. Both are counted, the
+       output turns by a quarter each time and the frequency stays within
+       1.75 MHz of the offset. ``top_ft_gain96`` takes a 60 MHz step at
+       GAIN 96 and settles without oscillation, within 4.01 MHz over the
+       stretch. ``top_ft_step_p2g``, ``top_ft_step_m2g``,
+       ``top_ft_ramp_p2g``, ``top_ft_ramp_m2g``, ``top_ft_freeze`` and
+       ``top_ft_format`` pass, every word equal to the model's.
+       ``top_ft_gaps`` equals the model and holds the frequency within
+       1.54 MHz under 60 % gaps, but misses the SNR limit of its case
+       (17.62 dB against 18.0 dB), so it is a known failure.
    * - T4
      - Because of the N/4 centring, bulk output block b carries the content
        of words 2b − 1 and 2b, so a token joining at word 2b could give one
