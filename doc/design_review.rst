@@ -389,7 +389,9 @@ known-issues list in the README carries it.
        ``top_ft_format`` pass, every word equal to the model's.
        ``top_ft_gaps`` equals the model and holds the frequency within
        1.54 MHz under 60 % gaps, but misses the SNR limit of its case
-       (17.62 dB against 18.0 dB), so it is a known failure.
+       (17.62 dB against 18.0 dB), so it is a known failure. Mutants m72
+       to m74 (slip test of the increment, hold count, correction scale)
+       are killed by ``cprm_q64`` and ``foem_da``.
    * - T4
      - Because of the N/4 centring, bulk output block b carries the content
        of words 2b − 1 and 2b, so a token joining at word 2b could give one
