@@ -290,6 +290,12 @@ about 48, so GAIN is limited to 96, and the reset value 32 is near
 of r turn per symbol per word leaves a constant error of r·8192/GAIN turn
 per symbol, which the CPR window absorbs.
 
+The loop pulls in only over ±1/64 turn per symbol (±0.96 GHz), because a
+group step spans 8 symbols and wraps at a quarter turn. A larger residual
+is seen as its alias, and the loop settles 1/32 turn per symbol (1.92 GHz)
+away from the offset. The acquisition estimate must therefore lie within
+that range when TRACK is set.
+
 Increment queue
 ~~~~~~~~~~~~~~~
 
