@@ -391,7 +391,10 @@ known-issues list in the README carries it.
        1.54 MHz under 60 % gaps, but misses the SNR limit of its case
        (17.62 dB against 18.0 dB), so it is a known failure. Mutants m72
        to m74 (slip test of the increment, hold count, correction scale)
-       are killed by ``cprm_q64`` and ``foem_da``.
+       are killed by ``cprm_q64`` and ``foem_da``. The loop pulls in over
+       ±0.96 GHz only, and ``acq_format_l16`` fails because its
+       acquisition estimate lies 1.5 GHz from the offset, so this finding
+       stays open for the acquisition estimate.
    * - T4
      - Because of the N/4 centring, bulk output block b carries the content
        of words 2b − 1 and 2b, so a token joining at word 2b could give one
