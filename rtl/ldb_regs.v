@@ -98,6 +98,9 @@ module ldb_regs #(
     output wire [            3:0] cfg_foe_ctrl_log2_avg,
     output wire [            3:0] cfg_foe_ctrl_gain_shift,
     output reg                    cfg_foe_ctrl_acq,
+    output reg                    cfg_foe_ctrl_track,
+    output reg                    cfg_foe_ctrl_freeze,
+    output wire [            7:0] cfg_foe_track_gain,
     output reg  [           23:0] cfg_foe_freq,
     output reg                    foe_freq_wr,
     output wire [           15:0] cfg_cpr_slip,
@@ -125,6 +128,7 @@ module ldb_regs #(
     input  wire                   seq_foe_en,
     input  wire                   seq_foe_acq,
     input  wire                   seq_cpr_en,
+    input  wire                   seq_foe_track,
     input  wire [            1:0] seq_mimo_mode,
     input  wire [           15:0] seq_scan_est,
     input  wire [            3:0] st_seq_state,
@@ -148,6 +152,7 @@ module ldb_regs #(
     input  wire [           31:0] st_mimo_tap,
     input  wire [           23:0] st_foe_est,
     input  wire [           23:0] st_foe_freq,
+    input  wire [           27:0] st_foe_track_sum,
     input  wire [           15:0] st_cpr_phase_x,
     input  wire [           15:0] st_cpr_phase_y,
     input  wire [           31:0] st_pmon_sig_x,
@@ -230,6 +235,7 @@ module ldb_regs #(
   reg [31:0] st_mimo_tap_q;
   reg [23:0] st_foe_est_q;
   reg [23:0] st_foe_freq_q;
+  reg [27:0] st_foe_track_sum_q;
   reg [15:0] st_cpr_phase_x_q;
   reg [15:0] st_cpr_phase_y_q;
   reg [31:0] st_pmon_sig_x_q;
@@ -257,6 +263,7 @@ module ldb_regs #(
     st_mimo_tap_q    <= st_mimo_tap;
     st_foe_est_q     <= st_foe_est;
     st_foe_freq_q    <= st_foe_freq;
+    st_foe_track_sum_q <= st_foe_track_sum;
     st_cpr_phase_x_q <= st_cpr_phase_x;
     st_cpr_phase_y_q <= st_cpr_phase_y;
     st_pmon_sig_x_q  <= st_pmon_sig_x;
@@ -593,10 +600,19 @@ module ldb_regs #(
 
   // FOE_CTRL.ACQ is the sequencer's in automatic mode, set only in FREQ_ACQ
   wire foe_acq_host;
+  wire foe_track_host;
+  wire foe_freeze_host;
 
   always @(posedge clk or negedge rst_copy_n[RST_RECOVERY]) begin
-    if (!rst_copy_n[RST_RECOVERY]) cfg_foe_ctrl_acq <= RST_FOE_ACQ;
-    else cfg_foe_ctrl_acq <= ctrl_auto ? seq_foe_acq : foe_acq_host;
+    if (!rst_copy_n[RST_RECOVERY]) begin
+      cfg_foe_ctrl_acq    <= RST_FOE_ACQ;
+      cfg_foe_ctrl_track  <= RST_FOE_TRACK;
+      cfg_foe_ctrl_freeze <= RST_FOE_FREEZE;
+    end else begin
+      cfg_foe_ctrl_acq    <= ctrl_auto ? seq_foe_acq : foe_acq_host;
+      cfg_foe_ctrl_track  <= ctrl_auto ? seq_foe_track : foe_track_host;
+      cfg_foe_ctrl_freeze <= !ctrl_auto && foe_freeze_host;
+    end
   end
 
   ldb_regs_recovery u_recovery (
@@ -609,6 +625,7 @@ module ldb_regs #(
       .st_mimo_tap    (st_mimo_tap_q),
       .st_foe_est     (st_foe_est_q),
       .st_foe_freq    (st_foe_freq_q),
+      .st_foe_track_sum(st_foe_track_sum_q),
       .st_cpr_phase_x (st_cpr_phase_x_q),
       .st_cpr_phase_y (st_cpr_phase_y_q),
       .mimo_mu_shift  (cfg_mimo_ctrl_mu_shift),
@@ -623,6 +640,9 @@ module ldb_regs #(
       .foe_log2_avg   (cfg_foe_ctrl_log2_avg),
       .foe_gain_shift (cfg_foe_ctrl_gain_shift),
       .foe_acq        (foe_acq_host),
+      .foe_track      (foe_track_host),
+      .foe_freeze     (foe_freeze_host),
+      .foe_track_gain (cfg_foe_track_gain),
       .cpr_win        (sh_cpr_win),
       .cpr_slip       (cfg_cpr_slip),
       .format         (format),

@@ -48,6 +48,7 @@ module ldb_seq #(
     output reg                    seq_foe_en,
     output reg                    seq_foe_acq,
     output reg                    seq_cpr_en,
+    output reg                    seq_foe_track,
     output reg  [            1:0] seq_mimo_mode,
     output reg                    seq_mimo_init,
     output reg  [           15:0] seq_scan_est,
@@ -271,6 +272,7 @@ module ldb_seq #(
       seq_foe_en    <= 1'b0;
       seq_foe_acq   <= 1'b0;
       seq_cpr_en    <= 1'b0;
+      seq_foe_track <= 1'b0;
       seq_mimo_mode <= MIMO_MODE_HOLD;
       seq_mimo_init <= 1'b0;
       seq_start     <= 1'b0;
@@ -285,6 +287,7 @@ module ldb_seq #(
       seq_foe_en <= (next_state >= ST_FREQ);
       seq_foe_acq <= (next_state == ST_FREQ);
       seq_cpr_en <= (next_state >= ST_RADIUS);
+      seq_foe_track <= (next_state >= ST_RADIUS);
       seq_mimo_mode <= (next_state >= ST_RADIUS && next_state != ST_RADIUS) ? MIMO_MODE_DD :
           (next_state == ST_RADIUS) ? MIMO_MODE_RDE :
           (next_state == ST_CMA || next_state == ST_FREQ) ? MIMO_MODE_CMA : MIMO_MODE_HOLD;

@@ -27,6 +27,7 @@ void ldbm_direct_reset(ldbm_direct *direct)
     direct->foe.log2_avg = 4;
     direct->foe.gain_shift = 4;
     direct->foe.acq = 1;
+    direct->foe.track_gain = 32;
     direct->cpr_slip = 0x1c00;
 }
 
@@ -172,6 +173,7 @@ int ldbm_chain_step(ldbm_chain *chain, const int32_t raw[LDBM_ADC_LANES][LDBM_MA
     ldbm_cpr_cfg cpr;
     ldbm_demap_cfg demap;
     int token = 0;
+    int left;
     int i;
 
     chain->token_left = 0;
@@ -239,8 +241,11 @@ int ldbm_chain_step(ldbm_chain *chain, const int32_t raw[LDBM_ADC_LANES][LDBM_MA
             cpr.cpr_en = chain->direct.cpr_en;
         }
         recovered = &chain->cpr_out.word[chain->cpr_out.count];
-        if (!ldbm_cpr_step(&chain->cpr, &cpr, derotated->x, derotated->y, rot, derotated->token, recovered->x,
-                           recovered->y, &recovered->token, err_x, err_y))
+        left = ldbm_cpr_step(&chain->cpr, &cpr, derotated->x, derotated->y, rot, derotated->token, recovered->x,
+                             recovered->y, &recovered->token, err_x, err_y);
+        if (chain->cpr.ft_valid)
+            ldbm_foe_increment(&chain->foe, chain->cpr.ft_inc, chain->direct.foe.track_gain);
+        if (!left)
             continue;
         recovered->valid = 1;
         chain->cpr_out.count++;

@@ -287,15 +287,20 @@ static void first_pass(ldbm_cpr *cpr, const ldbm_cpr_cfg *cfg, const ldbm_cpr_wo
             }
         }
 
-        /* unwrap and slips */
+        /* unwrap, slips and the frequency increment */
         word->slips[pol] = 0;
+        if (!pol)
+            cpr->ft_inc = 0;
         for (k = 0; k < groups; k++) {
             int previous = k ? index[k - 1] : cpr->last_index[pol];
             int delta = ((index[k] - previous + 16) & 31) - 16;
             int size = delta < 0 ? -delta : delta;
+            int tested = k || cpr->first_step_done;
 
-            if ((k || cpr->first_step_done) && 512u * (uint32_t)size >= (uint32_t)cfg->slip_thresh)
+            if (tested && 512u * (uint32_t)size >= (uint32_t)cfg->slip_thresh)
                 word->slips[pol]++;
+            else if (tested)
+                cpr->ft_inc += delta;
             prefix = (prefix + delta) & 127;
             word->theta[pol][k] = (cpr->theta[pol] + 512u * (uint32_t)prefix) & 0xffffu;
         }
@@ -331,6 +336,7 @@ int ldbm_cpr_step(ldbm_cpr *cpr, const ldbm_cpr_cfg *cfg, const ldbm_cplx *x, co
     memcpy(next.rot, rot, sizeof(ldbm_cplx) * cpr->upd);
     group_sums(&next, syms);
     cpr->count++;
+    cpr->ft_valid = 0;
 
     if (cpr->count == 1) {
         cpr->cur = next;
@@ -338,6 +344,7 @@ int ldbm_cpr_step(ldbm_cpr *cpr, const ldbm_cpr_cfg *cfg, const ldbm_cplx *x, co
     }
 
     first_pass(cpr, cfg, &next);
+    cpr->ft_valid = 1;
     if (!cpr->held.valid) {
         cpr->held = cpr->cur;
         cpr->cur = next;

@@ -57,6 +57,8 @@ module tb_seqm;
   wire seq_tr_en;
   wire seq_foe_en;
   wire seq_cpr_en;
+  wire seq_foe_acq;
+  wire seq_foe_track;
   wire [1:0] seq_mimo_mode;
   wire seq_mimo_init;
   wire [15:0] seq_scan_est;
