@@ -825,10 +825,74 @@ for this table. Several cases lie many dB below the float chain. The 64QAM
 loop cases and ``top_sing1`` are listed known failures, and
 ``top_dbp6_taylor_l64`` is not expected to converge near the phase limit.
 The 16QAM and 64QAM cases of the flow with bank swaps (``top_bp_16qam``,
-``top_bp_64qam_sparse`` and ``top_rand2`` to ``top_rand4``) check exactness
-only. They take the MIMO_CMA_R2 of 524,288 that the generator writes when a
-case gives none, which is the QPSK radius, and an estimator average of 16
-words in acquisition, and their chain does not converge.
+``top_bp_64qam_sparse`` and ``top_rand2`` to ``top_rand4``) take the
+settings of the loop cases of their format. 16QAM runs CMA with a radius of
+873,856 at MU_SHIFT 10 and an estimate over 2^8 words, and 64QAM starts
+from the matched filter with a radius of 955,597 at MU_SHIFT 10 and an
+estimate over 2^10 words. On the drained chain before the first swap they
+change to decision-directed updates (MU_SHIFT 11 and 12) with the
+decision-aided frequency loop. The swap comes a third into the record,
+which is lengthened in ``top_bp_16qam``, ``top_bp_64qam_sparse`` and
+``top_rand4`` so that CMA runs as long as in the loop cases (5,000 words for
+16QAM, 4,096 for 64QAM). Besides exactness they check the model's output
+against the sent symbols with the limits of the loop cases of their format:
+at least 18.0 dB and at most 2,000 ppm of symbol errors for 16QAM, 20.0 dB
+and 2.2 % for 64QAM.
+
+The cases ``top_ft_*`` test the decision-aided loop at LANES = 16 on 16QAM
+at 20 dB with a 100 kHz linewidth. The loop tracks from the
+decision-directed step at word 5,000. Over every stretch that starts 1,000
+words after the step, after a frequency step, after FREEZE is cleared or
+after the format returns, the NCO frequency of every FOE word must lie
+within 3 MHz of the sent offset (9 MHz at the largest gain, because the
+frequency noise grows with the gain). Along a ramp it is compared with the
+offset less the lag of the first-order loop, r·8192/GAIN.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Largest deviation (MHz)
+     - Design and model (dB)
+   * - ``top_ft_step_p2g``
+     - +2 GHz, step of +60 MHz at word 6,000
+     - 1.65
+     - 18.70
+   * - ``top_ft_step_m2g``
+     - −2 GHz, step of −60 MHz at word 6,000
+     - 1.25
+     - see ``make test``
+   * - ``top_ft_ramp_p2g``
+     - +2 GHz, ramp of +100 MHz over words 5,600 to 7,600
+     - 1.68 on the ramp, 0.63 after it
+     - see ``make test``
+   * - ``top_ft_ramp_m2g``
+     - −2 GHz, ramp of −100 MHz over words 5,600 to 7,600
+     - 1.52 on the ramp, 0.84 after it
+     - see ``make test``
+   * - ``top_ft_slips``
+     - +2 GHz, carrier jumps of +50 and −50 degrees at words 6,000 and
+       7,000, single-group windows
+     - 1.75
+     - 18.20
+   * - ``top_ft_gain96``
+     - −2 GHz, gain 96, step of +60 MHz at word 6,000
+     - 4.01
+     - 18.92
+   * - ``top_ft_gaps``
+     - +2 GHz, 60 % of the clocks without a word, step of −40 MHz
+     - 1.54
+     - 17.62 (limit 18.0)
+   * - ``top_ft_freeze``
+     - −2 GHz, FREEZE over words 6,000 to 7,000, step of +20 MHz at word
+       6,300
+     - 1.22
+     - 18.88
+   * - ``top_ft_format``
+     - +2 GHz, FORMAT to QPSK at word 6,000 and back at word 6,300
+     - 1.50
+     - 18.74
 
 .. list-table::
    :header-rows: 1

@@ -637,8 +637,8 @@ module tb_top;
     apb_expect(ADDR_FOE_TRACK_SUM, 32'h0FFF_FFFF, 32'(top_model_foe_status(model, 1)));
   endtask
 
-  // Tracking stretch: FREEZE set and cleared in manual mode, and a format commit and its return
-  // in input stalls with the MIMO taps held, each at an ADC word count of the case.
+  // FREEZE is set and cleared in manual mode, and the format is committed and returned in input
+  // stalls with the MIMO taps held, each at an ADC word count of the case
   task automatic tracking_events(input int words);
     int freeze_from;
     int freeze_to;
