@@ -821,8 +821,10 @@ fails.
 
 The table gives the figures of every case at LANES = 16 and 64 (``make test
 T=name``). The cases at LANES = 256 print the same line but were not run
-for this table. Several cases lie many dB below the float chain. The 64QAM
-loop cases and ``top_sing1`` are listed known failures, and
+for this table. The 64QAM loop cases track with the decision-aided loop
+after the decision-directed step. ``top_dd64_p2g``, ``top_dd64_m2g``,
+``top_q64_walk`` and ``top_q64_jumps`` miss their symbol-error limits and
+are listed known failures, and
 ``top_dbp6_taylor_l64`` is not expected to converge near the phase limit.
 The 16QAM and 64QAM cases of the flow with bank swaps (``top_bp_16qam``,
 ``top_bp_64qam_sparse`` and ``top_rand2`` to ``top_rand4``) take the
@@ -858,19 +860,19 @@ offset less the lag of the first-order loop, r·8192/GAIN.
    * - ``top_ft_step_p2g``
      - +2 GHz, step of +60 MHz at word 6,000
      - 1.65
-     - 18.70
+     - 18.90
    * - ``top_ft_step_m2g``
      - −2 GHz, step of −60 MHz at word 6,000
      - 1.25
-     - see ``make test``
+     - 18.95
    * - ``top_ft_ramp_p2g``
      - +2 GHz, ramp of +100 MHz over words 5,600 to 7,600
      - 1.68 on the ramp, 0.63 after it
-     - see ``make test``
+     - 18.98
    * - ``top_ft_ramp_m2g``
      - −2 GHz, ramp of −100 MHz over words 5,600 to 7,600
      - 1.52 on the ramp, 0.84 after it
-     - see ``make test``
+     - 18.85
    * - ``top_ft_slips``
      - +2 GHz, carrier jumps of +50 and −50 degrees at words 6,000 and
        7,000, single-group windows
@@ -931,28 +933,28 @@ offset less the lag of the first-order loop, r·8192/GAIN.
      - 19.96
    * - ``top_dd64_p2g``
      - 64QAM
-     - 12.17
-     - 21.73
+     - 21.04
+     - 21.77
    * - ``top_dd64_m2g``
      - 64QAM
-     - 19.37
-     - 21.77
+     - 21.22
+     - 21.74
    * - ``top_q64_drift45``
      - 64QAM
-     - 15.61
-     - 19.88
+     - 19.27
+     - 19.85
    * - ``top_q64_walk``
      - 64QAM
-     - 20.29
-     - 21.67
+     - 21.06
+     - 21.69
    * - ``top_q64_jumps``
      - 64QAM
-     - −19.98
-     - 21.54
+     - 19.73
+     - 21.57
    * - ``top_q64_clean``
      - 64QAM
-     - −19.92
-     - 19.86
+     - 19.35
+     - 19.84
    * - ``top_swap``
      - QPSK
      - 13.05
@@ -963,12 +965,12 @@ offset less the lag of the first-order loop, r·8192/GAIN.
      - 15.00
    * - ``top_bp_16qam``
      - 16QAM
-     - −12.70
-     - 20.73
+     - 19.90
+     - 20.82
    * - ``top_bp_64qam_sparse``
      - 64QAM
-     - −19.98
-     - 26.45
+     - 23.59
+     - 26.46
    * - ``top_dbp6_taylor_l64``
      - QPSK
      - −45.17
@@ -979,16 +981,16 @@ offset less the lag of the first-order loop, r·8192/GAIN.
      - 14.84
    * - ``top_rand2``
      - 16QAM
-     - −5.85
+     - 18.29
      - 20.77
    * - ``top_rand3``
      - 16QAM
-     - −7.25
+     - 18.65
      - 20.58
    * - ``top_rand4``
      - 64QAM
-     - −20.14
-     - 25.26
+     - 24.77
+     - 25.24
    * - ``top_rand5``
      - QPSK
      - 14.17
