@@ -905,15 +905,15 @@ offset less the lag of the first-order loop, r·8192/GAIN.
      - Float chain (dB)
    * - ``top_qpsk``
      - QPSK
-     - 14.16
+     - 14.15
      - 15.04
    * - ``top_qpsk_l64``
      - QPSK
-     - 14.49
+     - 14.48
      - 14.95
    * - ``top_qpsk_init``
      - QPSK
-     - 14.09
+     - 14.08
      - 15.01
    * - ``top_sing0``
      - QPSK
@@ -921,7 +921,7 @@ offset less the lag of the first-order loop, r·8192/GAIN.
      - 15.01
    * - ``top_sing1``
      - QPSK
-     - −19.82
+     - 14.34
      - 15.03
    * - ``top_dd16_p2g``
      - 16QAM
@@ -929,7 +929,7 @@ offset less the lag of the first-order loop, r·8192/GAIN.
      - 19.91
    * - ``top_dd16_m2g``
      - 16QAM
-     - 18.77
+     - 18.76
      - 19.96
    * - ``top_dd64_p2g``
      - 64QAM
@@ -957,7 +957,7 @@ offset less the lag of the first-order loop, r·8192/GAIN.
      - 19.84
    * - ``top_swap``
      - QPSK
-     - 13.05
+     - 13.06
      - 15.02
    * - ``top_reset``
      - QPSK
@@ -973,7 +973,7 @@ offset less the lag of the first-order loop, r·8192/GAIN.
      - 26.46
    * - ``top_dbp6_taylor_l64``
      - QPSK
-     - −45.17
+     - −47.27
      - diverges
    * - ``top_rand1``
      - QPSK
