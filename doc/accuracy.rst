@@ -821,14 +821,80 @@ fails.
 
 The table gives the figures of every case at LANES = 16 and 64 (``make test
 T=name``). The cases at LANES = 256 print the same line but were not run
-for this table. Several cases lie many dB below the float chain. The 64QAM
-loop cases and ``top_sing1`` are listed known failures, and
+for this table. The 64QAM loop cases track with the decision-aided loop
+after the decision-directed step. ``top_dd64_p2g``, ``top_dd64_m2g``,
+``top_q64_walk`` and ``top_q64_jumps`` miss their symbol-error limits and
+are listed known failures, and
 ``top_dbp6_taylor_l64`` is not expected to converge near the phase limit.
 The 16QAM and 64QAM cases of the flow with bank swaps (``top_bp_16qam``,
-``top_bp_64qam_sparse`` and ``top_rand2`` to ``top_rand4``) check exactness
-only. They take the MIMO_CMA_R2 of 524,288 that the generator writes when a
-case gives none, which is the QPSK radius, and an estimator average of 16
-words in acquisition, and their chain does not converge.
+``top_bp_64qam_sparse`` and ``top_rand2`` to ``top_rand4``) take the
+settings of the loop cases of their format. 16QAM runs CMA with a radius of
+873,856 at MU_SHIFT 10 and an estimate over 2^8 words, and 64QAM starts
+from the matched filter with a radius of 955,597 at MU_SHIFT 10 and an
+estimate over 2^10 words. On the drained chain before the first swap they
+change to decision-directed updates (MU_SHIFT 11 and 12) with the
+decision-aided frequency loop. The swap comes a third into the record,
+which is lengthened in ``top_bp_16qam``, ``top_bp_64qam_sparse`` and
+``top_rand4`` so that CMA runs as long as in the loop cases (5,000 words for
+16QAM, 4,096 for 64QAM). Besides exactness they check the model's output
+against the sent symbols with the limits of the loop cases of their format:
+at least 18.0 dB and at most 2,000 ppm of symbol errors for 16QAM, 20.0 dB
+and 2.2 % for 64QAM.
+
+The cases ``top_ft_*`` test the decision-aided loop at LANES = 16 on 16QAM
+at 20 dB with a 100 kHz linewidth. The loop tracks from the
+decision-directed step at word 5,000. Over every stretch that starts 1,000
+words after the step, after a frequency step, after FREEZE is cleared or
+after the format returns, the NCO frequency of every FOE word must lie
+within 3 MHz of the sent offset (9 MHz at the largest gain, because the
+frequency noise grows with the gain). Along a ramp it is compared with the
+offset less the lag of the first-order loop, r·8192/GAIN.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Largest deviation (MHz)
+     - Design and model (dB)
+   * - ``top_ft_step_p2g``
+     - +2 GHz, step of +60 MHz at word 6,000
+     - 1.65
+     - 18.90
+   * - ``top_ft_step_m2g``
+     - −2 GHz, step of −60 MHz at word 6,000
+     - 1.25
+     - 18.95
+   * - ``top_ft_ramp_p2g``
+     - +2 GHz, ramp of +100 MHz over words 5,600 to 7,600
+     - 1.68 on the ramp, 0.63 after it
+     - 18.98
+   * - ``top_ft_ramp_m2g``
+     - −2 GHz, ramp of −100 MHz over words 5,600 to 7,600
+     - 1.52 on the ramp, 0.84 after it
+     - 18.85
+   * - ``top_ft_slips``
+     - +2 GHz, carrier jumps of +50 and −50 degrees at words 6,000 and
+       7,000, single-group windows
+     - 1.75
+     - 18.20
+   * - ``top_ft_gain96``
+     - −2 GHz, gain 96, step of +60 MHz at word 6,000
+     - 4.01
+     - 18.92
+   * - ``top_ft_gaps``
+     - +2 GHz, 60 % of the clocks without a word, step of −40 MHz
+     - 1.54
+     - 17.62 (limit 18.0)
+   * - ``top_ft_freeze``
+     - −2 GHz, FREEZE over words 6,000 to 7,000, step of +20 MHz at word
+       6,300
+     - 1.22
+     - 18.88
+   * - ``top_ft_format``
+     - +2 GHz, FORMAT to QPSK at word 6,000 and back at word 6,300
+     - 1.50
+     - 18.74
 
 .. list-table::
    :header-rows: 1
@@ -839,15 +905,15 @@ words in acquisition, and their chain does not converge.
      - Float chain (dB)
    * - ``top_qpsk``
      - QPSK
-     - 14.16
+     - 14.15
      - 15.04
    * - ``top_qpsk_l64``
      - QPSK
-     - 14.49
+     - 14.48
      - 14.95
    * - ``top_qpsk_init``
      - QPSK
-     - 14.09
+     - 14.08
      - 15.01
    * - ``top_sing0``
      - QPSK
@@ -855,7 +921,7 @@ words in acquisition, and their chain does not converge.
      - 15.01
    * - ``top_sing1``
      - QPSK
-     - −19.82
+     - 14.34
      - 15.03
    * - ``top_dd16_p2g``
      - 16QAM
@@ -863,35 +929,35 @@ words in acquisition, and their chain does not converge.
      - 19.91
    * - ``top_dd16_m2g``
      - 16QAM
-     - 18.77
+     - 18.76
      - 19.96
    * - ``top_dd64_p2g``
      - 64QAM
-     - 12.17
-     - 21.73
+     - 21.04
+     - 21.77
    * - ``top_dd64_m2g``
      - 64QAM
-     - 19.37
-     - 21.77
+     - 21.22
+     - 21.74
    * - ``top_q64_drift45``
      - 64QAM
-     - 15.61
-     - 19.88
+     - 19.27
+     - 19.85
    * - ``top_q64_walk``
      - 64QAM
-     - 20.29
-     - 21.67
+     - 21.06
+     - 21.69
    * - ``top_q64_jumps``
      - 64QAM
-     - −19.98
-     - 21.54
+     - 19.73
+     - 21.57
    * - ``top_q64_clean``
      - 64QAM
-     - −19.92
-     - 19.86
+     - 19.35
+     - 19.84
    * - ``top_swap``
      - QPSK
-     - 13.05
+     - 13.06
      - 15.02
    * - ``top_reset``
      - QPSK
@@ -899,15 +965,15 @@ words in acquisition, and their chain does not converge.
      - 15.00
    * - ``top_bp_16qam``
      - 16QAM
-     - −12.70
-     - 20.73
+     - 19.90
+     - 20.82
    * - ``top_bp_64qam_sparse``
      - 64QAM
-     - −19.98
-     - 26.45
+     - 23.59
+     - 26.46
    * - ``top_dbp6_taylor_l64``
      - QPSK
-     - −45.17
+     - −47.27
      - diverges
    * - ``top_rand1``
      - QPSK
@@ -915,16 +981,16 @@ words in acquisition, and their chain does not converge.
      - 14.84
    * - ``top_rand2``
      - 16QAM
-     - −5.85
+     - 18.29
      - 20.77
    * - ``top_rand3``
      - 16QAM
-     - −7.25
+     - 18.65
      - 20.58
    * - ``top_rand4``
      - 64QAM
-     - −20.14
-     - 25.26
+     - 24.77
+     - 25.24
    * - ``top_rand5``
      - QPSK
      - 14.17
