@@ -21,6 +21,8 @@ import coefs  # noqa: E402
 import float_chain as fc  # noqa: E402
 import waveform as wf  # noqa: E402
 
+import double_chain as dc  # noqa: E402
+
 BUILD = os.path.join(ROOT, "build", "acc")
 LIBRARY = os.path.join(BUILD, "libacc.so")
 MODEL_FILES = ("ldbm_common.c", "ldbm_fft.c", "ldbm_cd.c", "ldbm_dbp.c", "ldbm_ingress.c", "ldbm_cpr.c",
@@ -35,6 +37,9 @@ ADC_LIMIT = 127
 MIMO_ONE = 8192
 MIMO_TAPS = 15
 CPR_M1 = 7
+SECTION_COUNTS = (0, 1, 6)
+MIMO_TAP_COUNTS = (7, 15)
+WINDOWS = (8, 32, 64)
 R2_LIMIT = (1 << 20) - 1
 
 FOE_AVERAGE_SYMBOLS = 1 << 15
@@ -98,10 +103,11 @@ class BitTrueChain:
         counts = [self.lib.acc_events(self.handle, which) for which in range(5)]
         return {"restarts": counts[0], "shifts": counts[1] + counts[2], "counted_slips": counts[3] + counts[4]}
 
-    def section(self, index, bypass, taps, gamma, codes):
+    def section(self, index, bypass, taps, gamma, codes, taylor2=0):
         real = np.ascontiguousarray(codes[:, 0], dtype=np.int32)
         imag = np.ascontiguousarray(codes[:, 1], dtype=np.int32)
-        self.lib.acc_section(self.handle, index, bypass, 0, taps, gamma, real.ctypes.data, imag.ctypes.data)
+        self.lib.acc_section(self.handle, index, bypass, int(taylor2), taps, gamma, real.ctypes.data,
+                             imag.ctypes.data)
 
     def run(self, codes):
         """ADC words (words, 4, LANES) int8 to CPR output symbols (2, symbols), MIMO output units."""
@@ -143,34 +149,47 @@ def cma_r2(fmt, snr_db):
 
 
 class Section:
-    """One section of the float plan, the others bypassed."""
+    """Sections of one plan, each of the same dispersion, taps and SEC_GAMMA, the others bypassed."""
 
-    def __init__(self, disp, taps, gamma):
-        self.sections = 1
+    def __init__(self, disp, taps, gamma, sections=1, taylor=1):
+        self.sections = sections
+        self.taylor = taylor
         self.disp = disp
         self.taps = taps
         self.gamma = gamma
-        self.gamma_real = np.array([float(gamma)])
-        self.half_taps = [coefs.lsco_taps(disp, taps)]
+        self.gamma_real = np.full(sections, float(gamma))
+        self.half_taps = [coefs.lsco_taps(disp, taps)] * sections
         self.codes = coefs.quantize_sec_coef(self.half_taps[0], taps)
 
+    def total_disp(self):
+        return self.sections * self.disp
 
-def program_bit_true(chain, args, fmt, snr_db, plan, taps=None):
+
+def host_image(mimo_taps):
+    """Matched filter on XX and YY, centred on tap 7, in tap units (8192 = 1.0)."""
+    taps = np.zeros((2, 2, MIMO_TAPS))
+    first = (MIMO_TAPS - mimo_taps) // 2
+    taps[0, 0, first:first + mimo_taps] = fc.matched_taps(mimo_taps) * MIMO_ONE
+    taps[1, 1] = taps[0, 0]
+    return taps
+
+
+def program_bit_true(chain, args, fmt, snr_db, plan, taps=None, mimo_taps=MIMO_TAPS, cpr_m1=CPR_M1):
     lanes = args.lanes
-    chain.set(CD_DISP=bulk_disp(args, plan), CD_TRIM=0, CD_EDGE=coefs.band_edge(lanes), MIMO_TAPS=MIMO_TAPS,
-              CPR_WIN=CPR_M1, FORMAT=wf.FORMATS[fmt]["code"], LLR_SCALE=256)
+    chain.set(CD_DISP=bulk_disp(args, plan), CD_TRIM=0, CD_EDGE=coefs.band_edge(lanes), MIMO_TAPS=mimo_taps,
+              CPR_WIN=cpr_m1, FORMAT=wf.FORMATS[fmt]["code"], LLR_SCALE=256)
     through = np.zeros((13, 2), dtype=np.int64)
     through[0, 0] = coefs.COEF_ONE
+    sections = plan.sections if plan is not None else 0
     for s in range(coefs.SECTIONS):
-        if plan is not None and s == 0:
-            chain.section(s, 0, plan.taps, plan.gamma, plan.codes)
+        if s < sections:
+            chain.section(s, 0, plan.taps, plan.gamma, plan.codes, plan.taylor == 2)
         else:
             chain.section(s, 1, 25, 0, through)
 
     # the equalizer starts from the matched filter, as the float chain does
     if taps is None:
-        taps = np.zeros((2, 2, MIMO_TAPS))
-        taps[0, 0] = taps[1, 1] = fc.matched_taps(MIMO_TAPS) * MIMO_ONE
+        taps = host_image(mimo_taps)
     for filter_index, (out, into) in enumerate(((0, 0), (0, 1), (1, 0), (1, 1))):
         for j in range(MIMO_TAPS):
             value = taps[out, into, j]
@@ -178,23 +197,31 @@ def program_bit_true(chain, args, fmt, snr_db, plan, taps=None):
                                    int(coefs.round_half_up(value.imag)))
     chain.set(MIMO_CTRL__INIT_SPIKE=0, MIMO_CTRL__MU_SHIFT=args.cma_shift, CTRL__MIMO_MODE=1, CTRL__FOE_EN=1,
               CTRL__CPR_EN=1, CTRL__LLR_EN=1, FOE_CTRL__ACQ=1,
-              FOE_CTRL__LOG2_AVG=int(np.log2(FOE_AVERAGE_SYMBOLS * 2 // lanes)), FOE_CTRL__GAIN_SHIFT=2)
+              FOE_CTRL__LOG2_AVG=foe_log2_avg(lanes), FOE_CTRL__GAIN_SHIFT=2)
     chain.lib.acc_set_r2(chain.handle, cma_r2(fmt, snr_db))
     chain.lib.acc_mimo_init(chain.handle)
     chain.lib.acc_foe_write(chain.handle, 0)
     chain.lib.acc_commit_now(chain.handle)
 
 
+def foe_log2_avg(lanes):
+    return int(np.log2(FOE_AVERAGE_SYMBOLS * 2 // lanes))
+
+
 def bulk_disp(args, plan):
-    return int(coefs.round_half_up(args.disp - (plan.disp if plan else 0.0)))
+    return int(coefs.round_half_up(args.disp - (plan.total_disp() if plan else 0.0)))
 
 
-def run_bit_true(codes, args, fmt, snr_db, plan, taps=None):
+def foe_known_freq(args):
+    return int(round(args.offset / wf.BAUD * (1 << 24)))
+
+
+def run_bit_true(codes, args, fmt, snr_db, plan, taps=None, mimo_taps=MIMO_TAPS, cpr_m1=CPR_M1):
     chain = BitTrueChain(args.lanes)
-    program_bit_true(chain, args, fmt, snr_db, plan, taps)
+    program_bit_true(chain, args, fmt, snr_db, plan, taps, mimo_taps, cpr_m1)
     if args.foe_known:
         # the known offset in FOE_FREQ, and a tracking gain too small to move it
-        chain.lib.acc_foe_write(chain.handle, int(round(args.offset / wf.BAUD * (1 << 24))))
+        chain.lib.acc_foe_write(chain.handle, foe_known_freq(args))
         chain.set(FOE_CTRL__ACQ=0, FOE_CTRL__GAIN_SHIFT=15)
     if taps is not None:
         chain.set(CTRL__MIMO_MODE=0)
@@ -206,6 +233,35 @@ def run_bit_true(codes, args, fmt, snr_db, plan, taps=None):
         chain.set(CTRL__MIMO_MODE=args.track_mode)
     symbols = np.concatenate([blind, chain.run(words[switch:])], axis=1)
     return symbols, chain.events()
+
+
+def run_double(codes, args, fmt, snr_db, plan, taps=None, mimo_taps=MIMO_TAPS, cpr_m1=CPR_M1):
+    """The same program on the chain without rounding, saturation or tables."""
+    lanes = args.lanes
+    words = adc_words(codes, lanes)
+    sections = [] if plan is None else [(plan.gamma, plan.half_taps[s], plan.taps) for s in range(plan.sections)]
+    samples = dc.front_end(words, lanes, bulk_disp(args, plan), sections, plan is not None and plan.taylor == 2,
+                           edge=coefs.band_edge(lanes))
+
+    chain = dc.DoubleChain(lanes)
+    chain.set(MIMO_TAPS=mimo_taps, CPR_WIN=cpr_m1, FORMAT=wf.FORMATS[fmt]["code"], MIMO_MODE=1,
+              MU_SHIFT=args.cma_shift, CMA_R2=cma_r2(fmt, snr_db), FOE_EN=1, CPR_EN=1, ACQ=1,
+              LOG2_AVG=foe_log2_avg(lanes), GAIN_SHIFT=2, FOE_FREQ=0)
+    chain.taps(host_image(mimo_taps) if taps is None else taps)
+    if args.foe_known:
+        chain.set(FOE_FREQ=args.offset / wf.BAUD * (1 << 24), ACQ=0, GAIN_SHIFT=15)
+    if taps is not None:
+        chain.set(MIMO_MODE=0)
+
+    # the tracking step reaches the equalizer with the chain word that the bit-true run switches at
+    total = dc.equalizer_words(len(words))
+    switch = dc.equalizer_words(TRACK_FROM // (lanes // 2))
+    blind = chain.run(samples[:, :switch * lanes])
+    chain.set(MU_SHIFT=args.track_shift, ACQ=0)
+    if taps is None:
+        chain.set(MIMO_MODE=args.track_mode)
+    symbols = np.concatenate([blind, chain.run(samples[:, switch * lanes:total * lanes])], axis=1)
+    return symbols, chain.slips()
 
 
 def held_taps(taps, codes, fmt):
@@ -225,66 +281,127 @@ def align_bit_true(symbols, bits, fmt):
     return rolled, bits[list(order)], symbols.shape[1] - max(lags)
 
 
-def run_float(codes, bits, args, fmt, plan, start, stop):
+def run_float(codes, bits, args, fmt, plan, start, stop, mimo_taps=MIMO_TAPS, cpr_m1=CPR_M1):
     """Float chain on the measured symbols and a guard on either side of them."""
     first = start - args.guard
     last = stop + args.guard
-    settings = fc.Settings(fmt, lanes=args.lanes, bulk_disp=float(bulk_disp(args, plan)), plan=plan, taylor=1,
-                           mimo_taps=MIMO_TAPS, cpr_groups=CPR_M1 + 1)
+    settings = fc.Settings(fmt, lanes=args.lanes, bulk_disp=float(bulk_disp(args, plan)), plan=plan,
+                           taylor=plan.taylor if plan else 1, mimo_taps=mimo_taps, cpr_groups=cpr_m1 + 1)
     return fc.run(4.0 * codes[:, wf.SPS * first:wf.SPS * last], bits[:, first:last], settings, lsb_per_unit=1.0,
                   guard=args.guard)
 
 
+class Row:
+    """One setting of the chain: format, SNR, sections, rotation order, MIMO taps, window and sign."""
+
+    def __init__(self, fmt, snr_db, sections, taylor, mimo_taps, window, sign, index):
+        self.fmt = fmt
+        self.snr = snr_db
+        self.sections = sections
+        self.taylor = taylor
+        self.mimo_taps = mimo_taps
+        self.window = window
+        self.sign = sign
+        self.index = index
+
+    def cpr_m1(self):
+        return self.window // fc.CPR_GROUP - 1
+
+    def label(self):
+        order = "-" if self.sections == 0 else "T%d" % self.taylor
+        return "%s/%g/S%d%s/M%d/W%d/%s" % (self.fmt, self.snr, self.sections, order, self.mimo_taps, self.window,
+                                          "+" if self.sign > 0 else "-")
+
+
+def row_set(formats, snrs):
+    """Three rows for every format and SNR, in which each value of every parameter appears once or more.
+
+    Row r takes sections (0, 1, 6)[r]. The window, the tap count and the sign turn with r + f + s and r + f,
+    and the rotation order of rows 1 and 2 swaps with f + s, so both orders, both tap counts and both signs
+    appear for every format and SNR.
+    """
+    rows = []
+    for f, fmt in enumerate(formats):
+        for s, snr in enumerate(snrs):
+            for r, sections in enumerate(SECTION_COUNTS):
+                turn = r + f + s
+                taylor = 1 + (r + f + s) % 2 if sections else 1
+                rows.append(Row(fmt, snr, sections, taylor, MIMO_TAP_COUNTS[turn % 2], WINDOWS[turn % 3],
+                                1 if (r + f) % 2 == 0 else -1, r))
+    return rows
+
+
 def run_row(job):
-    fmt, snr_db, args = job
+    row, args = job
+    fmt, snr_db = row.fmt, row.snr
     begin = time.time()
-    seed = args.seed + 10 * FORMATS.index(fmt) + int(snr_db)
+    seed = args.seed + 10 * FORMATS.index(fmt) + int(snr_db) + 1000 * row.index
     jones = wf.rotation_matrix(np.random.default_rng(seed + 7))
-    link = channel.LinearChannel(fmt, args.disp, snr_db, args.offset, args.linewidth, jones, seed)
+    row_args = argparse.Namespace(**vars(args))
+    row_args.disp = row.sign * args.disp
+    link = channel.LinearChannel(fmt, row_args.disp, snr_db, args.offset, args.linewidth, jones, seed)
     field, _, bits = link.record(args.symbols)
     codes = adc_codes(field)
-    plan = Section(args.section_disp, args.section_taps, args.section_gamma) if args.sections else None
+    plan = Section(row.sign * args.section_disp, args.section_taps, args.section_gamma, row.sections,
+                   row.taylor) if row.sections else None
+    settings = {"mimo_taps": row.mimo_taps, "cpr_m1": row.cpr_m1()}
 
     start, stop = MEASURE_FROM, args.symbols - TAIL_SYMBOLS
-    reference = run_float(codes, bits, args, fmt, plan, start, stop)
+    reference = run_float(codes, bits, row_args, fmt, plan, start, stop, **settings)
     taps = held_taps(reference.taps, codes, fmt) if args.held_taps else None
+    if taps is not None and row.mimo_taps < MIMO_TAPS:
+        raise ValueError("held taps need 15 MIMO taps")
 
-    symbols, events = run_bit_true(codes, args, fmt, snr_db, plan, taps)
-    aligned, sent_bits, covered = align_bit_true(symbols[:, start - ALIGN_MARGIN:], bits[:, start - ALIGN_MARGIN:], fmt)
-    if covered < stop - start + ALIGN_MARGIN:
-        raise RuntimeError("the bit-true chain delivered %d symbols, %d are measured" % (
-            covered + start - ALIGN_MARGIN, stop))
-    measured = slice(ALIGN_MARGIN, stop - start + ALIGN_MARGIN)
-    bit_true = fc.measure(aligned[:, measured], sent_bits[:, measured], fmt, guard=0)
-    return {"format": fmt, "snr": snr_db, "bit_true": bit_true.snr_db, "float": reference.snr_db,
-            "slips_bit_true": bit_true.slips, "slips_float": reference.slips, "symbols": stop - start,
-            "seconds": time.time() - begin, **events}
+    result = {"row": row, "symbols": stop - start}
+    chains = (("bit_true", run_bit_true), ("double", run_double))
+    for name, runner in chains:
+        symbols, extra = runner(codes, row_args, fmt, snr_db, plan, taps, **settings)
+        aligned, sent_bits, covered = align_bit_true(symbols[:, start - ALIGN_MARGIN:], bits[:, start - ALIGN_MARGIN:],
+                                                     fmt)
+        if covered < stop - start + ALIGN_MARGIN:
+            raise RuntimeError("the %s chain delivered %d symbols, %d are measured" % (
+                name, covered + start - ALIGN_MARGIN, stop))
+        measured = slice(ALIGN_MARGIN, stop - start + ALIGN_MARGIN)
+        measure = fc.measure(aligned[:, measured], sent_bits[:, measured], fmt, guard=0)
+        result[name] = measure.snr_db
+        result["slips_" + name] = measure.slips
+        if name == "bit_true":
+            result.update(extra)
+        else:
+            result["counted_double"] = extra
+    result.update({"float": reference.snr_db, "slips_float": reference.slips, "seconds": time.time() - begin})
+    return result
 
 
 def table(rows, args, seconds):
-    lines = ["%-7s %8s %10s %10s %8s %12s %10s %10s %8s  %s" % (
-        "format", "snr_dB", "bit_dB", "float_dB", "diff_dB", "slips_bit", "slips_fl", "cnt_slip", "shifts",
-        "result")]
-    for row in rows:
-        difference = row["float"] - row["bit_true"]
+    lines = ["%-7s %6s %4s %4s %4s %4s %6s %8s %8s %8s %7s %6s %6s %6s %7s %7s %6s  %s" % (
+        "format", "snr_dB", "sec", "ord", "taps", "win", "disp", "bit_dB", "dbl_dB", "float_dB", "diff_dB",
+        "sl_bit", "sl_dbl", "sl_fl", "cnt_bit", "cnt_dbl", "events", "result")]
+    for result in rows:
+        row = result["row"]
+        difference = result["double"] - result["bit_true"]
         verdict = "PASS" if difference <= TARGET_DB else "FAIL"
-        if row["slips_bit_true"] or row["slips_float"]:
+        if result["slips_bit_true"] or result["slips_double"]:
             verdict += " slips"
-        row["pass"] = difference <= TARGET_DB
-        lines.append("%-7s %8.1f %10.3f %10.3f %8.3f %12d %10d %10d %8d  %s" % (
-            row["format"], row["snr"], row["bit_true"], row["float"], difference, row["slips_bit_true"],
-            row["slips_float"], row["counted_slips"], row["shifts"] + row["restarts"], verdict))
-    lines.append("target: float minus bit-true effective SNR at most %.1f dB" % TARGET_DB)
-    lines.append("LANES %d, %d symbols per polarization, measured on sent symbols %d to %d, link %.0f ps/nm, "
-                 "%s, LO offset %.3g Hz, linewidth %.3g Hz, seed %d" % (
+        result["pass"] = difference <= TARGET_DB
+        lines.append("%-7s %6.1f %4d %4s %4d %4d %+6.0f %8.3f %8.3f %8.3f %7.3f %6d %6d %6d %7d %7d %6d  %s" % (
+            row.fmt, row.snr, row.sections, "-" if row.sections == 0 else str(row.taylor), row.mimo_taps,
+            row.window, row.sign * args.disp, result["bit_true"], result["double"], result["float"], difference,
+            result["slips_bit_true"], result["slips_double"], result["slips_float"], result["counted_slips"],
+            result["counted_double"], result["shifts"] + result["restarts"], verdict))
+    failed = sum(not result["pass"] for result in rows)
+    lines.append("target: double minus bit-true effective SNR at most %.1f dB, %d of %d rows miss" % (
+        TARGET_DB, failed, len(rows)))
+    lines.append("LANES %d, %d symbols per polarization, measured on sent symbols %d to %d, link %.0f ps/nm of "
+                 "the sign in the row, sections of %.0f ps/nm with %d taps and SEC_GAMMA %d, LO offset %.3g Hz, "
+                 "linewidth %.3g Hz, seed %d" % (
                      args.lanes, args.symbols, MEASURE_FROM, MEASURE_FROM + rows[0]["symbols"], args.disp,
-                     "one section of %.0f ps/nm with %d taps and SEC_GAMMA %d" % (
-                         args.section_disp, args.section_taps, args.section_gamma) if args.sections
-                     else "sections bypassed", args.offset, args.linewidth, args.seed))
+                     args.section_disp, args.section_taps, args.section_gamma, args.offset, args.linewidth,
+                     args.seed))
     if args.foe_known:
         lines.append("FOE_FREQ held at the link's offset")
     if args.held_taps:
-        lines.append("bit-true equalizer held at the float chain's final taps, run time %.0f s" % seconds)
+        lines.append("equalizers held at the float chain's final taps, run time %.0f s" % seconds)
     else:
         step = "decision-directed" if args.track_mode == 3 else "CMA"
         lines.append("MU_SHIFT %d for CMA, %d for %s from symbol %d, run time %.0f s" % (
@@ -293,14 +410,14 @@ def table(rows, args, seconds):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="effective SNR of the bit-true chain against the float chain")
+    parser = argparse.ArgumentParser(description="effective SNR of the bit-true chain against the double chain")
     parser.add_argument("--lanes", type=int, default=64)
     parser.add_argument("--formats", default=",".join(FORMATS))
     parser.add_argument("--snrs", default=",".join("%g" % s for s in SNRS))
+    parser.add_argument("--rows", default=None, help="row numbers of the set, 0 to 2, comma separated")
     parser.add_argument("--symbols", type=int, default=1 << 19)
     parser.add_argument("--guard", type=int, default=256)
-    parser.add_argument("--disp", type=float, default=1200.0, help="link dispersion, register sign, ps/nm")
-    parser.add_argument("--sections", type=int, default=1, choices=(0, 1), help="section 0 on or all bypassed")
+    parser.add_argument("--disp", type=float, default=1200.0, help="link dispersion magnitude, ps/nm")
     parser.add_argument("--section-disp", type=float, default=120.0)
     parser.add_argument("--section-taps", type=int, default=25)
     parser.add_argument("--section-gamma", type=int, default=200)
@@ -314,26 +431,32 @@ def main():
     parser.add_argument("--foe-known", action="store_true",
                         help="FOE_FREQ written with the link's offset and held, instead of estimated")
     parser.add_argument("--held-taps", action="store_true",
-                        help="bit-true equalizer held at the float chain's final taps")
+                        help="both equalizers held at the float chain's final taps")
     parser.add_argument("--seed", type=int, default=11)
-    parser.add_argument("--jobs", type=int, default=min(9, os.cpu_count() or 1))
+    parser.add_argument("--jobs", type=int, default=min(4, os.cpu_count() or 1))
     parser.add_argument("--out", default=os.path.join(BUILD, "accuracy.txt"))
     args = parser.parse_args()
     if args.symbols <= MEASURE_FROM + TAIL_SYMBOLS + args.guard:
         parser.error("the record must reach past symbol %d" % MEASURE_FROM)
 
     build_library()
-    jobs = [(fmt, float(snr), args) for fmt in args.formats.split(",") for snr in args.snrs.split(",")]
+    dc.build_library()
+    rows = row_set(args.formats.split(","), [float(s) for s in args.snrs.split(",")])
+    if args.rows is not None:
+        keep = {int(r) for r in args.rows.split(",")}
+        rows = [row for row in rows if row.index in keep]
+    if args.held_taps:
+        rows = [row for row in rows if row.mimo_taps == MIMO_TAPS]
     begin = time.time()
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
-        rows = list(pool.map(run_row, jobs))
-    text = table(rows, args, time.time() - begin)
+        results = list(pool.map(run_row, [(row, args) for row in rows]))
+    text = table(results, args, time.time() - begin)
     print(text)
     os.makedirs(os.path.dirname(os.path.abspath(args.out)), exist_ok=True)
     with open(args.out, "w") as handle:
         handle.write(text + "\n")
     print("table in %s" % os.path.relpath(args.out, ROOT))
-    return 0 if all(row["pass"] for row in rows) else 1
+    return 0 if all(result["pass"] for result in results) else 1
 
 
 if __name__ == "__main__":
