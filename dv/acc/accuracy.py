@@ -229,6 +229,11 @@ def run_bit_true(codes, args, fmt, snr_db, plan, taps=None, mimo_taps=MIMO_TAPS,
     switch = TRACK_FROM // (args.lanes // 2)
     blind = chain.run(words[:switch])
     chain.set(MIMO_CTRL__MU_SHIFT=args.track_shift, FOE_CTRL__ACQ=0)
+    if args.foe_track is not None:
+        try:
+            chain.set(FOE_CTRL__TRACK=1, FOE_TRACK__GAIN=args.foe_track)
+        except KeyError as error:
+            raise RuntimeError("the bit-true chain has no field %s" % error) from None
     if taps is None:
         chain.set(CTRL__MIMO_MODE=args.track_mode)
     symbols = np.concatenate([blind, chain.run(words[switch:])], axis=1)
@@ -240,6 +245,9 @@ def run_double(codes, args, fmt, snr_db, plan, taps=None, mimo_taps=MIMO_TAPS, c
     lanes = args.lanes
     words = adc_words(codes, lanes)
     sections = [] if plan is None else [(plan.gamma, plan.half_taps[s], plan.taps) for s in range(plan.sections)]
+    if args.coef_codes and plan is not None:
+        coded = (plan.codes[:, 0] + 1j * plan.codes[:, 1]) / coefs.COEF_ONE
+        sections = [(gamma, coded, taps) for gamma, _, taps in sections]
     samples = dc.front_end(words, lanes, bulk_disp(args, plan), sections, plan is not None and plan.taylor == 2,
                            edge=coefs.band_edge(lanes))
 
@@ -258,10 +266,12 @@ def run_double(codes, args, fmt, snr_db, plan, taps=None, mimo_taps=MIMO_TAPS, c
     switch = dc.equalizer_words(TRACK_FROM // (lanes // 2))
     blind = chain.run(samples[:, :switch * lanes])
     chain.set(MU_SHIFT=args.track_shift, ACQ=0)
+    if args.foe_track is not None:
+        chain.set(TRACK=1, TRACK_GAIN=args.foe_track)
     if taps is None:
         chain.set(MIMO_MODE=args.track_mode)
     symbols = np.concatenate([blind, chain.run(samples[:, switch * lanes:total * lanes])], axis=1)
-    return symbols, chain.slips()
+    return symbols, {"counted_slips": chain.slips(), "events": chain.events()}
 
 
 def held_taps(taps, codes, fmt):
@@ -353,9 +363,12 @@ def run_row(job):
         raise ValueError("held taps need 15 MIMO taps")
 
     result = {"row": row, "symbols": stop - start}
-    chains = (("bit_true", run_bit_true), ("double", run_double))
+    chains = [("bit_true", run_bit_true), ("double", run_double)]
+    chains = [(name, runner) for name, runner in chains if name in args.chains]
+    outputs = {}
     for name, runner in chains:
         symbols, extra = runner(codes, row_args, fmt, snr_db, plan, taps, **settings)
+        outputs[name] = symbols
         aligned, sent_bits, covered = align_bit_true(symbols[:, start - ALIGN_MARGIN:], bits[:, start - ALIGN_MARGIN:],
                                                      fmt)
         if covered < stop - start + ALIGN_MARGIN:
@@ -366,29 +379,49 @@ def run_row(job):
         result[name] = measure.snr_db
         result["slips_" + name] = measure.slips
         if name == "bit_true":
-            result.update(extra)
+            result["counted_bit_true"] = extra["counted_slips"]
+            result["events_bit_true"] = extra["shifts"] + extra["restarts"]
         else:
-            result["counted_double"] = extra
+            result["counted_double"] = extra["counted_slips"]
+            result["events_double"] = extra["events"]
+    for name in ("bit_true", "double"):
+        if name not in outputs:
+            result.update({name: float("nan"), "slips_" + name: 0, "counted_" + name: 0, "events_" + name: 0})
+    result["agree"] = agreement(outputs["bit_true"], outputs["double"], start, stop) if len(outputs) == 2 \
+        else float("nan")
     result.update({"float": reference.snr_db, "slips_float": reference.slips, "seconds": time.time() - begin})
     return result
 
 
+def agreement(bit_true, double, start, stop):
+    """Power of the double output over that of its difference to the bit-true output, quarter turn per block."""
+    z = bit_true[:, start:stop]
+    reference = double[:, start:stop]
+    blocks = (stop - start) // fc.TURN_BLOCK
+    count = blocks * fc.TURN_BLOCK
+    z = z[:, :count].reshape(2, blocks, -1)
+    reference = reference[:, :count].reshape(2, blocks, -1)
+    turn = np.round(np.angle(np.sum(z * np.conj(reference), axis=2)) / (np.pi / 2))
+    difference = z - reference * (1j) ** turn[:, :, None]
+    return wf.db(np.mean(np.abs(reference) ** 2) / np.mean(np.abs(difference) ** 2))
+
+
 def table(rows, args, seconds):
-    lines = ["%-7s %6s %4s %4s %4s %4s %6s %8s %8s %8s %7s %6s %6s %6s %7s %7s %6s  %s" % (
+    lines = ["%-7s %6s %4s %4s %4s %4s %6s %8s %8s %8s %7s %6s %6s %6s %7s %7s %6s %6s %6s  %s" % (
         "format", "snr_dB", "sec", "ord", "taps", "win", "disp", "bit_dB", "dbl_dB", "float_dB", "diff_dB",
-        "sl_bit", "sl_dbl", "sl_fl", "cnt_bit", "cnt_dbl", "events", "result")]
+        "sl_bit", "sl_dbl", "sl_fl", "cnt_bit", "cnt_dbl", "ev_bit", "ev_dbl", "agree", "result")]
     for result in rows:
         row = result["row"]
         difference = result["double"] - result["bit_true"]
-        verdict = "PASS" if difference <= TARGET_DB else "FAIL"
+        verdict = "PASS" if difference <= TARGET_DB else "FAIL" if difference > TARGET_DB else "NONE"
         if result["slips_bit_true"] or result["slips_double"]:
             verdict += " slips"
         result["pass"] = difference <= TARGET_DB
-        lines.append("%-7s %6.1f %4d %4s %4d %4d %+6.0f %8.3f %8.3f %8.3f %7.3f %6d %6d %6d %7d %7d %6d  %s" % (
+        lines.append("%-7s %6.1f %4d %4s %4d %4d %+6.0f %8.3f %8.3f %8.3f %7.3f %6d %6d %6d %7d %7d %6d %6d %6.1f  %s" % (
             row.fmt, row.snr, row.sections, "-" if row.sections == 0 else str(row.taylor), row.mimo_taps,
             row.window, row.sign * args.disp, result["bit_true"], result["double"], result["float"], difference,
-            result["slips_bit_true"], result["slips_double"], result["slips_float"], result["counted_slips"],
-            result["counted_double"], result["shifts"] + result["restarts"], verdict))
+            result["slips_bit_true"], result["slips_double"], result["slips_float"], result["counted_bit_true"],
+            result["counted_double"], result["events_bit_true"], result["events_double"], result["agree"], verdict))
     failed = sum(not result["pass"] for result in rows)
     lines.append("target: double minus bit-true effective SNR at most %.1f dB, %d of %d rows miss" % (
         TARGET_DB, failed, len(rows)))
@@ -400,6 +433,10 @@ def table(rows, args, seconds):
                      args.seed))
     if args.foe_known:
         lines.append("FOE_FREQ held at the link's offset")
+    if args.coef_codes:
+        lines.append("double chain on the SEC_COEF codes")
+    if args.foe_track is not None:
+        lines.append("decision-aided frequency tracking from the tracking step, FOE_TRACK.GAIN %d" % args.foe_track)
     if args.held_taps:
         lines.append("equalizers held at the float chain's final taps, run time %.0f s" % seconds)
     else:
@@ -432,6 +469,12 @@ def main():
                         help="FOE_FREQ written with the link's offset and held, instead of estimated")
     parser.add_argument("--held-taps", action="store_true",
                         help="both equalizers held at the float chain's final taps")
+    parser.add_argument("--foe-track", type=int, default=None, metavar="GAIN",
+                        help="decision-aided frequency tracking at FOE_TRACK.GAIN from the tracking step")
+    parser.add_argument("--chains", default="bit_true,double",
+                        help="chains to run besides the float chain; a run without both has no verdict")
+    parser.add_argument("--coef-codes", action="store_true",
+                        help="the double chain takes the SEC_COEF codes instead of the exact section taps")
     parser.add_argument("--seed", type=int, default=11)
     parser.add_argument("--jobs", type=int, default=min(4, os.cpu_count() or 1))
     parser.add_argument("--out", default=os.path.join(BUILD, "accuracy.txt"))

@@ -15,8 +15,13 @@
 #define ROW_STAGE 96
 #define G1_STAGE 97
 #define DEPTH 128
+#define SNAPSHOTS 32
+#define CHECK_DELAY 14
+#define BIN_DELAY 16
 #define FOE_DELAY 35
 #define FOE_QUEUE 64
+#define D_FT 60
+#define TRACK_GAIN_MAX 96
 #define PHASES 32
 #define GROUP 8
 #define TURN24 16777216.0
@@ -43,6 +48,12 @@ typedef struct {
     int cpr_en;
     int m1;
     int slip_thresh;
+    int sing_thresh;
+    int centre_thresh;
+    int centre_en;
+    int track;
+    int freeze;
+    int track_gain;
 } dc_cfg;
 
 typedef struct {
@@ -58,6 +69,9 @@ typedef struct {
 typedef struct {
     long due;
     double estimate;
+    double correction[FOE_QUEUE];
+    int hold;
+    int written;
     double difference;
     int gain_shift;
 } dc_foe_update;
@@ -89,6 +103,10 @@ typedef struct {
     cplx cur[2][MAX_LANES];
     dc_row rows[DEPTH];
     long dd_words;
+    cplx snapshot[SNAPSHOTS][4][TAPS];
+    long restarts;
+    long drops;
+    long repeats;
 
     /* frequency */
     long foe_words;
@@ -101,9 +119,13 @@ typedef struct {
     dc_foe_update queue[FOE_QUEUE];
     long queued;
     double estimate;
+    double correction[FOE_QUEUE];
+    int hold;
+    int written;
 
     /* phase */
     int cpr_count;
+    long cpr_words;
     dc_cpr_word cpr_prev;
     dc_cpr_word cpr_cur;
     int theta[2];
@@ -151,6 +173,10 @@ void *dc_new(int lanes)
     chain->cfg.acq = 1;
     chain->cfg.m1 = 7;
     chain->cfg.slip_thresh = 0x1c00;
+    chain->cfg.sing_thresh = 4096;
+    chain->cfg.centre_thresh = 16;
+    chain->cfg.centre_en = 1;
+    chain->cfg.track_gain = 32;
     return chain;
 }
 
@@ -188,10 +214,24 @@ int dc_set(void *handle, const char *name, double value)
         cfg->m1 = v;
     else if (!strcmp(name, "CPR_SLIP"))
         cfg->slip_thresh = v;
+    else if (!strcmp(name, "SING_THRESH"))
+        cfg->sing_thresh = v;
+    else if (!strcmp(name, "CENTRE_THRESH"))
+        cfg->centre_thresh = v;
+    else if (!strcmp(name, "CENTRE_EN"))
+        cfg->centre_en = v;
+    else if (!strcmp(name, "TRACK"))
+        cfg->track = v;
+    else if (!strcmp(name, "FREEZE"))
+        cfg->freeze = v;
+    else if (!strcmp(name, "TRACK_GAIN"))
+        cfg->track_gain = v > TRACK_GAIN_MAX ? TRACK_GAIN_MAX : v;
     else if (!strcmp(name, "FORMAT"))
         chain->format = v;
-    else if (!strcmp(name, "FOE_FREQ"))
+    else if (!strcmp(name, "FOE_FREQ")) {
         chain->freq = value;
+        chain->written = 1;
+    }
     else
         return -1;
     return 0;
@@ -225,6 +265,14 @@ void dc_get_taps(void *handle, double *re, double *im)
 long dc_slips(void *handle, int pol)
 {
     return ((dc_chain *)handle)->slips[pol];
+}
+
+/* restarts, drops and repeats */
+long dc_events(void *handle, int which)
+{
+    dc_chain *chain = (dc_chain *)handle;
+
+    return which == 0 ? chain->restarts : which == 1 ? chain->drops : chain->repeats;
 }
 
 /* slicer of the phase search, g the grid step and K levels each side */
@@ -310,6 +358,103 @@ static void apply_update(dc_chain *chain, long word)
     }
 }
 
+/* response of the filters at bin 0 (sign 0) and at +-1/8 of the sample rate */
+static void response(const cplx taps[4][TAPS], int sign, cplx *s)
+{
+    int f;
+    int j;
+
+    for (f = 0; f < 4; f++) {
+        s[f] = 0;
+        for (j = 0; j < TAPS; j++)
+            s[f] += taps[f][j] * cexp(-I * M_PI * sign * (j - CENTRE) / 4.0);
+    }
+}
+
+/* |det|^2 below THRESH / 2^16 of the product of the row energies */
+static int singular_bin(const cplx *s, int thresh)
+{
+    cplx det = s[0] * s[3] - s[1] * s[2];
+    double p_x = creal(s[0] * conj(s[0]) + s[1] * conj(s[1]));
+    double p_y = creal(s[2] * conj(s[2]) + s[3] * conj(s[3]));
+
+    return creal(det * conj(det)) < ldexp(thresh, -16) * p_x * p_y;
+}
+
+static int off_centre(const cplx taps[4][TAPS], int thresh)
+{
+    double total = 0.0;
+    double moment = 0.0;
+    int j;
+
+    for (j = 0; j < TAPS; j++) {
+        double energy = creal(taps[0][j] * conj(taps[0][j]) + taps[3][j] * conj(taps[3][j]));
+
+        total += energy;
+        moment += (j - CENTRE) * energy;
+    }
+    if (8.0 * moment > thresh * total)
+        return 1;
+    if (-8.0 * moment > thresh * total)
+        return -1;
+    return 0;
+}
+
+static void shift_taps(dc_chain *chain, int step)
+{
+    int f;
+    int j;
+
+    for (f = 0; f < 4; f++) {
+        cplx moved[TAPS];
+
+        for (j = 0; j < TAPS; j++)
+            moved[j] = j + step >= 0 && j + step < TAPS ? chain->h[f][j + step] : 0;
+        memcpy(chain->h[f], moved, sizeof(moved));
+    }
+}
+
+/* bin 0 and centering on the snapshot of 14 words ago, bins + and - on the one of 16 */
+static int tap_check(dc_chain *chain, int mode)
+{
+    const dc_cfg *cfg = &chain->cfg;
+    cplx (*snap)[TAPS] = chain->snapshot[(chain->inputs - CHECK_DELAY) % SNAPSHOTS];
+    cplx (*early)[TAPS] = chain->snapshot[(chain->inputs - BIN_DELAY) % SNAPSHOTS];
+    cplx s[4];
+    int singular = 0;
+    int side;
+    int j;
+
+    if (mode == 1 && cfg->sing_thresh) {
+        response((const cplx (*)[TAPS])snap, 0, s);
+        singular = singular_bin(s, cfg->sing_thresh);
+        response((const cplx (*)[TAPS])early, 1, s);
+        singular |= singular_bin(s, cfg->sing_thresh);
+        response((const cplx (*)[TAPS])early, -1, s);
+        singular |= singular_bin(s, cfg->sing_thresh);
+    }
+    if (singular) {
+        for (j = 0; j < TAPS; j++) {
+            chain->h[2][j] = -conj(chain->h[1][TAPS - 1 - j]);
+            chain->h[3][j] = conj(chain->h[0][TAPS - 1 - j]);
+        }
+        chain->restarts++;
+        return 1;
+    }
+    if ((mode == 1 || mode == 2) && cfg->centre_en) {
+        side = off_centre((const cplx (*)[TAPS])snap, cfg->centre_thresh);
+        if (side) {
+            shift_taps(chain, 2 * side);
+            if (side > 0)
+                chain->drops++;
+            else
+                chain->repeats++;
+            return 1;
+        }
+    }
+    return 0;
+}
+
 /* one equalizer input word; returns 1 when it releases an output word */
 static int mimo_step(dc_chain *chain, const cplx *in_x, const cplx *in_y, cplx *x_out, cplx *y_out)
 {
@@ -323,6 +468,7 @@ static int mimo_step(dc_chain *chain, const cplx *in_x, const cplx *in_y, cplx *
     int k;
     int j;
 
+    memcpy(chain->snapshot[chain->inputs % SNAPSHOTS], chain->h, sizeof(chain->h));
     if (chain->inputs >= ROW_STAGE)
         chain->rows[(chain->inputs - ROW_STAGE) % DEPTH].mode = chain->cfg.mode;
     if (chain->inputs >= G1_STAGE)
@@ -337,8 +483,13 @@ static int mimo_step(dc_chain *chain, const cplx *in_x, const cplx *in_y, cplx *
         return 0;
     }
 
-    if (word - D_UPD >= chain->first_update)
-        apply_update(chain, word - D_UPD);
+    /* a check that acts replaces the update and discards those in flight */
+    if (word - D_UPD >= chain->first_update) {
+        if (tap_check(chain, chain->rows[(word - D_UPD) % DEPTH].mode))
+            chain->first_update = word + 1;
+        else
+            apply_update(chain, word - D_UPD);
+    }
     half = (chain->taps - 1) / 2;
 
     for (lane = 0; lane < BEFORE; lane++) {
@@ -418,8 +569,12 @@ static void foe_step(dc_chain *chain, const cplx *x, const cplx *y, cplx *x_out,
     long word = chain->foe_words;
     cplx word_sum = 0;
     int syms = chain->syms;
+    int written = chain->written;
+    int changed = 0;
     int k;
     long i;
+
+    chain->written = 0;
 
     chain->freq_used[word % FOE_QUEUE] = chain->freq;
 
@@ -467,13 +622,22 @@ static void foe_step(dc_chain *chain, const cplx *x, const cplx *y, cplx *x_out,
         if (update->due + 1 != word)
             continue;
         update->due = -10;
-        if (!cfg->foe_en)
+        if (written || !cfg->foe_en || cfg->track || cfg->freeze)
             continue;
         if (cfg->acq)
             chain->freq = update->estimate;
         else
             chain->freq = wrap24(chain->freq + ldexp(update->difference, -update->gain_shift));
+        changed = 1;
     }
+
+    /* decision-aided correction of word n is taken with word n + D_FT - 1 */
+    if (word >= D_FT - 1 && cfg->foe_en && cfg->track && !cfg->freeze && !written && chain->hold == 0)
+        chain->freq = wrap24(chain->freq + chain->correction[(word - D_FT + 1) % FOE_QUEUE] / 16.0);
+    if (written || !cfg->foe_en || changed)
+        chain->hold = D_FT;
+    else if (chain->hold)
+        chain->hold--;
     chain->foe_words++;
 }
 
@@ -509,6 +673,7 @@ static int cpr_step(dc_chain *chain, const cplx *x, const cplx *y, const cplx *r
     dc_cpr_word *out_word;
     int groups = chain->groups;
     int m = chain->cfg.m1 + 1;
+    int increment = 0;
     int first;
     int pol;
     int k;
@@ -532,8 +697,8 @@ static int cpr_step(dc_chain *chain, const cplx *x, const cplx *y, const cplx *r
     out_word = &chain->cpr_cur;
 
     for (pol = 0; pol < 2; pol++) {
-        int index[MAX_GROUPS];
-        int theta[MAX_GROUPS];
+        int index[MAX_GROUPS] = {0};
+        int theta[MAX_GROUPS] = {0};
         double phi[MAX_GROUPS];
         int prefix = 0;
         cplx *out = pol ? y_out : x_out;
@@ -570,8 +735,12 @@ static int cpr_step(dc_chain *chain, const cplx *x, const cplx *y, const cplx *r
             int delta = ((index[k] - previous + 16) & 31) - 16;
             int magnitude = delta < 0 ? -delta : delta;
 
-            if ((k || chain->first_step_done) && 512 * magnitude >= chain->cfg.slip_thresh)
-                chain->slips[pol]++;
+            if (k || chain->first_step_done) {
+                if (512 * magnitude >= chain->cfg.slip_thresh)
+                    chain->slips[pol]++;
+                else
+                    increment += delta;
+            }
             prefix += delta;
             theta[k] = (chain->theta[pol] + 512 * prefix) & 0xffff;
         }
@@ -624,6 +793,8 @@ static int cpr_step(dc_chain *chain, const cplx *x, const cplx *y, const cplx *r
                 err[k] = (decide(out[k], chain->format) - out[k]) * turn * out_word->rot[k];
         }
     }
+    chain->correction[chain->cpr_words++ % FOE_QUEUE] =
+        chain->cfg.track_gain * increment * ldexp(1.0, 7 - (int)round(log2(chain->syms)));
     chain->first_step_done = 1;
     chain->cpr_prev = *out_word;
     chain->cpr_cur = next;

@@ -131,6 +131,8 @@ class DoubleChain:
         lib.dc_taps.argtypes = [ctypes.c_void_p, ctypes.c_void_p, ctypes.c_void_p]
         lib.dc_slips.restype = ctypes.c_long
         lib.dc_slips.argtypes = [ctypes.c_void_p, ctypes.c_int]
+        lib.dc_events.restype = ctypes.c_long
+        lib.dc_events.argtypes = [ctypes.c_void_p, ctypes.c_int]
         lib.dc_run.restype = ctypes.c_long
         lib.dc_run.argtypes = [ctypes.c_void_p] + [ctypes.c_void_p] * 4 + [ctypes.c_long] + \
             [ctypes.c_void_p] * 2 + [ctypes.c_long]
@@ -158,6 +160,10 @@ class DoubleChain:
 
     def slips(self):
         return self.lib.dc_slips(self.handle, 0) + self.lib.dc_slips(self.handle, 1)
+
+    def events(self):
+        """Singularity restarts and centering shifts."""
+        return sum(self.lib.dc_events(self.handle, which) for which in range(3))
 
     def run(self, samples):
         """Equalizer input (2, words * LANES) to CPR output symbols (2, symbols)."""
