@@ -371,13 +371,15 @@ def run_row(job):
         outputs[name] = symbols
         aligned, sent_bits, covered = align_bit_true(symbols[:, start - ALIGN_MARGIN:], bits[:, start - ALIGN_MARGIN:],
                                                      fmt)
+        # a chain that lost the signal finds no delay, and its row has no figure
         if covered < stop - start + ALIGN_MARGIN:
-            raise RuntimeError("the %s chain delivered %d symbols, %d are measured" % (
-                name, covered + start - ALIGN_MARGIN, stop))
-        measured = slice(ALIGN_MARGIN, stop - start + ALIGN_MARGIN)
-        measure = fc.measure(aligned[:, measured], sent_bits[:, measured], fmt, guard=0)
-        result[name] = measure.snr_db
-        result["slips_" + name] = measure.slips
+            result[name] = float("nan")
+            result["slips_" + name] = -1
+        else:
+            measured = slice(ALIGN_MARGIN, stop - start + ALIGN_MARGIN)
+            measure = fc.measure(aligned[:, measured], sent_bits[:, measured], fmt, guard=0)
+            result[name] = measure.snr_db
+            result["slips_" + name] = measure.slips
         if name == "bit_true":
             result["counted_bit_true"] = extra["counted_slips"]
             result["events_bit_true"] = extra["shifts"] + extra["restarts"]
@@ -414,7 +416,9 @@ def table(rows, args, seconds):
         row = result["row"]
         difference = result["double"] - result["bit_true"]
         verdict = "PASS" if difference <= TARGET_DB else "FAIL" if difference > TARGET_DB else "NONE"
-        if result["slips_bit_true"] or result["slips_double"]:
+        if min(result["slips_bit_true"], result["slips_double"]) < 0:
+            verdict = "FAIL unaligned"
+        elif result["slips_bit_true"] or result["slips_double"]:
             verdict += " slips"
         result["pass"] = difference <= TARGET_DB
         lines.append("%-7s %6.1f %4d %4s %4d %4d %+6.0f %8.3f %8.3f %8.3f %7.3f %6d %6d %6d %7d %7d %6d %6d %6.1f  %s" % (

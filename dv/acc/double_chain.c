@@ -267,6 +267,12 @@ long dc_slips(void *handle, int pol)
     return ((dc_chain *)handle)->slips[pol];
 }
 
+/* NCO frequency in 2^-24 turn per symbol */
+double dc_freq(void *handle)
+{
+    return ((dc_chain *)handle)->freq;
+}
+
 /* restarts, drops and repeats */
 long dc_events(void *handle, int which)
 {

@@ -131,6 +131,8 @@ class DoubleChain:
         lib.dc_taps.argtypes = [ctypes.c_void_p, ctypes.c_void_p, ctypes.c_void_p]
         lib.dc_slips.restype = ctypes.c_long
         lib.dc_slips.argtypes = [ctypes.c_void_p, ctypes.c_int]
+        lib.dc_freq.restype = ctypes.c_double
+        lib.dc_freq.argtypes = [ctypes.c_void_p]
         lib.dc_events.restype = ctypes.c_long
         lib.dc_events.argtypes = [ctypes.c_void_p, ctypes.c_int]
         lib.dc_run.restype = ctypes.c_long
@@ -160,6 +162,10 @@ class DoubleChain:
 
     def slips(self):
         return self.lib.dc_slips(self.handle, 0) + self.lib.dc_slips(self.handle, 1)
+
+    def frequency(self):
+        """NCO frequency in 2^-24 turn per symbol."""
+        return self.lib.dc_freq(self.handle)
 
     def events(self):
         """Singularity restarts and centering shifts."""
