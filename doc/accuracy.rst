@@ -6,18 +6,87 @@ The statement of work asks for an effective SNR at the demapper input within
 channel SNRs of 10 to 20 dB. The figure is measured on the bit-true C model
 in ``dv/model``, which the top-level tests ``top_qpsk``, ``top_qpsk_l64``,
 ``top_qpsk_l256``, ``top_sing0``, ``top_dd16_p2g`` and ``top_dd16_m2g`` show
-equal to the RTL at every unit boundary and every LLR. The reference is the double-precision chain of ``dv/py/float_chain.py``.
-Both chains take the same 8-bit ADC codes, so the ADC quantization is common
-to both, and the difference is that of the datapath behind the ADC and of
-the adaptive loops.
+equal to the RTL at every unit boundary and every LLR.
 
-The measurement is made by ``python3 dv/acc/accuracy.py``. It builds the
-model sources and ``dv/acc/acc_chain.c`` (entry points for register fields,
-the MIMO host image and a run over ADC words) with ``gcc -O2`` into
-``build/acc/libacc.so`` and loads the library through ctypes. The rows run
-in parallel, one process each (``--jobs``), and the table is written to
-``build/acc/accuracy.txt``. The exit status is 1 when a row misses the
-target, so ``make accuracy`` fails while any row misses.
+The reference is the double chain of ``dv/acc/double_chain.c`` and
+``dv/acc/double_chain.py``. It is written from the unit pages as its own
+source and runs the same units, settings, program and word structure as the
+bit-true chain, with every rounding, truncation and saturation removed and
+every table replaced by the exact value. It decides the target. The
+idealized receiver of ``dv/py/float_chain.py`` is given beside it for
+information, because its figures mix the loss of the algorithms with that of
+the fixed-point arithmetic.
+
+The measurement is made by ``make accuracy``, which runs
+``dv/acc/accuracy.py``. The script builds the model sources and
+``dv/acc/acc_chain.c`` into ``build/acc/libacc.so`` and the double chain
+into ``build/acc/libdouble.so`` with ``gcc -O2``, and loads both through
+ctypes. The rows run in four processes (``--jobs``), and the table is
+written to ``build/acc/accuracy.txt``. The exit status is 1 when a row
+misses the target or has no figure, so ``make accuracy`` fails while any row
+misses. The 27 rows take 650 to 840 s on four cores of a shared machine.
+
+Double chain
+------------
+
+The double chain takes the same 8-bit ADC words as the bit-true chain. The
+ingress, the bulk filter and the sections form the equalizer input stream in
+NumPy. The equalizer, the frequency-offset unit and the phase recovery run
+word by word in C, in double-precision complex arithmetic, with the update
+rows, queues and delays of their pages. Every sample keeps the scale of the
+bit-true chain (quarter ADC LSB before the equalizer, output LSB after it),
+so registers such as MIMO_CMA_R2, the ring targets and the slicer levels
+take the same values in both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Kept as in the bit-true chain
+     - Removed or made exact
+   * - Ingress
+     - DC loop with DC_SHIFT 10, D_DC = 13 and the clip freeze, skew and IQ
+       correction at the reset settings (identity)
+     - Rounding of the DC state, of the skew and of the 10-bit output
+   * - Bulk CD
+     - Overlap-save of N = 4·LANES with the framing of the CD page, the
+       delay of LANES samples, CD_TRIM and CD_EDGE
+     - The bank phase, trim factor and twiddles are exact, with A_q/2^24 as
+       the constant. No FFT rounding
+   * - Sections
+     - Manakov power, first- or second-order Taylor rotation with
+       SEC_GAMMA, the symmetric FIR and its tap count
+     - The SEC_COEF codes are replaced by the exact LS-CO taps. No rounding
+       of power, phase or output, no clip of the phase at 4,095
+   * - MIMO
+     - Tap count and mask, U update symbols of every word, D_UPD = 103, the
+       row and G1 stages of MIMO_MODE and MU_SHIFT, CMA, radius-directed
+       and decision-directed errors, the 64QAM targets and cut, the tap
+       checks and their snapshot delays
+     - Taps in double precision without truncation of the accumulator. No
+       rounding of the output or of the errors
+   * - FOE
+     - Parallel NCO, fourth-power estimate over 2^LOG2_AVG words, D = 35,
+       ACQ and GAIN_SHIFT, the decision-aided loop with D_FT = 60 and its
+       hold count
+     - The NCO phase and the derotation are exact, the angle is taken by
+       ``atan2``, and the first-order step is not rounded
+   * - CPR
+     - Groups of 8, 32 test phases, the window of M1+1 groups across words,
+       the unwrap in steps of 1/128 turn, the slip count, the 64QAM
+       refinement with its window cut at the word end, the word increments
+     - Test rotations, derotation, refinement angle and the error turned
+       back to the equalizer output are exact. No saturation of the
+       quantized error
+
+The singularity and centering checks use the exact determinant and tap
+energies in place of the truncated ones. The demapper is not part of either
+chain, because both are measured at the CPR output.
+
+The equalizer input word k is taken with the ADC word 2·⌊k/2⌋ + 14 (one word
+in the ingress, a block of two in the bulk filter and two in each section),
+so a setting written between two ADC words reaches the same equalizer word
+in both chains.
 
 Waveform
 --------
@@ -29,34 +98,63 @@ Each row is a record of the linear channel of ``dv/py/channel.py``.
 
    * - Parameter
      - Value
-   * - Formats
-     - QPSK, 16QAM, 64QAM
-   * - Channel SNR (Es/N0 per polarization)
-     - 10, 15 and 20 dB
    * - Record
      - 524,288 symbols per polarization (16,384 words at LANES = 64)
    * - Dispersion
-     - 1,200 ps/nm (register sign)
+     - ±1,200 ps/nm (register sign), the sign given by the row
    * - LO offset and combined linewidth
      - 1 GHz and 100 kHz
    * - Jones rotation
      - Random unitary matrix
    * - Seeds
-     - Symbols and noise 11 + 10·f + SNR (f = 0, 1, 2 for QPSK, 16QAM,
-       64QAM), Jones rotation that seed plus 7
+     - Symbols and noise 11 + 10·f + SNR + 1,000·r (f = 0, 1, 2 for QPSK,
+       16QAM, 64QAM, r the row of the set), Jones rotation that seed plus 7
    * - ADC
      - 8 bits at 32 codes RMS per part, rounded half up and limited to −128
        and 127, sampled at the symbol-aligned phase
 
 The timing loop is not part of the measurement, because the record is
-already sampled at the right phase and the loop model sits in the top-level
-testbench, not in the chain model.
+already sampled at the right phase.
 
-Bit-true chain settings
------------------------
+Row set
+-------
 
-The settings below are loaded before the first word and made active by
-``commit_now``. CTRL.FOE_EN, CPR_EN and LLR_EN are set from the first word.
+For every format (QPSK, 16QAM, 64QAM) and channel SNR (10, 15 and 20 dB)
+three rows are run, one for each section count. The other parameters turn
+with the row r, the format f and the SNR s (each counted from 0), so that
+every value of every parameter appears with every format at every SNR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Values
+     - Value in row r
+   * - Sections on
+     - 0, 1, 6
+     - 0, 1 and 6 for r = 0, 1, 2
+   * - Rotation order of the sections
+     - first, second
+     - 1 + (r + f + s) mod 2 for r = 1 and 2
+   * - MIMO_TAPS
+     - 7, 15
+     - 7 when r + f + s is even, else 15
+   * - Phase-search window (CPR_WIN.M1)
+     - 8, 32, 64 symbols (0, 3, 7)
+     - 8, 32, 64 for (r + f + s) mod 3 = 0, 1, 2
+   * - Dispersion sign
+     - +, −
+     - + when r + f is even, else −
+
+The sections on are the first ones, each of 120 ps/nm with the sign of the
+link, 25 taps and SEC_GAMMA 200, and the bulk filter takes the rest of the
+link (1,200, 1,080 or 480 ps/nm in magnitude). Sections not on are
+bypassed. ``--formats``, ``--snrs`` and ``--rows`` run part of the set.
+
+Program
+-------
+
+Both chains are programmed alike before the first word.
 
 .. list-table::
    :header-rows: 1
@@ -64,24 +162,18 @@ The settings below are loaded before the first word and made active by
    * - Register or field
      - Value
    * - CD_DISP, CD_TRIM, CD_EDGE
-     - 1,080, 0, 76
-   * - Section 0
-     - SEC_DISP 120 ps/nm, 25 taps from ``coefs.lsco_taps`` quantized to
-       10 bits, SEC_GAMMA 200, first-order rotation, no smoothing
-   * - Sections 1 to 5
-     - Bypassed
+     - Link dispersion less the sections, 0, 76
    * - ING_CTRL and skew filters
      - Reset values (DC removal and IQ correction at the host values on,
-       IQ adaptation off, centre skew tap 1024)
-   * - MIMO_TAPS
-     - 15
+       IQ adaptation off, centre skew tap 1,024)
+   * - MIMO_TAPS, CPR_WIN.M1
+     - As in the row
    * - MIMO host image and INIT
-     - The RRC matched filter of ``float_chain.matched_taps`` on XX and YY
-       (sum 8,192), loaded by INIT with INIT_SPIKE clear
+     - The RRC matched filter of ``float_chain.matched_taps`` cut to the tap
+       count, centred on tap 7 of XX and YY (sum 8,192), loaded by INIT
+       with INIT_SPIKE clear. The bit-true chain takes the taps rounded
    * - MIMO_CMA_R2
      - Set for the format and SNR (below)
-   * - CPR_WIN.M1
-     - 7 (window of 64 symbols)
    * - FOE_CTRL
      - LOG2_AVG 10 (32,768 symbols per estimate), GAIN_SHIFT 2
    * - FOE_FREQ
@@ -89,12 +181,8 @@ The settings below are loaded before the first word and made active by
    * - MIMO_SING, MIMO_CENTRE, CPR_SLIP
      - Reset values (4,096, THRESH 16 with EN set, 0x1C00)
 
-The adaptation follows two steps. The tracking step starts once the
-equalizer has converged and the frequency estimator has delivered its first
-estimates. It keeps CMA with a four times smaller step, because
-decision-directed tracking lost against it at 10 and 15 dB (see `Rows that
-miss`_). ``--track-mode 3`` makes the tracking step decision-directed, and
-``--track-shift`` sets its MU_SHIFT.
+CTRL.FOE_EN, CPR_EN and LLR_EN are set from the first word. At symbol 98,304
+(ADC word 3,072) the tracking step starts.
 
 .. list-table::
    :header-rows: 1
@@ -114,11 +202,13 @@ miss`_). ``--track-mode 3`` makes the tracking step decision-directed, and
 
 CMA diverged at MU_SHIFT 9 on 16QAM at 20 dB (LANES = 64, 16 update
 symbols, 103 words of update delay), so 10 is used for every format.
+Decision-directed tracking (``--track-mode 3``) slipped more than CMA at 10
+and 15 dB in an earlier measurement against the idealized receiver, so the
+tracking step keeps CMA with a four times smaller step.
 
 The CMA radius is chosen so that the total output power (signal and noise)
-settles at the nominal constellation power P = g²·E, as the unit-power output
-of the float chain does. With S = P·ρ/(1+ρ), N = P/(1+ρ), ρ the channel SNR
-and κ = E|a|⁴/(E|a|²)² of the constellation,
+settles at the nominal constellation power P = g²·E. With S = P·ρ/(1+ρ),
+N = P/(1+ρ), ρ the channel SNR and κ = E|a|⁴/(E|a|²)² of the constellation,
 
 ``R2 = (κ·S² + 4·S·N + 2·N²) / P``
 
@@ -142,437 +232,220 @@ and κ = E|a|⁴/(E|a|²)² of the constellation,
      - 1.381
      - 1,024,203, 975,987, 958,666
 
-Float chain settings
---------------------
+The idealized receiver runs with the section plan, rotation order, MIMO tap
+count and window of the row and the same bulk value, on four times the same
+ADC codes. It adapts its equalizer over the measured symbols and a guard of
+256 on each side in several passes with falling steps, radius-directed for
+16QAM and 64QAM and then decision-directed, applies the final taps to the
+whole record, takes one spectral frequency peak over the record, refines
+64QAM over the full window and uses the exact LS-CO taps.
 
-The float chain runs with ``Settings(format, lanes=64, bulk_disp=1080,
-plan=section 0, taylor=1, mimo_taps=15, cpr_groups=8)`` and no quantization
-hook, on four times the same ADC codes (ingress units). Its section uses the
-unquantized LS-CO taps and SEC_GAMMA 200. It runs on the measured symbols
-plus a guard of 256 symbols on each side, because its equalizer adapts over
-its whole input in several passes.
+Measurement
+-----------
 
-The chains still differ in the parts below, which the settings of the float
-chain do not reach.
+Every chain is measured at the CPR output, in MIMO output units, by
+``float_chain.measure``. Each output polarization is matched to a sent
+polarization and delay by correlation, the quarter turn is resolved against
+the sent symbols for every block of 64 symbols, and one complex gain is
+fitted over both polarizations. The effective SNR is the ratio of the fitted
+signal power to the power of the remaining error. All chains are measured on
+the sent symbols 196,608 to 522,240 of each polarization (325,632 symbols).
+The bit-true and double outputs are matched from 4,096 symbols before them,
+because their polarization mapping may change during acquisition. A chain
+whose output cannot be matched over the whole range gets no figure, and its
+row fails.
+
+A stretch between slips is scored against its own quarter turn, so a slip
+costs at most the errors of its block. A change of the quarter turn between
+neighbouring blocks counts as a slip (the slip columns, bit-true, double and
+idealized). The slips that the CPR of each chain counted itself
+(CNT_SLIP_X plus CNT_SLIP_Y over the whole record) are listed as well. A
+row with slips is flagged, because its figure then depends on where they
+fall.
+
+The agreement column compares the two chains symbol by symbol. It is the
+power of the double output over the power of its difference to the bit-true
+output in the measured range, with the quarter turn between the two
+resolved per block of 64 symbols. It is about 33 dB where neither slips.
+
+Results
+-------
+
+Measured with ``make accuracy`` at LANES = 64. The difference is the double
+SNR minus the bit-true SNR, and the target is 0.3 dB. No row took a
+singularity restart or a centering shift in either chain.
+
+.. csv-table::
+   :header: Format, SNR (dB), Sections, Order, Taps, Window, Link (ps/nm), Bit-true (dB), Double (dB), Idealized (dB), Difference (dB), "Slips (bit-true, double, idealized)", "Counted slips (bit-true, double)", Agreement (dB), Result
+
+   QPSK, 10, 0, , 7, 8, "+1,200", 10.04, 10.06, 10.11, 0.02, "1, 0, 0", "1,688, 1,676", 30.7, PASS (slips)
+   QPSK, 10, 1, second, 15, 32, "−1,200", 9.99, 10.00, 10.02, 0.01, "0, 0, 0", "470, 472", 32.3, PASS
+   QPSK, 10, 6, first, 7, 64, "+1,200", 9.72, 9.79, 9.84, 0.06, "0, 0, 0", "533, 632", 27.9, PASS
+   QPSK, 15, 0, , 15, 32, "+1,200", 14.92, 14.93, 14.97, 0.01, "0, 0, 0", "456, 453", 33.3, PASS
+   QPSK, 15, 1, first, 7, 64, "−1,200", 14.64, 14.65, 14.70, 0.01, "0, 0, 0", "656, 664", 33.2, PASS
+   QPSK, 15, 6, second, 15, 8, "+1,200", 14.99, 15.12, 15.16, 0.12, "0, 0, 0", "1,717, 1,685", 29.9, PASS
+   QPSK, 20, 0, , 7, 64, "+1,200", 19.21, 19.22, 19.30, 0.01, "0, 0, 0", "337, 312", 33.7, PASS
+   QPSK, 20, 1, second, 15, 8, "−1,200", 19.89, 19.94, 20.04, 0.05, "0, 0, 0", "5,315, 3,646", 33.1, PASS
+   QPSK, 20, 6, first, 7, 32, "+1,200", 18.78, 19.16, 19.22, 0.38, "0, 0, 0", "481, 472", 28.6, FAIL
+   16QAM, 10, 0, , 15, 32, "−1,200", 8.46, 8.57, 8.65, 0.11, "407, 367, 358", "2,637, 2,424", 19.2, PASS (slips)
+   16QAM, 10, 1, first, 7, 64, "+1,200", 9.15, 9.22, 9.45, 0.08, "100, 77, 30", "1,103, 951", 22.7, PASS (slips)
+   16QAM, 10, 6, second, 15, 8, "−1,200", 4.45, 4.52, 4.54, 0.07, "3,011, 2,953, 2,996", "13,454, 13,468", 9.6, PASS (slips)
+   16QAM, 15, 0, , 7, 64, "−1,200", 14.61, 14.61, 14.69, 0.01, "0, 0, 0", "906, 798", 33.6, PASS
+   16QAM, 15, 1, second, 15, 8, "+1,200", 13.41, 13.42, 13.46, 0.01, "177, 178, 180", "3,379, 3,389", 22.6, PASS (slips)
+   16QAM, 15, 6, first, 7, 32, "−1,200", 14.44, 14.60, 14.68, 0.16, "0, 0, 0", "1,262, 1,087", 27.9, PASS
+   16QAM, 20, 0, , 15, 8, "−1,200", 19.79, 19.79, 19.96, 0.00, "3, 3, 3", "1,457, 1,450", 32.5, PASS (slips)
+   16QAM, 20, 1, first, 7, 32, "+1,200", 19.16, 19.18, 19.32, 0.02, "0, 0, 0", "1,462, 1,335", 33.4, PASS
+   16QAM, 20, 6, second, 15, 64, "−1,200", 19.22, 19.50, 19.69, 0.28, "0, 0, 0", "854, 800", 30.5, PASS
+   64QAM, 10, 0, , 7, 64, "+1,200", 5.68, 6.33, 9.10, 0.65, "3,055, 2,526, 127", "4,919, 2,761", 10.9, FAIL (slips)
+   64QAM, 10, 1, second, 15, 8, "−1,200", 2.89, 3.22, 3.26, 0.33, "4,379, 4,083, 3,807", "16,827, 15,964", 8.0, FAIL (slips)
+   64QAM, 10, 6, first, 7, 32, "+1,200", 6.70, 7.48, 7.90, 0.78, "1,630, 1,131, 733", "5,879, 4,164", 10.7, FAIL (slips)
+   64QAM, 15, 0, , 15, 8, "+1,200", 5.83, 6.01, 5.37, 0.18, "2,883, 2,768, 2,978", "13,012, 12,674", 11.2, PASS (slips)
+   64QAM, 15, 1, first, 7, 32, "−1,200", 12.36, 12.78, 12.88, 0.42, "322, 226, 193", "2,267, 1,578", 19.0, FAIL (slips)
+   64QAM, 15, 6, second, 15, 64, "+1,200", 13.93, 14.25, 14.08, 0.31, "33, 7, 4", "1,087, 573", 24.6, FAIL (slips)
+   64QAM, 20, 0, , 7, 32, "+1,200", 19.01, 19.05, 19.25, 0.04, "3, 3, 2", "1,258, 1,031", 36.6, PASS (slips)
+   64QAM, 20, 1, second, 15, 64, "−1,200", 18.68, 18.80, 19.83, 0.11, "5, 1, 0", "2,280, 1,434", 32.7, PASS (slips)
+   64QAM, 20, 6, first, 7, 8, "+1,200", 10.25, 10.93, 11.08, 0.68, "1,044, 899, 872", "7,617, 7,051", 11.0, FAIL (slips)
+
+Rows that miss
+--------------
+
+Seven rows miss. The rows with six sections lose the most where nothing
+slips, and the 64QAM rows at 10 and 15 dB miss with many slips in both
+chains.
+
+The bit-true sections multiply by the SEC_COEF codes (10 bits, 256 = 1.0),
+and the double chain by the exact LS-CO taps. The six sections of a row
+have the same dispersion and the same codes, so their coefficient errors
+add in amplitude, and the response error of the cascade is about six times
+that of one section. The agreement of the six-section rows without slips is
+28 to 31 dB, against 32 to 37 dB for the other rows without slips. QPSK at
+20 dB misses by 0.38 dB and 16QAM at 20 dB comes to 0.28 dB, against at most
+0.05 dB in the QPSK and 16QAM rows with none or one section that do not
+slip.
+With the equalizer held at fixed taps it cannot absorb any of the error,
+and the six-section rows then lose 1.7 dB at 25 dB (next table).
+``--coef-codes`` runs the double chain on the SEC_COEF codes instead of the
+exact taps, which leaves only the arithmetic of the datapath between the
+chains. With the codes, every QPSK and 16QAM row with six sections that does not slip comes within 0.03 dB of the bit-true chain, and the agreement of those rows rises to 32 to 34 dB (``make accuracy ACC_ARGS=--coef-codes``). The rows that still miss are the 64QAM rows at 10 dB (0.65, 0.34 and 0.80 dB) and the one at 15 dB with 7 taps (0.43 dB), all with many slips. Note that the loss of the six-section rows comes from the width of SEC_COEF and not from the datapath, and that sections of different dispersion have different coefficient errors, which add with less coherence.
+
+64QAM at 10 dB slips a thousand times or more in the double chain as well
+(1,131 to 4,083, against 127 to 3,807 in the idealized receiver), so its
+figures depend on where the slips fall. The bit-true chain slips more than
+the double chain in every 64QAM row with slips but one, in which both slip
+three times. The phase-search window of 8
+symbols slips in every chain for 64QAM at every SNR and for 16QAM at 10
+and 15 dB,
+which is a loss of the algorithm and not of the arithmetic.
+
+Agreement of the double chains
+------------------------------
+
+The double chain and the idealized receiver share the front end and the
+equalizer structure, but differ in the parts below.
 
 .. list-table::
    :header-rows: 1
 
    * - Part
-     - Bit-true chain
-     - Float chain
-   * - Equalizer adaptation
-     - CMA, then CMA with a smaller step. The taps keep adapting during the
-       measurement.
-     - CMA (QPSK) or radius-directed (16QAM, 64QAM) over the record with the
-       step falling tenfold twice, then two decision-directed passes. The
-       final taps are applied to the whole record.
-   * - Radius-directed mode
-     - Not used by the program
-     - Used for 16QAM and 64QAM
-   * - Equalizer output power
-     - Set by MIMO_CMA_R2
-     - Normalized to unit power
-   * - Frequency estimate
-     - One estimate per 32,768 symbols, then a first-order loop
-     - One spectral peak over the record
-   * - 64QAM phase refinement
-     - As on the CPR page: window cut at the current word, angle by a
-       12-step CORDIC
-     - Decision-aided refinement of every group over the full window
+     - Double chain
+     - Idealized receiver
    * - Ingress
-     - DC removal and IQ correction, 10-bit output
-     - Ideal
+     - DC loop of the ingress page
+     - None
+   * - Equalizer
+     - CMA, then CMA with a smaller step, adapting during the measurement,
+       output power set by MIMO_CMA_R2
+     - Several passes over the record with falling steps, radius-directed
+       for 16QAM and 64QAM, then decision-directed, final taps applied to
+       the whole record, output normalized to unit power
+   * - Frequency
+     - One estimate per 32,768 symbols, then the first-order loop
+     - One spectral peak over the record
+   * - 64QAM refinement
+     - Window cut at the word end
+     - Full window for every group
+   * - Bulk CD constant
+     - A_q/2^24
+     - A from the wavelength and the sample rate
 
-Measurement
------------
+With the loops frozen they should agree. ``make accuracy ACC_ARGS="--snrs
+20,25 --held-taps --foe-known"`` holds both equalizers at the final taps of
+the idealized receiver (MIMO_MODE 0, rows with 15 taps only) and writes the
+link's offset into FOE_FREQ with the estimator loop held, so that only the
+phase search adapts. The bit-true chain runs the same program.
 
-Both chains are measured at the CPR output, in MIMO output units, by
-``float_chain.measure``, in the same way. Each output polarization is
-matched to a sent polarization and delay by correlation, the quarter turn is
-resolved against the sent symbols for every block of 64 symbols, and one
-complex gain is fitted over both polarizations. The effective SNR is the
-ratio of the fitted signal power to the power of the remaining error. Both
-chains are measured on the same sent symbols, 196,608 to 522,240 of each
-polarization (325,632 symbols). The bit-true output is matched from 4,096
-symbols before them, because its polarization mapping may change during
-acquisition.
+.. csv-table::
+   :header: Format, SNR (dB), Sections, Order, Window, Link (ps/nm), Double (dB), Idealized (dB), Idealized less double (dB), "Slips (double, idealized)", Bit-true (dB)
 
-When either chain slips, every stretch between slips is therefore scored
-against its own quarter turn, and a slip costs at most the errors of the
-block in which it falls. A change of the quarter turn between neighbouring
-blocks counts as a slip, and these slips are listed beside each SNR for both
-chains. The table also gives the slips that the bit-true CPR counted itself
-(CNT_SLIP_X plus CNT_SLIP_Y over the whole record, acquisition included). A
-row with slips is flagged, because the figure then depends on where the
-slips fall. The equalizer of the bit-true chain took no singularity restart
-and no centering shift in any row.
+   QPSK, 20, 1, second, 32, "−1,200", 19.82, 19.83, 0.01, "0, 0", 19.78
+   QPSK, 25, 0, , 32, "+1,200", 24.38, 24.40, 0.02, "0, 0", 24.35
+   QPSK, 25, 6, second, 8, "+1,200", 24.35, 24.37, 0.02, "0, 0", 22.67
+   16QAM, 20, 0, , 32, "−1,200", 19.82, 19.83, 0.01, "0, 0", 19.81
+   16QAM, 20, 6, second, 8, "−1,200", 19.92, 19.92, 0.00, "0, 0", 19.21
+   16QAM, 25, 1, second, 8, "+1,200", 24.55, 24.57, 0.02, "0, 0", 24.44
+   64QAM, 20, 1, second, 8, "−1,200", 12.51, 12.35, −0.16, "563, 579", 12.35
+   64QAM, 25, 0, , 8, "+1,200", 24.21, 24.44, 0.23, "5, 4", 24.22
+   64QAM, 25, 6, second, 64, "+1,200", 24.32, 24.32, 0.00, "0, 0", 22.57
 
-Results
--------
+QPSK and 16QAM agree within 0.02 dB. 64QAM agrees within 0.01 dB with the
+64-symbol window. With the 8-symbol window both chains slip, and the
+refinement of a single group then differs between them. With the loops
+running, the idealized receiver lies 0.02 to 0.2 dB above the double chain
+where neither slips, which is the cost of the adaptive loops of the chain
+against passes over the whole record (Results).
 
-Measured with ``make accuracy`` (LANES = 64, section 0 on). The difference
-is the float SNR minus the bit-true SNR.
+Frequency tracking
+------------------
 
-.. list-table::
-   :header-rows: 1
+The decision-aided frequency loop of the FOE page (Decision-aided
+tracking) is part of the double chain. The CPR of the double chain forms
+the word increment of the CPR page (Frequency increment) from the same
+first-pass steps, with the steps beyond CPR_SLIP left out, and the FOE
+applies GAIN·I_n·2^(7−log2(SYMS)) / 16 to F with the delay D_FT = 60 and
+the hold count H. The estimator update is dropped while TRACK or FREEZE is
+set.
 
-   * - Format
-     - SNR (dB)
-     - Bit-true (dB)
-     - Float (dB)
-     - Difference (dB)
-     - Slips, bit-true
-     - Slips, float
-     - Slips counted by the CPR
-     - Result
-   * - QPSK
-     - 10.0
-     - 9.96
-     - 9.99
-     - 0.03
-     - 0
-     - 0
-     - 306
-     - PASS
-   * - QPSK
-     - 15.0
-     - 14.88
-     - 14.94
-     - 0.05
-     - 0
-     - 0
-     - 382
-     - PASS
-   * - QPSK
-     - 20.0
-     - 19.64
-     - 19.77
-     - 0.13
-     - 0
-     - 0
-     - 269
-     - PASS
-   * - 16QAM
-     - 10.0
-     - 9.46
-     - 9.59
-     - 0.14
-     - 38
-     - 28
-     - 1029
-     - PASS (slips)
-   * - 16QAM
-     - 15.0
-     - 14.80
-     - 14.91
-     - 0.11
-     - 0
-     - 0
-     - 922
-     - PASS
-   * - 16QAM
-     - 20.0
-     - 19.58
-     - 19.78
-     - 0.20
-     - 0
-     - 0
-     - 438
-     - PASS
-   * - 64QAM
-     - 10.0
-     - 8.49
-     - 8.99
-     - 0.51
-     - 448
-     - 109
-     - 2905
-     - FAIL (slips)
-   * - 64QAM
-     - 15.0
-     - 14.14
-     - 14.24
-     - 0.10
-     - 22
-     - 4
-     - 1060
-     - PASS (slips)
-   * - 64QAM
-     - 20.0
-     - 19.48
-     - 19.81
-     - 0.33
-     - 0
-     - 0
-     - 936
-     - FAIL
+The bit-true model in ``dv/model`` does not hold the loop yet, so the
+program of the table keeps TRACK clear, and both chains are the same chain
+for every row. ``--foe-track GAIN`` sets TRACK and FOE_TRACK.GAIN at the
+tracking step in both chains. The bit-true chain refuses it until the model
+takes FOE_CTRL.TRACK, and ``--chains double`` runs the double chain alone
+(no verdict). With GAIN 32 (``make accuracy ACC_ARGS="--chains double
+--foe-track 32"``) the double chain changes as below. Rows not listed
+change by less than 0.04 dB (every QPSK row by at most 0.001 dB).
 
-The tracking step decides the rows at low SNR. The table below gives the
-difference (and the bit-true slips) of the rows that miss in one of the
-programs, measured with ``make accuracy`` and the ``ACC_ARGS`` named in the
-heading. The decision-directed columns were measured before the bit-true
-output was matched on the measured part only, which changes nothing where
-its polarization mapping stays fixed.
+.. csv-table::
+   :header: Format, SNR (dB), Sections, Taps, Window, Double without tracking (dB), With tracking (dB), "Slips (without, with)"
 
-.. list-table::
-   :header-rows: 1
+   16QAM, 10, 1, 7, 64, 9.22, 9.37, "77, 29"
+   16QAM, 10, 6, 15, 8, 4.52, 4.47, "2,953, 3,000"
+   64QAM, 10, 0, 7, 64, 6.33, no figure, "2,526, lost"
+   64QAM, 10, 1, 15, 8, 3.22, 3.50, "4,083, 3,731"
+   64QAM, 10, 6, 7, 32, 7.48, 7.99, "1,131, 689"
+   64QAM, 15, 1, 7, 32, 12.78, 12.96, "226, 192"
+   64QAM, 15, 6, 15, 64, 14.25, 14.33, "7, 5"
+   64QAM, 20, 0, 7, 32, 19.05, 19.14, "3, 0"
+   64QAM, 20, 1, 15, 64, 18.80, 8.80, "1, 2,461"
+   64QAM, 20, 6, 7, 8, 10.93, 10.78, "899, 929"
 
-   * - Format
-     - SNR (dB)
-     - Decision-directed, MU_SHIFT 10 (``--track-mode 3 --track-shift 10``)
-     - Decision-directed, MU_SHIFT 12 (``--track-mode 3``)
-     - CMA, MU_SHIFT 12 (no arguments)
-     - CMA, MU_SHIFT 12, offset known (``--foe-known``)
-   * - 16QAM
-     - 10.0
-     - 1.39 (378)
-     - 0.89 (214)
-     - 0.14 (38)
-     - not run
-   * - 64QAM
-     - 10.0
-     - 2.80 (1,704)
-     - 13.30 (4,100)
-     - 0.51 (448)
-     - 0.31 (284)
-   * - 64QAM
-     - 15.0
-     - 1.33 (157)
-     - 0.38 (32)
-     - 0.10 (22)
-     - 0.04 (19)
-   * - 64QAM
-     - 20.0
-     - 0.19 (0)
-     - 0.25 (0)
-     - 0.33 (0)
-     - not run
-
-With ``--held-taps`` the bit-true equalizer is loaded with the final taps of
-the float chain (scaled to the nominal output power) and held in MIMO_MODE
-0. The rest of the program is unchanged. This separates the fixed-point
-datapath (ingress, bulk CD, section, MIMO filter, FOE, CPR) from the
-adaptation of the equalizer. This table and the next were measured with the
-former program (decision-directed tracking at MU_SHIFT 10) and before the
-64QAM refinement was added, so their 64QAM rows are out of date, and so are
-the adapted rows of the next table.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Format
-     - SNR (dB)
-     - Bit-true (dB)
-     - Float (dB)
-     - Difference (dB)
-     - Slips, bit-true
-     - Slips, float
-     - Result
-   * - QPSK
-     - 10.0
-     - 9.98
-     - 9.99
-     - 0.01
-     - 0
-     - 0
-     - PASS
-   * - QPSK
-     - 15.0
-     - 14.92
-     - 14.94
-     - 0.02
-     - 0
-     - 0
-     - PASS
-   * - QPSK
-     - 20.0
-     - 19.72
-     - 19.77
-     - 0.05
-     - 0
-     - 0
-     - PASS
-   * - 16QAM
-     - 10.0
-     - 9.55
-     - 9.59
-     - 0.04
-     - 28
-     - 28
-     - PASS (slips)
-   * - 16QAM
-     - 15.0
-     - 14.86
-     - 14.91
-     - 0.05
-     - 0
-     - 0
-     - PASS
-   * - 16QAM
-     - 20.0
-     - 19.73
-     - 19.78
-     - 0.05
-     - 0
-     - 0
-     - PASS
-   * - 64QAM
-     - 10.0
-     - 7.58
-     - 8.99
-     - 1.42
-     - 483
-     - 109
-     - FAIL (slips)
-   * - 64QAM
-     - 15.0
-     - 13.37
-     - 14.24
-     - 0.87
-     - 34
-     - 4
-     - FAIL (slips)
-   * - 64QAM
-     - 20.0
-     - 19.48
-     - 19.81
-     - 0.33
-     - 0
-     - 0
-     - FAIL
-
-With every section bypassed (``--sections 0``, CD_DISP 1,200) the results
-are nearly the same, so the section costs little.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Format
-     - SNR (dB)
-     - Bit-true (dB)
-     - Float (dB)
-     - Difference (dB)
-     - Slips, bit-true
-     - Slips, float
-     - Result
-   * - QPSK
-     - 10.0
-     - 9.97
-     - 9.99
-     - 0.02
-     - 0
-     - 0
-     - PASS
-   * - QPSK
-     - 15.0
-     - 14.90
-     - 14.94
-     - 0.04
-     - 0
-     - 0
-     - PASS
-   * - QPSK
-     - 20.0
-     - 19.69
-     - 19.78
-     - 0.08
-     - 0
-     - 0
-     - PASS
-   * - 16QAM
-     - 10.0
-     - 8.25
-     - 9.59
-     - 1.34
-     - 339
-     - 26
-     - FAIL (slips)
-   * - 16QAM
-     - 15.0
-     - 14.85
-     - 14.91
-     - 0.06
-     - 0
-     - 0
-     - PASS
-   * - 16QAM
-     - 20.0
-     - 19.72
-     - 19.79
-     - 0.07
-     - 0
-     - 0
-     - PASS
-   * - 64QAM
-     - 10.0
-     - 5.28
-     - 8.78
-     - 3.51
-     - 1906
-     - 125
-     - FAIL (slips)
-   * - 64QAM
-     - 15.0
-     - 10.95
-     - 14.04
-     - 3.09
-     - 310
-     - 4
-     - FAIL (slips)
-   * - 64QAM
-     - 20.0
-     - 19.49
-     - 19.82
-     - 0.33
-     - 0
-     - 0
-     - FAIL
-
-Rows that miss
---------------
-
-QPSK and 16QAM pass at every SNR, and 64QAM passes at 15 dB. 64QAM misses
-at 10 dB by 0.51 dB with 448 slips against 109 of the float chain, and at
-20 dB by 0.33 dB without slips. The causes below were found by runs of the
-bit-true model.
-
-The 64QAM refinement of the CPR page is the largest single gain. Without it
-64QAM missed at every SNR (0.38 dB at 20 dB and 3.28 dB at 15 dB in the
-former results of this page). With it and the former decision-directed
-tracking at MU_SHIFT 10, 64QAM at 20 dB passes with 0.19 dB.
-
-Decision-directed tracking takes its error from the decisions of the CPR.
-At 10 dB, and for 64QAM at 15 dB, many of those decisions are wrong, and the
-taps keep adapting on those errors through the measurement, which shows as
-extra slips. A smaller step helps, and CMA, whose error
-does not depend on decisions, removes the miss of 16QAM at 10 dB and of
-64QAM at 15 dB (table above). At MU_SHIFT 12 decision-directed tracking of
-64QAM at 10 dB loses lock altogether. At 20 dB the decisions are right, and
-decision-directed tracking leaves less noise on 64QAM than CMA, whose error
-does not vanish on the rings of a multi-ring format. No single tracking step
-passes every row. Decision-directed tracking at 20 dB and CMA below it would
-pass every row except 64QAM at 10 dB, but the block has no SNR estimate to
-choose between them.
-
-64QAM at 10 dB is limited by the frequency estimate. With FOE_FREQ written
-with the link's offset and held (``--foe-known``), the difference falls from
-0.51 to 0.31 dB and the slips from 448 to 284. The fourth-power estimator
-gives one estimate per 32,768 symbols, and its error at 10 dB on 64QAM
-costs this much, while the float chain takes one spectral peak over the
-whole record. The rest of the miss
-comes with the slips, and the float chain itself slips 109 times in this
-row, so the figure depends on where the slips fall.
-
-The fixed-point datapath behind the equalizer is not the cause of the
-misses of QPSK and 16QAM. With the taps held at the float chain's taps, they
-stay within 0.06 dB (table above).
+In the 64QAM row at 20 dB with 15 taps the estimate held at the tracking
+step is 338 MHz off, because the equalizer had not separated the
+polarizations when the last estimate was taken. The first-order estimator
+loop brings it to 125 MHz by the measured symbols, and the decision-aided
+loop needs about 6,000 words from the tracking step, with the phase search
+slipping meanwhile, before it holds the offset within 0.4 MHz. In the
+64QAM row at 10 dB with 7 taps the loop does not hold the signal at all.
+The tracking step of the table therefore cannot set TRACK on its own. The
+loop should start from an estimate taken on separated polarizations, as the
+sequencer does from RADIUS on. These rows are to be measured again in both
+chains when the model holds the loop.
 
 Jones rotations
 ---------------
 
-``make jones`` runs ``dv/acc/jones.py``. It measures the bit-true chain of
-`Bit-true chain settings`_ at a channel SNR of 15 dB on QPSK and 16QAM, once
+``make jones`` runs ``dv/acc/jones.py``. It measures the bit-true chain with
+the `Program`_ above, one section of first order, 15 MIMO taps, the 64-symbol
+window and +1,200 ps/nm, at a channel SNR of 15 dB on QPSK and 16QAM, once
 through the identity and once through each of ten random Jones matrices,
 with the measurement above. The tracking step starts at symbol 131,072
 instead of 98,304, which is the CMA dwell of 4,096 words that the sequencer
@@ -737,66 +610,22 @@ and 0.574 of the power of each input on one output), and both pass.
 Parameter range
 ---------------
 
-The rows above cover one link (1,200 ps/nm, with section 0 on or every
-section bypassed) at LANES = 64. The target also asks for the whole
-parameter range, and the cases below were not run: LANES = 256, six
-sections, the second-order rotation and large nonlinear phases, dispersion
-near ±7,500 ps/nm, MIMO tap counts below 15, CPR windows other than 64
-symbols, frequency offsets near ±2.5 GHz, and split-step records. The ADC
+The row set covers LANES = 64 on a linear channel of ±1,200 ps/nm with
+none, one or six sections of 120 ps/nm. The cases below are not in it:
+LANES = 16 and 256, sections of different dispersion and large nonlinear
+phases, the smoothing filter, dispersion near the bulk range, frequency
+offsets near ±2.5 GHz, split-step records, the radius-directed and
+decision-directed modes (``--track-mode 3`` runs the second), and the ADC
 model of the top-level testbench (skew, DC, IQ imbalance and the timing
-loop) is not used here either. The script takes ``--lanes``, ``--disp``,
-``--sections``, ``--section-disp``, ``--offset``, ``--symbols`` and the
+loop). The script takes ``--lanes``, ``--disp``, ``--section-disp``,
+``--section-taps``, ``--section-gamma``, ``--offset``, ``--symbols`` and the
 adaptation steps, so these can be run one at a time.
 
 At LANES = 16 the overlap of the bulk filter is 32 samples, which is shorter
-than the response of 1,200 ps/nm, so both chains fail on the default link
-(QPSK at 15 dB gives 4.1 and 4.3 dB). The rows below were run at LANES = 16
-on a link of 300 ps/nm with a section of 100 ps/nm (``--lanes 16 --disp 300
---section-disp 100``). 64QAM and 10 dB were not run there.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Format
-     - SNR (dB)
-     - Bit-true (dB)
-     - Float (dB)
-     - Difference (dB)
-     - Slips, bit-true
-     - Slips, float
-     - Result
-   * - QPSK
-     - 15.0
-     - 14.97
-     - 15.05
-     - 0.08
-     - 0
-     - 0
-     - PASS
-   * - QPSK
-     - 20.0
-     - 19.76
-     - 19.91
-     - 0.15
-     - 0
-     - 0
-     - PASS
-   * - 16QAM
-     - 15.0
-     - 14.76
-     - 14.89
-     - 0.13
-     - 14
-     - 7
-     - PASS (slips)
-   * - 16QAM
-     - 20.0
-     - 19.77
-     - 19.91
-     - 0.14
-     - 0
-     - 0
-     - PASS
+than the response of 1,200 ps/nm, so every chain fails on the default link.
+On a link of 300 ps/nm with a section of 100 ps/nm the bit-true chain came
+within 0.15 dB of the idealized receiver for QPSK and 16QAM at 15 and 20 dB,
+in a measurement made before the double chain existed.
 
 Top-level cases
 ---------------
