@@ -231,7 +231,7 @@ def run_bit_true(codes, args, fmt, snr_db, plan, taps=None, mimo_taps=MIMO_TAPS,
     chain.set(MIMO_CTRL__MU_SHIFT=args.track_shift, FOE_CTRL__ACQ=0)
     if args.foe_track is not None:
         try:
-            chain.set(FOE_CTRL__TRACK=1, FOE_TRACK__GAIN=args.foe_track)
+            chain.set(FOE_CTRL__TRACK=1, FOE_TRACK__GAIN=min(args.foe_track, dc.TRACK_GAIN_MAX))
         except KeyError as error:
             raise RuntimeError("the bit-true chain has no field %s" % error) from None
     if taps is None:
@@ -331,8 +331,11 @@ def row_set(formats, snrs):
     appear for every format and SNR.
     """
     rows = []
-    for f, fmt in enumerate(formats):
-        for s, snr in enumerate(snrs):
+    for position, fmt in enumerate(formats):
+        # a part of the set keeps the rows that the whole set gives
+        f = FORMATS.index(fmt) if fmt in FORMATS else position
+        for place, snr in enumerate(snrs):
+            s = SNRS.index(snr) if snr in SNRS else place
             for r, sections in enumerate(SECTION_COUNTS):
                 turn = r + f + s
                 taylor = 1 + (r + f + s) % 2 if sections else 1

@@ -11,6 +11,7 @@ SOURCE = os.path.join(HERE, "double_chain.c")
 LIBRARY = os.path.join(BUILD, "libdouble.so")
 
 TAPS = 15
+TRACK_GAIN_MAX = 96
 CENTRE = 7
 ADC_HIGH = 127
 ADC_LOW = -128
