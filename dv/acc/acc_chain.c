@@ -206,3 +206,9 @@ void acc_mimo_point(void *handle, int on)
 {
     ((acc_handle *)handle)->mimo_point = on;
 }
+
+/* NCO frequency in 2^-24 turn per symbol */
+long acc_foe_freq(void *handle)
+{
+    return (long)ldbm_sext(((acc_handle *)handle)->chain.foe.freq, 24);
+}

@@ -418,20 +418,22 @@ def table(rows, args, seconds):
     for result in rows:
         row = result["row"]
         difference = result["double"] - result["bit_true"]
-        verdict = "PASS" if difference <= TARGET_DB else "FAIL" if difference > TARGET_DB else "NONE"
+        # a reference far below the bit-true chain has lost what the bit-true chain held, so the row decides nothing
+        result["pass"] = -TARGET_DB <= difference <= TARGET_DB
+        verdict = "PASS" if result["pass"] else "FAIL diverged" if difference < -TARGET_DB else \
+            "FAIL" if difference > TARGET_DB else "NONE"
         if min(result["slips_bit_true"], result["slips_double"]) < 0:
             verdict = "FAIL unaligned"
         elif result["slips_bit_true"] or result["slips_double"]:
             verdict += " slips"
-        result["pass"] = difference <= TARGET_DB
         lines.append("%-7s %6.1f %4d %4s %4d %4d %+6.0f %8.3f %8.3f %8.3f %7.3f %6d %6d %6d %7d %7d %6d %6d %6.1f  %s" % (
             row.fmt, row.snr, row.sections, "-" if row.sections == 0 else str(row.taylor), row.mimo_taps,
             row.window, row.sign * args.disp, result["bit_true"], result["double"], result["float"], difference,
             result["slips_bit_true"], result["slips_double"], result["slips_float"], result["counted_bit_true"],
             result["counted_double"], result["events_bit_true"], result["events_double"], result["agree"], verdict))
     failed = sum(not result["pass"] for result in rows)
-    lines.append("target: double minus bit-true effective SNR at most %.1f dB, %d of %d rows miss" % (
-        TARGET_DB, failed, len(rows)))
+    lines.append("target: double minus bit-true effective SNR at most %.1f dB, and not below -%.1f dB, "
+                 "%d of %d rows miss" % (TARGET_DB, TARGET_DB, failed, len(rows)))
     lines.append("LANES %d, %d symbols per polarization, measured on sent symbols %d to %d, link %.0f ps/nm of "
                  "the sign in the row, sections of %.0f ps/nm with %d taps and SEC_GAMMA %d, LO offset %.3g Hz, "
                  "linewidth %.3g Hz, seed %d" % (
