@@ -83,10 +83,11 @@ The singularity and centering checks use the exact determinant and tap
 energies in place of the truncated ones. The demapper is not part of either
 chain, because both are measured at the CPR output.
 
-The equalizer input word k is taken with the ADC word 2·⌊k/2⌋ + 14 (one word
-in the ingress, a block of two in the bulk filter and two in each section),
-so a setting written between two ADC words reaches the same equalizer word
-in both chains.
+The equalizer input word k is taken with the ADC word 2·⌊k/2⌋ + 14. The
+ingress holds one word, the bulk filter releases a block when its odd word
+arrives, and each of the six sections holds two words, bypassed or not. A
+setting written between two ADC words therefore reaches the same equalizer
+word in both chains.
 
 Waveform
 --------
@@ -253,7 +254,9 @@ the sent symbols 196,608 to 522,240 of each polarization (325,632 symbols).
 The bit-true and double outputs are matched from 4,096 symbols before them,
 because their polarization mapping may change during acquisition. A chain
 whose output cannot be matched over the whole range gets no figure, and its
-row fails.
+row fails. A row also fails as diverged when the double chain lies more
+than 0.3 dB below the bit-true chain, because the reference has then lost
+the signal where the bit-true chain held it, and the row decides nothing.
 
 A stretch between slips is scored against its own quarter turn, so a slip
 costs at most the errors of its block. A change of the quarter turn between
@@ -272,7 +275,7 @@ Results
 -------
 
 Measured with ``make accuracy`` at LANES = 64. The difference is the double
-SNR minus the bit-true SNR, and the target is 0.3 dB. No row took a
+SNR minus the bit-true SNR, and it must lie within ±0.3 dB. No row took a
 singularity restart or a centering shift in either chain.
 
 .. csv-table::
@@ -398,47 +401,46 @@ Frequency tracking
 ------------------
 
 The decision-aided frequency loop of the FOE page (Decision-aided
-tracking) is part of the double chain. The CPR of the double chain forms
-the word increment of the CPR page (Frequency increment) from the same
-first-pass steps, with the steps beyond CPR_SLIP left out, and the FOE
-applies GAIN·I_n·2^(7−log2(SYMS)) / 16 to F with the delay D_FT = 60 and
-the hold count H. The estimator update is dropped while TRACK or FREEZE is
-set.
+tracking) is part of both chains. The CPR forms the word increment of the
+CPR page (Frequency increment) from its first-pass steps, with the steps
+beyond CPR_SLIP left out, and the FOE adds GAIN·I_n·2^(7−log2(SYMS)) in
+2^−28 turn per symbol to F with the delay D_FT = 60 and the hold count H.
+The estimator update is dropped while TRACK or FREEZE is set. The double
+chain adds the correction to F without the split into F and F_frac, and its
+NCO uses all of F.
 
-The bit-true model in ``dv/model`` does not hold the loop yet, so the
-program of the table keeps TRACK clear, and both chains are the same chain
-for every row. ``--foe-track GAIN`` sets TRACK and FOE_TRACK.GAIN at the
-tracking step in both chains. The bit-true chain refuses it until the model
-takes FOE_CTRL.TRACK, and ``--chains double`` runs the double chain alone
-(no verdict). With GAIN 32 (``make accuracy ACC_ARGS="--chains double
---foe-track 32"``) the double chain changes as below. Rows not listed
-change by less than 0.04 dB (every QPSK row by at most 0.001 dB).
+The program of the results table keeps TRACK clear. ``--foe-track GAIN``
+sets FOE_CTRL.TRACK and FOE_TRACK.GAIN at the tracking step in both chains,
+and ``--chains double`` runs the double chain alone (no verdict). With GAIN
+32 (``make accuracy ACC_ARGS=--foe-track 32``) every QPSK row changes by at
+most 0.003 dB, and the rows below change by more than 0.05 dB or lose the
+signal.
 
 .. csv-table::
-   :header: Format, SNR (dB), Sections, Taps, Window, Double without tracking (dB), With tracking (dB), "Slips (without, with)"
+   :header: Format, SNR (dB), Sections, Taps, Window, "Bit-true (dB), without and with tracking", "Double (dB), without and with tracking", "Slips with tracking (bit-true, double)", Result with tracking
 
-   16QAM, 10, 1, 7, 64, 9.22, 9.37, "77, 29"
-   16QAM, 10, 6, 15, 8, 4.52, 4.47, "2,953, 3,000"
-   64QAM, 10, 0, 7, 64, 6.33, no figure, "2,526, lost"
-   64QAM, 10, 1, 15, 8, 3.22, 3.50, "4,083, 3,731"
-   64QAM, 10, 6, 7, 32, 7.48, 7.99, "1,131, 689"
-   64QAM, 15, 1, 7, 32, 12.78, 12.96, "226, 192"
-   64QAM, 15, 6, 15, 64, 14.25, 14.33, "7, 5"
-   64QAM, 20, 0, 7, 32, 19.05, 19.14, "3, 0"
-   64QAM, 20, 1, 15, 64, 18.80, 8.80, "1, 2,461"
-   64QAM, 20, 6, 7, 8, 10.93, 10.78, "899, 929"
+   16QAM, 10, 1, 7, 64, "9.15, 9.33", "9.22, 9.37", "35, 29", PASS (slips)
+   16QAM, 10, 6, 15, 8, "4.45, no figure", "4.52, 4.47", "lost, 3,000", FAIL (unaligned)
+   64QAM, 10, 0, 7, 64, "5.68, no figure", "6.33, no figure", "lost, lost", FAIL (unaligned)
+   64QAM, 10, 1, 15, 8, "2.89, 3.10", "3.22, 3.50", "3,943, 3,731", FAIL (slips)
+   64QAM, 10, 6, 7, 32, "6.70, 7.08", "7.48, 7.99", "1,221, 689", FAIL (slips)
+   64QAM, 15, 1, 7, 32, "12.36, 12.48", "12.78, 12.96", "286, 192", FAIL (slips)
+   64QAM, 15, 6, 15, 64, "13.93, 14.10", "14.25, 14.32", "12, 5", PASS (slips)
+   64QAM, 20, 0, 7, 32, "19.01, 19.08", "19.05, 19.14", "3, 0", PASS (slips)
+   64QAM, 20, 1, 15, 64, "18.68, 19.57", "18.80, 8.80", "0, 2,461", FAIL (diverged)
+   64QAM, 20, 6, 7, 8, "10.25, 10.08", "10.93, 10.78", "1,123, 929", FAIL (slips)
 
-In the 64QAM row at 20 dB with 15 taps the estimate held at the tracking
-step is 338 MHz off, because the equalizer had not separated the
-polarizations when the last estimate was taken. The first-order estimator
-loop brings it to 125 MHz by the measured symbols, and the decision-aided
-loop needs about 6,000 words from the tracking step, with the phase search
-slipping meanwhile, before it holds the offset within 0.4 MHz. In the
-64QAM row at 10 dB with 7 taps the loop does not hold the signal at all.
-The tracking step of the table therefore cannot set TRACK on its own. The
-loop should start from an estimate taken on separated polarizations, as the
-sequencer does from RADIUS on. These rows are to be measured again in both
-chains when the model holds the loop.
+The loop lowers the slips of 16QAM at 10 dB and of most 64QAM rows, but it
+holds no signal that the phase search has lost. In the 64QAM row at 20 dB
+with 15 taps the estimate held at the tracking step is 340 MHz off in both
+chains, because the equalizer had not separated the polarizations when the
+last estimate was taken. The decision-aided loop then pulls in over about
+3,000 words in the bit-true chain and about 6,000 in the double chain, with
+the phase search slipping meanwhile, and holds the offset within 0.4 MHz
+afterwards. The bit-true chain is locked when the measured symbols start
+and the double chain is not, so the row fails as diverged. The loop should
+therefore start from an estimate taken on separated polarizations, as the
+sequencer does from RADIUS on.
 
 Jones rotations
 ---------------
