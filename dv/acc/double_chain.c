@@ -249,19 +249,6 @@ void dc_taps(void *handle, const double *re, const double *im)
             chain->h[f][j] = re[f * TAPS + j] + I * im[f * TAPS + j];
 }
 
-void dc_get_taps(void *handle, double *re, double *im)
-{
-    dc_chain *chain = (dc_chain *)handle;
-    int f;
-    int j;
-
-    for (f = 0; f < 4; f++)
-        for (j = 0; j < TAPS; j++) {
-            re[f * TAPS + j] = creal(chain->h[f][j]);
-            im[f * TAPS + j] = cimag(chain->h[f][j]);
-        }
-}
-
 long dc_slips(void *handle, int pol)
 {
     return ((dc_chain *)handle)->slips[pol];
