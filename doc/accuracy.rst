@@ -24,7 +24,7 @@ into ``build/acc/libdouble.so`` with ``gcc -O2``, and loads both through
 ctypes. The rows run in four processes (``--jobs``), and the table is
 written to ``build/acc/accuracy.txt``. The exit status is 1 when a row
 misses the target or has no figure, so ``make accuracy`` fails while any row
-misses. The 27 rows take 650 to 840 s on four cores of a shared machine.
+misses. The 27 rows take 650 to 970 s on four cores of a shared machine.
 
 Double chain
 ------------
