@@ -326,7 +326,8 @@ that of one section. The agreement of the six-section rows without slips is
 0.05 dB in the QPSK and 16QAM rows with none or one section that do not
 slip.
 With the equalizer held at fixed taps it cannot absorb any of the error,
-and the six-section rows then lose 1.7 dB at 25 dB (next table).
+and the six-section rows then lose 0.7 dB at 20 dB and 1.7 dB at 25 dB
+(next table).
 ``--coef-codes`` runs the double chain on the SEC_COEF codes instead of the
 exact taps, which leaves only the arithmetic of the datapath between the
 chains. With the codes, every QPSK and 16QAM row with six sections that does not slip comes within 0.03 dB of the bit-true chain, and the agreement of those rows rises to 32 to 34 dB (``make accuracy ACC_ARGS=--coef-codes``). The rows that still miss are the 64QAM rows at 10 dB (0.65, 0.34 and 0.80 dB) and the one at 15 dB with 7 taps (0.43 dB), all with many slips. Note that the loss of the six-section rows comes from the width of SEC_COEF and not from the datapath, and that sections of different dispersion have different coefficient errors, which add with less coherence.
@@ -380,18 +381,18 @@ phase search adapts. The bit-true chain runs the same program.
 .. csv-table::
    :header: Format, SNR (dB), Sections, Order, Window, Link (ps/nm), Double (dB), Idealized (dB), Idealized less double (dB), "Slips (double, idealized)", Bit-true (dB)
 
-   QPSK, 20, 1, second, 32, "−1,200", 19.82, 19.83, 0.01, "0, 0", 19.78
+   QPSK, 20, 1, second, 8, "−1,200", 20.04, 20.04, 0.01, "0, 0", 19.98
    QPSK, 25, 0, , 32, "+1,200", 24.38, 24.40, 0.02, "0, 0", 24.35
    QPSK, 25, 6, second, 8, "+1,200", 24.35, 24.37, 0.02, "0, 0", 22.67
-   16QAM, 20, 0, , 32, "−1,200", 19.82, 19.83, 0.01, "0, 0", 19.81
-   16QAM, 20, 6, second, 8, "−1,200", 19.92, 19.92, 0.00, "0, 0", 19.21
+   16QAM, 20, 0, , 8, "−1,200", 19.95, 19.97, 0.02, "4, 3", 19.93
+   16QAM, 20, 6, second, 64, "−1,200", 19.68, 19.69, 0.01, "0, 0", 18.99
    16QAM, 25, 1, second, 8, "+1,200", 24.55, 24.57, 0.02, "0, 0", 24.44
-   64QAM, 20, 1, second, 8, "−1,200", 12.51, 12.35, −0.16, "563, 579", 12.35
+   64QAM, 20, 1, second, 64, "−1,200", 19.83, 19.83, 0.00, "0, 0", 19.79
    64QAM, 25, 0, , 8, "+1,200", 24.21, 24.44, 0.23, "5, 4", 24.22
    64QAM, 25, 6, second, 64, "+1,200", 24.32, 24.32, 0.00, "0, 0", 22.57
 
-QPSK and 16QAM agree within 0.02 dB. 64QAM agrees within 0.01 dB with the
-64-symbol window. With the 8-symbol window both chains slip, and the
+QPSK and 16QAM agree within 0.02 dB, and 64QAM with the 64-symbol window
+within 0.01 dB. With the 8-symbol window 64QAM slips in both, and the
 refinement of a single group then differs between them. With the loops
 running, the idealized receiver lies 0.02 to 0.2 dB above the double chain
 where neither slips, which is the cost of the adaptive loops of the chain
