@@ -317,29 +317,45 @@ slips, and the 64QAM rows at 10 and 15 dB miss with many slips in both
 chains.
 
 The bit-true sections multiply by the SEC_COEF codes (10 bits, 256 = 1.0),
-and the double chain by the exact LS-CO taps. The six sections of a row
-have the same dispersion and the same codes, so their coefficient errors
-add in amplitude, and the response error of the cascade is about six times
-that of one section. The agreement of the six-section rows without slips is
-28 to 31 dB, against 32 to 37 dB for the other rows without slips. QPSK at
-20 dB misses by 0.38 dB and 16QAM at 20 dB comes to 0.28 dB, against at most
-0.05 dB in the QPSK and 16QAM rows with none or one section that do not
-slip.
-With the equalizer held at fixed taps it cannot absorb any of the error,
-and the six-section rows then lose 0.7 dB at 20 dB and 1.7 dB at 25 dB
-(next table).
-``--coef-codes`` runs the double chain on the SEC_COEF codes instead of the
-exact taps, which leaves only the arithmetic of the datapath between the
-chains. With the codes, every QPSK and 16QAM row with six sections that does not slip comes within 0.03 dB of the bit-true chain, and the agreement of those rows rises to 32 to 34 dB (``make accuracy ACC_ARGS=--coef-codes``). The rows that still miss are the 64QAM rows at 10 dB (0.65, 0.34 and 0.80 dB) and the one at 15 dB with 7 taps (0.43 dB), all with many slips. Note that the loss of the six-section rows comes from the width of SEC_COEF and not from the datapath, and that sections of different dispersion have different coefficient errors, which add with less coherence.
+and the double chain by the exact LS-CO taps. The six sections of a row have
+the same dispersion and the same codes, so their coefficient errors add in
+amplitude, and the response error of the cascade is about six times that of
+one section. The agreement of the six-section rows without slips is 28 to 31
+dB, against 32 to 37 dB for the other rows without slips. QPSK at 20 dB
+misses by 0.38 dB and 16QAM at 20 dB comes to 0.28 dB, against at most 0.05
+dB in the QPSK and 16QAM rows with none or one section that do not slip.
+With the equalizer held at fixed taps it cannot absorb any of the error, and
+the six-section rows then lose 0.7 dB at 20 dB and 1.7 dB at 25 dB (next
+table). ``--coef-codes`` runs the double chain on the SEC_COEF codes instead
+of the exact taps, which leaves only the arithmetic of the datapath between
+the chains. With the codes, every QPSK and 16QAM row with six sections that
+does not slip comes within 0.03 dB of the bit-true chain, and the agreement
+of those rows rises to 32 to 34 dB (``make accuracy
+ACC_ARGS=--coef-codes``). The rows that still miss are the 64QAM rows at 10
+dB (0.65, 0.34 and 0.80 dB) and the one at 15 dB with 7 taps (0.43 dB), all
+with many slips. Note that the loss of the six-section rows comes from the
+width of SEC_COEF and not from the datapath. Sections of different
+dispersion have different coefficient errors, and such plans were not
+measured.
 
 64QAM at 10 dB slips a thousand times or more in the double chain as well
 (1,131 to 4,083, against 127 to 3,807 in the idealized receiver), so its
 figures depend on where the slips fall. The bit-true chain slips more than
 the double chain in every 64QAM row with slips but one, in which both slip
-three times. The phase-search window of 8
-symbols slips in every chain for 64QAM at every SNR and for 16QAM at 10
-and 15 dB,
-which is a loss of the algorithm and not of the arithmetic.
+three times. The phase-search window of 8 symbols slips in every chain for
+64QAM at every SNR and for 16QAM at 10 and 15 dB, which is a loss of the
+algorithm and not of the arithmetic.
+
+With the link's offset written into FOE_FREQ and the estimator loop held
+(``make accuracy ACC_ARGS="--formats 64qam --snrs 10,15 --foe-known"``), the
+double chain reaches the figure of the idealized receiver in the 64QAM row
+at 10 dB with 7 taps (9.10 dB with 116 slips, against 9.10 dB with 127), but
+the bit-true chain slips 345 times and misses by 0.59 dB. It also loses the
+other two 64QAM rows at 10 dB (no figure with the 8-symbol window, −4.60 dB
+with six sections), and it still misses the 15 dB row with 7 taps by 0.46
+dB. The extra slips of the bit-true chain on 64QAM therefore come from its
+datapath behind the frequency estimate, in the equalizer or the phase
+search, and were not isolated further.
 
 Agreement of the double chains
 ------------------------------
