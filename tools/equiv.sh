@@ -30,7 +30,13 @@ for macro in "$@"; do
   libs+=("$(macro_libs "$macro")")
 done
 
-gatesyn ref --top "$top" "${box_args[@]}" -G LANES="$lanes" -f "$flist" -o "$out/in/ref.v" \
+# EQ_PARAMETERS takes the place of LANES as in synth.sh, and none sets no parameter
+parameters=${EQ_PARAMETERS:-LANES=$lanes}
+[ "$parameters" = none ] && parameters=""
+parameter_args=()
+for parameter in $parameters; do parameter_args+=(-G "$parameter"); done
+
+gatesyn ref --top "$top" "${box_args[@]}" "${parameter_args[@]}" -f "$flist" -o "$out/in/ref.v" \
   --findings "$out/findings.txt" >"$out/ref.log" 2>&1 || { tail -n 20 "$out/ref.log" >&2; exit 1; }
 
 {
