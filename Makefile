@@ -4,6 +4,7 @@ T ?=
 
 include tools/tools.mk
 include syn/synth.mk
+include pnr/pnr.mk
 include dv/formal/formal.mk
 
 LINT_LANES := 64 256
