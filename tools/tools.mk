@@ -5,6 +5,7 @@ SYN_HOOK   := tools/synth.sh
 STA_HOOK   := tools/sta.sh
 EQ_HOOK    := tools/equiv.sh
 PNR_HOOK   := tools/pnr.sh
+GL_HOOK    := tools/gl_sim.sh
 SIM_VERSION  = $(shell poppy --version 2>&1 | head -n 1)
 SYN_VERSION  = $(shell gatesyn --version 2>&1 | head -n 1)
 # slow-corner cell and macro libraries, as the synthesis hook reads them
