@@ -11,7 +11,7 @@ LINT_LANES := 64 256
 space := $(subst ,, )
 SLANG := slang --top ldb_top -q
 
-.PHONY: all check lint cases test-cases pyselftest test elab mutants coverage sweep dbp-gain dbp-gain-fixed accuracy rde-scale jones jones-top acq acq-model scan-sweep vl-top vl-cov clean
+.PHONY: all check lint cases test-cases pyselftest test elab mutants coverage sweep dbp-gain dbp-gain-fixed accuracy rde-scale jones jones-top acq acq-model scan-sweep vl-top vl-cov gl-test clean
 
 # test inputs are generated into build/cases, never kept in git
 CASE_GENERATORS := $(sort $(wildcard dv/*/gen_*.py))
@@ -160,6 +160,18 @@ vl-top: cases
 # merges the coverage that vl-top VL_COV=1 left for the named tests, without running them
 vl-cov:
 	@dv/vl/merge_cov.sh $(BUILD)/vl $(VT)
+
+# the synthesized LANES = 16 top of make synth LANES=16 in the simulator, four-state from an unknown start,
+# one test at a time because each takes about 8 GB
+GL_NETLIST := $(SYN_DIR)/ldb_top_l16/linked.v
+
+gl-test:
+	@test -s $(GL_NETLIST) || { echo "gl-test: no netlist in $(GL_NETLIST), run make synth LANES=16"; exit 1; }
+	@mkdir -p $(BUILD)/gl
+	@{ echo +incdir+rtl/include; echo $(GL_NETLIST); ls rtl/macros/*.v; } > $(BUILD)/gl/netlist.f
+	@for g in dv/top/gen_*.py; do python3 $$g >/dev/null || { echo "case generator $$g failed"; exit 1; }; done
+	@GL_NETLIST=$(BUILD)/gl/netlist.f TEST_LIST=dv/gl/gl_tests.list TEST_JOBS=1 \
+	  dv/run_tests.sh $(GL_HOOK) $(BUILD)/gl/test $(T)
 
 clean:
 	rm -rf $(BUILD)

@@ -99,9 +99,15 @@ always @(posedge clk or negedge clk) begin
   if (!reset_applied) $fatal(1, "%s: clock edge at %0t before reset was applied", ldb_tb_pkg::bench, $time);
 end
 
+// A netlist has no parameters, and its inner nets lose their names, so the checkers
+// that bind to them are left out and the reset needs no force.
+`ifdef LDB_NETLIST
+ldb_top dut (
+`else
 ldb_top #(
     .LANES(LANES)
 ) dut (
+`endif
     .clk          (clk),
     .rst_n        (rst_n),
     .adc_valid    (adc_valid),
@@ -144,6 +150,7 @@ bind ldb_regs ldb_apb_chk u_apb_chk (
     .pslverr(pslverr)
 );
 
+`ifndef LDB_NETLIST
 bind ldb_top ldb_access_chk #(
     .LANES (LANES),
     .COPIES(RST_COPIES)
@@ -155,6 +162,7 @@ bind ldb_top ldb_access_chk #(
     .penable   (penable),
     .pready    (pready)
 );
+`endif
 
 bind ldb_regs ldb_commit_chk u_commit_chk (
     .clk             (clk),
@@ -169,6 +177,7 @@ bind ldb_regs ldb_commit_chk u_commit_chk (
     .regs_bank_done  (regs_bank_done)
 );
 
+`ifndef LDB_NETLIST
 bind ldb_llr_pack ldb_axis_chk #(
     .DATA_W(30 * LANES),
     .USER_W(3)
@@ -180,6 +189,7 @@ bind ldb_llr_pack ldb_axis_chk #(
     .tdata (m_axis_tdata),
     .tuser (m_axis_tuser)
 );
+`endif
 
 always @(posedge clk) begin
   cycle <= cycle + 1;
@@ -189,11 +199,16 @@ end
 // The synchronizer output is held high while rst_n falls, so that every unit
 // sees the edge of its asynchronous reset whatever its random initial value.
 task automatic reset_block(input int hold_clocks);
+`ifdef LDB_NETLIST
+  #0.1 rst_n = 1'b0;
+  #0.1;
+`else
   force dut.rst_sync_n = '1;
   force dut.rst_early_n = '1;
   #0.1 rst_n = 1'b0;
   #0.1 release dut.rst_sync_n;
   release dut.rst_early_n;
+`endif
   repeat (hold_clocks) @(negedge clk);
   rst_n = 1'b1;
 endtask

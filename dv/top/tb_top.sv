@@ -1251,6 +1251,7 @@ module tb_top;
     finish_run(name);
   end
 
+`ifndef LDB_NETLIST
   bind ldb_rst_sync ldb_rst_chk #(
       .COPIES(COPIES),
       .EARLY (EARLY),
@@ -1261,5 +1262,6 @@ module tb_top;
       .rst_n_out  (rst_n_out),
       .rst_n_early(rst_n_early)
   );
+`endif
 
 endmodule

@@ -1,0 +1,2 @@
++incdir+rtl/include
+dv/gl/tb_gl_reset.sv
