@@ -33,5 +33,7 @@ export HOLD_SLACK_MARGIN  = 10
 export SETUP_SLACK_MARGIN = 0
 export TNS_END_PERCENT    = 100
 
+export POST_CTS_TCL       = $(PNR_HOME)/hold.tcl
+
 # per-corner and reset checks after the final report
 export POST_FINAL_REPORT_TCL = $(PNR_HOME)/report.tcl

@@ -7,7 +7,9 @@ PNR_SLICES := ldb_ing_skew_sample ldb_dbp_nl_lane ldb_cd_mult_lane ldb_mimo_grad
               ldb_cpr_dist ldb_fft_engine ldb_ifft_engine ldb_dbp_fir_lane ldb_ing_stats ldb_ing_iq \
               ldb_capture_llr ldb_mimo_sym
 PNR_UNITS := ldb_seq ldb_llr_pack ldb_capture ldb_pmon ldb_regs ldb_timing ldb_demap ldb_cd_scan ldb_foe
-PNR_BLOCKS ?= $(PNR_SLICES) $(PNR_UNITS)
+# parents laid out flat with their slices, where that stays near 200,000 cells
+PNR_PARENTS := ldb_fft ldb_ifft ldb_dbp_nl ldb_ing_skew ldb_ingress ldb_cpr_est
+PNR_BLOCKS ?= $(PNR_SLICES) $(PNR_UNITS) $(PNR_PARENTS)
 
 .PHONY: pnr
 
