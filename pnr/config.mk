@@ -22,6 +22,10 @@ export MACRO_PLACE_HALO = 2 2
 
 # floorplan
 export CORE_UTILIZATION  ?= 40
+# The register block has 3,754 port bits on 15,000 cells, so its die is sized for the pins.
+ifeq ($(PNR_BLOCK),ldb_regs)
+export CORE_UTILIZATION   = 30
+endif
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
