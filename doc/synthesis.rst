@@ -1146,8 +1146,9 @@ The following has not been run, and these gaps stand as known issues.
   ``ldb_mimo_eq`` still hangs 4,951 reset pins on its reset input, more
   than the 1,024 that the interface page allows (counted in its netlist at
   LANES = 256).
-* ``make synth LANES=16`` has not been run since the chain and the capture
-  unit were split into their parts under the top.
+* ``make synth LANES=16`` passes on the current tree with 6,371,230 cells,
+  0 ps to spare in the worst block and 331 ps in the linked top. The block
+  table above was measured before the reset and fan-out trees were built.
 * The flat targets ``make synth UNIT=ldb_dbp_section LANES=256``,
   ``UNIT=ldb_cd_bulk``, ``UNIT=ldb_fft`` and ``UNIT=ldb_cpr_est`` were not
   run at 256 lanes, because the assembled top builds these units from their
@@ -1159,6 +1160,10 @@ The following has not been run, and these gaps stand as known issues.
   limit of 8 GB, so the equalizer has no figures at 64 lanes as a single
   unit. Its tap copy is split per group of 16 output symbols for the full
   width, and the full-width blocks above time it.
-* Hold is not timed in synthesis, and the netlists have been neither
-  simulated nor checked for equivalence against the RTL, except those of
-  ``ldb_capture`` in the table under Equivalence.
+* Hold is not timed in synthesis. It is timed in layout, where the blocks
+  are also proved equal to their RTL after routing, and the linked
+  LANES = 16 netlist is simulated (``doc/layout.rst``).
+* ``make equiv UNIT=ldb_timing LANES=16`` gives no answer. The checker
+  stops on a register of the reset stage held in the unit
+  (``u_rst_copy.g_stage[1].g_copy[0]``), which it finds no partner of its
+  own for in the RTL.

@@ -1,0 +1,463 @@
+Layout
+======
+
+Each block of the synthesis tree is placed and routed on its own at
+LANES = 16 in the stock OpenROAD flow for the ASAP7 PDK, from the netlist of
+the project's synthesis and with the constraints of ``syn/ldb.sdc``
+(``doc/synthesis.rst``). The slices (one lane, one output sample or one
+symbol) and the units that are one block each are laid out as they are
+synthesized. A unit that keeps its slices as black boxes in the assembled
+top is laid out flat with its slices where that stays near 200,000 cells.
+Every block is run with the same flow configuration, ``pnr/config.mk``,
+which takes the block name, its netlist and its RAM macros from the caller.
+The router and the other tools of each step are listed in
+``tools/README.rst``.
+
+Flow settings
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - Corners
+     - WC (SS, 0.63 V, 100 °C) and BC (FF, 0.77 V, 25 °C), regular threshold
+     - Setup and recovery are decided at WC, hold and removal at BC, but
+       every check is reported at both corners.
+   * - Clock and port delays
+     - ``syn/ldb.sdc``, 2,083 ps, a fifth of the period at every port,
+       minimum delays of zero
+     - The same constraints as synthesis.
+   * - Core utilisation
+     - 40 %, aspect ratio 1, 2 µm margin
+     - Leaves room for the hold buffers of the input ports.
+   * - Hold margin
+     - 10 ps
+     - Covers the change from the estimate after global routing to the
+       extracted parasitics.
+   * - Hold repair after the clock tree (``pnr/hold.tcl``)
+     - ``repair_timing -hold`` without a limit on the buffer count
+     - An input bit that goes straight to a register needs about 100 ps of
+       delay against the propagated clock, because its minimum input delay
+       is zero. The flow's own repair stops at a buffer count of a fifth of
+       the cells, which left ``ldb_ing_stats`` at −25 ps and
+       ``ldb_capture_llr`` at −102 ps of hold slack.
+   * - RAM macros
+     - LEF and Liberty views of the platform, halo of 2 µm
+     - The fakeram views have one timing corner and no GDS, so both corners
+       read the same Liberty file.
+   * - Last stage
+     - The final report, with the routed netlist and DEF
+     - The GDS merge is not run by ``make pnr``.
+
+Sign-off checks
+---------------
+
+After the final report of the flow, ``pnr/report.tcl`` times the routed
+block with the extracted parasitics at each corner and writes
+``6_signoff.rpt``. It gives the worst setup, hold, recovery and removal
+slack of each corner, the number of signal nets with two or more pins and
+the number of those that have no wire. Recovery and removal are timed to
+the asynchronous pins of the registers (``all_registers -async_pins``), and
+a block without reset registers reports ``none`` for them.
+
+``pnr/check_layout.py`` reads that report, the cell table and the design
+area of ``6_report.log``, the violation count of the detailed router in
+``5_2_route.log`` and the router's DRC report ``5_route_drc.rpt``. It fails
+on a missing report or section, on a line that it cannot parse, on a
+negative slack of any kind at either corner, on an unrouted net and on a
+router DRC violation. A hold slack of −0.4 ps, a missing removal line, a
+line in an unknown form and one violation in the DRC report were each
+written into a copy of the reports of ``ldb_seq``, and the script failed on
+each of them.
+
+Equivalence
+-----------
+
+The routed netlist (``6_final.v``, without fill and tap cells) is proved
+equal to the RTL of the block with the equivalence hook of
+``make equiv``, using the hints of the synthesis run that produced the
+layout. The RAM macros are compared at their pins. A proof that gives no
+answer fails like a difference. A copy of the routed netlist of ``ldb_seq``
+with one inverter replaced by a buffer was reported as not equivalent.
+
+Running
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - What it runs
+   * - ``make pnr``
+     - Every block of ``PNR_BLOCKS`` in ``pnr/pnr.mk`` at ``PNR_LANES``
+       (16), one after the other. Every block runs, and the target fails at
+       the end if any block failed.
+   * - ``make pnr PNR_BLOCKS="<module> ..."``
+     - The named blocks.
+
+A block runs synthesis with its stages kept, the layout, the report check
+and the equivalence check, and writes into ``build/pnr/<module>_l16/``.
+``result.txt`` holds one ``name=value`` per line (cells, area, utilisation,
+the slacks, the DRC count, the equivalence result and the run times), and
+``summary.txt`` in ``build/pnr/`` holds one row per block. The flow runs on
+two cores (``PNR_CORES``) and a block is stopped after 40 minutes
+(``PNR_LIMIT_S``, in seconds).
+
+Results
+-------
+
+Every row was measured with ``make pnr`` at LANES = 16, one block at a
+time on two cores. The cell count is that of the routed block without fill
+and tap cells, so it includes the buffers and the clock tree of layout. The
+slacks are the worst of their kind over the whole block, in ps, and the
+recovery and removal figures are the worst over both corners. The run times
+are wall-clock seconds of the layout and of the proof, taken while other
+jobs loaded the machine. No run of a block needed more than 1 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - LANES
+     - Cells
+     - Area (µm²)
+     - Utilisation
+     - Setup WC (ps)
+     - Setup BC (ps)
+     - Hold WC (ps)
+     - Hold BC (ps)
+     - Recovery, removal (ps)
+     - DRC
+     - Equivalence
+     - Layout, proof (s)
+   * - ``ldb_ing_skew_sample``
+     - 16
+     - 2,639
+     - 346
+     - 44 %
+     - 158.1
+     - 943.6
+     - 58.3
+     - 18.8
+     - none
+     - 0
+     - equivalent
+     - 152, 11
+   * - ``ldb_dbp_nl_lane``
+     - 16
+     - 7,151
+     - 968
+     - 46 %
+     - 167.0
+     - 956.2
+     - 52.2
+     - 18.8
+     - none
+     - 0
+     - equivalent
+     - 73, 39
+   * - ``ldb_cd_mult_lane``
+     - 16
+     - 6,959
+     - 937
+     - 45 %
+     - 367.5
+     - 1133.6
+     - 53.7
+     - 23.9
+     - none
+     - 0
+     - equivalent
+     - 133, 12
+   * - ``ldb_mimo_grad``
+     - 16
+     - 9,201
+     - 1,223
+     - 44 %
+     - 142.7
+     - 944.1
+     - 61.1
+     - 17.8
+     - none
+     - 0
+     - equivalent
+     - 95, 12
+   * - ``ldb_cpr_refine``
+     - 16
+     - 12,434
+     - 1,821
+     - 47 %
+     - 479.9
+     - 1102.8
+     - 51.4
+     - 21.0
+     - none
+     - 0
+     - equivalent
+     - 72, 29
+   * - ``ldb_cpr_dist``
+     - 16
+     - 16,153
+     - 2,224
+     - 43 %
+     - 630.3
+     - 1177.4
+     - 80.6
+     - 37.0
+     - none
+     - 0
+     - equivalent
+     - 84, 43
+   * - ``ldb_fft_engine``
+     - 16
+     - 21,107
+     - 2,878
+     - 48 %
+     - 364.1
+     - 1046.6
+     - 52.0
+     - 22.9
+     - none
+     - 0
+     - equivalent
+     - 178, 77
+   * - ``ldb_ifft_engine``
+     - 16
+     - 21,390
+     - 2,900
+     - 47 %
+     - 455.1
+     - 1095.4
+     - 50.2
+     - 20.8
+     - none
+     - 0
+     - equivalent
+     - 104, 180
+   * - ``ldb_dbp_fir_lane``
+     - 16
+     - 43,609
+     - 5,523
+     - 52 %
+     - 226.5
+     - 1000.8
+     - 94.0
+     - 25.3
+     - none
+     - 0
+     - equivalent
+     - 183, 35
+   * - ``ldb_ing_stats``
+     - 16
+     - 20,811
+     - 2,726
+     - 53 %
+     - 475.2
+     - 1189.8
+     - 52.6
+     - 17.0
+     - 1463.3, 43.0
+     - 0
+     - equivalent
+     - 77, 17
+   * - ``ldb_capture_llr``
+     - 16
+     - 9,196
+     - 1,057
+     - 78 %
+     - 1412.2
+     - 1543.8
+     - 48.8
+     - 13.8
+     - 1412.2, 25.2
+     - 0
+     - equivalent
+     - 60, 4
+   * - ``ldb_seq``
+     - 16
+     - 1,641
+     - 199
+     - 52 %
+     - 480.8
+     - 1103.3
+     - 42.1
+     - 15.3
+     - 1480.1, 23.6
+     - 0
+     - equivalent
+     - 53, 5
+   * - ``ldb_llr_pack``
+     - 16
+     - 16,081
+     - 2,014
+     - 54 %
+     - 776.2
+     - 1253.3
+     - 78.9
+     - 20.6
+     - 1480.9, 41.3
+     - 0
+     - equivalent
+     - 82, 23
+   * - ``ldb_capture``
+     - 16
+     - 6,181
+     - 3,858
+     - 46 %
+     - 393.5
+     - 1082.6
+     - 69.7
+     - 18.7
+     - 1186.8, 39.0
+     - 0
+     - equivalent
+     - 65, 4
+   * - ``ldb_pmon``
+     - 16
+     - 19,399
+     - 2,736
+     - 49 %
+     - 258.6
+     - 994.4
+     - 50.6
+     - 19.8
+     - 1445.3, 32.0
+     - 0
+     - equivalent
+     - 113, 17
+   * - ``ldb_regs``
+     - 16
+     - 22,305
+     - 3,005
+     - 38 %
+     - 106.8
+     - 708.1
+     - 67.5
+     - 32.0
+     - 1405.1, 36.4
+     - 0
+     - no answer
+     - 142, 69
+   * - ``ldb_timing``
+     - 16
+     - 20,234
+     - 2,644
+     - 45 %
+     - 43.3
+     - 898.2
+     - 56.2
+     - 18.2
+     - 1529.7, 39.5
+     - 0
+     - no answer
+     - 125, 141
+   * - ``ldb_demap``
+     - 16
+     - 50,486
+     - 6,649
+     - 45 %
+     - 189.6
+     - 1163.5
+     - 63.1
+     - 27.5
+     - 1018.5, 57.8
+     - 0
+     - equivalent
+     - 253, 167
+
+
+The layouts of ``ldb_regs`` and ``ldb_timing`` meet every check, but their
+routed netlists are not proved. The checker stops on a register of the
+second reset stage that these units hold themselves
+(``u_rst_copy.g_stage[1].g_copy[0]`` in ``ldb_timing``, ``g_copy[3]`` in
+``ldb_regs``) with the answer that it has no partner of its own in the RTL.
+``make equiv UNIT=ldb_timing LANES=16`` gives the same answer on the
+synthesized netlist, so the cause lies in how these reset copies are
+matched and not in layout. Neither proof is counted as a pass.
+
+Blocks not laid out
+-------------------
+
+A unit that keeps its slices or units as black boxes is laid out only flat,
+because the flow configuration builds no abstract (LEF and timing model) of
+a laid-out slice. The units below are too large for that at LANES = 16, so
+their own logic outside the slices is not laid out anywhere.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells at LANES = 16, flat
+     - Cells of its own logic, slices as black boxes
+     - Not laid out
+   * - ``ldb_cd_bulk``
+     - 481,176
+     - 11,302
+     - the coefficient generator, the bank select and the fan-out trees
+   * - ``ldb_dbp_fir``, ``ldb_dbp_section``
+     - about 490,000 and 525,306
+     - 8,792
+     - the coefficient and settings trees of the dispersion FIR
+   * - ``ldb_mimo_eq``
+     - 1,388,448
+     - 185,834
+     - the tap update, the tap checks and the word history
+   * - ``ldb_cpr``
+     - 391,264
+     - 84,494
+     - the delay lines with their RAM macros
+   * - ``ldb_top``
+     - 6,192,145
+     - 1,161 and the glue of the chain and the capture unit
+     - the reset tree, the section sequence and the capture taps
+
+The figures of the first column are those of the single-unit synthesis
+table, and those of the second come from ``make synth LANES=16``.
+
+Netlist simulation
+------------------
+
+``make gl-test`` runs the tests of ``dv/gl/gl_tests.list`` on the linked
+netlist of ``make synth LANES=16`` in the simulator, in four states from an
+unknown start, with the cell models of the platform and no timing. The RAM
+macros run from the project's models. The testbench is compiled with
+``LDB_NETLIST`` defined, because the netlist has no parameters and its
+inner nets lose their names. The boundary monitor then takes each unit's
+words from the ports of the block instances (``dv/gl/tb_gl_binds.sv``), and
+the checkers that bind to inner nets of the RTL (the reset tree, the access
+bound at the top, the monitor and coverage bindings) are left out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Result
+     - Run time and memory
+   * - ``gl_reset`` (``dv/gl/tb_gl_reset.sv``)
+     - With every input known and every register unknown, the design is
+       held in reset for 8 clocks and released. TVALID, PREADY, PSLVERR,
+       ``irq`` and ``tr_valid`` must be known in reset, 16 clocks after the
+       release and in each of the 200 idle clocks that follow. TVALID and
+       PREADY must be low in reset. ID, PARAMS, STATUS and IRQ_STATUS are
+       read with known data and no error, ID and PARAMS must hold their
+       reset values and IRQ_STATUS must be zero.
+     - pass, 1,029 checks
+     - 91 s, 7.5 GB
+   * - ``gl_top_qpsk``
+     - The case of ``top_qpsk``, with every unit boundary, ``tr_phase`` and
+       every LLR beat compared with the bit-true model, as at RTL.
+     - pass, 61,315 checks (the same count as ``top_qpsk`` at RTL), SNR
+       14.15 dB and 0 bit errors in 56,000 as the model, 224 to 225 clocks
+       from ADC word to TVALID
+     - 215 s, 7.7 GB
+
+The same bench with ``rst_n`` never asserted failed 413 of its 1,029
+checks on the netlist, so the simulation does start from unknown values.
+The bench also passes on the RTL in four states. Both tests need about
+8 GB each, so ``make gl-test`` runs them one at a time. A run of both while
+the machine was short of memory lost ``gl_reset`` to the kernel's
+out-of-memory killer (exit 137), and it passed when run again alone.
