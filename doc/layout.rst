@@ -7,7 +7,8 @@ the project's synthesis and with the constraints of ``syn/ldb.sdc``
 (``doc/synthesis.rst``). The slices (one lane, one output sample or one
 symbol) and the units that are one block each are laid out as they are
 synthesized. A unit that keeps its slices as black boxes in the assembled
-top is laid out flat with its slices where that stays near 200,000 cells.
+top can be laid out flat with its slices (``PNR_PARENTS`` in
+``pnr/pnr.mk``) where that stays near 200,000 cells.
 Every block is run with the same flow configuration, ``pnr/config.mk``,
 which takes the block name, its netlist and its RAM macros from the caller.
 The router and the other tools of each step are listed in
@@ -115,7 +116,8 @@ and tap cells, so it includes the buffers and the clock tree of layout. The
 slacks are the worst of their kind over the whole block, in ps, and the
 recovery and removal figures are the worst over both corners. The run times
 are wall-clock seconds of the layout and of the proof, taken while other
-jobs loaded the machine. No run of a block needed more than 1 GB.
+jobs loaded the machine. The largest layout (``ldb_mimo_sym``) peaked at
+1.9 GB in the router and took 511 s.
 
 .. list-table::
    :header-rows: 1
@@ -367,13 +369,52 @@ jobs loaded the machine. No run of a block needed more than 1 GB.
      - 0
      - equivalent
      - 253, 167
+   * - ``ldb_ing_iq``
+     - 16
+     - 79,899
+     - 10,921
+     - 48 %
+     - 69.1
+     - 966.0
+     - 50.7
+     - 20.5
+     - 1263.1, 44.9
+     - 0
+     - equivalent
+     - 284, 196
+   * - ``ldb_cd_scan``
+     - 16
+     - 82,268
+     - 11,464
+     - 44 %
+     - 27.1
+     - 903.3
+     - 56.2
+     - 24.5
+     - 1376.7, 61.5
+     - 0
+     - no answer
+     - 278, 385
+   * - ``ldb_mimo_sym``
+     - 16
+     - 145,753
+     - 18,726
+     - 55 %
+     - 28.8
+     - 907.9
+     - 51.4
+     - 21.9
+     - none
+     - 0
+     - equivalent
+     - 511, 209
 
-
-The layouts of ``ldb_regs`` and ``ldb_timing`` meet every check, but their
-routed netlists are not proved. The checker stops on a register of the
-second reset stage that these units hold themselves
-(``u_rst_copy.g_stage[1].g_copy[0]`` in ``ldb_timing``, ``g_copy[3]`` in
-``ldb_regs``) with the answer that it has no partner of its own in the RTL.
+The layouts of ``ldb_regs``, ``ldb_timing`` and ``ldb_cd_scan`` meet every
+check, but their routed netlists are not proved. The checker stops on a
+register of the second reset stage that these units hold themselves
+(``u_rst_copy.g_stage[1].g_copy[3]`` in ``ldb_regs``, ``g_copy[0]`` in
+``ldb_timing`` and ``g_copy[1]`` in ``ldb_cd_scan``) with the answer that
+it has no partner of its own in the RTL.
 ``make equiv UNIT=ldb_timing LANES=16`` gives the same answer on the
 synthesized netlist, so the cause lies in how these reset copies are
 matched and not in layout. Neither proof is counted as a pass.
@@ -416,6 +457,11 @@ their own logic outside the slices is not laid out anywhere.
 
 The figures of the first column are those of the single-unit synthesis
 table, and those of the second come from ``make synth LANES=16``.
+
+``ldb_foe`` (108,015 cells in synthesis) and the units of ``PNR_PARENTS``
+laid out flat (``ldb_fft``, ``ldb_ifft``, ``ldb_dbp_nl``, ``ldb_ing_skew``,
+``ldb_ingress`` and ``ldb_cpr_est``) are in ``make pnr`` but have not been
+run yet. The slices and units above were run first.
 
 Netlist simulation
 ------------------
