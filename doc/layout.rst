@@ -408,6 +408,19 @@ jobs loaded the machine. The largest layout (``ldb_mimo_sym``) peaked at
      - 0
      - equivalent
      - 511, 209
+   * - ``ldb_foe``
+     - 16
+     - 122,925
+     - 16,338
+     - 44 %
+     - 166.4
+     - 980.5
+     - 45.7
+     - 18.9
+     - 1148.9, 107.6
+     - 0
+     - equivalent
+     - 258, 81
 
 The layouts of ``ldb_regs``, ``ldb_timing`` and ``ldb_cd_scan`` meet every
 check, but their routed netlists are not proved. The checker stops on a
@@ -458,10 +471,10 @@ their own logic outside the slices is not laid out anywhere.
 The figures of the first column are those of the single-unit synthesis
 table, and those of the second come from ``make synth LANES=16``.
 
-``ldb_foe`` (108,015 cells in synthesis) and the units of ``PNR_PARENTS``
-laid out flat (``ldb_fft``, ``ldb_ifft``, ``ldb_dbp_nl``, ``ldb_ing_skew``,
-``ldb_ingress`` and ``ldb_cpr_est``) are in ``make pnr`` but have not been
-run yet. The slices and units above were run first.
+The units of ``PNR_PARENTS`` laid out flat (``ldb_fft``, ``ldb_ifft``,
+``ldb_dbp_nl``, ``ldb_ing_skew``, ``ldb_ingress`` and ``ldb_cpr_est``) are
+in ``make pnr`` but have not been run yet. The slices and units above were
+run first.
 
 Netlist simulation
 ------------------
