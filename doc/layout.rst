@@ -421,6 +421,19 @@ jobs loaded the machine. The largest layout (``ldb_mimo_sym``) peaked at
      - 0
      - equivalent
      - 258, 81
+   * - ``ldb_fft``
+     - 16
+     - 78,482
+     - 11,585
+     - 43 %
+     - 331.0
+     - 1238.4
+     - 45.5
+     - 16.8
+     - 905.1, 89.9
+     - 0
+     - equivalent
+     - 89, 59
 
 The layouts of ``ldb_regs``, ``ldb_timing`` and ``ldb_cd_scan`` meet every
 check, but their routed netlists are not proved. The checker stops on a
@@ -471,10 +484,10 @@ their own logic outside the slices is not laid out anywhere.
 The figures of the first column are those of the single-unit synthesis
 table, and those of the second come from ``make synth LANES=16``.
 
-The units of ``PNR_PARENTS`` laid out flat (``ldb_fft``, ``ldb_ifft``,
-``ldb_dbp_nl``, ``ldb_ing_skew``, ``ldb_ingress`` and ``ldb_cpr_est``) are
-in ``make pnr`` but have not been run yet. The slices and units above were
-run first.
+Of the units of ``PNR_PARENTS``, only ``ldb_fft`` has been laid out flat
+with its slices (the last row above). ``ldb_ifft``, ``ldb_dbp_nl``,
+``ldb_ing_skew``, ``ldb_ingress`` and ``ldb_cpr_est`` are in ``make pnr``
+but have not been run yet, because the slices and units were run first.
 
 Netlist simulation
 ------------------
