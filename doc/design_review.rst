@@ -393,9 +393,11 @@ known-issues list in the README carries it.
        (17.62 dB against 18.0 dB), so it is a known failure. Mutants m72
        to m74 (slip test of the increment, hold count, correction scale)
        are killed by ``cprm_q64`` and ``foem_da``. The loop pulls in over
-       ±0.96 GHz only, and ``acq_format_l16`` fails because its
-       acquisition estimate lies 1.5 GHz from the offset, so this finding
-       stays open for the acquisition estimate.
+       ±0.96 GHz only. With an estimate over 2^4 words of 16 lanes,
+       ``acq_format_l16`` left FREQ_ACQ 1.5 GHz from the offset and did
+       not lock; the 16QAM cases at LANES = 16 now take LOG2_AVG 6 and
+       lock. The finding stays open for an acquisition estimate outside the
+       pull-in range, which nothing detects.
    * - T4
      - Because of the N/4 centring, bulk output block b carries the content
        of words 2b − 1 and 2b, so a token joining at word 2b could give one
