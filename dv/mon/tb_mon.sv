@@ -593,9 +593,11 @@ module tb_mon;
     wait_clocks(4);
     check(cap_done_events == done_before + 1, $sformatf(
           "%0d completion events for the START after reset", cap_done_events - done_before));
-    check(cap_fire_clock >= written + CAP_SETTLE + 2, $sformatf(
+    // the START held through the release is decoded in the first clock out of reset, the reset's
+    // change, and completes in the next clock
+    check(cap_fire_clock >= written - 1 + CAP_SETTLE + 2, $sformatf(
           "first word taken in clock %0d, the START came in the first clock after reset, %0d", cap_fire_clock,
-          written));
+          written - 1));
     $display("capture tap %0d pol %0d started in the first clock after reset%s: first word %0d at clock %0d",
              tap, pol, with_traffic ? " in traffic" : "", mon_cap_index(mon, 0), cap_fire_clock);
     cap_read_out();
