@@ -125,13 +125,19 @@ module tb_top;
 
   always @(negedge clk) if (adc_on && segment == 2) segment_clocks++;
 
-  // with OVERFLOW alone enabled, irq rises in the second clock after the clock that drops a beat
+  // With OVERFLOW alone enabled, irq rises in the fourth clock after the clock that drops a beat:
+  // inc_overflow follows the drop, IRQ_STATUS takes the sampled event a clock later, and irq is
+  // registered from IRQ_STATUS.
+  int irq_drops_late[2];
+
   always @(posedge clk) begin
     if (irq_watch) begin
       checks++;
-      if (irq !== (irq_drops != 0))
-        fail($sformatf("irq %b in cycle %0d after %0d beats dropped", irq, cycle, irq_drops));
+      if (irq !== (irq_drops_late[1] != 0))
+        fail($sformatf("irq %b in cycle %0d after %0d beats dropped", irq, cycle, irq_drops_late[1]));
     end
+    irq_drops_late[1] = irq_drops_late[0];
+    irq_drops_late[0] = irq_drops;
     irq_drops = flow_drops;
   end
 
