@@ -73,6 +73,7 @@ module tb_pmon;
       .write            (reg_write),
       .read             (reg_read),
       .word             (reg_word),
+      .write_word       (reg_word),
       .merged           (reg_data),
       .st_pmon_sig_x    (sig_x),
       .st_pmon_err_x    (err_x),

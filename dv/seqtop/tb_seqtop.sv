@@ -560,8 +560,9 @@ module tb_seqtop;
     $display("%s: format commit %0d words after DD began", name, int'(adc_words_sent) - entry);
     locked_seen = 0;
     do begin
-      apb_read(ADDR_STATUS, status);
+      // CTRL_EFF first: a commit still busy at the later STATUS read was busy at this one
       apb_read(ADDR_CTRL_EFF, ctrl_eff);
+      apb_read(ADDR_STATUS, status);
       if (status[STATUS_COMMIT_BUSY_BIT] && status[STATUS_LOCKED_BIT]) begin
         locked_seen++;
         check(!ctrl_eff[CTRL_LLR_EN_BIT], $sformatf(
