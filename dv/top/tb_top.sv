@@ -654,13 +654,14 @@ module tb_top;
         0: begin
           drained_write(ADDR_FOE_CTRL, 32'(foe_ctrl | (1 << FOE_CTRL_FREEZE_BIT)));
           expect_foe_status();
+          // the update of the last word before the write is first used by the first frozen word
           frozen_word = top_model_foe_status(model, 2);
-          frozen_freq = top_model_freq(model, frozen_word - 1);
         end
         1: begin
           drained_write(ADDR_FOE_CTRL, 32'(foe_ctrl));
           expect_foe_status();
-          for (int w = frozen_word; w < top_model_foe_status(model, 2); w++) begin
+          frozen_freq = top_model_freq(model, frozen_word);
+          for (int w = frozen_word + 1; w < top_model_foe_status(model, 2); w++) begin
             checks++;
             if (top_model_freq(model, w) != frozen_freq)
               fail($sformatf("FOE word %0d uses frequency %0d while frozen at %0d", w,
