@@ -573,7 +573,7 @@ module tb_seqtop;
              adc_words_sent, locked_seen);
     check(locked_seen > 0, "LOCKED did not come while the format commit was in flight");
     locked_without_llrs = tb_acq_pkg::seq_model_locked;
-    // STATUS shows one sampled clock, in which COMMIT_BUSY can be clear a clock before the state leaves
+    // the sequencer leaves LOCKED on the end of the commit, so the state is read in a later access
     apb_read(ADDR_STATUS, status);
     check(seq_state(status) == S_CMA, $sformatf(
           "state %0d after the format commit", seq_state(status)));
