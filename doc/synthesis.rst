@@ -602,6 +602,35 @@ with its units and no buffering shows −2,356 ps, on the recovery of the
 accumulators from a reset copy of 720 pins behind one inverter, which its
 synthesis buffers (0 ps).
 
+On the tree with the control-plane and the datapath port stages merged,
+``make synth LANES=16`` passes with 6,418,345 cells in 939,292 µm², the
+linked top meeting the clock by 331 ps and every block by its own
+synthesis (worst 0 ps), in 218 s with the blocks of the previous run
+reused where their sources had not changed. ``make boundary LANES=16`` then
+finds 100 ports that break the rule (84 s).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Ports that break the rule at LANES = 16
+   * - ``u_seq``
+     - 34
+   * - ``u_ingress``
+     - 16
+   * - ``u_capture``
+     - 11
+   * - ``u_timing``, ``u_cd_scan``
+     - 10 each
+   * - ``u_foe``
+     - 8
+   * - ``u_cpr``
+     - 4
+   * - ``u_mimo``
+     - 3
+   * - ``u_regs``, ``u_cap_tap_llr``
+     - 2 each
+
 Results of the assembled top
 ----------------------------
 
