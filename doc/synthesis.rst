@@ -633,6 +633,21 @@ finds 100 ports that break the rule (84 s).
 Results of the assembled top
 ----------------------------
 
+On the tree with the port stages, the registered register-block outputs,
+the frequency loop and the CPR look-ahead, ``make synth LANES=256
+SYN_THREADS=3`` passes from an empty build folder in 39 minutes. The design
+holds 96,271,599 cells in 14,015,677 µm². Every block meets the clock by
+its own synthesis, with 0 ps to spare in the worst case
+(``ldb_ing_skew_sample``), and the linked top meets it by 278 ps, on the
+path from ``u_regs/cfg_ing_ctrl_dc_shift`` into ``u_ingress``. The
+decision-directed error from the CPR to the MIMO has 1,964 ps to spare, the
+word increment from the CPR to the FOE 1,848 ps and the reset recovery at
+the top 1,682 ps. Timed with the models of their units and ideal clocks,
+for reference, ``ldb_ingress`` shows −34 ps and ``ldb_mimo_eq`` −2,356 ps,
+the latter on the recovery of its accumulators from a reset copy of 720
+pins behind one inverter, which the synthesis of the block buffers. The
+block table below is from the earlier run described next.
+
 ``make synth LANES=256 SYN_THREADS=4`` passes. Every block of the tree was
 synthesized at full width within the 7 GB limit, the top read the models of
 all its blocks, and the linked top was timed at the slow corner, reset
