@@ -598,7 +598,7 @@ module ldb_regs #(
   wire rcv_shadow;
   wire [31:0] rcv_value;
 
-  // FOE_CTRL.ACQ is the sequencer's in automatic mode, set only in FREQ_ACQ
+  // ACQ and TRACK of FOE_CTRL are the sequencer's in automatic mode, FREEZE acts in manual mode only
   wire foe_acq_host;
   wire foe_track_host;
   wire foe_freeze_host;
