@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # usage: dv/run_tests.sh SIM_HOOK BUILD_DIR [TEST_NAME]
 # TEST_LIST names another list of the same format (default dv/tests.list)
-# runs the lines of dv/tests.list, TEST_JOBS at a time (nproc by default);
+# runs the lines of dv/tests.list, TEST_JOBS at a time (nproc by default) within a memory budget;
 # tests named in dv/known_failures.list are reported, not counted as failures
 set -uo pipefail
 hook=$1 build=$2 only=${3:-}
@@ -46,14 +46,43 @@ done < <(for name in "${names[@]}"; do
   echo "$secs $name"
 done | sort -rn -k1,1 -s)
 
-running=0
+# a top-level run takes about 5.7 GB at LANES = 256 and 1.9 GB at 64, so the tests started together stay
+# within TEST_MEM_GB (a weight of 6, 2 and 1 GB by width); a test above the budget runs alone
+mem_budget=${TEST_MEM_GB:-10}
+declare -A weight=() pid_weight=()
 for name in "${order[@]}"; do
-  if ((running >= jobs)); then
-    wait -n
-    running=$((running - 1))
+  case $(<"$build/$name/line") in
+    *-GLANES=256*) weight[$name]=6 ;;
+    *-GLANES=64*) weight[$name]=2 ;;
+    *) weight[$name]=1 ;;
+  esac
+done
+pending=("${order[@]}")
+running=0 used=0
+while ((${#pending[@]} > 0)); do
+  pick=-1
+  if ((running < jobs)); then
+    for i in "${!pending[@]}"; do
+      w=${weight[${pending[$i]}]}
+      if ((used + w <= mem_budget || running == 0)); then
+        pick=$i
+        break
+      fi
+    done
   fi
+  if ((pick < 0)); then
+    wait -n -p done_pid
+    running=$((running - 1))
+    used=$((used - pid_weight[$done_pid]))
+    unset "pid_weight[$done_pid]"
+    continue
+  fi
+  name=${pending[$pick]}
+  pending=("${pending[@]:0:pick}" "${pending[@]:pick+1}")
   run_one "$hook" "$build/$name" &
   running=$((running + 1))
+  pid_weight[$!]=${weight[$name]}
+  used=$((used + weight[$name]))
 done
 wait
 
