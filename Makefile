@@ -119,8 +119,9 @@ jones-top:
 
 # acquisition at LANES = 256 on the long records in Verilator, outside CI; prints the clocks of each case
 ACQ_CASES = $(shell awk '!/^\#/ && NF {print $$1}' dv/acq.list)
-VL_ACQ_MEM ?= 10000000000
-# With four threads the verilation of this width stopped at the 10 GB limit, with one it peaked at 9.7 GB.
+VL_ACQ_MEM ?= 16000000000
+# With four threads the verilation of this width stopped at a 10 GB limit. With one it peaked at 9.7 GB
+# before the port stages of the units, and now stops at 10 GB and grows past 11 GB without a limit.
 VL_ACQ_THREADS ?= 1
 
 acq:

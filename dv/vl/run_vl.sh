@@ -12,6 +12,7 @@ known=dv/known_failures.list
 mkdir -p "$build"
 passed=0 failed=0 known_fail=0
 failures=()
+declare -A broken=()
 
 if [[ $# -eq 0 ]]; then
   echo "no test named, give VT=\"name ...\""
@@ -76,9 +77,17 @@ for name in "$@"; do
   out=$build/$name
   mkdir -p "$out"
   start=$(date +%s)
+  # a model that failed to build is not built again for the next test that shares it
+  if [[ -n ${broken[$dir]:-} ]]; then
+    echo "FAIL  $name: Verilator build of $dir failed before"
+    failed=$((failed + 1))
+    failures+=("$name")
+    continue
+  fi
   if ! build_model "$flist" "$top" "$lanes" "$dir"; then
+    broken[$dir]=1
     echo "FAIL  $name: Verilator build failed, log $dir/build.log"
-    tail -n 20 "$dir/build.log" | sed 's/^/      /'
+    sed '/Command being timed/,$d' "$dir/build.log" | tail -n 20 | sed 's/^/      /'
     failed=$((failed + 1))
     failures+=("$name")
     continue
