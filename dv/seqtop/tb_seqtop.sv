@@ -218,6 +218,17 @@ module tb_seqtop;
     while (adc_words_sent < target && int'(adc_words_sent) < record_words) @(negedge clk);
   endtask
 
+  // the model steps a word only once every unit holds its settings, so it meets an event later than the design
+  task automatic wait_model_count(input int which, input int count, input int clocks);
+    longint start;
+    start = cycle;
+    adc_gap_percent = gap;
+    adc_on = 1'b1;
+    while (top_model_count(model, which) != count && cycle < start + clocks) @(negedge clk);
+    $display("%s: model count %0d is %0d after %0d clocks", name, which, top_model_count(model, which),
+             cycle - start);
+  endtask
+
   task automatic check_lock(input int index);
     logic [31:0] status;
     logic [31:0] irq_status;
@@ -1133,6 +1144,7 @@ module tb_seqtop;
     apb_read(ADDR_IRQ_STATUS, irq_status);
     check(irq_status[IRQ_BULK_SAT_BIT] && irq === 1'b1 && bulk_irq_cycle >= 0, $sformatf(
           "IRQ_STATUS %h, irq %b after the saturated bank update", irq_status, irq));
+    wait_model_count(4, 1, 2000);
     check(top_model_count(model, 4) == 1, "the model saw no saturation at the bank update");
 
     // acquisition goes on with the saturated bulk
