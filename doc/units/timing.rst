@@ -89,6 +89,18 @@ each of the seven clocks after ``commit_now`` as well, up to the first
 ``tr_bin_valid``, so that at the unit boundary a ``commit_now`` closer to a
 change of its inputs is followed while the stall lasts.
 
+A ``commit_now`` can find detector blocks in flight, because the stall that
+allows it may be as short as STALL_CLOCKS. A block takes the new correction
+in both of its clocks when its clock-1 bins reach the unit in the clock of
+``commit_now`` or later. Its clock-0 bins may come in the clock before
+``commit_now`` and still take it, because the correction of a bin pair is
+chosen one clock after the bins arrive. The words of such a block are still
+in the bulk CD unit at ``commit_now``, so they pass the sections with the
+committed settings, and the correction follows the dispersion in effect on
+them. A block whose clock 1 came earlier keeps the old correction in both
+clocks, because its products are already past the correction. No block
+mixes two corrections.
+
 A bank update raises ``regs_bank_busy`` and sets
 ``cdc_disp`` at least the generator latency before its swap (17 clocks at
 L = 16, bulk CD page).
