@@ -113,7 +113,12 @@ module ldb_timing #(
 
   wire corr_follow = (follow_count != 3'd0) && !tr_bin_valid;
   wire corr_load = (token_pipe && valid_pipe[0]) || swap_pipe;
-  wire [24*OFFSETS-1:0] corr_used = corr_load ? corr_next : corr_active;
+
+  // Clock-0 bins of the clock before commit_now meet the correction in the commit_now clock and
+  // take the new values, so a block whose clock 1 comes with commit_now is not split. Clock-1 bins
+  // there keep the old copy with the rest of their block.
+  wire corr_now = commit_now && !half_pipe[0];
+  wire [24*OFFSETS-1:0] corr_used = (corr_load || corr_now) ? corr_next : corr_active;
 
   genvar d;
   generate

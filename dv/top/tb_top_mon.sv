@@ -43,8 +43,8 @@ module tb_top_mon #(
   longint word_count [6];
   longint odd_cycle  [$];
   longint tr_updates;
-  // blocks whose clock 0 at the detector came at or after the last commit_now, LF clocks after
-  // their odd word entered the bulk cd unit
+  // blocks whose clock 1 reached the detector at or after the last commit_now, LF + 1 clocks after
+  // their odd word entered the bulk cd unit, which takes the whole block to the new correction
   int commit_now_blocks;
   int commit_now_count;
 
@@ -91,7 +91,7 @@ module tb_top_mon #(
       if (commit_now === 1'b1) begin
         commit_now_count++;
         commit_now_blocks = 0;
-        foreach (odd_cycle[k]) if (odd_cycle[k] + LF >= cycle) commit_now_blocks++;
+        foreach (odd_cycle[k]) if (odd_cycle[k] + LF + 1 >= cycle) commit_now_blocks++;
       end
 
       if (tr_valid && chain_checks_on) begin

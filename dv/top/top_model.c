@@ -100,7 +100,7 @@ typedef struct {
     int tr_count;
     int last_error;
     /* the last blocks of the detector, with the loop state before each, to redo those a commit_now
-       reaches before their clock 0 */
+       reaches no later than their clock 1 */
     struct {
         ldbm_cplx x[LDBM_MAX_N];
         ldbm_cplx y[LDBM_MAX_N];
@@ -445,9 +445,9 @@ static void commit_now(top_model *model)
 
 static void timing_block(top_model *model, const ldbm_cplx *bins_x, const ldbm_cplx *bins_y);
 
-/* A commit_now that comes before clock 0 of the last blocks of the detector. Those blocks take the new
-   correction, so the loop is rewound to the oldest of them and they are run again. Their updates must
-   still wait in the queue. Returns -1 when the blocks are no longer held or compared already. */
+/* A commit_now that comes no later than clock 1 of the last blocks of the detector. Those blocks take the
+   new correction in both clocks, so the loop is rewound to the oldest of them and they are run again. Their
+   updates must still wait in the queue. Returns -1 when the blocks are no longer held or compared already. */
 int top_model_commit_now_blocks(void *handle, int blocks)
 {
     top_model *model = (top_model *)handle;
