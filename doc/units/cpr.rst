@@ -417,6 +417,15 @@ half turn. A jump of an exact multiple of a quarter turn, 180° included, is
 not seen and not counted, because every format is symmetric under a quarter
 turn. The quarter-turn ambiguity is left to the FEC framer.
 
+A jump is taken in one step when it is sharp at the unit and falls between
+two groups. A jump of the receiver's carrier reaches the bulk CD filter after
+it has happened, and the filter spreads it over the memory of the link
+(about ten symbols at 300 ps/nm), so two groups usually share it. Each of
+their steps is then tested on its own. A share below THRESH is not counted
+and enters the frequency increment, and the shares decide the quarter turn
+between them. A jump of the transmitter's carrier passes the dispersion with
+the signal and stays sharp after the compensation.
+
 Frequency increment
 -------------------
 
