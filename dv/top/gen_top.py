@@ -36,6 +36,7 @@ MIMO_TAP_DATA = 0x0814
 FOE_CTRL = 0x0900
 FOE_TRACK = 0x090C
 CPR_WIN = 0x0A00
+CPR_SLIP = 0x0A04
 FORMAT = 0x0B00
 LLR_SCALE = 0x0B04
 
@@ -129,14 +130,28 @@ def random_case(case):
     return case
 
 
-class ProfiledChannel(channel.LinearChannel):
-    """Linear channel with an extra carrier phase given per sample."""
+class TurnedSource:
+    """Symbols of a source turned by a transmitter carrier phase given per symbol index."""
 
-    def __init__(self, extra, start_phase, *args, **kwargs):
+    def __init__(self, source, phase):
+        self.source = source
+        self.phase = phase
+
+    def take(self, start, count):
+        symbols, bits = self.source.take(start, count)
+        return symbols * np.exp(1j * self.phase(np.arange(start, start + count))), bits
+
+
+class ProfiledChannel(channel.LinearChannel):
+    """Linear channel with an extra carrier phase given per sample, and one of the transmitter per symbol."""
+
+    def __init__(self, extra, start_phase, *args, transmit=None, **kwargs):
         super().__init__(*args, **kwargs)
         self.extra = extra
         self.phase = start_phase
         self.sample = 0
+        if transmit is not None:
+            self.source = TurnedSource(self.source, transmit)
 
     def carrier_phase(self, count):
         phase = super().carrier_phase(count)
@@ -200,6 +215,27 @@ def phase_profile(case):
         return phase
 
     return extra
+
+
+def transmit_profile(case):
+    """Carrier phase in radians of the transmitter by symbol index, from the case's tx_phase_steps, or None.
+
+    The bulk filter spreads a jump of the receiver's carrier over the dispersion of the link, about ten
+    symbols at 300 ps/nm. A jump of the transmitter passes the dispersion with the signal and stays sharp
+    after the compensation.
+    """
+    steps = case.get("tx_phase_steps")
+    if not steps:
+        return None
+
+    def phase(symbol):
+        turned = np.zeros(len(symbol))
+        for step in steps.split(","):
+            at, degrees = step.split(":")
+            turned += np.where(symbol >= int(at), np.deg2rad(float(degrees)), 0.0)
+        return turned
+
+    return phase
 
 
 def tap_word(value):
@@ -267,6 +303,8 @@ def register_plan(case, lanes):
               (CPR_WIN, int(case.get("cpr_win", 7))),
               (FORMAT, wf.FORMATS[case["format"]]["code"]),
               (LLR_SCALE, 256)]
+    if "cpr_slip" in case:
+        first.append((CPR_SLIP, int(case["cpr_slip"], 0)))
 
     # new banks for the bulk filter and every active section, same total dispersion
     swap_bulk = float(case["swap_bulk"])
@@ -436,7 +474,8 @@ def write_case(name, case, out=OUT, link=None):
     if link is None:
         link = ProfiledChannel(phase_profile(case), np.deg2rad(float(case.get("carrier_deg", 0.0))), fmt,
                                float(case["disp"]), float(case["snr_db"]), float(case["offset_hz"]),
-                               float(case.get("linewidth_hz", 0.0)), jones_matrix(case), int(case["seed"]))
+                               float(case.get("linewidth_hz", 0.0)), jones_matrix(case), int(case["seed"]),
+                               transmit=transmit_profile(case))
     # files are written under a temporary name and renamed, because a run may be reading them
     base = os.path.join(out, name)
     temporary = os.path.join(out, ".%s.%d" % (name, os.getpid()))

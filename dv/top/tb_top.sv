@@ -803,6 +803,8 @@ module tb_top;
     end
     if (adc_cfg_int("min_slips", -1) >= 0) begin
       checks++;
+      $display("result %s: %0d slips counted on X and Y after the tracking step", name,
+               top_model_count(model, 1) + top_model_count(model, 2) - slips_before);
       if (top_model_count(model, 1) + top_model_count(model, 2) - slips_before < adc_cfg_int("min_slips", -1))
         fail($sformatf("%0d slips counted on X and Y after the tracking step, the case expects at least %0d",
                        top_model_count(model, 1) + top_model_count(model, 2) - slips_before,
