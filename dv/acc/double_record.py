@@ -32,8 +32,10 @@ def foe_fields(value):
             "TRACK": (value >> 17) & 1}
 
 
-def run(name, track):
-    case = gen_top.read_case(os.path.join(ROOT, "dv", "tests", "cases", name + ".txt"))
+def run(given, track):
+    path = given if given.endswith(".txt") else os.path.join(ROOT, "dv", "tests", "cases", given + ".txt")
+    name = os.path.splitext(os.path.basename(path))[0]
+    case = gen_top.read_case(path)
     fmt = case["format"]
     lanes = int(case["lanes"])
     syms = lanes // 2
@@ -70,7 +72,8 @@ def run(name, track):
 
 def main():
     parser = argparse.ArgumentParser(description="double chain on the record of a top-level case")
-    parser.add_argument("cases", nargs="+", help="case names of dv/tests/cases, records in build/cases/top")
+    parser.add_argument("cases", nargs="+",
+                        help="case names of dv/tests/cases or paths of case files, records in build/cases/top")
     parser.add_argument("--fourth-power", action="store_true",
                         help="the fourth-power loop tracks after the decision-directed step instead of the "
                              "decision-aided loop")
@@ -79,7 +82,7 @@ def main():
     for name in args.cases:
         result, frequency = run(name, not args.fourth_power)
         print("%s: double chain SNR %.2f dB, %d slips, NCO frequency %d LSB" % (
-            name, result.snr_db, result.slips, int(round(frequency))))
+            os.path.splitext(os.path.basename(name))[0], result.snr_db, result.slips, int(round(frequency))))
     return 0
 
 
