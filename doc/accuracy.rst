@@ -722,10 +722,11 @@ offset less the lag of the first-order loop, r·8192/GAIN.
      - 1.52 on the ramp, 0.84 after it
      - 18.85
    * - ``top_ft_slips``
-     - +2 GHz, carrier jumps of +50 and −50 degrees at words 6,000 and
-       7,000, single-group windows
+     - +2 GHz, jumps of the transmitter's carrier of +60 and −60 degrees
+       at words 6,000 and 7,000, single-group windows, CPR_SLIP.THRESH
+       0x1000
      - 1.75
-     - 18.20
+     - 18.53
    * - ``top_ft_gain96``
      - −2 GHz, gain 96, step of +60 MHz at word 6,000
      - 4.01
@@ -733,7 +734,7 @@ offset less the lag of the first-order loop, r·8192/GAIN.
    * - ``top_ft_gaps``
      - +2 GHz, 60 % of the clocks without a word, step of −40 MHz
      - 1.54
-     - 17.62 (limit 18.0)
+     - 17.62 (limit 18.0, double chain 17.46)
    * - ``top_ft_freeze``
      - −2 GHz, FREEZE over words 6,000 to 7,000, step of +20 MHz at word
        6,300

@@ -380,8 +380,9 @@ known-issues list in the README carries it.
      - ``cprm``, ``cprm_l64``, ``cprm_q64`` and ``cprm_q64_l64`` compare
        the increment of every word with the model, and ``foem_da``,
        ``foem_da_on`` and ``foem_da_l64`` the loop with its freeze, writes
-       and gaps. At LANES = 16, ``top_ft_slips`` injects carrier jumps of
-       +50 and −50 degrees while tracking near 2 GHz. Both are counted, the
+       and gaps. At LANES = 16, ``top_ft_slips`` injects jumps of the
+       transmitter's carrier of +60 and −60 degrees while tracking near
+       2 GHz, with CPR_SLIP.THRESH 0x1000. Both are counted on X and Y, the
        output turns by a quarter each time and the frequency stays within
        1.75 MHz of the offset. ``top_ft_gain96`` takes a 60 MHz step at
        GAIN 96 and settles without oscillation, within 4.01 MHz over the
@@ -390,7 +391,8 @@ known-issues list in the README carries it.
        ``top_ft_format`` pass, every word equal to the model's.
        ``top_ft_gaps`` equals the model and holds the frequency within
        1.54 MHz under 60 % gaps, but misses the SNR limit of its case
-       (17.62 dB against 18.0 dB), so it is a known failure. Mutants m72
+       (17.62 dB against 18.0 dB), so it is a known failure. The double
+       chain gives 17.46 dB on its record, so the loss is of the record. Mutants m72
        to m74 (slip test of the increment, hold count, correction scale)
        are killed by ``cprm_q64`` and ``foem_da``. The loop pulls in over
        ±0.96 GHz only. With an estimate over 2^4 words of 16 lanes,
