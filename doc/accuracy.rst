@@ -733,7 +733,7 @@ offset less the lag of the first-order loop, r·8192/GAIN.
      - 18.92
    * - ``top_ft_gaps``
      - +2 GHz, 60 % of the clocks without a word, step of −40 MHz
-     - 1.54
+     - 1.60
      - 17.62 (limit 18.0, double chain 17.46)
    * - ``top_ft_freeze``
      - −2 GHz, FREEZE over words 6,000 to 7,000, step of +20 MHz at word

@@ -390,7 +390,7 @@ known-issues list in the README carries it.
        ``top_ft_ramp_p2g``, ``top_ft_ramp_m2g``, ``top_ft_freeze`` and
        ``top_ft_format`` pass, every word equal to the model's.
        ``top_ft_gaps`` equals the model and holds the frequency within
-       1.54 MHz under 60 % gaps, but misses the SNR limit of its case
+       1.60 MHz under 60 % gaps, but misses the SNR limit of its case
        (17.62 dB against 18.0 dB), so it is a known failure. The double
        chain gives 17.46 dB on its record, so the loss is of the record. Mutants m72
        to m74 (slip test of the increment, hold count, correction scale)
