@@ -151,7 +151,7 @@ def cma_r2(fmt, snr_db):
 class Section:
     """Sections of one plan, each of the same dispersion, taps and SEC_GAMMA, the others bypassed."""
 
-    def __init__(self, disp, taps, gamma, sections=1, taylor=1):
+    def __init__(self, disp, taps, gamma, sections=1, taylor=1, nearest=False):
         self.sections = sections
         self.taylor = taylor
         self.disp = disp
@@ -159,7 +159,10 @@ class Section:
         self.gamma = gamma
         self.gamma_real = np.full(sections, float(gamma))
         self.half_taps = [coefs.lsco_taps(disp, taps)] * sections
-        self.codes = coefs.quantize_sec_coef(self.half_taps[0], taps)
+        if nearest:
+            self.codes = [coefs.quantize_sec_coef(self.half_taps[0], taps)] * sections
+        else:
+            self.codes = coefs.cascade_sec_coef(self.half_taps, taps)
 
     def total_disp(self):
         return self.sections * self.disp
@@ -183,7 +186,7 @@ def program_bit_true(chain, args, fmt, snr_db, plan, taps=None, mimo_taps=MIMO_T
     sections = plan.sections if plan is not None else 0
     for s in range(coefs.SECTIONS):
         if s < sections:
-            chain.section(s, 0, plan.taps, plan.gamma, plan.codes, plan.taylor == 2)
+            chain.section(s, 0, plan.taps, plan.gamma, plan.codes[s], plan.taylor == 2)
         else:
             chain.section(s, 1, 25, 0, through)
 
@@ -246,8 +249,8 @@ def run_double(codes, args, fmt, snr_db, plan, taps=None, mimo_taps=MIMO_TAPS, c
     words = adc_words(codes, lanes)
     sections = [] if plan is None else [(plan.gamma, plan.half_taps[s], plan.taps) for s in range(plan.sections)]
     if args.coef_codes and plan is not None:
-        coded = (plan.codes[:, 0] + 1j * plan.codes[:, 1]) / coefs.COEF_ONE
-        sections = [(gamma, coded, taps) for gamma, _, taps in sections]
+        coded = [(code[:, 0] + 1j * code[:, 1]) / coefs.COEF_ONE for code in plan.codes]
+        sections = [(gamma, code, taps) for (gamma, _, taps), code in zip(sections, coded)]
     samples = dc.front_end(words, lanes, bulk_disp(args, plan), sections, plan is not None and plan.taylor == 2,
                            edge=coefs.band_edge(lanes))
 
@@ -356,7 +359,7 @@ def run_row(job):
     field, _, bits = link.record(args.symbols)
     codes = adc_codes(field)
     plan = Section(row.sign * args.section_disp, args.section_taps, args.section_gamma, row.sections,
-                   row.taylor) if row.sections else None
+                   row.taylor, args.nearest_codes) if row.sections else None
     settings = {"mimo_taps": row.mimo_taps, "cpr_m1": row.cpr_m1()}
 
     start, stop = MEASURE_FROM, args.symbols - TAIL_SYMBOLS
@@ -444,6 +447,8 @@ def table(rows, args, seconds):
         lines.append("FOE_FREQ held at the link's offset")
     if args.coef_codes:
         lines.append("double chain on the SEC_COEF codes")
+    lines.append("SEC_COEF codes %s" % ("nearest to the taps of each section" if args.nearest_codes else
+                                        "designed on the cascade response"))
     if args.foe_track is not None:
         lines.append("decision-aided frequency tracking from the tracking step, FOE_TRACK.GAIN %d" % args.foe_track)
     if args.held_taps:
@@ -484,6 +489,8 @@ def main():
                         help="chains to run besides the float chain; a run without both has no verdict")
     parser.add_argument("--coef-codes", action="store_true",
                         help="the double chain takes the SEC_COEF codes instead of the exact section taps")
+    parser.add_argument("--nearest-codes", action="store_true",
+                        help="every section takes the nearest codes of its own taps instead of the cascade design")
     parser.add_argument("--seed", type=int, default=11)
     parser.add_argument("--jobs", type=int, default=min(4, os.cpu_count() or 1))
     parser.add_argument("--out", default=os.path.join(BUILD, "accuracy.txt"))

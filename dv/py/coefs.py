@@ -74,6 +74,81 @@ def quantize_sec_coef(half_taps, taps=25):
     return codes
 
 
+def cascade_sec_coef(half_taps, taps, band=None, stop_weight=3e-4, grid=2048):
+    """SEC_COEF codes of a cascade of sections, designed on the response of the whole cascade.
+
+    Section 0 takes the nearest codes. Each later section is fitted to the exact cascade up to itself
+    divided by the coded cascade before it, so the rounding error of the sections before is fed into it,
+    and its codes are then improved one step at a time on the cascade error.
+    """
+    band = passband() if band is None else band
+    count = len(half_taps)
+    taps = [taps] * count if np.isscalar(taps) else list(taps)
+    freq = (np.arange(grid) + 0.5) / (2 * grid)
+    weight = np.where(freq <= band, 1.0, np.sqrt(stop_weight))
+    exact = np.ones(grid, dtype=complex)
+    coded = np.ones(grid, dtype=complex)
+    result = []
+    for s in range(count):
+        reach = (taps[s] - 1) // 2 + 1
+        index = np.arange(reach)
+        basis = np.where(index == 0, 1.0, 2.0) * np.cos(2 * np.pi * np.outer(freq, index))
+        exact = exact * fir_response(np.asarray(half_taps[s])[:reach], freq)
+        if s == 0:
+            codes = quantize_sec_coef(half_taps[s], taps[s])
+        else:
+            weighted = basis * (coded * weight)[:, None] / COEF_ONE
+            target = exact * weight
+            solution, *_ = scipy.linalg.lstsq(weighted, target)
+            codes = np.zeros((13, 2), dtype=np.int64)
+            codes[:reach, 0] = np.clip(round_half_up(solution.real), COEF_MIN, COEF_MAX)
+            codes[:reach, 1] = np.clip(round_half_up(solution.imag), COEF_MIN, COEF_MAX)
+            codes = _descend(codes, reach, weighted, target)
+        coded = coded * fir_response((codes[:reach, 0] + 1j * codes[:reach, 1]) / COEF_ONE, freq)
+        result.append(codes)
+    return result
+
+
+def _descend(codes, reach, weighted, target):
+    """Single code steps of one tap part at a time while the weighted cascade error falls."""
+    value = codes[:reach, 0] + 1j * codes[:reach, 1]
+    residual = weighted @ value - target
+    norms = np.sum(np.abs(weighted) ** 2, axis=0)
+    improved = True
+    while improved:
+        improved = False
+        for j in range(reach):
+            for unit in (1, -1, 1j, -1j):
+                step = weighted[:, j] * unit
+                # change of |residual|^2 for one code step of tap j
+                change = 2 * np.real(np.vdot(step, residual)) + norms[j]
+                trial = value[j] + unit
+                if change < -1e-12 and COEF_MIN <= trial.real <= COEF_MAX and COEF_MIN <= trial.imag <= COEF_MAX:
+                    value[j] = trial
+                    residual = residual + step
+                    improved = True
+    out = codes.copy()
+    out[:reach, 0] = np.round(value.real).astype(np.int64)
+    out[:reach, 1] = np.round(value.imag).astype(np.int64)
+    return out
+
+
+def cascade_error_db(codes, half_taps, taps, band=None, grid=2048):
+    """In-band error power of the coded cascade against the exact one, relative to its power."""
+    band = passband() if band is None else band
+    freq = (np.arange(grid) + 0.5) / (2 * grid)
+    inside = freq <= band
+    taps = [taps] * len(half_taps) if np.isscalar(taps) else list(taps)
+    exact = np.ones(grid, dtype=complex)
+    coded = np.ones(grid, dtype=complex)
+    for s, code in enumerate(codes):
+        reach = (taps[s] - 1) // 2 + 1
+        exact = exact * fir_response(np.asarray(half_taps[s])[:reach], freq)
+        coded = coded * fir_response((code[:reach, 0] + 1j * code[:reach, 1]) / COEF_ONE, freq)
+    error = np.mean(np.abs(coded[inside] - exact[inside]) ** 2) / np.mean(np.abs(exact[inside]) ** 2)
+    return 10 * np.log10(error)
+
+
 def sec_coef_words(codes):
     return [(int(re) & 0x3FF) | ((int(im) & 0x3FF) << 16) for re, im in codes]
 
