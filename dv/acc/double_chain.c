@@ -80,6 +80,7 @@ typedef struct {
     int valid;
     cplx sym[2][MAX_SYMS];
     cplx rot[MAX_UPD];
+    int theta[2][MAX_GROUPS];
     double group_sum[2][MAX_GROUPS][PHASES];
     cplx refine_sum[2][MAX_GROUPS];
 } dc_cpr_word;
@@ -127,6 +128,7 @@ typedef struct {
     int cpr_count;
     long cpr_words;
     dc_cpr_word cpr_prev;
+    dc_cpr_word cpr_held;
     dc_cpr_word cpr_cur;
     int theta[2];
     int last_index[2];
@@ -658,12 +660,11 @@ static void group_sums(dc_chain *chain, dc_cpr_word *w)
             }
 }
 
-/* one phase input word; returns 1 when it releases an output word */
-static int cpr_step(dc_chain *chain, const cplx *x, const cplx *y, const cplx *rot, cplx *x_out, cplx *y_out,
-                    cplx *err_x, cplx *err_y)
+/* first pass of the word waiting for look-ahead, once the word after it has its group sums */
+static void first_pass(dc_chain *chain, const dc_cpr_word *next)
 {
-    dc_cpr_word next;
-    dc_cpr_word *out_word;
+    dc_cpr_word *word = &chain->cpr_cur;
+    const dc_cpr_word *before = &chain->cpr_held;
     int groups = chain->groups;
     int m = chain->cfg.m1 + 1;
     int increment = 0;
@@ -671,31 +672,13 @@ static int cpr_step(dc_chain *chain, const cplx *x, const cplx *y, const cplx *r
     int pol;
     int k;
 
-    memset(&next, 0, sizeof(next));
-    next.valid = 1;
-    memcpy(next.sym[0], x, sizeof(cplx) * chain->syms);
-    memcpy(next.sym[1], y, sizeof(cplx) * chain->syms);
-    memcpy(next.rot, rot, sizeof(cplx) * chain->upd);
-    group_sums(chain, &next);
-
     if (m > chain->lanes / 8)
         m = chain->lanes / 8;
     first = -(m - 1) / 2;
 
-    if (chain->cpr_count == 0) {
-        chain->cpr_cur = next;
-        chain->cpr_count = 1;
-        return 0;
-    }
-    out_word = &chain->cpr_cur;
-
     for (pol = 0; pol < 2; pol++) {
         int index[MAX_GROUPS] = {0};
-        int theta[MAX_GROUPS] = {0};
-        double phi[MAX_GROUPS];
         int prefix = 0;
-        cplx *out = pol ? y_out : x_out;
-        cplx *err = pol ? err_y : err_x;
 
         /* phase search over the window */
         for (k = 0; k < groups; k++) {
@@ -709,11 +692,11 @@ static int cpr_step(dc_chain *chain, const cplx *x, const cplx *y, const cplx *r
 
                 for (j = k + first; j < k + first + m; j++) {
                     if (j < 0)
-                        sum += chain->cpr_prev.valid ? chain->cpr_prev.group_sum[pol][j + groups][b] : 0.0;
+                        sum += before->valid ? before->group_sum[pol][j + groups][b] : 0.0;
                     else if (j >= groups)
-                        sum += next.group_sum[pol][j - groups][b];
+                        sum += next->group_sum[pol][j - groups][b];
                     else
-                        sum += out_word->group_sum[pol][j][b];
+                        sum += word->group_sum[pol][j][b];
                 }
                 if (b == 0 || sum < best) {
                     best = sum;
@@ -735,44 +718,96 @@ static int cpr_step(dc_chain *chain, const cplx *x, const cplx *y, const cplx *r
                     increment += delta;
             }
             prefix += delta;
-            theta[k] = (chain->theta[pol] + 512 * prefix) & 0xffff;
+            word->theta[pol][k] = (chain->theta[pol] + 512 * prefix) & 0xffff;
         }
-        chain->theta[pol] = theta[groups - 1];
+        chain->theta[pol] = word->theta[pol][groups - 1];
         chain->last_index[pol] = index[groups - 1];
 
-        /* decision-aided refinement of 64QAM within the word and the word before */
+        /* refinement products at the first-pass phase of each group */
         for (k = 0; k < groups; k++) {
             cplx sum = 0;
             int s;
 
             for (s = 0; s < GROUP; s++) {
-                cplx z = out_word->sym[pol][GROUP * k + s];
-                cplx v = z * cexp(-2.0 * M_PI * I * theta[k] / TURN16);
+                cplx z = word->sym[pol][GROUP * k + s];
+                cplx v = z * cexp(-2.0 * M_PI * I * word->theta[pol][k] / TURN16);
                 double a_re = 2.0 * fmin(fmax(floor(creal(v) / 256.0), -4.0), 3.0) + 1.0;
                 double a_im = 2.0 * fmin(fmax(floor(cimag(v) / 256.0), -4.0), 3.0) + 1.0;
 
                 sum += z * (a_re - I * a_im);
             }
-            out_word->refine_sum[pol][k] = sum;
+            word->refine_sum[pol][k] = sum;
         }
+    }
+    chain->correction[chain->cpr_words++ % FOE_QUEUE] =
+        chain->cfg.track_gain * increment * ldexp(1.0, 7 - (int)round(log2(chain->syms)));
+    chain->first_step_done = 1;
+}
+
+/* one phase input word; returns 1 when it releases an output word */
+static int cpr_step(dc_chain *chain, const cplx *x, const cplx *y, const cplx *rot, cplx *x_out, cplx *y_out,
+                    cplx *err_x, cplx *err_y)
+{
+    dc_cpr_word next;
+    dc_cpr_word *out_word = &chain->cpr_held;
+    int groups = chain->groups;
+    int m = chain->cfg.m1 + 1;
+    int first;
+    int pol;
+    int k;
+
+    memset(&next, 0, sizeof(next));
+    next.valid = 1;
+    memcpy(next.sym[0], x, sizeof(cplx) * chain->syms);
+    memcpy(next.sym[1], y, sizeof(cplx) * chain->syms);
+    memcpy(next.rot, rot, sizeof(cplx) * chain->upd);
+    group_sums(chain, &next);
+
+    if (chain->cpr_count == 0) {
+        chain->cpr_cur = next;
+        chain->cpr_count = 1;
+        return 0;
+    }
+
+    first_pass(chain, &next);
+    if (!out_word->valid) {
+        chain->cpr_held = chain->cpr_cur;
+        chain->cpr_cur = next;
+        return 0;
+    }
+
+    if (m > chain->lanes / 8)
+        m = chain->lanes / 8;
+    first = -(m - 1) / 2;
+
+    for (pol = 0; pol < 2; pol++) {
+        double phi[MAX_GROUPS];
+        cplx *out = pol ? y_out : x_out;
+        cplx *err = pol ? err_y : err_x;
+
+        /* refinement of 64QAM over the window of the first pass */
         for (k = 0; k < groups; k++) {
-            phi[k] = theta[k];
+            int theta = out_word->theta[pol][k];
+
+            phi[k] = theta;
             if (chain->format == 2) {
                 cplx sum = 0;
                 double angle;
                 double e;
                 int j;
 
-                for (j = k + first; j < k + first + m && j < groups; j++) {
+                for (j = k + first; j < k + first + m; j++) {
                     if (j < 0)
                         sum += chain->cpr_prev.valid ? chain->cpr_prev.refine_sum[pol][j + groups] : 0.0;
+                    else if (j >= groups)
+                        sum += chain->cpr_cur.refine_sum[pol][j - groups];
                     else
                         sum += out_word->refine_sum[pol][j];
                 }
                 angle = carg(sum) / (2.0 * M_PI) * TURN16;
-                e = angle - theta[k];
+                e = angle - theta;
                 e -= 16384.0 * floor(e / 16384.0 + 0.5);
-                phi[k] = theta[k] + e;
+                phi[k] = theta + e;
             }
         }
 
@@ -786,10 +821,8 @@ static int cpr_step(dc_chain *chain, const cplx *x, const cplx *y, const cplx *r
                 err[k] = (decide(out[k], chain->format) - out[k]) * turn * out_word->rot[k];
         }
     }
-    chain->correction[chain->cpr_words++ % FOE_QUEUE] =
-        chain->cfg.track_gain * increment * ldexp(1.0, 7 - (int)round(log2(chain->syms)));
-    chain->first_step_done = 1;
     chain->cpr_prev = *out_word;
+    chain->cpr_held = chain->cpr_cur;
     chain->cpr_cur = next;
     return 1;
 }
