@@ -208,6 +208,57 @@ effect is ``min(25, max(5, TAPS | 1))``, so an even value is taken as the
 next odd one. The coefficients of j > (T - 1)/2 are replaced by zero when
 the active copy is loaded, which keeps the latency independent of T.
 
+Coefficient design
+------------------
+
+The host fits least-squares taps h_s(j) to the compensating response of the
+dispersion of each section and turns them into SEC_COEF codes. The nearest
+codes, ``round(256·h_s(j))``, are the best choice for one section. In a
+cascade, however, the code errors of the sections add, and in amplitude
+where the sections have the same dispersion and therefore the same codes.
+The recommended procedure designs the codes of the active sections in
+physical order, each against the response of the cascade up to it:
+
+1. Section 0 takes the nearest codes (round half up, limited to −512 and
+   511).
+2. For section s ≥ 1, E_s is the product of the exact responses of sections
+   0 to s, and C_(s−1) the product of the coded responses of sections 0 to
+   s − 1. The taps of section s are fitted by weighted least squares so
+   that ``C_(s−1)·H_s`` approaches E_s, with weight 1 over the band of the
+   tap fit and √(3·10⁻⁴) above it, and are rounded to codes.
+3. The codes of section s are then moved by one step at a time, in the real
+   or the imaginary part of one tap, while each step lowers the weighted
+   error of ``C_(s−1)·H_s`` against E_s.
+
+Each section thereby absorbs the code error of the sections before it, so
+the error of the cascade stays near that of one section for any number of
+sections, and a single active section keeps its nearest codes. The
+nonlinear rotation between the FIRs is left out of the design. The table
+gives the in-band error power of the coded cascade relative to the exact
+one (``coefs.cascade_error_db`` in ``dv/py``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sections
+     - Nearest codes (dB)
+     - Cascade design (dB)
+   * - 1 of 120 ps/nm, 25 taps
+     - −42.6
+     - −42.6
+   * - 2 of 120 ps/nm, 25 taps
+     - −36.5
+     - −45.9
+   * - 6 of 120 ps/nm, 25 taps
+     - −27.0
+     - −46.9
+   * - 6 of 120 ps/nm, 13 taps
+     - −31.5
+     - −48.5
+   * - 6 of the 250 km plan (150 to 43 ps/nm, 25 taps)
+     - −33.5
+     - −44.6
+
 Bypass
 ------
 

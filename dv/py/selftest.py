@@ -142,6 +142,22 @@ def lsco_response_matches_target():
 
 
 @check
+def cascade_codes_hold_the_error():
+    plan = coefs.DbpPlan(250.0)
+    for half_taps, taps in (([coefs.lsco_taps(120.0, 25)] * 6, 25), ([coefs.lsco_taps(-150.0, 13)] * 6, 13),
+                            (plan.half_taps, plan.taps)):
+        joint = coefs.cascade_sec_coef(half_taps, taps)
+        nearest = [coefs.quantize_sec_coef(h, taps) for h in half_taps]
+        assert np.array_equal(joint[0], nearest[0]), "section 0 does not take the nearest codes"
+        for codes in joint:
+            assert codes.min() >= -512 and codes.max() <= 511
+            assert not codes[(taps + 1) // 2:].any(), "taps outside the count are not zero"
+        single = coefs.cascade_error_db(nearest[:1], half_taps[:1], taps)
+        cascade = coefs.cascade_error_db(joint, half_taps, taps)
+        assert cascade < single + 1.0, f"{taps} taps: cascade error {cascade:.1f} dB, one section {single:.1f} dB"
+
+
+@check
 def logarithmic_steps():
     steps = coefs.log_steps(100.0, 2, factor=0.4)
     assert abs(steps[0] - 70) < 0.5 and abs(steps[1] - 30) < 0.5, f"steps {steps}"
