@@ -11,7 +11,7 @@ LINT_LANES := 64 256
 space := $(subst ,, )
 SLANG := slang --top ldb_top -q
 
-.PHONY: all check lint cases test-cases pyselftest test elab mutants coverage sweep dbp-gain dbp-gain-fixed accuracy rde-scale jones jones-top acq acq-model scan-sweep vl-top vl-cov gl-test clean
+.PHONY: all check lint cases test-cases pyselftest test elab mutants coverage sweep dbp-gain dbp-gain-fixed accuracy acc-swap acc-top rde-scale jones jones-top acq acq-model scan-sweep vl-top vl-cov gl-test clean
 
 # test inputs are generated into build/cases, never kept in git
 CASE_GENERATORS := $(sort $(wildcard dv/*/gen_*.py))
@@ -100,6 +100,14 @@ scan-sweep:
 # bit-true chain against double precision; fails while a row misses 0.3 dB
 accuracy:
 	@python3 dv/acc/accuracy.py $(ACC_ARGS)
+
+# bit-true and double units swapped at one boundary at a time, on the 64QAM rows at 10 and 15 dB
+acc-swap:
+	@python3 dv/acc/swap.py $(ACC_ARGS)
+
+# bit-true and double chains on the records of the 64QAM loop cases, through an ideal ADC
+acc-top:
+	@python3 dv/acc/top_double.py $(ACC_ARGS)
 
 # stable output scales of the radius-directed error (RDE_ARGS="--format 16qam" for 16QAM); fails when the
 # ring include differs from the rule analysed, and for 16QAM when a stable scale misses 2.2 % or a second exists

@@ -212,3 +212,131 @@ long acc_foe_freq(void *handle)
 {
     return (long)ldbm_sext(((acc_handle *)handle)->chain.foe.freq, 24);
 }
+
+static void put_word(short *slot, const ldbm_word *word, int count)
+{
+    int s;
+
+    for (s = 0; s < count; s++) {
+        slot[2 * s] = (short)word->x[s].re;
+        slot[2 * s + 1] = (short)word->x[s].im;
+        slot[2 * count + 2 * s] = (short)word->y[s].re;
+        slot[2 * count + 2 * s + 1] = (short)word->y[s].im;
+    }
+}
+
+static void get_word(ldbm_word *word, const short *slot, int count)
+{
+    int s;
+
+    memset(word, 0, sizeof(*word));
+    word->valid = 1;
+    for (s = 0; s < count; s++) {
+        word->x[s].re = slot[2 * s];
+        word->x[s].im = slot[2 * s + 1];
+        word->y[s].re = slot[2 * count + 2 * s];
+        word->y[s].im = slot[2 * count + 2 * s + 1];
+    }
+}
+
+/*
+ * every boundary behind the bulk filter at once: equalizer input (LANES samples), equalizer, derotator
+ * and phase outputs (LANES/2 symbols); counts[] returns the words of each and must hold the counts so far
+ */
+long acc_capture(void *handle, const signed char *codes, long words, short *eq_in, short *eq_out, short *foe_out,
+                 short *cpr_out, long out_words, long *counts)
+{
+    acc_handle *acc = (acc_handle *)handle;
+    ldbm_chain *chain = &acc->chain;
+    int lanes = chain->lanes;
+    int syms = lanes / 2;
+    long w;
+    int k;
+    int l;
+    int i;
+
+    for (w = 0; w < words; w++) {
+        const signed char *word = codes + (size_t)w * LDBM_ADC_LANES * lanes;
+
+        for (k = 0; k < LDBM_ADC_LANES; k++)
+            for (l = 0; l < lanes; l++)
+                acc->raw[k][l] = word[k * lanes + l];
+        ldbm_chain_step(chain, acc->raw);
+
+        if (counts[0] + chain->dbp_out.count > out_words)
+            return -1;
+        for (i = 0; i < chain->dbp_out.count; i++)
+            put_word(eq_in + (size_t)counts[0]++ * 4 * lanes, &chain->dbp_out.word[i], lanes);
+        for (i = 0; i < chain->mimo_out.count; i++)
+            put_word(eq_out + (size_t)counts[1]++ * 4 * syms, &chain->mimo_out.word[i], syms);
+        for (i = 0; i < chain->foe_out.count; i++)
+            put_word(foe_out + (size_t)counts[2]++ * 4 * syms, &chain->foe_out.word[i], syms);
+        for (i = 0; i < chain->cpr_out.count; i++)
+            put_word(cpr_out + (size_t)counts[3]++ * 4 * syms, &chain->cpr_out.word[i], syms);
+    }
+    return counts[3];
+}
+
+/*
+ * the units behind one boundary on words given at it, as ldbm_chain_step runs them: stage 0 starts at the
+ * equalizer input (LANES samples a word), 1 at the derotator and 2 at the phase search (LANES/2 symbols)
+ */
+long acc_tail(void *handle, int stage, const short *in, long words, short *out, long out_words)
+{
+    static ldbm_word input;
+    static ldbm_word symbols;
+    static ldbm_word derotated;
+    static ldbm_word recovered;
+    static ldbm_cplx rot[LDBM_MAX_UPD];
+    static ldbm_cplx err_x[LDBM_MAX_UPD];
+    static ldbm_cplx err_y[LDBM_MAX_UPD];
+    ldbm_chain *chain = &((acc_handle *)handle)->chain;
+    int lanes = chain->lanes;
+    int syms = lanes / 2;
+    ldbm_mimo_cfg mimo = chain->direct.mimo;
+    ldbm_cpr_cfg cpr;
+    long produced = 0;
+    long w;
+    int left;
+    int k;
+
+    mimo.taps = chain->shadow.mimo_taps;
+    mimo.format = chain->shadow.format;
+    cpr.cpr_en = chain->direct.cpr_en;
+    cpr.format = chain->shadow.format;
+    cpr.m1 = chain->shadow.cpr_m1;
+    cpr.slip_thresh = chain->direct.cpr_slip;
+
+    for (w = 0; w < words; w++) {
+        if (stage == 0) {
+            get_word(&input, in + (size_t)w * 4 * lanes, lanes);
+            if (!ldbm_mimo_step(&chain->mimo, &mimo, &input, symbols.x, symbols.y, &symbols.token))
+                continue;
+            ldbm_mimo_leave(&chain->mimo, chain->mimo.outputs - 1, mimo.format);
+        } else
+            get_word(&symbols, in + (size_t)w * 4 * syms, syms);
+
+        if (stage <= 1)
+            ldbm_foe_step(&chain->foe, &chain->direct.foe, symbols.x, symbols.y, derotated.x, derotated.y, rot);
+        else {
+            derotated = symbols;
+            for (k = 0; k < LDBM_MAX_UPD; k++) {
+                rot[k].re = 2048;
+                rot[k].im = 0;
+            }
+        }
+        derotated.token = 0;
+
+        left = ldbm_cpr_step(&chain->cpr, &cpr, derotated.x, derotated.y, rot, 0, recovered.x, recovered.y,
+                             &recovered.token, err_x, err_y);
+        if (chain->cpr.ft_valid)
+            ldbm_foe_increment(&chain->foe, chain->cpr.ft_inc, chain->direct.foe.track_gain);
+        if (!left)
+            continue;
+        if (produced == out_words)
+            return -1;
+        put_word(out + (size_t)produced++ * 4 * syms, &recovered, syms);
+        ldbm_mimo_dd_error(&chain->mimo, err_x, err_y);
+    }
+    return produced;
+}

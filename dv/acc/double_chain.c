@@ -873,3 +873,102 @@ long dc_run(void *handle, const double *x_re, const double *x_im, const double *
     }
     return produced;
 }
+
+static void put_symbols(double *re, double *im, long word, int syms, const cplx *x, const cplx *y)
+{
+    int k;
+
+    for (k = 0; k < syms; k++) {
+        re[(word * 2) * syms + k] = creal(x[k]);
+        im[(word * 2) * syms + k] = cimag(x[k]);
+        re[(word * 2 + 1) * syms + k] = creal(y[k]);
+        im[(word * 2 + 1) * syms + k] = cimag(y[k]);
+    }
+}
+
+/*
+ * dc_run with the equalizer and derotator outputs as well, each words x (X, Y) x SYMS;
+ * counts[] holds the words of the equalizer, derotator and phase outputs so far
+ */
+long dc_capture(void *handle, const double *x_re, const double *x_im, const double *y_re, const double *y_im,
+                long words, double *eq_re, double *eq_im, double *foe_re, double *foe_im, double *out_re,
+                double *out_im, long out_words, long *counts)
+{
+    dc_chain *chain = (dc_chain *)handle;
+    int lanes = chain->lanes;
+    int syms = chain->syms;
+    cplx in_x[MAX_LANES];
+    cplx in_y[MAX_LANES];
+    cplx mimo_x[MAX_SYMS];
+    cplx mimo_y[MAX_SYMS];
+    cplx foe_x[MAX_SYMS];
+    cplx foe_y[MAX_SYMS];
+    cplx rot[MAX_UPD];
+    cplx cpr_x[MAX_SYMS];
+    cplx cpr_y[MAX_SYMS];
+    cplx err_x[MAX_UPD];
+    cplx err_y[MAX_UPD];
+    long w;
+    int l;
+
+    for (w = 0; w < words; w++) {
+        for (l = 0; l < lanes; l++) {
+            in_x[l] = x_re[w * lanes + l] + I * x_im[w * lanes + l];
+            in_y[l] = y_re[w * lanes + l] + I * y_im[w * lanes + l];
+        }
+        if (!mimo_step(chain, in_x, in_y, mimo_x, mimo_y))
+            continue;
+        if (counts[0] == out_words)
+            return -1;
+        put_symbols(eq_re, eq_im, counts[0]++, syms, mimo_x, mimo_y);
+        foe_step(chain, mimo_x, mimo_y, foe_x, foe_y, rot);
+        put_symbols(foe_re, foe_im, counts[1]++, syms, foe_x, foe_y);
+        if (!cpr_step(chain, foe_x, foe_y, rot, cpr_x, cpr_y, err_x, err_y))
+            continue;
+        dd_error(chain, err_x, err_y);
+        put_symbols(out_re, out_im, counts[2]++, syms, cpr_x, cpr_y);
+    }
+    return counts[2];
+}
+
+/* derotator and phase search (stage 1) or the phase search alone (stage 2) on words x (X, Y) x SYMS */
+long dc_tail(void *handle, int stage, const double *in_re, const double *in_im, long words, double *out_re,
+             double *out_im, long out_words)
+{
+    dc_chain *chain = (dc_chain *)handle;
+    int syms = chain->syms;
+    cplx x[MAX_SYMS];
+    cplx y[MAX_SYMS];
+    cplx foe_x[MAX_SYMS];
+    cplx foe_y[MAX_SYMS];
+    cplx rot[MAX_UPD];
+    cplx cpr_x[MAX_SYMS];
+    cplx cpr_y[MAX_SYMS];
+    cplx err_x[MAX_UPD];
+    cplx err_y[MAX_UPD];
+    long produced = 0;
+    long w;
+    int k;
+
+    for (w = 0; w < words; w++) {
+        for (k = 0; k < syms; k++) {
+            x[k] = in_re[(w * 2) * syms + k] + I * in_im[(w * 2) * syms + k];
+            y[k] = in_re[(w * 2 + 1) * syms + k] + I * in_im[(w * 2 + 1) * syms + k];
+        }
+        if (stage <= 1)
+            foe_step(chain, x, y, foe_x, foe_y, rot);
+        else {
+            memcpy(foe_x, x, sizeof(x));
+            memcpy(foe_y, y, sizeof(y));
+            for (k = 0; k < MAX_UPD; k++)
+                rot[k] = 1.0;
+        }
+        if (!cpr_step(chain, foe_x, foe_y, rot, cpr_x, cpr_y, err_x, err_y))
+            continue;
+        dd_error(chain, err_x, err_y);
+        if (produced == out_words)
+            return -1;
+        put_symbols(out_re, out_im, produced++, syms, cpr_x, cpr_y);
+    }
+    return produced;
+}
