@@ -77,15 +77,17 @@ def quantize_sec_coef(half_taps, taps=25):
 def cascade_sec_coef(half_taps, taps, band=None, stop_weight=3e-4, grid=2048):
     """SEC_COEF codes of a cascade of sections, designed on the response of the whole cascade.
 
-    Section 0 takes the nearest codes. Each later section is fitted to the exact cascade up to itself
-    divided by the coded cascade before it, so the rounding error of the sections before is fed into it,
-    and its codes are then improved one step at a time on the cascade error.
+    Section 0 takes the nearest codes. Each later section is fitted in band to the exact cascade up to
+    itself divided by the coded cascade before it, so the rounding error of the sections before is fed
+    into it, and its codes are then improved one step at a time on the same error. Above the band the
+    gain of the section itself is weighted as in lsco_taps, because the cascade before it is small there
+    and would otherwise let the section grow without bound.
     """
     band = passband() if band is None else band
     count = len(half_taps)
     taps = [taps] * count if np.isscalar(taps) else list(taps)
     freq = (np.arange(grid) + 0.5) / (2 * grid)
-    weight = np.where(freq <= band, 1.0, np.sqrt(stop_weight))
+    inside = freq <= band
     exact = np.ones(grid, dtype=complex)
     coded = np.ones(grid, dtype=complex)
     result = []
@@ -97,8 +99,9 @@ def cascade_sec_coef(half_taps, taps, band=None, stop_weight=3e-4, grid=2048):
         if s == 0:
             codes = quantize_sec_coef(half_taps[s], taps[s])
         else:
-            weighted = basis * (coded * weight)[:, None] / COEF_ONE
-            target = exact * weight
+            weight = np.where(inside, coded, np.sqrt(stop_weight))
+            weighted = basis * weight[:, None] / COEF_ONE
+            target = np.where(inside, exact, 0.0)
             solution, *_ = scipy.linalg.lstsq(weighted, target)
             codes = np.zeros((13, 2), dtype=np.int64)
             codes[:reach, 0] = np.clip(round_half_up(solution.real), COEF_MIN, COEF_MAX)
