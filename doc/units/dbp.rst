@@ -230,9 +230,13 @@ physical order, each against the response of the cascade up to it:
    or the imaginary part of one tap, while each step lowers the weighted
    error of ``C_(s−1)·H_s`` against E_s.
 
-Each section thereby absorbs the code error of the sections before it, so
-the error of the cascade stays near that of one section for any number of
-sections, and a single active section keeps its nearest codes. The
+Each section thereby absorbs part of the code error of the sections before
+it, and a single active section keeps its nearest codes. Above the band the
+fit weights the gain of the section itself, as the tap fit does, and not
+that of the cascade, because the cascade before it is small there and the
+section would otherwise take a large out-of-band gain and saturate. With 25
+taps the error of six sections stays at that of one, and with 13 taps, which
+leave less room for the correction, it lies 4 to 7 dB above it. The
 nonlinear rotation between the FIRs is left out of the design. The table
 gives the in-band error power of the coded cascade relative to the exact
 one (``coefs.cascade_error_db`` in ``dv/py``).
@@ -248,16 +252,25 @@ one (``coefs.cascade_error_db`` in ``dv/py``).
      - −42.6
    * - 2 of 120 ps/nm, 25 taps
      - −36.5
-     - −45.9
+     - −45.0
    * - 6 of 120 ps/nm, 25 taps
      - −27.0
-     - −46.9
+     - −43.1
+   * - 1 of −150 ps/nm, 13 taps
+     - −45.4
+     - −45.4
+   * - 6 of −150 ps/nm, 13 taps
+     - −29.7
+     - −38.9
    * - 6 of 120 ps/nm, 13 taps
      - −31.5
-     - −48.5
+     - −42.5
    * - 6 of the 250 km plan (150 to 43 ps/nm, 25 taps)
      - −33.5
-     - −44.6
+     - −44.1
+   * - 6 of ``inv_six_mix`` (150 to −150 ps/nm, 9 to 25 taps)
+     - −38.3
+     - −43.0
 
 Bypass
 ------

@@ -144,17 +144,25 @@ def lsco_response_matches_target():
 @check
 def cascade_codes_hold_the_error():
     plan = coefs.DbpPlan(250.0)
-    for half_taps, taps in (([coefs.lsco_taps(120.0, 25)] * 6, 25), ([coefs.lsco_taps(-150.0, 13)] * 6, 13),
-                            (plan.half_taps, plan.taps)):
+    freq = np.linspace(0, 0.5, 1001)
+    # cascades and the error each must reach: near one section for 25 taps, well below the nearest codes for 13
+    for half_taps, taps, margin in (([coefs.lsco_taps(120.0, 25)] * 6, 25, 1.0),
+                                    ([coefs.lsco_taps(-150.0, 13)] * 6, 13, 8.0), (plan.half_taps, plan.taps, 1.0)):
         joint = coefs.cascade_sec_coef(half_taps, taps)
         nearest = [coefs.quantize_sec_coef(h, taps) for h in half_taps]
         assert np.array_equal(joint[0], nearest[0]), "section 0 does not take the nearest codes"
-        for codes in joint:
+        for codes, near in zip(joint, nearest):
             assert codes.min() >= -512 and codes.max() <= 511
             assert not codes[(taps + 1) // 2:].any(), "taps outside the count are not zero"
+            gain = [np.max(np.abs(coefs.fir_response((c[:, 0] + 1j * c[:, 1]) / 256.0, freq))) for c in (codes, near)]
+            assert gain[0] < 1.05 * gain[1], f"{taps} taps: section gain {gain[0]:.3f}, nearest codes {gain[1]:.3f}"
         single = coefs.cascade_error_db(nearest[:1], half_taps[:1], taps)
         cascade = coefs.cascade_error_db(joint, half_taps, taps)
-        assert cascade < single + 1.0, f"{taps} taps: cascade error {cascade:.1f} dB, one section {single:.1f} dB"
+        plain = coefs.cascade_error_db(nearest, half_taps, taps)
+        if margin < 2.0:
+            assert cascade < single + margin, f"{taps} taps: cascade {cascade:.1f} dB, one section {single:.1f} dB"
+        else:
+            assert cascade < plain - margin, f"{taps} taps: cascade {cascade:.1f} dB, nearest codes {plain:.1f} dB"
 
 
 @check
