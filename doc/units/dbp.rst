@@ -533,8 +533,8 @@ filter covers ±468 ps/nm and each section up to 150 ps/nm.
 
 Each case programs manual mode with every loop off, the ingress DC and IQ
 correction off, CD_TRIM = 0, CD_EDGE = 19 (the signal band plus 2.5 GHz),
-SEC_GAMMA = 0 and the 10-bit LS-CO taps of each active section for its
-dispersion and tap count. The other sections are bypassed. All settings take
+SEC_GAMMA = 0 and the SEC_COEF codes of the active sections from the
+procedure of `Coefficient design`_. The other sections are bypassed. All settings take
 effect with one commit. The ADC ports are driven with 1,600 words of noiseless
 QPSK at 2 samples per symbol (RRC roll-off 0.1) that carries the summed
 dispersion, at 24 ADC codes RMS per part, which is 96 LSB at the ingress
@@ -599,81 +599,83 @@ given as section, dispersion in ps/nm and taps.
      - 468
      - none
      - 468
-     - 25.08
-     - 24.06
-     - 25.07
+     - 24.93
+     - 23.92
+     - 24.91
      - 0.25 (0.82 allowed)
    * - ``inv_bulk_m468``
      - −468
      - none
      - −468
-     - 25.26
-     - 24.24
-     - 25.25
+     - 25.19
+     - 24.18
+     - 25.17
      - 0.25 (0.82 allowed)
    * - ``inv_one_p``
      - 234
      - 0: 150, 25
      - 384
-     - 32.95
-     - 31.58
-     - 32.89
-     - 0.37 (1.15 allowed)
+     - 32.79
+     - 31.42
+     - 32.72
+     - 0.38 (1.15 allowed)
    * - ``inv_one_m``
      - −234
      - 3: −150, 25
      - −384
-     - 33.02
-     - 31.63
-     - 32.94
-     - 0.37 (1.15 allowed)
+     - 32.81
+     - 31.43
+     - 32.74
+     - 0.38 (1.15 allowed)
    * - ``inv_three_p``
      - 468
      - 0: 150, 25. 2: 100, 17. 5: 75, 13
      - 793
-     - 25.79
-     - 24.69
-     - 25.74
+     - 26.10
+     - 24.99
+     - 26.02
      - 0.60 (1.82 allowed)
    * - ``inv_three_m``
      - −234
      - 1: −150, 25. 3: −150, 21. 4: −120, 15
      - −654
-     - 31.27
-     - 29.87
-     - 31.15
+     - 32.88
+     - 31.29
+     - 32.61
      - 0.61 (1.82 allowed)
    * - ``inv_six_p``
      - 468
      - all six: 150, 25
      - 1368
-     - 23.26
-     - 22.18
-     - 23.18
-     - 0.87 (2.82 allowed)
+     - 26.54
+     - 25.34
+     - 26.41
+     - 0.88 (2.82 allowed)
    * - ``inv_six_m``
      - −468
      - all six: −150, 25
      - −1368
-     - 23.19
-     - 22.11
-     - 23.09
+     - 26.63
+     - 25.43
+     - 26.51
      - 0.88 (2.82 allowed)
    * - ``inv_six_mix``
      - −234
      - 150, −100, 50, −150, 120, −75 with 25, 17, 9, 25, 21 and 13 taps
      - −239
-     - 33.00
-     - 31.08
-     - 32.52
-     - 0.93 (2.82 allowed)
+     - 33.83
+     - 31.74
+     - 33.30
+     - 0.92 (2.82 allowed)
 
 The double-precision column is that of the generator, which the bound is
-taken from. Every test passes, and each simulation takes 4 to 14 s. The
+taken from. Every test passes, and each test took 10 to 17 s. The
 design stays within 0.5 dB of the double-precision model in every case, so
 the fixed-point chain adds little to the overlap-save floor and the fit
-error. Six identical sections lose about 2 dB against the bulk filter alone,
-because their fit errors add.
+error. With the nearest codes in every section the generator gave 23.12 dB
+(``inv_six_p``) and 23.18 dB (``inv_six_m``) in double precision, about
+2 dB below the bulk filter alone, because the code errors of the six sections
+add. The cascade codes raise them to 26.54 and 26.63 dB.
 
 The testbench is ``dv/inv/tb_inv.sv`` with the file list ``dv/inv/inv.f``.
 The cases are ``dv/tests/cases/inv_*.txt``, the generator

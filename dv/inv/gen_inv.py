@@ -54,13 +54,15 @@ def section_plan(case):
     taps = numbers(case.get("section_taps", ""), int)
     if not len(active) == len(disps) == len(taps):
         raise ValueError("sections, section_disp and section_taps differ in length")
+    order = sorted(range(len(active)), key=lambda i: active[i])
+    designed = coefs.cascade_sec_coef([coefs.lsco_taps(disps[i], taps[i]) for i in order], [taps[i] for i in order])
+    cascade = {active[i]: codes for i, codes in zip(order, designed)}
     plan = []
     for s in range(coefs.SECTIONS):
         if s in active:
             i = active.index(s)
-            codes = coefs.quantize_sec_coef(coefs.lsco_taps(disps[i], taps[i]), taps[i])
             plan.append({"section": s, "bypass": 0, "disp": disps[i], "taps": taps[i],
-                         "codes": codes.tolist()})
+                         "codes": cascade[s].tolist()})
         else:
             codes = np.zeros((13, 2), dtype=np.int64)
             codes[0, 0] = coefs.COEF_ONE
