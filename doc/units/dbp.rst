@@ -670,7 +670,7 @@ given as section, dispersion in ps/nm and taps.
 
 The double-precision column is that of the generator, which the bound is
 taken from. Every test passes, and each test took 10 to 17 s. The
-design stays within 0.5 dB of the double-precision model in every case, so
+design stays within 0.55 dB of the double-precision model in every case, so
 the fixed-point chain adds little to the overlap-save floor and the fit
 error. With the nearest codes in every section the generator gave 23.12 dB
 (``inv_six_p``) and 23.18 dB (``inv_six_m``) in double precision, about
