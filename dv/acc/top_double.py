@@ -162,7 +162,7 @@ def figures(symbols, bits, fmt, first, last):
         fitted += int(np.count_nonzero((decide(scaled.real) != sent.real) | (decide(scaled.imag) != sent.imag)))
         scales.append(abs(np.vdot(sent, z)) / np.vdot(sent, sent).real / grid)
     snr = acc.fc.measure(aligned[:, keep], sent_bits[:, keep], fmt, guard=0).snr_db
-    return snr, errors, count, turns, fitted, float(np.mean(scales))
+    return snr, errors, count, turns, fitted, scales
 
 
 def run_case(name):
@@ -212,7 +212,7 @@ def main():
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(run_case, args.cases))
 
-    lines = ["%-16s %-9s %8s %8s %8s %9s %7s %9s %6s %8s  %s" % (
+    lines = ["%-16s %-9s %8s %8s %8s %9s %13s %9s %6s %8s  %s" % (
         "case", "chain", "snr_dB", "errors", "symbols", "ser_ppm", "scale", "fit_ppm", "turns", "counted", "limits")]
     for result in results:
         for chain_name in ("bit_true", "double"):
@@ -221,8 +221,8 @@ def main():
                 lines.append("%-16s %-9s no alignment" % (result["name"], chain_name))
                 continue
             snr, errors, count, turns, fitted, scale = figure
-            lines.append("%-16s %-9s %8.2f %8d %8d %9.0f %7.4f %9.0f %6d %8d  %.1f dB, %d ppm" % (
-                result["name"], chain_name.replace("_", "-"), snr, errors, count, 1e6 * errors / count, scale,
+            lines.append("%-16s %-9s %8.2f %8d %8d %9.0f %6.4f/%6.4f %9.0f %6d %8d  %.1f dB, %d ppm" % (
+                result["name"], chain_name.replace("_", "-"), snr, errors, count, 1e6 * errors / count, *scale,
                 1e6 * fitted / count, turns, result["counted_" + chain_name], result["limit_snr"],
                 result["limit_ser"]))
     lines.append("ideal 8-bit ADC at the symbol-aligned phase, IQ adaptation and timing loop off, "
