@@ -11,7 +11,7 @@ LINT_LANES := 64 256
 space := $(subst ,, )
 SLANG := slang --top ldb_top -q
 
-.PHONY: all check lint cases test-cases pyselftest test elab mutants coverage sweep dbp-gain dbp-gain-fixed accuracy acc-swap acc-top rde-scale jones jones-top acq acq-model scan-sweep vl-top vl-cov gl-test clean
+.PHONY: all check lint cases test-cases pyselftest test elab mutants coverage sweep dbp-gain dbp-gain-fixed accuracy acc-swap acc-top acc-cpr rde-scale jones jones-top acq acq-model scan-sweep vl-top vl-cov gl-test clean
 
 # test inputs are generated into build/cases, never kept in git
 CASE_GENERATORS := $(sort $(wildcard dv/*/gen_*.py))
@@ -104,6 +104,10 @@ accuracy:
 # bit-true and double units swapped at one boundary at a time, on the 64QAM rows at 10 and 15 dB
 acc-swap:
 	@python3 dv/acc/swap.py $(ACC_ARGS)
+
+# bit-true chain with one step of its phase search changed in a copy of the model, on the 64QAM rows
+acc-cpr:
+	@python3 dv/acc/cpr_variants.py $(ACC_ARGS)
 
 # bit-true and double chains on the records of the 64QAM loop cases, through an ideal ADC
 acc-top:

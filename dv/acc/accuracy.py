@@ -460,7 +460,7 @@ def table(rows, args, seconds):
     return "\n".join(lines)
 
 
-def main():
+def main_parser():
     parser = argparse.ArgumentParser(description="effective SNR of the bit-true chain against the double chain")
     parser.add_argument("--lanes", type=int, default=64)
     parser.add_argument("--formats", default=",".join(FORMATS))
@@ -494,6 +494,11 @@ def main():
     parser.add_argument("--seed", type=int, default=11)
     parser.add_argument("--jobs", type=int, default=min(4, os.cpu_count() or 1))
     parser.add_argument("--out", default=os.path.join(BUILD, "accuracy.txt"))
+    return parser
+
+
+def main():
+    parser = main_parser()
     args = parser.parse_args()
     if args.symbols <= MEASURE_FROM + TAIL_SYMBOLS + args.guard:
         parser.error("the record must reach past symbol %d" % MEASURE_FROM)
