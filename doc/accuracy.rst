@@ -21,10 +21,11 @@ The measurement is made by ``make accuracy``, which runs
 ``dv/acc/accuracy.py``. The script builds the model sources and
 ``dv/acc/acc_chain.c`` into ``build/acc/libacc.so`` and the double chain
 into ``build/acc/libdouble.so`` with ``gcc -O2``, and loads both through
-ctypes. The rows run in four processes (``--jobs``), and the table is
+ctypes. The rows run in up to four processes (``--jobs``), and the table is
 written to ``build/acc/accuracy.txt``. The exit status is 1 when a row
 misses the target or has no figure, so ``make accuracy`` fails while any row
-misses. The 27 rows take 650 to 970 s on four cores of a shared machine.
+misses. The 27 rows took 1,002 s in two processes (``ACC_ARGS=--jobs 2``)
+on a shared machine, at about 1 GB per process.
 
 Double chain
 ------------
@@ -56,8 +57,9 @@ take the same values in both.
    * - Sections
      - Manakov power, first- or second-order Taylor rotation with
        SEC_GAMMA, the symmetric FIR and its tap count
-     - The SEC_COEF codes are replaced by the exact LS-CO taps. No rounding
-       of power, phase or output, no clip of the phase at 4,095
+     - The SEC_COEF codes are replaced by the exact LS-CO taps of each
+       section. No rounding of power, phase or output, no clip of the phase
+       at 4,095
    * - MIMO
      - Tap count and mask, U update symbols of every word, D_UPD = 103, the
        row and G1 stages of MIMO_MODE and MU_SHIFT, CMA, radius-directed
@@ -74,7 +76,8 @@ take the same values in both.
    * - CPR
      - Groups of 8, 32 test phases, the window of M1+1 groups across words,
        the unwrap in steps of 1/128 turn, the slip count, the 64QAM
-       refinement with its window cut at the word end, the word increments
+       refinement over the window of the first pass across words with its
+       own word of look-ahead, the word increments
      - Test rotations, derotation, refinement angle and the error turned
        back to the equalizer output are exact. No saturation of the
        quantized error
@@ -150,7 +153,10 @@ every value of every parameter appears with every format at every SNR.
 The sections on are the first ones, each of 120 ps/nm with the sign of the
 link, 25 taps and SEC_GAMMA 200, and the bulk filter takes the rest of the
 link (1,200, 1,080 or 480 ps/nm in magnitude). Sections not on are
-bypassed. ``--formats``, ``--snrs`` and ``--rows`` run part of the set.
+bypassed. The bit-true chain takes the SEC_COEF codes of the cascade design
+of the DBP page (Coefficient design), so one section has its nearest codes
+and the six sections of a row have codes of their own.
+``--nearest-codes`` gives every section the nearest codes instead. ``--formats``, ``--snrs`` and ``--rows`` run part of the set.
 
 Program
 -------
@@ -283,79 +289,212 @@ singularity restart or a centering shift in either chain.
 
    QPSK, 10, 0, , 7, 8, "+1,200", 10.04, 10.06, 10.11, 0.02, "1, 0, 0", "1,688, 1,676", 30.7, PASS (slips)
    QPSK, 10, 1, second, 15, 32, "−1,200", 9.99, 10.00, 10.02, 0.01, "0, 0, 0", "470, 472", 32.3, PASS
-   QPSK, 10, 6, first, 7, 64, "+1,200", 9.72, 9.79, 9.84, 0.06, "0, 0, 0", "533, 632", 27.9, PASS
+   QPSK, 10, 6, first, 7, 64, "+1,200", 9.78, 9.79, 9.84, 0.01, "0, 0, 0", "599, 632", 32.5, PASS
    QPSK, 15, 0, , 15, 32, "+1,200", 14.92, 14.93, 14.97, 0.01, "0, 0, 0", "456, 453", 33.3, PASS
    QPSK, 15, 1, first, 7, 64, "−1,200", 14.64, 14.65, 14.70, 0.01, "0, 0, 0", "656, 664", 33.2, PASS
-   QPSK, 15, 6, second, 15, 8, "+1,200", 14.99, 15.12, 15.16, 0.12, "0, 0, 0", "1,717, 1,685", 29.9, PASS
+   QPSK, 15, 6, second, 15, 8, "+1,200", 15.07, 15.12, 15.16, 0.04, "0, 0, 0", "1,713, 1,685", 32.1, PASS
    QPSK, 20, 0, , 7, 64, "+1,200", 19.21, 19.22, 19.30, 0.01, "0, 0, 0", "337, 312", 33.7, PASS
    QPSK, 20, 1, second, 15, 8, "−1,200", 19.89, 19.94, 20.04, 0.05, "0, 0, 0", "5,315, 3,646", 33.1, PASS
-   QPSK, 20, 6, first, 7, 32, "+1,200", 18.78, 19.16, 19.22, 0.38, "0, 0, 0", "481, 472", 28.6, FAIL
+   QPSK, 20, 6, first, 7, 32, "+1,200", 19.12, 19.16, 19.22, 0.04, "0, 0, 0", "488, 472", 33.0, PASS
    16QAM, 10, 0, , 15, 32, "−1,200", 8.46, 8.57, 8.65, 0.11, "407, 367, 358", "2,637, 2,424", 19.2, PASS (slips)
    16QAM, 10, 1, first, 7, 64, "+1,200", 9.15, 9.22, 9.45, 0.08, "100, 77, 30", "1,103, 951", 22.7, PASS (slips)
-   16QAM, 10, 6, second, 15, 8, "−1,200", 4.45, 4.52, 4.54, 0.07, "3,011, 2,953, 2,996", "13,454, 13,468", 9.6, PASS (slips)
+   16QAM, 10, 6, second, 15, 8, "−1,200", 4.45, 4.52, 4.54, 0.07, "3,042, 2,953, 2,996", "13,499, 13,468", 11.7, PASS (slips)
    16QAM, 15, 0, , 7, 64, "−1,200", 14.61, 14.61, 14.69, 0.01, "0, 0, 0", "906, 798", 33.6, PASS
    16QAM, 15, 1, second, 15, 8, "+1,200", 13.41, 13.42, 13.46, 0.01, "177, 178, 180", "3,379, 3,389", 22.6, PASS (slips)
-   16QAM, 15, 6, first, 7, 32, "−1,200", 14.44, 14.60, 14.68, 0.16, "0, 0, 0", "1,262, 1,087", 27.9, PASS
+   16QAM, 15, 6, first, 7, 32, "−1,200", 14.58, 14.60, 14.68, 0.01, "0, 0, 0", "1,168, 1,087", 32.8, PASS
    16QAM, 20, 0, , 15, 8, "−1,200", 19.79, 19.79, 19.96, 0.00, "3, 3, 3", "1,457, 1,450", 32.5, PASS (slips)
    16QAM, 20, 1, first, 7, 32, "+1,200", 19.16, 19.18, 19.32, 0.02, "0, 0, 0", "1,462, 1,335", 33.4, PASS
-   16QAM, 20, 6, second, 15, 64, "−1,200", 19.22, 19.50, 19.69, 0.28, "0, 0, 0", "854, 800", 30.5, PASS
-   64QAM, 10, 0, , 7, 64, "+1,200", 5.68, 6.33, 9.10, 0.65, "3,055, 2,526, 127", "4,919, 2,761", 10.9, FAIL (slips)
-   64QAM, 10, 1, second, 15, 8, "−1,200", 2.89, 3.22, 3.26, 0.33, "4,379, 4,083, 3,807", "16,827, 15,964", 8.0, FAIL (slips)
-   64QAM, 10, 6, first, 7, 32, "+1,200", 6.70, 7.48, 7.90, 0.78, "1,630, 1,131, 733", "5,879, 4,164", 10.7, FAIL (slips)
+   16QAM, 20, 6, second, 15, 64, "−1,200", 19.44, 19.50, 19.69, 0.06, "0, 0, 0", "848, 800", 33.1, PASS
+   64QAM, 10, 0, , 7, 64, "+1,200", 5.67, 6.30, 9.10, 0.64, "3,062, 2,540, 127", "4,919, 2,761", 11.0, FAIL (slips)
+   64QAM, 10, 1, second, 15, 8, "−1,200", 2.89, 3.22, 3.26, 0.33, "4,379, 4,083, 3,807", "16,826, 15,964", 8.0, FAIL (slips)
+   64QAM, 10, 6, first, 7, 32, "+1,200", 6.75, 7.51, 7.90, 0.76, "1,649, 1,134, 733", "6,046, 4,164", 11.2, FAIL (slips)
    64QAM, 15, 0, , 15, 8, "+1,200", 5.83, 6.01, 5.37, 0.18, "2,883, 2,768, 2,978", "13,012, 12,674", 11.2, PASS (slips)
-   64QAM, 15, 1, first, 7, 32, "−1,200", 12.36, 12.78, 12.88, 0.42, "322, 226, 193", "2,267, 1,578", 19.0, FAIL (slips)
-   64QAM, 15, 6, second, 15, 64, "+1,200", 13.93, 14.25, 14.08, 0.31, "33, 7, 4", "1,087, 573", 24.6, FAIL (slips)
-   64QAM, 20, 0, , 7, 32, "+1,200", 19.01, 19.05, 19.25, 0.04, "3, 3, 2", "1,258, 1,031", 36.6, PASS (slips)
-   64QAM, 20, 1, second, 15, 64, "−1,200", 18.68, 18.80, 19.83, 0.11, "5, 1, 0", "2,280, 1,434", 32.7, PASS (slips)
-   64QAM, 20, 6, first, 7, 8, "+1,200", 10.25, 10.93, 11.08, 0.68, "1,044, 899, 872", "7,617, 7,051", 11.0, FAIL (slips)
+   64QAM, 15, 1, first, 7, 32, "−1,200", 12.46, 12.87, 12.88, 0.41, "321, 226, 193", "2,267, 1,578", 19.1, FAIL (slips)
+   64QAM, 15, 6, second, 15, 64, "+1,200", 14.16, 14.35, 14.08, 0.19, "31, 7, 4", "1,002, 573", 26.8, PASS (slips)
+   64QAM, 20, 0, , 7, 32, "+1,200", 19.04, 19.07, 19.25, 0.04, "3, 3, 2", "1,258, 1,031", 37.1, PASS (slips)
+   64QAM, 20, 1, second, 15, 64, "−1,200", 18.97, 19.09, 19.83, 0.11, "5, 1, 0", "2,280, 1,434", 34.0, PASS (slips)
+   64QAM, 20, 6, first, 7, 8, "+1,200", 10.80, 10.93, 11.08, 0.13, "908, 899, 872", "7,063, 7,051", 14.5, PASS (slips)
 
 Rows that miss
 --------------
 
-Seven rows miss. The rows with six sections lose the most where nothing
-slips, and the 64QAM rows at 10 and 15 dB miss with many slips in both
-chains.
+Four rows miss, all of them 64QAM rows that slip in every chain: the three
+rows at 10 dB and the row at 15 dB with 7 MIMO taps. Every QPSK and 16QAM
+row lies within 0.11 dB, and within 0.06 dB where neither chain slips.
 
-The bit-true sections multiply by the SEC_COEF codes (10 bits, 256 = 1.0),
-and the double chain by the exact LS-CO taps. The six sections of a row have
-the same dispersion and the same codes, so their coefficient errors add in
-amplitude, and the response error of the cascade is about six times that of
-one section. The agreement of the six-section rows without slips is 28 to 31
-dB, against 32 to 37 dB for the other rows without slips. QPSK at 20 dB
-misses by 0.38 dB and 16QAM at 20 dB comes to 0.28 dB, against at most 0.05
-dB in the QPSK and 16QAM rows with none or one section that do not slip.
-With the equalizer held at fixed taps it cannot absorb any of the error, and
-the six-section rows then lose 0.7 dB at 20 dB and 1.7 dB at 25 dB (next
-table). ``--coef-codes`` runs the double chain on the SEC_COEF codes instead
+Six sections
+~~~~~~~~~~~~
+
+With the nearest codes in every section (``--nearest-codes``) the six
+sections of a row carried the same SEC_COEF codes, whose errors added in
+amplitude. QPSK at 20 dB then missed by 0.38 dB and 16QAM at 20 dB came to
+0.28 dB where nothing slipped, and the agreement of those rows was 28 to 31
+dB. With the cascade codes the six-section rows that do not slip lie within
+0.06 dB, and their agreement of 32.1 to 33.1 dB is that of the rows with
+fewer sections. ``--coef-codes`` runs the double chain on the codes instead
 of the exact taps, which leaves only the arithmetic of the datapath between
-the chains. With the codes, every QPSK and 16QAM row with six sections that
-does not slip comes within 0.03 dB of the bit-true chain, and the agreement
-of those rows rises to 32 to 34 dB (``make accuracy
-ACC_ARGS=--coef-codes``). The rows that still miss are the 64QAM rows at 10
-dB (0.65, 0.34 and 0.80 dB) and the one at 15 dB with 7 taps (0.43 dB), all
-with many slips. Note that the loss of the six-section rows comes from the
-width of SEC_COEF and not from the datapath. Sections of different
-dispersion have different coefficient errors, and such plans were not
-measured.
+the chains.
+
+Phase search
+~~~~~~~~~~~~
 
 64QAM at 10 dB slips a thousand times or more in the double chain as well
-(1,131 to 4,083, against 127 to 3,807 in the idealized receiver), so its
+(1,134 to 4,083, against 127 to 3,807 in the idealized receiver), so its
 figures depend on where the slips fall. The bit-true chain slips more than
 the double chain in every 64QAM row with slips but one, in which both slip
-three times. The phase-search window of 8 symbols slips in every chain for
-64QAM at every SNR and for 16QAM at 10 and 15 dB, which is a loss of the
-algorithm and not of the arithmetic.
+three times. The phase-search window of 8 symbols slips
+in every chain for 64QAM at every SNR and for 16QAM at 10 and 15 dB, which
+is a loss of the algorithm and not of the arithmetic.
 
-With the link's offset written into FOE_FREQ and the estimator loop held
-(``make accuracy ACC_ARGS="--formats 64qam --snrs 10,15 --foe-known"``), the
-double chain reaches the figure of the idealized receiver in the 64QAM row
-at 10 dB with 7 taps (9.10 dB with 116 slips, against 9.10 dB with 127), but
-the bit-true chain slips 345 times and misses by 0.59 dB. It also loses the
-other two 64QAM rows at 10 dB (no figure with the 8-symbol window, −4.60 dB
-with six sections), and it still misses the 15 dB row with 7 taps by 0.46
-dB. The extra slips of the bit-true chain on 64QAM therefore come from its
-datapath behind the frequency estimate, in the equalizer or the phase
-search, and were not isolated further.
+``make acc-swap`` runs ``dv/acc/swap.py`` on the 64QAM rows at 10 and 15
+dB. It records the equalizer input, the equalizer output and the derotator
+output of both chains, and runs the units behind one boundary of either
+chain on the stream of the other, rounded half up and limited to the
+boundary width where it enters the bit-true chain. The bit-true units
+behind each boundary first rebuild the bit-true output exactly from their
+own input, which checks the capture. The table gives the SNR in dB and the
+measured slips. A hybrid whose output cannot be aligned over the measured
+range has no figure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row (SNR, sections, taps, window)
+     - Bit-true
+     - Double
+     - Bit-true into double derotator
+     - Bit-true into double phase search
+     - Double into bit-true derotator
+     - Double into bit-true phase search
+   * - 10 dB, 0, 7, 64
+     - 5.67 (3,062)
+     - 6.30 (2,540)
+     - 6.31 (2,538)
+     - 6.35 (2,504)
+     - 5.67 (3,091)
+     - 5.62 (3,114)
+   * - 10 dB, 1, 15, 8
+     - 2.89 (4,379)
+     - 3.22 (4,083)
+     - 3.22 (4,102)
+     - no figure
+     - no figure
+     - 2.82 (4,414)
+   * - 10 dB, 6, 7, 32
+     - 6.75 (1,649)
+     - 7.51 (1,134)
+     - −4.51 (4,355)
+     - 7.57 (1,079)
+     - 6.65 (1,727)
+     - no figure
+   * - 15 dB, 0, 15, 8
+     - 5.83 (2,883)
+     - 6.01 (2,768)
+     - no figure
+     - 6.02 (2,811)
+     - no figure
+     - 5.84 (2,856)
+   * - 15 dB, 1, 7, 32
+     - 12.46 (321)
+     - 12.87 (226)
+     - 12.92 (217)
+     - 12.91 (224)
+     - 12.43 (330)
+     - no figure
+   * - 15 dB, 6, 15, 64
+     - 14.16 (31)
+     - 14.35 (7)
+     - 14.33 (9)
+     - 14.33 (7)
+     - 14.19 (27)
+     - 14.19 (29)
+
+Every hybrid with a figure takes the SNR and the slips of the chain whose
+phase search it runs, within 0.10 dB, except one that loses the signal for
+the whole record. The swaps at the equalizer input give the same result
+within 0.11 dB, so
+the front end, the equalizer and the derotator of the bit-true chain cost
+nothing that the phase search notices, and the loss is in the bit-true
+phase search.
+
+``make acc-cpr`` runs ``dv/acc/cpr_variants.py``, which builds the
+bit-true chain from a copy of the model with one step of the phase search
+changed and measures it on the same rows. The model itself is not changed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row (SNR, sections, taps, window)
+     - Model
+     - Test rotation to 2^-14
+     - Error not rounded
+     - Error not saturated
+     - Error saturated at 8 bits
+     - 64QAM error in g/16
+     - Double
+   * - 10 dB, 0, 7, 64
+     - 5.67
+     - 5.66
+     - 5.67
+     - 6.31
+     - 6.27
+     - 6.29
+     - 6.30
+   * - 10 dB, 1, 15, 8
+     - 2.89
+     - 2.83
+     - 2.89
+     - 3.28
+     - 3.27
+     - 3.21
+     - 3.22
+   * - 10 dB, 6, 7, 32
+     - 6.75
+     - 6.73
+     - 6.77
+     - 7.55
+     - −4.53
+     - 7.54
+     - 7.51
+   * - 15 dB, 0, 15, 8
+     - 5.83
+     - 5.86
+     - 5.86
+     - 5.99
+     - 5.99
+     - −4.84
+     - 6.01
+   * - 15 dB, 1, 7, 32
+     - 12.46
+     - 12.42
+     - 12.44
+     - 12.92
+     - 12.92
+     - 12.93
+     - 12.87
+   * - 15 dB, 6, 15, 64
+     - 14.16
+     - 14.17
+     - 14.18
+     - 14.32
+     - 14.32
+     - 14.32
+     - 14.35
+
+The test rotation and the rounding of the error change nothing. The loss
+comes from the saturation of the quantized error at ±63 units of g/32, which
+is ±1.97 g. At 10 and 15 dB the noise often carries symbols of the outer
+levels further than that from their decision, and their clipped distances
+then weigh less in the cost that the search minimizes. Without the saturation the bit-true chain reaches the double
+figure in all six rows, within 0.06 dB. An 8-bit error or an error in
+units of g/16 for 64QAM reach it in five rows, and each loses the signal
+for the whole record in one other row, as the double phase search on the
+bit-true derotator output does in the six-section row at 10 dB. These rows
+therefore lie where the phase search can lose the signal in either
+arithmetic, and a single run decides little. The earlier run with the
+link's offset in FOE_FREQ and the estimator held (``make accuracy
+ACC_ARGS="--formats 64qam --snrs 10,15 --foe-known"``) lost the same
+six-section row in the bit-true chain (−4.60 dB).
 
 Agreement of the double chains
 ------------------------------
@@ -381,9 +520,6 @@ equalizer structure, but differ in the parts below.
    * - Frequency
      - One estimate per 32,768 symbols, then the first-order loop
      - One spectral peak over the record
-   * - 64QAM refinement
-     - Window cut at the word end
-     - Full window for every group
    * - Bulk CD constant
      - A_q/2^24
      - A from the wavelength and the sample rate
@@ -847,6 +983,73 @@ offset less the lag of the first-order loop, r·8192/GAIN.
      - 16QAM
      - 21.80
      - 23.39
+
+Double chain on the 64QAM loop cases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make acc-top`` runs ``dv/acc/top_double.py`` on ``top_dd64_p2g``,
+``top_dd64_m2g``, ``top_q64_walk`` and ``top_q64_jumps``. It writes the
+record of each case with the generator of the top-level cases, takes it
+through the ideal 8-bit ADC of the float figure, and runs the bit-true
+chain and the double chain with the program of the case. Both start CMA
+from the matched filter at the radius and MU_SHIFT of the case with the
+estimator over 2^10 words, and at ``dd_at`` take the MIMO_MODE, MU_SHIFT
+and FOE_CTRL of the case, with the decision-aided loop at GAIN 32. IQ
+adaptation and the timing loop are off in both, because the double chain
+has neither. Symbol errors are counted as in the top-level model, on the
+fixed grid after the quarter turn of every block of 64 symbols, over the
+measured symbols of the case. The design figures are those of ``make test
+T=name`` with the testbench ADC.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Limits
+     - Design, testbench ADC
+     - Bit-true, ideal ADC
+     - Double, ideal ADC
+   * - ``top_dd64_p2g``
+     - 20.0 dB, 2.2 %
+     - 21.04 dB, 2.95 %
+     - 20.93 dB, 2.62 %
+     - 20.95 dB, 2.57 %
+   * - ``top_dd64_m2g``
+     - 20.0 dB, 2.2 %
+     - 21.22 dB, 2.29 %
+     - 21.26 dB, 2.09 %
+     - 21.28 dB, 2.04 %
+   * - ``top_q64_walk``
+     - 18.0 dB, 2.2 %
+     - 21.06 dB, 2.79 %
+     - 21.04 dB, 2.75 %
+     - 21.06 dB, 2.72 %
+   * - ``top_q64_jumps``
+     - 15.0 dB, 2.2 %, 6 quarter turns
+     - 19.73 dB, 3.18 %, 5 turns
+     - 20.75 dB, 3.26 %, 4 turns
+     - 20.76 dB, 3.26 %, 4 turns
+
+On the same input the arithmetic costs at most 0.02 dB and 0.05 % of
+symbol errors. The double chain misses the 2.2 % of ``top_dd64_p2g``,
+``top_q64_walk`` and ``top_q64_jumps`` as well, so these misses are losses
+of the algorithm at a channel SNR of 22 dB, where the chains reach about
+21 dB and the limit needs about 21.3 dB. In ``top_dd64_p2g`` the two
+outputs settle at 1.022 and 0.979 of the nominal scale in both chains, and
+decisions at the fitted scale of each output bring the errors down to
+2.21 % (bit-true) and 2.19 % (double). In the other cases the outputs lie
+within 1.5 % of nominal, and the fitted scale changes the error counts by
+less than 3 %. Both chains turn the output 4 times in ``top_q64_jumps``,
+where the case expects 6, because a jump of 47° lies close to the 45° at
+which the phase search takes the other quarter turn. ``top_dd64_m2g``
+passes in both chains on the ideal ADC, so its miss in the design comes
+from the testbench ADC (skew, DC, IQ imbalance and the timing loop) and
+not from the arithmetic of the chain. The CPR of the bit-true chain counts
+more slips than that of the double chain in every case (836 against 499 in
+``top_dd64_p2g``), as in the rows of the accuracy measurement.
+
+``acq_q64_l16`` was not run in the double chain, because the double chain
+has no sequencer, dispersion scan or timing loop.
 
 DBP gain of the bit-true chain
 ------------------------------
