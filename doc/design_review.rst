@@ -184,10 +184,12 @@ known-issues list in the README carries it.
      - ``cpr_windows``, ``cpr_boundary`` and ``cpr_walk``, exact against
        the unit model, and ``cprm_q64`` and ``cprm_q64_l64``, exact against
        the bit-true model. ``cprm_q64_l64`` kills mutants m52, m53 and
-       m54. With the refinement, 64QAM at 20 dB is within 0.04
-       and 0.11 dB of the double chain of the same units with none or one
-       section, and it misses the 0.3 dB target at 10 dB and at 15 dB with
-       7 taps, where both chains slip (``make accuracy``).
+       m54. With the refinement, 64QAM at 20 dB is within 0.04, 0.11 and
+       0.13 dB of the double chain of the same units with none, one or six
+       sections, and it misses the 0.3 dB target at 10 dB and at 15 dB with
+       7 taps, where both chains slip (``make accuracy``). The extra slips
+       of the bit-true chain come from the saturation of the quantized error
+       of the phase search (``make acc-swap``, ``make acc-cpr``).
    * - R12
      - Full-width simulation and a flat full-width synthesis do not fit the
        machines.
