@@ -535,17 +535,22 @@ phase search adapts. The bit-true chain runs the same program.
 
    QPSK, 20, 1, second, 8, "−1,200", 20.04, 20.04, 0.01, "0, 0", 19.98
    QPSK, 25, 0, , 32, "+1,200", 24.38, 24.40, 0.02, "0, 0", 24.35
-   QPSK, 25, 6, second, 8, "+1,200", 24.35, 24.37, 0.02, "0, 0", 22.67
-   16QAM, 20, 0, , 8, "−1,200", 19.95, 19.97, 0.02, "4, 3", 19.93
-   16QAM, 20, 6, second, 64, "−1,200", 19.68, 19.69, 0.01, "0, 0", 18.99
-   16QAM, 25, 1, second, 8, "+1,200", 24.55, 24.57, 0.02, "0, 0", 24.44
+   QPSK, 25, 6, second, 8, "+1,200", 24.35, 24.37, 0.02, "0, 0", 24.17
+   16QAM, 20, 0, , 8, "−1,200", 19.95, 19.96, 0.02, "4, 3", 19.93
+   16QAM, 20, 6, second, 64, "−1,200", 19.68, 19.69, 0.01, "0, 0", 19.62
+   16QAM, 25, 1, second, 8, "+1,200", 24.55, 24.57, 0.02, "0, 0", 24.43
    64QAM, 20, 1, second, 64, "−1,200", 19.83, 19.83, 0.00, "0, 0", 19.79
    64QAM, 25, 0, , 8, "+1,200", 24.21, 24.44, 0.23, "5, 4", 24.22
-   64QAM, 25, 6, second, 64, "+1,200", 24.32, 24.32, 0.00, "0, 0", 22.57
+   64QAM, 25, 6, second, 64, "+1,200", 24.30, 24.32, 0.01, "0, 0", 24.14
 
 QPSK and 16QAM agree within 0.02 dB, and 64QAM with the 64-symbol window
 within 0.01 dB. With the 8-symbol window 64QAM slips in both, and the
-refinement of a single group then differs between them. With the loops
+idealized receiver lies 0.23 dB higher. The equalizer held at fixed taps
+cannot absorb an error of the sections, so these rows show the codes
+plainly. With the nearest codes the bit-true chain lost 1.68 dB (QPSK at 25
+dB), 0.69 dB (16QAM at 20 dB) and 1.75 dB (64QAM at 25 dB) in the rows with
+six sections, and with the cascade codes it loses 0.18, 0.06 and 0.16 dB.
+With the loops
 running, the idealized receiver lies 0.02 to 0.2 dB above the double chain
 where neither slips, which is the cost of the adaptive loops of the chain
 against passes over the whole record (Results).
