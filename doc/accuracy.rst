@@ -570,28 +570,29 @@ NCO uses all of F.
 The program of the results table keeps TRACK clear. ``--foe-track GAIN``
 sets FOE_CTRL.TRACK and FOE_TRACK.GAIN at the tracking step in both chains,
 and ``--chains double`` runs the double chain alone (no verdict). With GAIN
-32 (``make accuracy ACC_ARGS=--foe-track 32``) every QPSK row changes by at
-most 0.003 dB, and the rows below change by more than 0.05 dB or lose the
-signal.
+32 (``make accuracy ACC_ARGS=--foe-track 32``, 761 s in two processes)
+every QPSK row changes by at most 0.003 dB, and the rows below change by
+more than 0.05 dB or lose the signal.
 
 .. csv-table::
    :header: Format, SNR (dB), Sections, Taps, Window, "Bit-true (dB), without and with tracking", "Double (dB), without and with tracking", "Slips with tracking (bit-true, double)", Result with tracking
 
    16QAM, 10, 1, 7, 64, "9.15, 9.33", "9.22, 9.37", "35, 29", PASS (slips)
-   16QAM, 10, 6, 15, 8, "4.45, no figure", "4.52, 4.47", "lost, 3,000", FAIL (unaligned)
-   64QAM, 10, 0, 7, 64, "5.68, no figure", "6.33, no figure", "lost, lost", FAIL (unaligned)
-   64QAM, 10, 1, 15, 8, "2.89, 3.10", "3.22, 3.50", "3,943, 3,731", FAIL (slips)
-   64QAM, 10, 6, 7, 32, "6.70, 7.08", "7.48, 7.99", "1,221, 689", FAIL (slips)
-   64QAM, 15, 1, 7, 32, "12.36, 12.48", "12.78, 12.96", "286, 192", FAIL (slips)
-   64QAM, 15, 6, 15, 64, "13.93, 14.10", "14.25, 14.32", "12, 5", PASS (slips)
-   64QAM, 20, 0, 7, 32, "19.01, 19.08", "19.05, 19.14", "3, 0", PASS (slips)
-   64QAM, 20, 1, 15, 64, "18.68, 19.57", "18.80, 8.80", "0, 2,461", FAIL (diverged)
-   64QAM, 20, 6, 7, 8, "10.25, 10.08", "10.93, 10.78", "1,123, 929", FAIL (slips)
+   16QAM, 10, 6, 15, 8, "4.45, 4.43", "4.52, 4.47", "3,068, 3,000", PASS (slips)
+   64QAM, 10, 0, 7, 64, "5.67, no figure", "6.30, no figure", "lost, lost", FAIL (unaligned)
+   64QAM, 10, 1, 15, 8, "2.89, 3.10", "3.22, no figure", "3,943, lost", FAIL (unaligned)
+   64QAM, 10, 6, 7, 32, "6.75, 7.20", "7.51, 8.06", "1,208, 688", FAIL (slips)
+   64QAM, 15, 1, 7, 32, "12.46, 12.59", "12.87, 13.06", "286, 192", FAIL (slips)
+   64QAM, 15, 6, 15, 64, "14.16, 14.29", "14.35, 14.41", "15, 5", PASS (slips)
+   64QAM, 20, 0, 7, 32, "19.04, 19.10", "19.07, 19.15", "3, 0", PASS (slips)
+   64QAM, 20, 1, 15, 64, "18.97, 19.57", "19.09, 8.82", "0, 2,473", FAIL (diverged)
+   64QAM, 20, 6, 7, 8, "10.80, 10.63", "10.93, 10.78", "956, 929", PASS (slips)
 
 The loop lowers the slips of 16QAM at 10 dB and of most 64QAM rows, but it
-holds no signal that the phase search has lost. In the 64QAM row at 20 dB
-with 15 taps the estimate held at the tracking step is 340 MHz off in both
-chains, because the equalizer had not separated the polarizations when the
+holds no signal that the phase search has lost. Both chains lose the 64QAM
+row at 10 dB with 7 taps, and the double chain also the row at 10 dB with
+the 8-symbol window. In the 64QAM row at 20 dB with 15 taps the estimate
+held at the tracking step is 340 MHz off in both chains, because the equalizer had not separated the polarizations when the
 last estimate was taken. The decision-aided loop then pulls in over about
 3,000 words in the bit-true chain and about 6,000 in the double chain, with
 the phase search slipping meanwhile, and holds the offset within 0.4 MHz
