@@ -208,6 +208,70 @@ effect is ``min(25, max(5, TAPS | 1))``, so an even value is taken as the
 next odd one. The coefficients of j > (T - 1)/2 are replaced by zero when
 the active copy is loaded, which keeps the latency independent of T.
 
+Coefficient design
+------------------
+
+The host fits least-squares taps h_s(j) to the compensating response of the
+dispersion of each section and turns them into SEC_COEF codes. The nearest
+codes, ``round(256·h_s(j))``, are the best choice for one section. In a
+cascade, however, the code errors of the sections add, and in amplitude
+where the sections have the same dispersion and therefore the same codes.
+The recommended procedure designs the codes of the active sections in
+physical order, each against the response of the cascade up to it:
+
+1. Section 0 takes the nearest codes (round half up, limited to −512 and
+   511).
+2. For section s ≥ 1, E_s is the product of the exact responses of sections
+   0 to s, and C_(s−1) the product of the coded responses of sections 0 to
+   s − 1. The taps of section s are fitted by weighted least squares so
+   that ``C_(s−1)·H_s`` approaches E_s, with weight 1 over the band of the
+   tap fit and √(3·10⁻⁴) above it, and are rounded to codes.
+3. The codes of section s are then moved by one step at a time, in the real
+   or the imaginary part of one tap, while each step lowers the weighted
+   error of ``C_(s−1)·H_s`` against E_s.
+
+Each section thereby absorbs part of the code error of the sections before
+it, and a single active section keeps its nearest codes. Above the band the
+fit weights the gain of the section itself, as the tap fit does, and not
+that of the cascade, because the cascade before it is small there and the
+section would otherwise take a large out-of-band gain and saturate. With 25
+taps the error of six sections stays at that of one, and with 13 taps, which
+leave less room for the correction, it lies 4 to 7 dB above it. The
+nonlinear rotation between the FIRs is left out of the design. The table
+gives the in-band error power of the coded cascade relative to the exact
+one (``coefs.cascade_error_db`` in ``dv/py``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sections
+     - Nearest codes (dB)
+     - Cascade design (dB)
+   * - 1 of 120 ps/nm, 25 taps
+     - −42.6
+     - −42.6
+   * - 2 of 120 ps/nm, 25 taps
+     - −36.5
+     - −45.0
+   * - 6 of 120 ps/nm, 25 taps
+     - −27.0
+     - −43.1
+   * - 1 of −150 ps/nm, 13 taps
+     - −45.4
+     - −45.4
+   * - 6 of −150 ps/nm, 13 taps
+     - −29.7
+     - −38.9
+   * - 6 of 120 ps/nm, 13 taps
+     - −31.5
+     - −42.5
+   * - 6 of the 250 km plan (150 to 43 ps/nm, 25 taps)
+     - −33.5
+     - −44.1
+   * - 6 of ``inv_six_mix`` (150 to −150 ps/nm, 9 to 25 taps)
+     - −38.3
+     - −43.0
+
 Bypass
 ------
 
@@ -469,8 +533,8 @@ filter covers ±468 ps/nm and each section up to 150 ps/nm.
 
 Each case programs manual mode with every loop off, the ingress DC and IQ
 correction off, CD_TRIM = 0, CD_EDGE = 19 (the signal band plus 2.5 GHz),
-SEC_GAMMA = 0 and the 10-bit LS-CO taps of each active section for its
-dispersion and tap count. The other sections are bypassed. All settings take
+SEC_GAMMA = 0 and the SEC_COEF codes of the active sections from the
+procedure of `Coefficient design`_. The other sections are bypassed. All settings take
 effect with one commit. The ADC ports are driven with 1,600 words of noiseless
 QPSK at 2 samples per symbol (RRC roll-off 0.1) that carries the summed
 dispersion, at 24 ADC codes RMS per part, which is 96 LSB at the ingress
@@ -535,81 +599,83 @@ given as section, dispersion in ps/nm and taps.
      - 468
      - none
      - 468
-     - 25.08
-     - 24.06
-     - 25.07
+     - 24.93
+     - 23.92
+     - 24.91
      - 0.25 (0.82 allowed)
    * - ``inv_bulk_m468``
      - −468
      - none
      - −468
-     - 25.26
-     - 24.24
-     - 25.25
+     - 25.19
+     - 24.18
+     - 25.17
      - 0.25 (0.82 allowed)
    * - ``inv_one_p``
      - 234
      - 0: 150, 25
      - 384
-     - 32.95
-     - 31.58
-     - 32.89
-     - 0.37 (1.15 allowed)
+     - 32.79
+     - 31.42
+     - 32.72
+     - 0.38 (1.15 allowed)
    * - ``inv_one_m``
      - −234
      - 3: −150, 25
      - −384
-     - 33.02
-     - 31.63
-     - 32.94
-     - 0.37 (1.15 allowed)
+     - 32.81
+     - 31.43
+     - 32.74
+     - 0.38 (1.15 allowed)
    * - ``inv_three_p``
      - 468
      - 0: 150, 25. 2: 100, 17. 5: 75, 13
      - 793
-     - 25.79
-     - 24.69
-     - 25.74
+     - 26.10
+     - 24.99
+     - 26.02
      - 0.60 (1.82 allowed)
    * - ``inv_three_m``
      - −234
      - 1: −150, 25. 3: −150, 21. 4: −120, 15
      - −654
-     - 31.27
-     - 29.87
-     - 31.15
+     - 32.88
+     - 31.29
+     - 32.61
      - 0.61 (1.82 allowed)
    * - ``inv_six_p``
      - 468
      - all six: 150, 25
      - 1368
-     - 23.26
-     - 22.18
-     - 23.18
-     - 0.87 (2.82 allowed)
+     - 26.54
+     - 25.34
+     - 26.41
+     - 0.88 (2.82 allowed)
    * - ``inv_six_m``
      - −468
      - all six: −150, 25
      - −1368
-     - 23.19
-     - 22.11
-     - 23.09
+     - 26.63
+     - 25.43
+     - 26.51
      - 0.88 (2.82 allowed)
    * - ``inv_six_mix``
      - −234
      - 150, −100, 50, −150, 120, −75 with 25, 17, 9, 25, 21 and 13 taps
      - −239
-     - 33.00
-     - 31.08
-     - 32.52
-     - 0.93 (2.82 allowed)
+     - 33.83
+     - 31.74
+     - 33.30
+     - 0.92 (2.82 allowed)
 
 The double-precision column is that of the generator, which the bound is
-taken from. Every test passes, and each simulation takes 4 to 14 s. The
-design stays within 0.5 dB of the double-precision model in every case, so
+taken from. Every test passes, and each test took 10 to 17 s. The
+design stays within 0.55 dB of the double-precision model in every case, so
 the fixed-point chain adds little to the overlap-save floor and the fit
-error. Six identical sections lose about 2 dB against the bulk filter alone,
-because their fit errors add.
+error. With the nearest codes in every section the generator gave 23.12 dB
+(``inv_six_p``) and 23.18 dB (``inv_six_m``) in double precision, about
+2 dB below the bulk filter alone, because the code errors of the six sections
+add. The cascade codes raise them to 26.54 and 26.63 dB.
 
 The testbench is ``dv/inv/tb_inv.sv`` with the file list ``dv/inv/inv.f``.
 The cases are ``dv/tests/cases/inv_*.txt``, the generator
