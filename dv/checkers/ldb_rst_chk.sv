@@ -12,11 +12,7 @@ module ldb_rst_chk #(
   // the copies start from any value, so nothing is checked before the first reset
   bit seen_reset = 1'b0;
 
-  always @(rst_n_in) begin
-    if (!rst_n_in) seen_reset = 1'b1;
-  end
-
-  always @(posedge clk) begin
+  always @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) seen_reset <= 1'b1;
   end
 
