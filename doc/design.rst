@@ -269,7 +269,7 @@ signal that crosses a unit boundary leaves a register and meets at most one
 level of logic before the next one (synthesis page, Boundary signals). Each
 port stage adds one clock to its unit. The six sections then take 126
 clocks (operator 14, FIR 7), 12 more than their line above, the MIMO takes
-11, and the demapper, packing and FIFO take 8. The whole chain stays well
+11, the FOE 7, and the demapper, packing and FIFO take 8. The whole chain stays well
 within the 320 clocks of the target (README, Figures).
 
 Connections

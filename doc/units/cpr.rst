@@ -553,7 +553,7 @@ and both rotations are those of the refined phase that was applied to the
 output word. The error of output word n leaves on ``cpr_err_x`` and
 ``cpr_err_y`` six clocks after output word n, with ``cpr_err_valid`` high,
 in the layout of the MIMO error port. That is 55 clocks after input word
-n+2 and, with the 6 clocks of the FOE, 61 clocks after the MIMO output word
+n+2 and, with the 7 clocks of the FOE, 62 clocks after the MIMO output word
 n+2, inside the 80 clocks that the MIMO update allows. The update delay of
 the MIMO therefore stays at D_UPD = 103 valid words. With CPR_EN clear the
 CPR part is the identity (q = 0, C = 2048, S = 0), so only the FOE rotation

@@ -101,6 +101,19 @@ word.
      - Rotation values of update symbol k: cosine c at ``[26*k +: 13]``,
        sine s at ``[26*k+13 +: 13]``, the same for X and Y.
 
+Port stage
+----------
+
+Every input but ``foe_ft_inc`` and ``foe_ft_valid`` is registered at the
+port before any logic, so the unit works one clock behind its ports. The
+valid is registered as separate copies straight from the port, one for every
+32 power slices of the estimator, one for its sums and flags, one for its
+CORDIC and one for the frequency loop and the derotator, so that no register
+drives more than 32 slices. In the rest of this page the clock of a word is
+the clock after the word is on the input ports. The settings, ``commit_now``
+and a FOE_FREQ write are delayed with the words, so every word meets the
+same settings and the same write as on the ports.
+
 NCO and derotator
 -----------------
 
@@ -299,17 +312,20 @@ that range when TRACK is set.
 Increment queue
 ~~~~~~~~~~~~~~~
 
-The increment is registered at the input. In the next clock it is
-multiplied by GAIN of that clock, and in the clock after the product enters
-a queue of 64 entries, from which it can be used one clock later. The queue
-is read at every valid input word from word D_FT − 1 after reset on, whether
-the correction is applied or dropped, so word m always meets c_(m − D_FT + 1).
+The increment is registered at the input and once more behind it. In the
+clock after its first register it is multiplied by the GAIN held in the port
+stage, which is GAIN as it was on the port in the clock after the increment
+arrived. In the clock after the product enters a queue of 64 entries, from
+which it can be used one clock later. The queue is read at every valid input
+word from word D_FT − 1 after reset on, whether the correction is applied or
+dropped, so word m always meets c_(m − D_FT + 1).
 
-The CPR sends I_n 24 clocks after FOE input word n + 1, so c_n can be used
-27 clocks after word n + 1. Word n + D_FT − 1 comes at least D_FT − 2 clocks
-after word n + 1, so every correction waits in the queue for its word, and
-gaps in ``foe_valid_in`` change neither F nor any output word. The 31 clocks
-to spare allow port registers on the path. At most D_FT − 1 products wait.
+The CPR sends I_n 25 clocks after FOE input word n + 1 is on the ports, so
+c_n can be used 29 clocks after that. Word n + D_FT − 1 is taken at least
+D_FT − 1 clocks after word n + 1 is on the ports, so every correction waits
+in the queue for its word, and gaps in ``foe_valid_in`` change neither F nor
+any output word. The 30 clocks to spare allow port registers on the path. At
+most D_FT − 1 products wait.
 
 The FOE has no format. A format commit changes nothing in the loop, and the
 increments across it are formed as at any other word (CPR page). With TRACK
@@ -361,6 +377,9 @@ Derotator pipeline
 
    * - Stage
      - Work
+   * - Port
+     - Input word, valid copies, token, settings and FOE_FREQ write
+       registered.
    * - 0
      - P_n, F_n and FOE_EN taken with the input word into one copy for
        every 32 lanes, P and F advanced.
@@ -375,15 +394,16 @@ Derotator pipeline
    * - 5
      - Shift and saturation into the output register.
 
-Output word n leaves 6 clocks after input word n, and the delay is zero
+Output word n leaves 7 clocks after input word n, and the delay is zero
 valid words. The token leaves with its word, and ``commit_now`` clears the
 token of every word inside the unit.
 
 Reset
 -----
 
-P, F, F_frac, E, the block counter, the write request, the stage 0 copies
-of P_n, F_n and FOE_EN, the valid and token bits of every stage, the
+P, F, F_frac, E, the block counter, the write request, the port registers
+of the valid, the token, the settings and the FOE_FREQ write, the stage 0
+copies of P_n, F_n and FOE_EN, the valid and token bits of every stage, the
 increment queue (empty), its word count, H and FOE_TRACK_SUM are reset to
 zero. Symbol, product and sum registers are not
 reset, and the block sum is cleared by the first word of each block.
