@@ -80,6 +80,72 @@ module ldb_foe (
   output wire foe_token_out;
   output wire [ROT_BUS_W-1:0] foe_rot_out;
 
+  // port stage
+  localparam integer EST_COPIES = (2 * SYMS + 31) / 32 + 2;
+  localparam integer VALID_COPIES = EST_COPIES + 1;
+
+  reg [SYM_BUS_W-1:0] port_x;
+  reg [SYM_BUS_W-1:0] port_y;
+  reg port_token;
+  reg port_commit;
+  reg port_foe_en;
+  reg [3:0] port_log2_avg;
+  reg [3:0] port_gain_shift;
+  reg port_acq;
+  reg port_track;
+  reg port_freeze;
+  reg [FOE_TRACK_GAIN_W-1:0] port_track_gain;
+  reg [FREQ_W-1:0] port_freq;
+  reg port_freq_wr;
+  wire [VALID_COPIES-1:0] port_valid;
+  wire foe_valid = port_valid[EST_COPIES];
+
+  always @(posedge clk) begin
+    port_x <= foe_x_in;
+    port_y <= foe_y_in;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_token      <= 1'b0;
+      port_commit     <= 1'b0;
+      port_foe_en     <= 1'b0;
+      port_log2_avg   <= 4'd0;
+      port_gain_shift <= 4'd0;
+      port_acq        <= 1'b0;
+      port_track      <= 1'b0;
+      port_freeze     <= 1'b0;
+      port_track_gain <= {FOE_TRACK_GAIN_W{1'b0}};
+      port_freq       <= {FREQ_W{1'b0}};
+      port_freq_wr    <= 1'b0;
+    end else begin
+      port_token      <= foe_token_in;
+      port_commit     <= commit_now;
+      port_foe_en     <= cfg_eff_foe_en;
+      port_log2_avg   <= cfg_foe_ctrl_log2_avg;
+      port_gain_shift <= cfg_foe_ctrl_gain_shift;
+      port_acq        <= cfg_foe_ctrl_acq;
+      port_track      <= cfg_foe_ctrl_track;
+      port_freeze     <= cfg_foe_ctrl_freeze;
+      port_track_gain <= cfg_foe_track_gain;
+      port_freq       <= cfg_foe_freq;
+      port_freq_wr    <= foe_freq_wr;
+    end
+  end
+
+  // The valid copies are loaded straight from the port, so the tree has one stage. The
+  // estimator slices take the first copies and the loop and derotator the last one.
+  ldb_fanout #(
+      .WIDTH (1),
+      .LEAVES(VALID_COPIES),
+      .DEPTH (1)
+  ) u_valid_tree (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (foe_valid_in),
+      .dout (port_valid)
+  );
+
   // estimator
   wire foe_est_valid;
   wire [FOE_ANGLE_W-1:0] foe_est_angle;
@@ -89,37 +155,44 @@ module ldb_foe (
   ) u_est (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .advance              (foe_valid_in),
-      .cfg_foe_ctrl_log2_avg(cfg_foe_ctrl_log2_avg),
-      .foe_x_in             (foe_x_in),
-      .foe_y_in             (foe_y_in),
+      .advance              (port_valid[EST_COPIES-1:0]),
+      .cfg_foe_ctrl_log2_avg(port_log2_avg),
+      .foe_x_in             (port_x),
+      .foe_y_in             (port_y),
       .est_valid            (foe_est_valid),
       .est_angle            (foe_est_angle)
   );
 
   // decision-aided increments, registered, scaled by the gain and queued for their word
   reg [FOE_TRACK_INC_W-1:0] track_inc;
+  reg [FOE_TRACK_INC_W-1:0] track_inc_late;
   reg track_inc_valid;
+  reg track_late_valid;
   reg signed [PRODUCT_W-1:0] track_product;
   reg track_product_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       track_inc_valid <= 1'b0;
+      track_late_valid <= 1'b0;
       track_product_valid <= 1'b0;
     end else begin
       track_inc_valid <= foe_ft_valid;
-      track_product_valid <= track_inc_valid;
+      track_late_valid <= track_inc_valid;
+      track_product_valid <= track_late_valid;
     end
   end
 
+  // The increment waits one more clock, so it meets the gain of the clock after its arrival
+  // as the gain comes out of the port stage.
   always @(posedge clk) begin
     if (foe_ft_valid) track_inc <= foe_ft_inc;
-    track_product <= $signed({1'b0, cfg_foe_track_gain}) * $signed(track_inc);
+    track_inc_late <= track_inc;
+    track_product <= $signed({1'b0, port_track_gain}) * $signed(track_inc_late);
   end
 
   reg [START_W-1:0] track_words;
-  wire track_pop = foe_valid_in && (track_words == START_WORDS);
+  wire track_pop = foe_valid && (track_words == START_WORDS);
   wire [PRODUCT_W-1:0] track_head;
   wire [PRODUCT_W-1:0] track_second;
   reg track_popped;
@@ -135,7 +208,7 @@ module ldb_foe (
       track_words  <= {START_W{1'b0}};
       track_popped <= 1'b0;
     end else begin
-      if (foe_valid_in && (track_words != START_WORDS)) track_words <= track_words + 1'b1;
+      if (foe_valid && (track_words != START_WORDS)) track_words <= track_words + 1'b1;
       track_popped <= track_pop;
     end
   end
@@ -174,14 +247,14 @@ module ldb_foe (
   reg [TRACK_W-1:0] foe_track_sum;
   reg [START_W-1:0] foe_hold;
 
-  wire foe_write_now = foe_valid_in & foe_write_req;
+  wire foe_write_now = foe_valid & foe_write_req;
   wire [FREQ_W-1:0] foe_est_next = {
     {(FREQ_W - FOE_ANGLE_W) {foe_est_angle[FOE_ANGLE_W-1]}}, foe_est_angle
   };
 
   // the rounding half joins the difference a word ahead of the shift
-  wire [DIFF_W:0] foe_diff_half = (cfg_foe_ctrl_gain_shift == 4'd0) ? {(DIFF_W + 1) {1'b0}} :
-      ({{DIFF_W{1'b0}}, 1'b1} << (cfg_foe_ctrl_gain_shift - 4'd1));
+  wire [DIFF_W:0] foe_diff_half = (port_gain_shift == 4'd0) ? {(DIFF_W + 1) {1'b0}} :
+      ({{DIFF_W{1'b0}}, 1'b1} << (port_gain_shift - 4'd1));
   wire [DIFF_W:0] foe_diff_next = {{2{foe_est_next[FREQ_W-1]}}, foe_est_next} -
       {{2{foe_freq[FREQ_W-1]}}, foe_freq} + foe_diff_half;
   wire signed [DIFF_W:0] foe_step_wide = foe_diff >>> foe_gain;
@@ -189,10 +262,10 @@ module ldb_foe (
   wire [FREQ_W-1:0] foe_tracked = foe_freq + foe_step;
 
   // the estimator is frozen while the decision-aided loop tracks
-  wire foe_est_apply = foe_diff_valid && cfg_eff_foe_en && !cfg_foe_ctrl_track &&
-      !cfg_foe_ctrl_freeze;
-  wire foe_track_apply = track_pop && cfg_eff_foe_en && cfg_foe_ctrl_track &&
-      !cfg_foe_ctrl_freeze && (foe_hold == {START_W{1'b0}});
+  wire foe_est_apply = foe_diff_valid && port_foe_en && !port_track &&
+      !port_freeze;
+  wire foe_track_apply = track_pop && port_foe_en && port_track &&
+      !port_freeze && (foe_hold == {START_W{1'b0}});
   wire [TRACK_W-1:0] foe_track_next = {foe_freq, foe_frac} + track_correction;
 
   always @(posedge clk or negedge rst_n) begin
@@ -209,20 +282,20 @@ module ldb_foe (
       foe_track_sum <= {TRACK_W{1'b0}};
       foe_hold <= {START_W{1'b0}};
     end else begin
-      if (foe_freq_wr) begin
+      if (port_freq_wr) begin
         foe_write_req   <= 1'b1;
-        foe_write_value <= cfg_foe_freq;
+        foe_write_value <= port_freq;
       end else if (foe_write_now) begin
         foe_write_req <= 1'b0;
       end
 
-      if (foe_valid_in) begin
-        foe_phase <= cfg_eff_foe_en ? foe_phase + (foe_freq << WORD_SHIFT) : {FREQ_W{1'b0}};
+      if (foe_valid) begin
+        foe_phase <= port_foe_en ? foe_phase + (foe_freq << WORD_SHIFT) : {FREQ_W{1'b0}};
 
         if (foe_est_valid) begin
           foe_est  <= foe_est_next;
           foe_diff <= foe_diff_next;
-          foe_gain <= cfg_foe_ctrl_gain_shift;
+          foe_gain <= port_gain_shift;
         end
         foe_diff_valid <= foe_est_valid & ~foe_write_req;
 
@@ -234,12 +307,12 @@ module ldb_foe (
           {foe_freq, foe_frac} <= foe_track_next;
           foe_track_sum <= foe_track_sum + track_correction;
         end else if (foe_est_apply) begin
-          foe_freq <= cfg_foe_ctrl_acq ? foe_est : foe_tracked;
+          foe_freq <= port_acq ? foe_est : foe_tracked;
           foe_frac <= {FOE_TRACK_FRAC_W{1'b0}};
           foe_track_sum <= {TRACK_W{1'b0}};
         end
 
-        if (foe_write_req || !cfg_eff_foe_en || foe_est_apply) foe_hold <= HOLD_WORDS;
+        if (foe_write_req || !port_foe_en || foe_est_apply) foe_hold <= HOLD_WORDS;
         else if (foe_hold != {START_W{1'b0}}) foe_hold <= foe_hold - 1'b1;
       end
     end
@@ -263,15 +336,15 @@ module ldb_foe (
       foe_valid_pipe <= {(PIPE_DEPTH + 1) {1'b0}};
       foe_token_pipe <= {(PIPE_DEPTH + 1) {1'b0}};
     end else begin
-      foe_valid_pipe <= {foe_valid_pipe[PIPE_DEPTH-1:0], foe_valid_in};
-      if (commit_now) foe_token_pipe <= {(PIPE_DEPTH + 1) {1'b0}};
-      else foe_token_pipe <= {foe_token_pipe[PIPE_DEPTH-1:0], foe_valid_in & foe_token_in};
+      foe_valid_pipe <= {foe_valid_pipe[PIPE_DEPTH-1:0], foe_valid};
+      if (port_commit) foe_token_pipe <= {(PIPE_DEPTH + 1) {1'b0}};
+      else foe_token_pipe <= {foe_token_pipe[PIPE_DEPTH-1:0], foe_valid & port_token};
     end
   end
 
   always @(posedge clk) begin
-    foe_x_word <= foe_x_in;
-    foe_y_word <= foe_y_in;
+    foe_x_word <= port_x;
+    foe_y_word <= port_y;
   end
 
   // phase, frequency and enable of the word, one copy for every 32 lanes
@@ -286,7 +359,7 @@ module ldb_foe (
       ) u_word_tree (
           .clk  (clk),
           .rst_n(rst_n),
-          .din  ({cfg_eff_foe_en, foe_freq, foe_phase}),
+          .din  ({port_foe_en, foe_freq, foe_phase}),
           .dout (foe_word_copies)
       );
     end else begin : g_word_register
@@ -294,7 +367,7 @@ module ldb_foe (
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) word_q <= {WORD_W{1'b0}};
-        else word_q <= {cfg_eff_foe_en, foe_freq, foe_phase};
+        else word_q <= {port_foe_en, foe_freq, foe_phase};
       end
 
       assign foe_word_copies = word_q;

@@ -17,6 +17,10 @@ module ldb_foe_est (
   `include "ldb_foe_tables.vh"
 
   localparam integer TERMS = 2 * SYMS;
+  localparam integer SLICE_COPIES = (TERMS + 31) / 32;
+  localparam integer SUM_COPY = SLICE_COPIES;
+  localparam integer CORDIC_COPY = SLICE_COPIES + 1;
+  localparam integer ADVANCE_COPIES = SLICE_COPIES + 2;
   localparam integer POWER_W = 20;
   localparam integer LEVELS = 4;
   localparam integer LEVEL1_N = (TERMS + 3) / 4;
@@ -34,7 +38,7 @@ module ldb_foe_est (
 
   input wire clk;
   input wire rst_n;
-  input wire advance;
+  input wire [ADVANCE_COPIES-1:0] advance;
   input wire [3:0] cfg_foe_ctrl_log2_avg;
   input wire [SYM_BUS_W-1:0] foe_x_in;
   input wire [SYM_BUS_W-1:0] foe_y_in;
@@ -61,7 +65,7 @@ module ldb_foe_est (
       est_first_pipe <= {FLAG_STAGES{1'b0}};
       est_last_pipe <= {FLAG_STAGES{1'b0}};
       for (stage = 1; stage <= FLAG_STAGES; stage = stage + 1) est_log2_pipe[stage] <= 4'd0;
-    end else if (advance) begin
+    end else if (advance[SUM_COPY]) begin
       est_count <= est_last ? 16'd0 : est_count + 16'd1;
       est_have_prev <= 1'b1;
       est_valid_pipe <= {est_valid_pipe[FLAG_STAGES-1:1], 1'b1};
@@ -79,10 +83,18 @@ module ldb_foe_est (
 
   // The words are registered here and the first products of the power stage are formed
   // behind this register. Fed straight from the ports, the products missed the clock.
+  integer word_sym;
+
   always @(posedge clk) begin
-    if (advance) begin
-      est_x_word <= foe_x_in;
-      est_y_word <= foe_y_in;
+    for (word_sym = 0; word_sym < SYMS; word_sym = word_sym + 1) begin
+      if (advance[word_sym/32]) begin
+        est_x_word[2*SYM_W*word_sym+:2*SYM_W] <= foe_x_in[2*SYM_W*word_sym+:2*SYM_W];
+      end
+      if (advance[(SYMS+word_sym)/32]) begin
+        est_y_word[2*SYM_W*word_sym+:2*SYM_W] <= foe_y_in[2*SYM_W*word_sym+:2*SYM_W];
+      end
+    end
+    if (advance[SUM_COPY]) begin
       est_x_prev <= est_have_prev ? est_x_word[SYM_BUS_W-1-:2*SYM_W] : {2 * SYM_W{1'b0}};
       est_y_prev <= est_have_prev ? est_y_word[SYM_BUS_W-1-:2*SYM_W] : {2 * SYM_W{1'b0}};
     end
@@ -111,7 +123,7 @@ module ldb_foe_est (
 
         ldb_foe_power u_power (
             .clk     (clk),
-            .advance (advance),
+            .advance (advance[TERM/32]),
             .sym     (word[2*SYM_W*sym+:2*SYM_W]),
             .prev    (prev),
             .power_re(power_re),
@@ -187,15 +199,19 @@ module ldb_foe_est (
   end
 
   always @(posedge clk) begin
-    if (advance) begin
-      for (group = 0; group < LEVEL1_N; group = group + 1) begin
+    for (group = 0; group < LEVEL1_N; group = group + 1) begin
+      if (advance[(4*group)/32]) begin
         level1_re[group] <= next1_re[group];
         level1_im[group] <= next1_im[group];
       end
-      for (group = 0; group < LEVEL2_N; group = group + 1) begin
+    end
+    for (group = 0; group < LEVEL2_N; group = group + 1) begin
+      if (advance[(16*group)/32]) begin
         level2_re[group] <= next2_re[group];
         level2_im[group] <= next2_im[group];
       end
+    end
+    if (advance[SUM_COPY]) begin
       for (group = 0; group < LEVEL3_N; group = group + 1) begin
         level3_re[group] <= next3_re[group];
         level3_im[group] <= next3_im[group];
@@ -219,7 +235,7 @@ module ldb_foe_est (
   wire signed [BLOCK_W-1:0] block_avg_im = (block_im + block_half) >>> block_shift;
 
   always @(posedge clk) begin
-    if (advance) begin
+    if (advance[SUM_COPY]) begin
       if (est_first_pipe[SUM_STAGE]) begin
         block_re <= word_re_wide;
         block_im <= word_im_wide;
@@ -234,13 +250,13 @@ module ldb_foe_est (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) cordic_valid <= 1'b0;
-    else if (advance) cordic_valid <= est_valid_pipe[FLAG_STAGES] & est_last_pipe[FLAG_STAGES];
+    else if (advance[SUM_COPY]) cordic_valid <= est_valid_pipe[FLAG_STAGES] & est_last_pipe[FLAG_STAGES];
   end
 
   ldb_foe_cordic u_cordic (
       .clk      (clk),
       .rst_n    (rst_n),
-      .advance  (advance),
+      .advance  (advance[CORDIC_COPY]),
       .in_valid (cordic_valid),
       .in_x     (cordic_x),
       .in_y     (cordic_y),

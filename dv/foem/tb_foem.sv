@@ -8,7 +8,7 @@ module tb_foem;
   localparam int UPD = (LANES / 4 < 16) ? LANES / 4 : 16;
   localparam int SYM_W = 24 * SYMS;
   localparam int ROT_BUS_W = 26 * UPD;
-  localparam int LATENCY = 6;
+  localparam int LATENCY = 7;
   localparam int QUIET = 20;
   localparam int MAX_CYCLES = 100000;
   localparam int FT_DELAY = 24;

@@ -163,6 +163,22 @@ module tb_foe;
     end
   end
 
+  // The port stage delays the loop by one clock, so the registers that word w sees are
+  // compared in the clock after it is driven.
+  integer status_word = -1;
+
+  task automatic check_status();
+    if (status_word < 0) return;
+    if (st_freq !== 24'(fg_freq(status_word)))
+      fail($sformatf("%s word %0d: frequency %0d, expected %0d", name, status_word,
+                     $signed(st_freq), fg_freq(status_word)));
+    if (st_est !== 24'(fg_est(status_word)))
+      fail($sformatf("%s word %0d: estimate %0d, expected %0d", name, status_word,
+                     $signed(st_est), fg_est(status_word)));
+    checks += 2;
+    status_word = -1;
+  endtask
+
   initial begin
     integer word;
     integer true_freq, error_khz;
@@ -230,6 +246,7 @@ module tb_foe;
     word = 0;
     while (word < words) begin
       @(negedge clk);
+      check_status();
       valid_in = 1'b0;
       token_in = 1'b0;
       freq_wr  = 1'b0;
@@ -249,28 +266,12 @@ module tb_foe;
         foe_en = (word >= en_word);
         acq = (word < acq_words);
 
-        // loop registers seen with this word
-        if (st_freq !== 24'(fg_freq(word)))
-          fail($sformatf(
-               "%s word %0d: frequency %0d, expected %0d",
-               name,
-               word,
-               $signed(
-                   st_freq
-               ),
-               fg_freq(
-                   word
-               )
-               ));
-        if (st_est !== 24'(fg_est(word)))
-          fail($sformatf(
-               "%s word %0d: estimate %0d, expected %0d", name, word, $signed(st_est), fg_est(word)
-               ));
-        checks += 2;
+        status_word = word;
         word++;
       end
     end
     @(negedge clk);
+    check_status();
     valid_in = 1'b0;
     token_in = 1'b0;
     repeat (20) @(negedge clk);
