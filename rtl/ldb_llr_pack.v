@@ -24,6 +24,8 @@ module ldb_llr_pack #(
   localparam integer CHUNK_W = TDATA_W / 3;
   localparam integer BEAT_W = TDATA_W + TUSER_W;
   localparam integer FIFO_DEPTH = 4;
+  localparam integer GROUP_W = 10 * 32;
+  localparam integer GROUPS = (CHUNK_W + GROUP_W - 1) / GROUP_W;
 
   // Port stage. The word, its format and valid and the LLR enable are registered before any
   // logic, so the packer works one clock behind its ports and sees the enable of that clock.
@@ -56,49 +58,129 @@ module ldb_llr_pack #(
   // fill state in chunks
   reg [1:0] fill;
   reg first;
-  reg [CHUNK_W-1:0] held[0:1];
   wire [1:0] fill_start = enable_rise ? 2'd0 : fill;
   wire [1:0] chunks = format_port + 2'd1;
   wire [2:0] total = fill_start + chunks;
   wire complete = accept && (total >= 3'd3);
 
-  wire [CHUNK_W-1:0] word_chunk[0:2];
-  assign word_chunk[0] = llr_port[0+:CHUNK_W];
-  assign word_chunk[1] = llr_port[CHUNK_W+:CHUNK_W];
-  assign word_chunk[2] = llr_port[2*CHUNK_W+:CHUNK_W];
+  // Every group of 32 lanes takes its accept, format and fill from its own copies, loaded in the
+  // clock before they are used. The fill copies come from the next fill state, which is the
+  // fill the word of the next clock starts from whenever that word can be accepted.
+  wire [1:0] fill_next = !enable_port ? 2'd0 : accept ? (complete ? total[1:0] - 2'd3 : total[1:0]) :
+      fill_start;
+  wire [GROUPS-1:0] group_accept;
+  wire [2*GROUPS-1:0] group_format;
+  wire [2*GROUPS-1:0] group_fill;
 
-  // beat assembly
-  reg [CHUNK_W-1:0] beat_chunk[0:2];
-  reg [CHUNK_W-1:0] next_held [0:1];
+  ldb_fanout #(
+      .WIDTH (1),
+      .LEAVES(GROUPS),
+      .DEPTH (1)
+  ) u_accept_tree (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (pk_valid_in && cfg_eff_llr_en),
+      .dout (group_accept)
+  );
 
-  always @(*) begin
-    case (fill_start)
-      2'd1: begin
-        beat_chunk[0] = held[0];
-        beat_chunk[1] = word_chunk[0];
-        beat_chunk[2] = word_chunk[1];
-        next_held[0]  = complete ? word_chunk[2] : held[0];
-        next_held[1]  = word_chunk[0];
+  ldb_fanout #(
+      .WIDTH (2),
+      .LEAVES(GROUPS),
+      .DEPTH (1),
+      .RESET (0)
+  ) u_format_tree (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (pk_format_in),
+      .dout (group_format)
+  );
+
+  ldb_fanout #(
+      .WIDTH (2),
+      .LEAVES(GROUPS),
+      .DEPTH (1)
+  ) u_fill_tree (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (fill_next),
+      .dout (group_fill)
+  );
+
+  // beat assembly per lane group
+  wire [TDATA_W-1:0] beat_data;
+  genvar group;
+
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      localparam integer LOW = GROUP_W * group;
+      localparam integer WIDTH = (CHUNK_W - LOW < GROUP_W) ? CHUNK_W - LOW : GROUP_W;
+
+      wire accept_copy = group_accept[group];
+      wire [1:0] fill_copy = group_fill[2*group+:2];
+      wire [2:0] total_copy = {1'b0, fill_copy} + {1'b0, group_format[2*group+:2]} + 3'd1;
+      wire complete_copy = accept_copy && (total_copy >= 3'd3);
+
+      wire [WIDTH-1:0] word_chunk0 = llr_port[LOW+:WIDTH];
+      wire [WIDTH-1:0] word_chunk1 = llr_port[CHUNK_W+LOW+:WIDTH];
+      wire [WIDTH-1:0] word_chunk2 = llr_port[2*CHUNK_W+LOW+:WIDTH];
+
+      reg [WIDTH-1:0] held0;
+      reg [WIDTH-1:0] held1;
+      reg [WIDTH-1:0] beat0;
+      reg [WIDTH-1:0] beat1;
+      reg [WIDTH-1:0] beat2;
+      reg [WIDTH-1:0] chunk0;
+      reg [WIDTH-1:0] chunk1;
+      reg [WIDTH-1:0] chunk2;
+      reg [WIDTH-1:0] next_held0;
+      reg [WIDTH-1:0] next_held1;
+
+      always @(*) begin
+        case (fill_copy)
+          2'd1: begin
+            chunk0     = held0;
+            chunk1     = word_chunk0;
+            chunk2     = word_chunk1;
+            next_held0 = complete_copy ? word_chunk2 : held0;
+            next_held1 = word_chunk0;
+          end
+          2'd2: begin
+            chunk0     = held0;
+            chunk1     = held1;
+            chunk2     = word_chunk0;
+            next_held0 = complete_copy ? word_chunk1 : held0;
+            next_held1 = complete_copy ? word_chunk2 : held1;
+          end
+          default: begin
+            chunk0     = word_chunk0;
+            chunk1     = word_chunk1;
+            chunk2     = word_chunk2;
+            next_held0 = word_chunk0;
+            next_held1 = word_chunk1;
+          end
+        endcase
       end
-      2'd2: begin
-        beat_chunk[0] = held[0];
-        beat_chunk[1] = held[1];
-        beat_chunk[2] = word_chunk[0];
-        next_held[0]  = complete ? word_chunk[1] : held[0];
-        next_held[1]  = complete ? word_chunk[2] : held[1];
+
+      always @(posedge clk) begin
+        if (accept_copy) begin
+          held0 <= next_held0;
+          held1 <= next_held1;
+        end
+        if (complete_copy) begin
+          beat0 <= chunk0;
+          beat1 <= chunk1;
+          beat2 <= chunk2;
+        end
       end
-      default: begin
-        beat_chunk[0] = word_chunk[0];
-        beat_chunk[1] = word_chunk[1];
-        beat_chunk[2] = word_chunk[2];
-        next_held[0]  = word_chunk[0];
-        next_held[1]  = word_chunk[1];
-      end
-    endcase
-  end
+
+      assign beat_data[LOW+:WIDTH] = beat0;
+      assign beat_data[CHUNK_W+LOW+:WIDTH] = beat1;
+      assign beat_data[2*CHUNK_W+LOW+:WIDTH] = beat2;
+    end
+  endgenerate
 
   reg beat_valid;
-  reg [BEAT_W-1:0] beat;
+  reg [TUSER_W-1:0] beat_user;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,13 +206,10 @@ module ldb_llr_pack #(
   end
 
   always @(posedge clk) begin
-    if (accept) begin
-      held[0] <= next_held[0];
-      held[1] <= next_held[1];
-    end
-    if (complete)
-      beat <= {first || enable_rise, format_port, beat_chunk[2], beat_chunk[1], beat_chunk[0]};
+    if (complete) beat_user <= {first || enable_rise, format_port};
   end
+
+  wire [BEAT_W-1:0] beat = {beat_user, beat_data};
 
   // skid FIFO
   wire fifo_full;

@@ -167,6 +167,14 @@ word.
 ``m_axis_tuser[2]`` is set on the first beat completed after LLR enable
 rose.
 
+The beat and the chunks held for the next beat are built in groups of 32
+lanes. Each group takes the accept, the format and the fill state that
+select its chunks from its own copies, registered in the clock before the
+word is packed, so no register drives the selects of more than 32 lanes.
+The accept copies are loaded from ``pk_valid_in`` and ``cfg_eff_llr_en``,
+the format copies from ``pk_format_in`` and the fill copies from the fill
+that the next word starts from. The copies take no clock of their own.
+
 Enable
 ------
 
