@@ -389,9 +389,10 @@ with ``|delta_k|`` from 0 to 16 (a step of −16 counts as 16) and THRESH the
 unsigned CPR_SLIP.THRESH. At the reset value 0x1C00 steps of 14 to 16
 (39.4° to 45°) count. A THRESH of 0 counts every group, and one above
 0x2000 counts none. The step of group 0 of the first output word after
-reset is not tested, because it starts from ``b_(−1)`` = 16. THRESH for
-word n is sampled in the clock in which the steps of its groups are formed,
-14 clocks after input word n+1. The count then waits with the word for the
+reset is not tested, because it starts from ``b_(−1)`` = 16. THRESH is
+registered at the port, and THRESH for word n is the value on the port 13
+clocks after input word n+1, one clock before the steps of its groups are
+formed. The count then waits with the word for the
 refinement. Slips are counted whether CPR_EN is set or not, because the
 phase search runs in both cases.
 
@@ -563,8 +564,8 @@ Commit token
 ------------
 
 FORMAT and CPR_WIN are taken at the input with the word that carries the
-token. CPR_WIN is sampled in the clock in which that word is on
-``cpr_x_in``, and FORMAT one clock later. The word that carries the token,
+token. Both are registered at the port and sampled in the clock in which
+that word is on ``cpr_x_in``. The word that carries the token,
 and every later word, is sliced with the new format and its window uses the
 new m, and each word keeps both through the unit. Because a window never
 mixes formats (see `Phase search`_), the output word that carries the
