@@ -107,9 +107,19 @@ module ldb_cpr #(
   // shadow window, decoded
   // Not reset, so that a token in the first clocks after reset sees the shadow as it is.
   reg [7:0] term_shadow;
+  reg [1:0] format_shadow;
 
   always @(posedge clk) begin
     term_shadow <= window_terms(sh_cpr_win);
+    format_shadow <= sh_format;
+  end
+
+  // slip threshold
+  reg [15:0] slip_thresh;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slip_thresh <= 16'd0;
+    else slip_thresh <= cfg_cpr_slip;
   end
 
   // input side settings and delay-line address
@@ -118,7 +128,7 @@ module ldb_cpr #(
   reg [ADDR_W-1:0] write_addr;
   reg [1:0] format_last;
   reg last_present;
-  wire [1:0] format_in = token_s0 ? sh_format : format_active;
+  wire [1:0] format_in = token_s0 ? format_shadow : format_active;
   wire [7:0] term_in = token_s0 ? term_shadow : term_active;
   wire same_in = last_present && (format_in == format_last);
 
@@ -131,7 +141,7 @@ module ldb_cpr #(
       last_present <= 1'b0;
     end else begin
       if (commit_now || (valid_s0 && token_s0)) begin
-        format_active <= sh_format;
+        format_active <= format_shadow;
         term_active <= term_shadow;
       end
       if (valid_s0) begin
@@ -328,7 +338,7 @@ module ldb_cpr #(
       .term_en_s5    (in_term_en[ST_GROUP-1]),
       .valid_s13     (out_valid[ST_INDEX]),
       .valid_s18     (out_valid[ST_PREFIX]),
-      .slip_thresh   (cfg_cpr_slip),
+      .slip_thresh   (slip_thresh),
       .theta_s19     (theta_x),
       .theta_carry   (st_cpr_phase_x),
       .slip_count_s15(slip_count_x),
@@ -349,7 +359,7 @@ module ldb_cpr #(
       .term_en_s5    (in_term_en[ST_GROUP-1]),
       .valid_s13     (out_valid[ST_INDEX]),
       .valid_s18     (out_valid[ST_PREFIX]),
-      .slip_thresh   (cfg_cpr_slip),
+      .slip_thresh   (slip_thresh),
       .theta_s19     (theta_y),
       .theta_carry   (st_cpr_phase_y),
       .slip_count_s15(slip_count_y),

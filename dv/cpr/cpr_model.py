@@ -11,7 +11,7 @@ LATENCY = 49
 ERROR_DELAY = 6
 ENABLE_LEAD = 4
 CARRY_SHOWN = 20
-SLIP_AT = 14
+SLIP_AT = 13
 ATAN_STEPS = [round(65536 * math.atan(2.0 ** -i) / (2 * math.pi)) for i in range(12)]
 
 TEST_COS = np.array([round(128 * math.cos(2 * math.pi * (b - 16) / 128)) for b in range(32)])

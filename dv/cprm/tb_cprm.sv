@@ -305,7 +305,7 @@ module tb_cprm;
 
     if (gap > 0) begin
       gap--;
-      // THRESH of a word is taken 14 clocks after the word behind it, so a change late in a gap of
+      // THRESH of a word is taken 13 clocks after the word behind it, so a change late in a gap of
       // at least QUIET clocks reaches only the words after the last one before the gap
       if (gap == 1 && $urandom_range(1) == 0) begin
         case ($urandom_range(3))
