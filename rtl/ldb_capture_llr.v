@@ -30,41 +30,74 @@ module ldb_capture_llr #(
   localparam integer SEL_16QAM = 2;
   localparam integer SEL_64QAM = 3;
 
+  // The enables and the format are copied raw in the first stage and decoded into the leaf
+  // registers of the second, so the ports meet no logic before a register.
+  localparam integer RAW_W = 5;
+  localparam integer RAW_COPIES = (3 * LEAVES + LEAF_LOADS - 1) / LEAF_LOADS;
+
+  wire [RAW_W*RAW_COPIES-1:0] raw_copies;
+
+  ldb_fanout #(
+      .WIDTH (RAW_W),
+      .LEAVES(RAW_COPIES),
+      .DEPTH (CAP_EN_DEPTH - 1)
+  ) u_raw (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  ({cap_llr_format, cap_en}),
+      .dout (raw_copies)
+  );
+
   // selects of the word's own format, one set per third of the llrs
-  wire format_qpsk = (cap_llr_format == FMT_QPSK);
-  wire format_16qam = (cap_llr_format == FMT_16QAM);
-  wire format_64qam = !format_qpsk && !format_16qam;
+  function [3:0] region_select;
+    input [RAW_W-1:0] raw;
+    input integer region;
+    reg [2:0] enable;
+    reg [1:0] format;
+    reg format_qpsk;
+    reg format_16qam;
+    reg format_64qam;
+    reg [3:0] select;
+    begin
+      enable = raw[2:0];
+      format = raw[4:3];
+      format_qpsk = (format == FMT_QPSK);
+      format_16qam = (format == FMT_16QAM);
+      format_64qam = !format_qpsk && !format_16qam;
+      select = {
+        enable[CAP_EN_Y] && format_64qam,
+        enable[CAP_EN_Y] && format_16qam,
+        enable[CAP_EN_Y] && format_qpsk,
+        enable[CAP_EN_X]
+      };
 
-  wire [3:0] select = {
-    cap_en[CAP_EN_Y] && format_64qam,
-    cap_en[CAP_EN_Y] && format_16qam,
-    cap_en[CAP_EN_Y] && format_qpsk,
-    cap_en[CAP_EN_X]
-  };
+      // the second third holds llrs of the selected polarization unless qpsk, the last only in 64qam
+      if (region == 2) region_select = select & {4{format_64qam}};
+      else if (region == 1) region_select = select & {4{!format_qpsk}};
+      else region_select = select;
+    end
+  endfunction
 
-  // the second third holds llrs of the selected polarization unless qpsk, the last only in 64qam
-  wire [4*3-1:0] region_select = {
-    select & {4{format_64qam}}, select & {4{!format_qpsk}}, select
-  };
-
-  // Each select tree takes two clocks, so the word and its valid are delayed by two registers
-  // to meet the selects of their own format.
+  // The selects take two clocks, so the word and its valid are delayed by two registers to meet
+  // the selects of their own format.
   wire [4*LEAVES-1:0] region_leaf[0:2];
   wire valid_en;
 
   genvar region;
+  genvar leaf_index;
   generate
     for (region = 0; region < 3; region = region + 1) begin : g_region
-      ldb_fanout #(
-          .WIDTH (4),
-          .LEAVES(LEAVES),
-          .DEPTH (CAP_EN_DEPTH)
-      ) u_select (
-          .clk  (clk),
-          .rst_n(rst_n),
-          .din  (region_select[4*region+:4]),
-          .dout (region_leaf[region])
-      );
+      for (leaf_index = 0; leaf_index < LEAVES; leaf_index = leaf_index + 1) begin : g_leaf
+        localparam integer COPY = (region * LEAVES + leaf_index) / LEAF_LOADS;
+        (* keep *) reg [3:0] leaf_q;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) leaf_q <= 4'd0;
+          else leaf_q <= region_select(raw_copies[RAW_W*COPY+:RAW_W], region);
+        end
+
+        assign region_leaf[region][4*leaf_index+:4] = leaf_q;
+      end
     end
   endgenerate
 

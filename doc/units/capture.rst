@@ -289,8 +289,10 @@ sit in ``ldb_dbp_chain``, which takes the bus from the bulk CD tap and
 returns it after section 5, and the other taps are placed in ``ldb_top``.
 
 The demapper tap needs the format of each word to find the Y LLRs, so it
-runs the decoded format and the enables through a fan-out tree of two levels
-and delays the word by two registers to match. It then picks the
+runs the format and the enables through a fan-out tree of two levels and
+delays the word by two registers to match. The first level copies them as
+they arrive and the second decodes them into the selects, so no logic sits
+between the ports and a register. It then picks the
 polarization and, for Y, the offset B·LANES/2 of its LLRs, and ORs the bus
 from the CPR tap in its last register.
 
