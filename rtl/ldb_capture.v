@@ -35,6 +35,7 @@ module ldb_capture #(
   localparam [31:0] SETTLE_LOAD = CAP_SETTLE - 1;
   localparam [31:0] SETTLE_RESET = CAP_SETTLE + 1;
   localparam integer SETTLE_W = 5;
+  localparam integer SLIP_GROUPS = 6;
 
   // A change is seen here one clock after its write, while reset counts from its own first
   // clock, so the two loads differ by two to free the chain CAP_SETTLE clocks after either.
@@ -105,20 +106,28 @@ module ldb_capture #(
   // control at the boundary
   reg [1:0] state;
   reg [CAP_TRIG_W-1:0] trig;
-  reg [CAP_TRIG_W-1:0] event_q;
+  reg [CAP_TRIG_SLIP-1:0] event_q;
   reg los_prev;
   reg [CAP_DELAY_MAX-1:0] delay_sel;
   reg [CAP_DELAY_MAX-1:0] open_q;
 
-  wire fire = (state == CAP_ARMED) && |(event_q & trig);
+  reg [SLIP_GROUPS-1:0] slip_q;
+
+  // the slip event is the top trigger bit
+  wire [CAP_TRIG_W-1:0] event_seen = {|slip_q, event_q};
+  wire fire = (state == CAP_ARMED) && |(event_seen & trig);
   wire start_now = (state == CAP_PENDING) && settled && (cfg_cap_ctrl_trig == {CAP_TRIG_W{1'b0}});
   wire open_now = start_now || fire;
 
-  wire [CAP_TRIG_W-1:0] events;
+  wire [CAP_TRIG_SLIP-1:0] events;
   assign events[CAP_TRIG_LOS]  = st_los && !los_prev;
   assign events[CAP_TRIG_LOCK] = ev_lock_lost;
   assign events[CAP_TRIG_CMA]  = inc_cma_restart;
-  assign events[CAP_TRIG_SLIP] = (|inc_slip_x) || (|inc_slip_y);
+
+  // The slip counts are reduced in groups of three before their register and the groups are
+  // joined after it, so the event keeps its clock with one gate at the port.
+  wire [17:0] slip_counts = {inc_slip_y, inc_slip_x};
+  integer slip_group;
 
   // control at the ram, d clocks later
   reg window;
@@ -139,7 +148,8 @@ module ldb_capture #(
     if (!rst_n) begin
       state       <= CAP_IDLE;
       trig        <= {CAP_TRIG_W{1'b0}};
-      event_q     <= {CAP_TRIG_W{1'b0}};
+      event_q     <= {CAP_TRIG_SLIP{1'b0}};
+      slip_q      <= {SLIP_GROUPS{1'b0}};
       los_prev    <= 1'b0;
       delay_sel   <= {CAP_DELAY_MAX{1'b0}};
       open_q      <= {CAP_DELAY_MAX{1'b0}};
@@ -151,6 +161,9 @@ module ldb_capture #(
     end else begin
       los_prev    <= st_los;
       event_q     <= events;
+      for (slip_group = 0; slip_group < SLIP_GROUPS; slip_group = slip_group + 1) begin
+        slip_q[slip_group] <= |slip_counts[3*slip_group+:3];
+      end
       write_valid <= cap_bus_valid;
 
       if (cap_start) begin

@@ -72,13 +72,27 @@ module ldb_capture_read #(
       wire [1:0] digit = lane_q[stage-1][2*(stage-1)+:2];
 
       for (slot = 0; slot < OUT_SLOTS; slot = slot + 1) begin : g_slot
-        always @(posedge clk) begin
+        reg [ENTRY_W-1:0] picked;
+
+        always @(*) begin
           case (digit)
-            2'd0: level_out[ENTRY_W*slot+:ENTRY_W] <= level_in[ENTRY_W*(4*slot+0)+:ENTRY_W];
-            2'd1: level_out[ENTRY_W*slot+:ENTRY_W] <= level_in[ENTRY_W*(4*slot+1)+:ENTRY_W];
-            2'd2: level_out[ENTRY_W*slot+:ENTRY_W] <= level_in[ENTRY_W*(4*slot+2)+:ENTRY_W];
-            default: level_out[ENTRY_W*slot+:ENTRY_W] <= level_in[ENTRY_W*(4*slot+3)+:ENTRY_W];
+            2'd0: picked = level_in[ENTRY_W*(4*slot+0)+:ENTRY_W];
+            2'd1: picked = level_in[ENTRY_W*(4*slot+1)+:ENTRY_W];
+            2'd2: picked = level_in[ENTRY_W*(4*slot+2)+:ENTRY_W];
+            default: picked = level_in[ENTRY_W*(4*slot+3)+:ENTRY_W];
           endcase
+        end
+
+        // the last level takes the keep bit of its own clock, so the entry leaves a register
+        if (stage == LEVELS) begin : g_last
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) level_out[ENTRY_W*slot+:ENTRY_W] <= {ENTRY_W{1'b0}};
+            else level_out[ENTRY_W*slot+:ENTRY_W] <= picked & {ENTRY_W{keep_q[LEVELS-1]}};
+          end
+        end else begin : g_inner
+          always @(posedge clk) begin
+            level_out[ENTRY_W*slot+:ENTRY_W] <= picked;
+          end
         end
       end
 
@@ -91,6 +105,7 @@ module ldb_capture_read #(
   reg read_prev;
   reg write_prev;
   reg [SETTLE_W-1:0] settle;
+  reg ready_q;
 
   // an address write restarts the count even when it leaves the address as it was
   wire steady = read_prev && !write_prev && ({cap_word, cap_lane} == addr_prev);
@@ -100,23 +115,24 @@ module ldb_capture_read #(
       addr_prev  <= {ADDR_W{1'b0}};
       read_prev  <= 1'b0;
       write_prev <= 1'b0;
-      settle    <= {SETTLE_W{1'b0}};
+      settle     <= {SETTLE_W{1'b0}};
+      ready_q    <= 1'b0;
     end else begin
       addr_prev  <= {cap_word, cap_lane};
       read_prev  <= cap_read;
       write_prev <= cap_write;
       if (!steady) settle <= {SETTLE_W{1'b0}};
       else if (settle != SETTLED) settle <= settle + 1'b1;
+      ready_q <= steady && (settle >= SETTLED - 1'b1);
     end
   end
 
-  assign cap_ready = (settle == SETTLED);
+  assign cap_ready = ready_q;
 
   // the ram holds its last read, so a settled address needs no further reads
-  assign cap_fetch = cap_read && !(steady && cap_ready);
+  assign cap_fetch = cap_read && !(steady && ready_q);
 
-  // the last level is not reset, so the entry is masked by the reset keep bit
-  assign cap_entry = stage_bus[LEVELS][ENTRY_W-1:0] & {ENTRY_W{keep_q[LEVELS]}};
+  assign cap_entry = stage_bus[LEVELS][ENTRY_W-1:0];
 
 endmodule
 

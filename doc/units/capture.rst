@@ -300,14 +300,17 @@ The control counts in the time of the RAM. A START or an event opens the
 capture window at the tap as before, and the opening is delayed by the D of
 the tap before it reaches the RAM side. There the valid bit of the bus marks
 the words to write, the count gives the row, and the 64th write ends the
-capture. The events are registered once before they arm the capture.
+capture. The events are registered once before they arm the capture. The
+slip counts are registered as ORs of three bits each, and these are joined
+after the register, so the slip event keeps the clock of the others.
 
 The RAM is one ``ldb_ram_sp`` of 64 words of ``24*LANES`` bits. It is
 written during a capture. With DONE set it is read at CAP_ADDR.WORD until the
 read-out is ready, and then left idle until the next CAP_ADDR write, since
 the wrapper holds its last read word. The lane select is L registered levels of 4:1 over the entries, padded
 with zeros to a power of four, and the last level zeroes the entry when the
-lane is out of range or no capture is held.
+lane is out of range or no capture is held. CAP_DATA and the ready flag
+leave registers.
 
 .. list-table::
    :header-rows: 1

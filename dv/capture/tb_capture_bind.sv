@@ -15,5 +15,5 @@ bind ldb_capture ldb_capture_chk #(
     .cfg_cap_ctrl_pol (cfg_cap_ctrl_pol),
     .cfg_cap_ctrl_trig(cfg_cap_ctrl_trig),
     .fire             (fire),
-    .fired_events     (event_q & trig)
+    .fired_events     (event_seen & trig)
 );
