@@ -132,6 +132,13 @@ module ldb_cpr #(
   wire [7:0] term_in = token_s0 ? term_shadow : term_active;
   wire same_in = last_present && (format_in == format_last);
 
+  // commit_now acts in the last level of every register it reaches, so it meets one gate from
+  // the port. The kept nets stop synthesis from folding it back into the other conditions.
+  wire token_load = valid_s0 && token_s0;
+  (* keep *) wire [1:0] format_token = token_load ? format_shadow : format_active;
+  (* keep *) wire [7:0] term_token = token_load ? term_shadow : term_active;
+  (* keep *) wire in_token_next = valid_s0 && token_s0;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       format_active <= FMT_QPSK;
@@ -140,10 +147,8 @@ module ldb_cpr #(
       format_last <= FMT_QPSK;
       last_present <= 1'b0;
     end else begin
-      if (commit_now || (valid_s0 && token_s0)) begin
-        format_active <= format_shadow;
-        term_active <= term_shadow;
-      end
+      format_active <= commit_now ? format_shadow : format_token;
+      term_active <= commit_now ? term_shadow : term_token;
       if (valid_s0) begin
         write_addr <= write_addr + 1'b1;
         format_last <= format_in;
@@ -174,7 +179,7 @@ module ldb_cpr #(
       end
     end else begin
       in_valid[1]   <= valid_s0;
-      in_token[1]   <= valid_s0 && token_s0 && !commit_now;
+      in_token[1]   <= in_token_next && !commit_now;
       in_same[1]    <= same_in;
       in_format[1]  <= format_in;
       in_term_en[1] <= commit_now ? term_shadow : term_in;
@@ -199,6 +204,8 @@ module ldb_cpr #(
   reg [ADDR_W-1:0] held_addr;
 
   wire group_valid = in_valid[ST_GROUP];
+  (* keep *) wire held_token_next = group_valid ? in_token[ST_GROUP] : held_token;
+  (* keep *) wire [7:0] held_term_next = group_valid ? in_term_en[ST_GROUP] : held_term_en;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -211,16 +218,13 @@ module ldb_cpr #(
     end else begin
       if (group_valid) begin
         held_present <= 1'b1;
-        held_token <= in_token[ST_GROUP] && !commit_now;
         held_same <= in_same[ST_GROUP];
         held_format <= in_format[ST_GROUP];
         held_addr <= in_addr[ST_GROUP];
-      end else if (commit_now) begin
-        held_token <= 1'b0;
       end
 
-      if (commit_now) held_term_en <= term_shadow;
-      else if (group_valid) held_term_en <= in_term_en[ST_GROUP];
+      held_token <= held_token_next && !commit_now;
+      held_term_en <= commit_now ? term_shadow : held_term_next;
     end
   end
 
@@ -241,6 +245,9 @@ module ldb_cpr #(
   reg refine_prev_en;
 
   wire history_valid = out_valid[ST_HISTORY];
+  (* keep *) wire group_token = group_valid && held_present && held_token;
+  (* keep *) wire history_token = history_valid && refine_present && refine_token;
+  (* keep *) wire refine_token_next = history_valid ? out_token[ST_HISTORY] : refine_token;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -252,7 +259,7 @@ module ldb_cpr #(
       for (i = ST_GROUP + 1; i <= ST_HISTORY; i = i + 1) out_term_en[i] <= 8'd0;
     end else begin
       out_valid[ST_GROUP+1]   <= group_valid && held_present;
-      out_token[ST_GROUP+1]   <= group_valid && held_present && held_token && !commit_now;
+      out_token[ST_GROUP+1]   <= group_token && !commit_now;
       out_format[ST_GROUP+1]  <= held_format;
       out_addr[ST_GROUP+1]    <= held_addr;
       out_term_en[ST_GROUP+1] <= held_term_en;
@@ -267,7 +274,7 @@ module ldb_cpr #(
       end
 
       out_valid[ST_HISTORY+1]  <= history_valid && refine_present;
-      out_token[ST_HISTORY+1]  <= history_valid && refine_present && refine_token && !commit_now;
+      out_token[ST_HISTORY+1]  <= history_token && !commit_now;
       out_format[ST_HISTORY+1] <= refine_format;
       out_addr[ST_HISTORY+1]   <= refine_addr;
       for (i = ST_HISTORY + 2; i <= ST_ERR; i = i + 1) begin
@@ -288,15 +295,15 @@ module ldb_cpr #(
       refine_addr <= {ADDR_W{1'b0}};
       refine_term_en <= 8'd0;
       refine_prev_en <= 1'b0;
-    end else if (history_valid) begin
-      refine_present <= 1'b1;
-      refine_token <= out_token[ST_HISTORY] && !commit_now;
-      refine_format <= out_format[ST_HISTORY];
-      refine_addr <= out_addr[ST_HISTORY];
-      refine_term_en <= out_term_en[ST_HISTORY];
-      refine_prev_en <= out_prev_en[ST_HISTORY];
-    end else if (commit_now) begin
-      refine_token <= 1'b0;
+    end else begin
+      refine_token <= refine_token_next && !commit_now;
+      if (history_valid) begin
+        refine_present <= 1'b1;
+        refine_format <= out_format[ST_HISTORY];
+        refine_addr <= out_addr[ST_HISTORY];
+        refine_term_en <= out_term_en[ST_HISTORY];
+        refine_prev_en <= out_prev_en[ST_HISTORY];
+      end
     end
   end
 

@@ -112,11 +112,14 @@ module ldb_mimo_update (
   output reg inc_mimo_repeat;
 
   // format of the output words, loaded with the token
+  // commit_now picks in the last level, so it meets one gate from the port. The keep stops
+  // synthesis from merging the token select back into the commit.
   reg [1:0] mup_format;
+  (* keep *) wire [1:0] mup_format_token = (mup_out_valid && mup_out_token) ? sh_format : mup_format;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) mup_format <= FMT_QPSK;
-    else if (commit_now || (mup_out_valid && mup_out_token)) mup_format <= sh_format;
+    else mup_format <= commit_now ? sh_format : mup_format_token;
   end
 
   // cma or radius-directed error, with the window and the kind alongside
