@@ -42,7 +42,7 @@ module ldb_ing_iq #(
   localparam integer ENTRY_W = 4 * STEP_W;
   localparam integer LAST = 14 + L2;
   localparam integer SKIP = 18;
-  localparam integer SHIFT_DELAY = L2 + 1;
+  localparam integer SHIFT_DELAY = L2;
 
   localparam signed [BIAS_W-1:0] STEP_MAX = (1 <<< (STEP_W - 1)) - 1;
   localparam signed [BIAS_W-1:0] STEP_MIN = -STEP_MAX;
@@ -79,9 +79,13 @@ module ldb_ing_iq #(
     end
   end
 
-  // IQ_SHIFT of the clock in which the word leaves travels with it to the step
+  // IQ_SHIFT of the clock in which the word leaves travels with it to the step. The port register
+  // takes the place of the first stage of the pipe.
+  reg [3:0] shift_port;
+
   always @(posedge clk) begin
-    shift_pipe[0] <= L2[4:0] + {1'b0, cfg_ing_ctrl_iq_shift};
+    shift_port <= cfg_ing_ctrl_iq_shift;
+    shift_pipe[0] <= L2[4:0] + {1'b0, shift_port};
     for (stage = 1; stage <= SHIFT_DELAY; stage = stage + 1) shift_pipe[stage] <= shift_pipe[stage-1];
     shift_r2 <= shift_r;
   end

@@ -64,15 +64,32 @@ module ldb_ing_stats #(
         end
       end
 
+      // Pairs of samples are added ahead of the tree, which then has one level less. Its last
+      // level is this register, which clears the count outside valid words.
+      wire [LANES-1:0] clip_pairs;
+      wire [CLIP_W-1:0] clip_partial;
+      reg [CLIP_W-1:0] clip_word;
+
+      for (l = 0; l < LANES / 2; l = l + 1) begin : g_pair
+        assign clip_pairs[2*l+:2] = {1'b0, clipped[2*l]} + {1'b0, clipped[2*l+1]};
+      end
+
       ldb_ing_tree #(
-          .COUNT    (LANES),
-          .IN_W     (1),
+          .COUNT    (LANES / 2),
+          .IN_W     (2),
           .IS_SIGNED(0)
       ) u_clip (
           .clk (clk),
-          .din (clipped),
-          .dout(clip_count[k*CLIP_W+:CLIP_W])
+          .din (clip_pairs),
+          .dout(clip_partial)
       );
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) clip_word <= {CLIP_W{1'b0}};
+        else clip_word <= valid_at[L2] ? clip_partial : {CLIP_W{1'b0}};
+      end
+
+      assign clip_count[k*CLIP_W+:CLIP_W] = clip_word;
 
       ldb_ing_tree #(
           .COUNT    (LANES),
@@ -94,7 +111,7 @@ module ldb_ing_stats #(
           .dout(sq_sum[k*SQ_SUM_W+:SQ_SUM_W])
       );
 
-      assign inc_clip[k*CLIP_W+:CLIP_W] = valid_at[1+L2] ? clip_count[k*CLIP_W+:CLIP_W] : {CLIP_W{1'b0}};
+      assign inc_clip[k*CLIP_W+:CLIP_W] = clip_word;
     end
   endgenerate
 

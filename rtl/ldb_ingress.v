@@ -73,6 +73,33 @@ module ldb_ingress #(
     raw_r1 <= {ing_yq_in, ing_yi_in, ing_xq_in, ing_xi_in};
   end
 
+  // Settings that the unit applies across its lanes or compares with wide sums are registered at
+  // the port. None of them reaches a word in the first clock after reset.
+  reg dc_en_port;
+  reg [3:0] dc_shift_port;
+  reg [7:0] clip_freeze_port;
+  reg [3:0] pwr_win_port;
+  reg [15:0] los_thresh_port;
+  reg [15:0] los_words_port;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_en_port       <= 1'b0;
+      dc_shift_port    <= 4'd0;
+      clip_freeze_port <= 8'd0;
+      pwr_win_port     <= 4'd0;
+      los_thresh_port  <= 16'd0;
+      los_words_port   <= 16'd0;
+    end else begin
+      dc_en_port       <= cfg_ing_ctrl_dc_en;
+      dc_shift_port    <= cfg_ing_ctrl_dc_shift;
+      clip_freeze_port <= cfg_ing_ctrl_clip_freeze;
+      pwr_win_port     <= cfg_ing_pwr_win_log2_words;
+      los_thresh_port  <= cfg_ing_los_thresh;
+      los_words_port   <= cfg_ing_los_words;
+    end
+  end
+
   // clip counts, word sums, power
   wire word_valid;
   wire word_freeze;
@@ -86,10 +113,10 @@ module ldb_ingress #(
       .rst_n                     (rst_n),
       .stat_din                  (raw_r1),
       .stat_valid                (valid_r1),
-      .cfg_ing_ctrl_clip_freeze  (cfg_ing_ctrl_clip_freeze),
-      .cfg_ing_pwr_win_log2_words(cfg_ing_pwr_win_log2_words),
-      .cfg_ing_los_thresh        (cfg_ing_los_thresh),
-      .cfg_ing_los_words         (cfg_ing_los_words),
+      .cfg_ing_ctrl_clip_freeze  (clip_freeze_port),
+      .cfg_ing_pwr_win_log2_words(pwr_win_port),
+      .cfg_ing_los_thresh        (los_thresh_port),
+      .cfg_ing_los_words         (los_words_port),
       .inc_clip                  (inc_clip),
       .word_valid                (word_valid),
       .word_freeze               (word_freeze),
@@ -143,11 +170,11 @@ module ldb_ingress #(
     for (k = 0; k < 4; k = k + 1) begin : g_dc
       reg signed [DC_W-1:0] dc_state;
       wire signed [SUM_W-1:0] sum = dc_entry[k*SUM_W+:SUM_W];
-      wire [4:0] sum_shift = 5'd24 - L2[4:0] - {1'b0, cfg_ing_ctrl_dc_shift};
+      wire [4:0] sum_shift = 5'd24 - L2[4:0] - {1'b0, dc_shift_port};
       wire signed [DC_W-1:0] sum_scaled = {{(DC_W - SUM_W) {sum[SUM_W-1]}}, sum} <<< sum_shift;
-      wire signed [DC_W-1:0] leak = dc_state >>> cfg_ing_ctrl_dc_shift;
-      wire signed [DIN_W-1:0] dc_whole = cfg_ing_ctrl_dc_en ? {dc_state[DC_W-1], dc_state[DC_W-1:22]} : 11'sd0;
-      wire dc_half = cfg_ing_ctrl_dc_en && dc_state[21];
+      wire signed [DC_W-1:0] leak = dc_state >>> dc_shift_port;
+      wire signed [DIN_W-1:0] dc_whole = dc_en_port ? {dc_state[DC_W-1], dc_state[DC_W-1:22]} : 11'sd0;
+      wire dc_half = dc_en_port && dc_state[21];
       wire signed [15:0] dc_read;
 
       always @(posedge clk or negedge rst_n) begin
