@@ -368,12 +368,10 @@ three clocks after the pulse at the earliest. The tree copies are not reset
 (common page, Fan-out tree). They follow the active copy while the unit is
 held in reset, so the first word after the release sees the reset settings.
 
-The DC, IQ, power and loss-of-signal settings are direct registers. DC_EN,
-DC_SHIFT, CLIP_FREEZE, LOG2_WORDS, THRESH and WORDS are registered at the
-port and take effect two clocks after they are written. The other IQ
-settings take effect in the clock after they are written, and IQ_SHIFT
-keeps the timing given under IQ coefficients, because its port register
-replaces the first stage of the delay it travels with.
+The DC, IQ, power and loss-of-signal settings are direct registers. They
+are registered at the port and take effect two clocks after they are
+written. IQ_SHIFT keeps the timing given under IQ coefficients, because its
+port register replaces the first stage of the delay it travels with.
 
 Reset
 -----
