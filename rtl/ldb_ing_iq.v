@@ -106,11 +106,31 @@ module ldb_ing_iq #(
       .pop_live (pop_live)
   );
 
+  // IQ settings at the port, reset to the state the coefficients reset to
+  reg iq_en_port;
+  reg iq_adapt_port;
+  reg [23:0] host_x_port;
+  reg [23:0] host_y_port;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iq_en_port    <= 1'b0;
+      iq_adapt_port <= 1'b0;
+      host_x_port   <= {12'd0, 12'd2048};
+      host_y_port   <= {12'd0, 12'd2048};
+    end else begin
+      iq_en_port    <= cfg_ing_ctrl_iq_en;
+      iq_adapt_port <= cfg_ing_ctrl_iq_adapt;
+      host_x_port   <= {cfg_ing_iq_host_x[27:16], cfg_ing_iq_host_x[11:0]};
+      host_y_port   <= {cfg_ing_iq_host_y[27:16], cfg_ing_iq_host_y[11:0]};
+    end
+  end
+
   genvar p, l;
   generate
     for (p = 0; p < 2; p = p + 1) begin : g_pol
-      wire [11:0] host_gain = (p == 0) ? cfg_ing_iq_host_x[11:0] : cfg_ing_iq_host_y[11:0];
-      wire [11:0] host_phase = (p == 0) ? cfg_ing_iq_host_x[27:16] : cfg_ing_iq_host_y[27:16];
+      wire [11:0] host_gain = (p == 0) ? host_x_port[11:0] : host_y_port[11:0];
+      wire [11:0] host_phase = (p == 0) ? host_x_port[23:12] : host_y_port[23:12];
       wire signed [STEP_W-1:0] gain_step = pop_entry[(2*p+1)*STEP_W+:STEP_W];
       wire signed [STEP_W-1:0] phase_step = pop_entry[(2*p)*STEP_W+:STEP_W];
 
@@ -121,8 +141,8 @@ module ldb_ing_iq #(
       ) + {{2{gain_step[STEP_W-1]}}, gain_step};
       wire signed [ACC_W:0] phase_sum = {phase_acc[ACC_W-1], phase_acc} + {phase_step[STEP_W-1], phase_step};
 
-      wire [COEF_W-1:0] gain_use = cfg_ing_ctrl_iq_en ? gain_acc[ACC_W-1-:COEF_W] : 12'd2048;
-      wire [COEF_W-1:0] phase_use = cfg_ing_ctrl_iq_en ? phase_acc[ACC_W-1-:COEF_W] : 12'd0;
+      wire [COEF_W-1:0] gain_use = iq_en_port ? gain_acc[ACC_W-1-:COEF_W] : 12'd2048;
+      wire [COEF_W-1:0] phase_use = iq_en_port ? phase_acc[ACC_W-1-:COEF_W] : 12'd0;
 
       reg [COEF_W-1:0] gain_r6, gain_r7;
 
@@ -131,10 +151,10 @@ module ldb_ing_iq #(
         if (!rst_n) begin
           gain_acc  <= {12'd2048, 16'd0};
           phase_acc <= {ACC_W{1'b0}};
-        end else if (!cfg_ing_ctrl_iq_adapt) begin
+        end else if (!iq_adapt_port) begin
           gain_acc  <= {host_gain, 16'd0};
           phase_acc <= {host_phase, 16'd0};
-        end else if (cfg_ing_ctrl_iq_en && iq_valid_in && pop_live) begin
+        end else if (iq_en_port && iq_valid_in && pop_live) begin
           if (gain_sum < 0) gain_acc <= {ACC_W{1'b0}};
           else if (gain_sum > GAIN_MAX) gain_acc <= GAIN_MAX[ACC_W-1:0];
           else gain_acc <= gain_sum[ACC_W-1:0];
