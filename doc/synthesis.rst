@@ -630,6 +630,54 @@ finds 100 ports that break the rule (84 s).
    * - ``u_regs``, ``u_cap_tap_llr``
      - 2 each
 
+The FOE, the ingress, the CPR, the MIMO, the packer and the capture unit
+were then given port registers where no clock of their pages changes, or
+where the unit page states the new clock (FOE page, Port stage, ingress
+page, Commit token and skew settings, CPR page, Cycle slips and Commit
+token). The FOE registers every input but the CPR increment with its words,
+its valid as one copy per 32 estimator slices and one for the loop, and
+takes one clock more (7). The ingress registers its DC, IQ, clip, power and
+loss-of-signal settings and clears the clip counts in the last register of
+their tree. The CPR registers FORMAT and CPR_SLIP. In the CPR and the MIMO
+``commit_now`` acts in the last level of every register it reaches. The
+demapper tap of the capture chain decodes its enables and format behind a
+register, and the capture unit joins the slip counts after their register
+and registers CAP_DATA and its ready flag. The packer selects the chunks of
+every 32 lanes from its own copies of the accept, the format and the fill.
+
+``make synth LANES=16 SYN_THREADS=2`` then passes with 6,418,415 cells in
+939,318 µm², the linked top meeting the clock by 331 ps and every block by
+its own synthesis (worst 0 ps, ``ldb_foe`` and ``ldb_ing_skew_sample``), in
+775 s on a shared machine. ``make boundary LANES=16`` finds 69 ports that
+break the rule (48 s), where it found 100. Of the units named above, 13
+ports remain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Ports that still break the rule at LANES = 16 (levels)
+   * - ``u_capture``
+     - ``cap_start``, ``cfg_cap_addr_lane``, ``cfg_cap_addr_word``,
+       ``cfg_cap_ctrl_pol``, ``cfg_cap_ctrl_tap``, ``cfg_cap_ctrl_trig`` and
+       the output ``ev_cap_done`` (3+)
+   * - ``u_cpr``
+     - ``cfg_eff_cpr_en`` (3+), ``commit_now`` (2)
+   * - ``u_ingress``
+     - ``commit_now`` (2)
+   * - ``u_mimo``
+     - ``cfg_mimo_tap_sel_filter``, ``cfg_mimo_tap_sel_tap`` (3+),
+       ``sh_format`` (2)
+
+The capture ports act in the clock of the START write and the completion
+pulse in the clock of the 64th write, as the capture page gives, and
+registering them would move BUSY, DONE and the interrupt by a clock. The
+MIMO now takes ``sh_format`` through the token select and then the commit
+select, so that ``commit_now`` meets one gate. A port register on the shadow
+format moves the format commit against the output words of the MIMO unit
+tests, so it needs its own line on the MIMO page first. The CPR enable is
+taken where the angles are formed, four clocks before the output word.
+
 Results of the assembled top
 ----------------------------
 
