@@ -349,7 +349,10 @@ that straddles the boundary uses the settings of its output word.
 The delays are loaded when the token word enters the look-ahead register,
 and the coefficients one stage later, when the window of the token word
 reaches the tap products. The shadow inputs must not change while the token
-is in the unit. A pulse on ``commit_now`` loads both and drops the token in
+is in the unit. They are registered at the port, so a load takes the shadow
+of the clock before. For ``commit_now`` this is the value written, because
+the APB write of a shadow field ends at least two clocks before the COMMIT
+write that raises ``commit_now``. A pulse on ``commit_now`` loads both and drops the token in
 flight, if any. Any later output word, including the one formed from the
 word waiting in the look-ahead register, uses the new settings.
 
