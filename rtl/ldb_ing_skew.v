@@ -50,13 +50,26 @@ module ldb_ing_skew #(
   reg primed_early;
   reg look_token_early;
 
+  // The shadow is registered at the port and commit_now selects in the last level, so both meet
+  // at most one gate. The kept selects stop synthesis from merging the token loads into the
+  // commit. The shadow copy is not reset, so that a load after reset sees the shadow as it is.
+  reg [14:0] shadow_delay;
+  reg [4*LANE_COEF_W-1:0] shadow_coef;
+
+  always @(posedge clk) begin
+    shadow_delay <= sh_ing_skew_int;
+    shadow_coef <= sh_ing_skew_coef;
+  end
+
   // delays load as the token word enters the look-ahead, taps as its window forms
-  wire token_early = skew_valid_early && skew_token_early && !commit_now;
+  wire token_early = skew_valid_early && skew_token_early;
   wire form_early = skew_valid_early && primed_early;
-  wire load_delay = commit_now || token_early;
-  wire load_coef = commit_now || (form_early && look_token_early);
-  assign delay_next = load_delay ? sh_ing_skew_int : delay_early;
-  wire [4*LANE_COEF_W-1:0] coef_next = load_coef ? sh_ing_skew_coef : coef_early;
+  (* keep *) wire [14:0] delay_token = token_early ? shadow_delay : delay_early;
+  (* keep *) wire [4*LANE_COEF_W-1:0] coef_token = (form_early && look_token_early) ? shadow_coef :
+      coef_early;
+  (* keep *) wire look_early_next = skew_valid_early ? token_early : look_token_early;
+  assign delay_next = commit_now ? shadow_delay : delay_token;
+  wire [4*LANE_COEF_W-1:0] coef_next = commit_now ? shadow_coef : coef_token;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -67,12 +80,8 @@ module ldb_ing_skew #(
     end else begin
       delay_early <= delay_next;
       coef_early <= coef_next;
-      if (skew_valid_early) begin
-        primed_early <= 1'b1;
-        look_token_early <= token_early;
-      end else if (commit_now) begin
-        look_token_early <= 1'b0;
-      end
+      if (skew_valid_early) primed_early <= 1'b1;
+      look_token_early <= look_early_next && !commit_now;
     end
   end
 
@@ -90,6 +99,7 @@ module ldb_ing_skew #(
   reg pair_token;
 
   wire form = skew_valid_in && primed;
+  (* keep *) wire look_next = skew_valid_in ? skew_token_in : look_token;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -102,12 +112,8 @@ module ldb_ing_skew #(
       skew_valid_out <= 1'b0;
       skew_token_out <= 1'b0;
     end else begin
-      if (skew_valid_in) begin
-        primed <= 1'b1;
-        look_token <= skew_token_in && !commit_now;
-      end else if (commit_now) begin
-        look_token <= 1'b0;
-      end
+      if (skew_valid_in) primed <= 1'b1;
+      look_token <= look_next && !commit_now;
 
       window_valid <= form;
       window_token <= form && look_token && !commit_now;
