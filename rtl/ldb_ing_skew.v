@@ -80,7 +80,9 @@ module ldb_ing_skew #(
     end else begin
       delay_early <= delay_next;
       coef_early <= coef_next;
-      if (skew_valid_early) primed_early <= 1'b1;
+      if (skew_valid_early) begin
+        primed_early <= 1'b1;
+      end
       look_token_early <= look_early_next && !commit_now;
     end
   end
@@ -112,7 +114,9 @@ module ldb_ing_skew #(
       skew_valid_out <= 1'b0;
       skew_token_out <= 1'b0;
     end else begin
-      if (skew_valid_in) primed <= 1'b1;
+      if (skew_valid_in) begin
+        primed <= 1'b1;
+      end
       look_token <= look_next && !commit_now;
 
       window_valid <= form;
