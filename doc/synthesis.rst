@@ -637,20 +637,21 @@ page, Commit token and skew settings, CPR page, Cycle slips and Commit
 token). The FOE registers every input but the CPR increment with its words,
 its valid as one copy per 32 estimator slices and one for the loop, and
 takes one clock more (7). The ingress registers its DC, IQ, clip, power and
-loss-of-signal settings and clears the clip counts in the last register of
-their tree. The CPR registers FORMAT and CPR_SLIP. In the CPR and the MIMO
-``commit_now`` acts in the last level of every register it reaches. The
+loss-of-signal settings and its skew shadow, and clears the clip counts in
+the last register of their tree. The CPR registers FORMAT and CPR_SLIP. In
+the ingress, the CPR and the MIMO ``commit_now`` acts in the last level of
+every register it reaches. The
 demapper tap of the capture chain decodes its enables and format behind a
 register, and the capture unit joins the slip counts after their register
 and registers CAP_DATA and its ready flag. The packer selects the chunks of
 every 32 lanes from its own copies of the accept, the format and the fill.
 
-``make synth LANES=16 SYN_THREADS=2`` then passes with 6,418,415 cells in
-939,318 µm², the linked top meeting the clock by 331 ps and every block by
-its own synthesis (worst 0 ps, ``ldb_foe`` and ``ldb_ing_skew_sample``), in
-775 s on a shared machine. ``make boundary LANES=16`` finds 69 ports that
-break the rule (48 s), where it found 100. Of the units named above, 13
-ports remain.
+``make synth LANES=16 SYN_THREADS=2`` then passes with 6,418,699 cells in
+939,458 µm², the linked top meeting the clock by 331 ps and every block by
+its own synthesis (worst 0 ps, ``ldb_foe`` and ``ldb_ing_skew_sample``). A
+run from an empty build folder took 775 s on a shared machine. ``make
+boundary LANES=16`` finds 68 ports that break the rule (114 s), where it
+found 100. Of the units named above, 12 ports remain.
 
 .. list-table::
    :header-rows: 1
@@ -663,8 +664,6 @@ ports remain.
        the output ``ev_cap_done`` (3+)
    * - ``u_cpr``
      - ``cfg_eff_cpr_en`` (3+), ``commit_now`` (2)
-   * - ``u_ingress``
-     - ``commit_now`` (2)
    * - ``u_mimo``
      - ``cfg_mimo_tap_sel_filter``, ``cfg_mimo_tap_sel_tap`` (3+),
        ``sh_format`` (2)
