@@ -675,7 +675,9 @@ MIMO now takes ``sh_format`` through the token select and then the commit
 select, so that ``commit_now`` meets one gate. A port register on the shadow
 format moves the format commit against the output words of the MIMO unit
 tests, so it needs its own line on the MIMO page first. The CPR enable is
-taken where the angles are formed, four clocks before the output word.
+taken where the angles are formed, four clocks before the output word. In
+the CPR one path of ``commit_now`` still meets two gates, although every
+register it reaches in the RTL takes it in the last level.
 
 Results of the assembled top
 ----------------------------
