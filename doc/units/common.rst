@@ -90,8 +90,9 @@ Every status, event and handshake input (``st_*``, ``inc_*``, ``ev_*``,
 ``seq_bank_req`` and ``pk_token_out``) is registered at the port before any
 logic. Status reads, counters, IRQ_STATUS and the commit state machine
 therefore see their unit one clock late. A host scan result loads SCAN_EST
-at the edge that ends the clock after ``scan_done``, and it wins over a
-SCAN_EST write that takes effect at the same edge. STATUS takes its own bits
+at the edge that ends the clock after ``scan_host_done``, which is the second
+clock after ``scan_done`` (sequencer page), and it wins over a SCAN_EST write
+that takes effect at the same edge. STATUS takes its own bits
 (COMMIT_BUSY, STALL) one clock late as well, so that a read shows one
 clock of the whole block. STATUS.CD_GEN_BUSY is set while ``cdc_busy`` is
 high or the commit state machine waits for ``cdc_done`` (GEN and the bank
@@ -179,7 +180,9 @@ set. ``regs_format_done`` is high in the first clock with COMMIT_BUSY low
 when the commit changed FORMAT.
 
 A bank update starts in the clock after ``seq_bank_req`` is raised, since
-the request is sampled at the port. The sampled request of the clock after
+the request is sampled at the port. The sequencer samples
+``regs_bank_done`` as well, so its request falls two clocks after
+``regs_bank_done``. The sampled request of the two clocks after
 ``regs_bank_done`` still shows the finished update and is not taken. These readbacks are kept in the register block and are not reported by
 the units. CD_ACTIVE is the value that was generated, or the old value when
 no bank was written. ``pk_token_out`` outside FLIGHT is ignored.

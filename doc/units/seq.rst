@@ -12,6 +12,12 @@ mode it stays in IDLE and the host values of the fields are in effect.
 States
 ------
 
+The sequencer registers every input at its port, the limits, thresholds
+and CTRL.AUTO included, and takes its decisions from these samples. The
+rules on this page are stated for the sampled inputs, so an input driven in
+clock t is taken as an input of clock t + 1. The exception is
+``scan_host_done`` (below).
+
 Time-outs and dwells count valid ADC words (``adc_valid``) taken in the
 state. The count starts at zero in the first clock of the state, and a word
 in that clock counts. Every count is a register, so a count updated in a
@@ -100,7 +106,7 @@ A state times out in a clock in which its SEQ_TO value is not zero and its
 word count is at or above that value. A SEQ_TO value of zero disables that
 time-out. A SEQ_TO written at or below the running count therefore times out
 in the first clock in which the sequencer sees the new value, which is the
-clock after the APB access phase of the write. A time-out goes to
+second clock after the APB access phase of the write. A time-out goes to
 SIGNAL_DETECT and pulses ``inc_reacq`` (CNT_REACQ), in every state that has
 one, SIGNAL_DETECT included.
 
@@ -121,11 +127,12 @@ of CD_SCAN, in which ``scan_start`` is high, gives ``scan_abort``.
 ``inc_reacq`` and ``ev_lock_lost`` also pulse in the first clock of the state
 that follows the time-out or the loss.
 
-A SCAN_CTRL.START write pulse (``host_scan_start``) in a clock in which the
-sequencer is in IDLE and CTRL.AUTO is clear gives ``scan_start`` in the next
-clock, and the sequencer marks that scan as the host's at the same edge.
-``scan_host_done`` is ``scan_done`` while the mark is set, in the same clock,
-and it loads the host SCAN_EST. The mark is cleared at the edge at which the
+A SCAN_CTRL.START write pulse (``host_scan_start``) whose sample finds the
+sequencer in IDLE with CTRL.AUTO clear gives ``scan_start`` two clocks after
+the pulse, and the sequencer marks that scan as the host's at the same edge.
+``scan_host_done`` is registered from ``scan_done`` itself and the mark, so
+it is high in the clock after a ``scan_done`` that found the mark set, and it
+loads the host SCAN_EST. The mark is cleared at the edge at which the
 sequencer enters CD_SCAN. In automatic mode the START write is ignored.
 
 Effective fields
@@ -222,9 +229,11 @@ next lock has TUSER bit 2 set.
 Scan estimate and bulk dispersion
 ---------------------------------
 
-At ``scan_done`` in CD_SCAN the sequencer loads its SCAN_EST with
-``scan_est`` at the edge that ends that clock, and from the next clock it
-holds ``seq_bank_req`` high until ``regs_bank_done``. The request is high
+At a sampled ``scan_done`` in CD_SCAN the sequencer loads its SCAN_EST with
+the sampled ``scan_est`` at the edge that ends that clock, which is the clock
+after ``scan_done``. From the next clock it holds ``seq_bank_req`` high until
+it samples ``regs_bank_done``, so the request falls in the second clock after
+``regs_bank_done``. The request is high
 only while the sequencer is in CD_SCAN, so a ``scan_done`` in the clock of a
 decision to leave CD_SCAN loads SCAN_EST and raises no request, and leaving
 CD_SCAN drops the request in the first clock of the next state. The
