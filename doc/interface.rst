@@ -175,7 +175,8 @@ Timing port
 ``tr_phase`` starts at zero after reset. With the timing loop enabled it is
 updated once per valid block, and ``tr_valid`` is high in the clock of the
 update. A host write of TR_PHASE loads the phase and is shown on
-``tr_phase`` in the next clock with ``tr_valid`` high.
+``tr_phase`` with ``tr_valid`` high two clocks after the write pulse of the
+register block (timing page, Loop filter).
 
 LLR output
 ----------

@@ -10,6 +10,10 @@ clock time. The symbols L, N and A_q and the sine and cosine table are those
 of the bulk CD page. The parts are ``ldb_tr_corr`` (dispersion correction)
 and ``ldb_tr_tree`` (pipelined adder tree).
 
+The unit registers every input at its port, the settings included, before
+any logic. The clocks on this page are those of the inputs at the port, and
+the port stage is counted in every latency.
+
 Detector
 --------
 
@@ -76,7 +80,7 @@ the shadow section fields during a bank update does not reach the
 correction. The active copy is reset to c(δ) = (1024, 0), which is D_t = 0.
 
 The computed values follow a change of these inputs in clock t from clock
-t + 7 on. A token block whose clock 0 is at ``tr_bin_valid`` in clock t + 6
+t + 8 on. A token block whose clock 0 is at ``tr_bin_valid`` in clock t + 6
 or later therefore loads the new values, and a token reaches the detector far
 later than that after the COMMIT write is accepted. The register block gives
 ``commit_now`` no earlier than clock 9 of a commit, seven clocks after the
@@ -139,18 +143,18 @@ valid block updates
     I ← sat(I + t(e, KI_SHIFT)),  φ ← φ + t(e, KP_SHIFT) + I,
 
 where sat limits to ±(2^31 − 1) and φ uses the new I and wraps. ``tr_phase``
-is φ[31:16]. A block updates the loop if TR_EN is set in the clock in which
-its e first shows in TR_ERR (clock t). I takes its new value at the edge
+is φ[31:16]. A block updates the loop if TR_EN is set in the clock before
+the one in which its e first shows in TR_ERR (clock t). I takes its new value at the edge
 that ends clock t + 1 and φ at the edge that ends clock t + 2, and
 ``tr_valid`` is high in clock t + 3, the first clock in which ``tr_phase``
 shows the new value. With TR_EN clear, e is still computed and I and φ
 hold. Reset clears φ, I and TR_ERR.
 
 A TR_PHASE write (``tr_phase_wr`` high in clock w) loads φ with
-``cfg_tr_phase``·2^16 and clears I at the edge that ends clock w, and it is
-shown on ``tr_phase`` in clock w + 1 with ``tr_valid`` high. The write
+``cfg_tr_phase``·2^16 and clears I at the edge that ends clock w + 1, and it
+is shown on ``tr_phase`` in clock w + 2 with ``tr_valid`` high. The write
 cancels the whole update of each block whose e first showed in TR_ERR in
-clock w, w − 1 or w − 2, so a write in the clock of a phase step wins.
+clock w + 1, w or w − 1, so a write in the clock before a phase step wins.
 
 Sign convention
 ---------------
@@ -167,13 +171,14 @@ of a sample, which the MIMO equalizer absorbs.
 Latency
 -------
 
-The detector has four registers (tone products, rounded tone product,
-correction products, rounded term), log2(L/4) adder levels, one register for
-the sum of the two clocks and one for e. The loop filter takes three more
-registers (gain terms, integrator, phase). ``tr_valid`` rises LF + log2(L) + 8
-clocks after the clock in which input word 2b + 1 entered the bulk CD unit,
-with LF the forward FFT latency of the FFT page, and e shows in TR_ERR three
-clocks earlier. The loop delay is 23 clocks at L = 16 and 35 at L = 256. It
+The detector has the port stage, four registers (tone products, rounded
+tone product, correction products, rounded term), log2(L/4) adder levels,
+one register for the sum of the two clocks and one for e. The loop filter
+takes three more registers (gain terms, integrator, phase). ``tr_valid``
+rises LF + log2(L) + 9 clocks after the clock in which input word 2b + 1
+entered the bulk CD unit, with LF the forward FFT latency of the FFT page,
+and e shows in TR_ERR three clocks earlier. The loop delay is 24 clocks at
+L = 16 and 36 at L = 256. It
 is counted in clocks, because the loop runs through the ADC.
 
 The active correction is loaded when clock 0 of the token block passes the
@@ -247,8 +252,8 @@ last 100 blocks to differ from that of the 100 before by less than 0.02
 sample, which an integrator that has not caught up fails.
 
 ``tr_lock_kick`` also writes TR_PHASE 0.375 sample away from the locked
-phase in the clock of a loop update, checks that the written value is shown
-in the next clock, and relocks.
+phase in the clock before a loop update, checks that the written value is
+shown two clocks after the write, and relocks.
 
 Without the correction, or with its sign reversed, the loop does not lock at
 234 ps/nm. At 468 ps/nm and L = 16 the correction advances about 0.44 turn
