@@ -74,7 +74,7 @@ module ldb_regs_commit #(
   reg  [       2:0] state;
   reg  [       2:0] state_next;
   reg  [       1:0] start_q;
-  reg               bank_done_q;
+  reg  [       1:0] bank_done_q;
   reg               valid_q;
   reg               bank_same_next;
   reg               settle_wait;
@@ -188,9 +188,10 @@ module ldb_regs_commit #(
   // so a done up to two clocks after a start belongs to the run being restarted.
   wire done_taken = cdc_done && !cdc_start && (start_q == 2'b00);
 
-  // The request sample still shows the finished update in the clock after bank_done. An accepted
-  // COMMIT reaches the state machine one clock after its decode, so no update starts in between.
-  wire bank_request = bank_req && !bank_done_q && !commit_coming;
+  // The request sample still shows the finished update in the two clocks after bank_done, because
+  // the sequencer samples bank_done before it drops the request. An accepted COMMIT reaches the
+  // state machine one clock after its decode, so no update starts in between.
+  wire bank_request = bank_req && (bank_done_q == 2'b00) && !commit_coming;
 
   assign commit_done = commit_now || ((state == ST_FLIGHT) && pk_token_out);
   assign cdc_disp = commit_bulk;
@@ -258,7 +259,7 @@ module ldb_regs_commit #(
       commit_clock    <= 4'd0;
       cdc_start       <= 1'b0;
       start_q         <= 2'b00;
-      bank_done_q     <= 1'b0;
+      bank_done_q     <= 2'b00;
       bank_swap       <= 1'b0;
       bank_done       <= 1'b0;
       cd_active       <= {DISP_W{1'b0}};
@@ -276,7 +277,7 @@ module ldb_regs_commit #(
       format_done  <= commit_done && format_changing;
       cdc_start    <= 1'b0;
       start_q      <= {start_q[0], cdc_start};
-      bank_done_q  <= bank_done;
+      bank_done_q  <= {bank_done_q[0], bank_done};
       bank_swap    <= swap_next;
       bank_done    <= swap_next || same_next;
       bank_same    <= bank_same_next;

@@ -40,7 +40,7 @@ module ldb_seq #(
     input  wire [           15:0] scan_est,
     output reg                    scan_start,
     output reg                    scan_abort,
-    output wire                   scan_host_done,
+    output reg                    scan_host_done,
     output reg                    seq_bank_req,
     input  wire                   regs_bank_done,
     output reg                    seq_llr_en,
@@ -99,59 +99,169 @@ module ldb_seq #(
   reg seq_start;
   reg [CLIP_DELAY-1:0] clip_word;
 
+  // port samples
+  reg cfg_ctrl_auto_q;
+  reg adc_valid_q;
+  reg st_los_q;
+  reg regs_stall_q;
+  reg [79:0] st_ing_power_q;
+  reg [15:0] cfg_ing_los_thresh_q;
+  reg [LOG2_L:0] inc_clip_xi_q;
+  reg [LOG2_L:0] inc_clip_xq_q;
+  reg [LOG2_L:0] inc_clip_yi_q;
+  reg [LOG2_L:0] inc_clip_yq_q;
+  reg [7:0] cfg_ing_ctrl_clip_freeze_q;
+  reg scan_bin_valid_q;
+  reg scan_bin_half_q;
+  reg [15:0] st_tr_err_q;
+  reg [8:0] inc_slip_x_q;
+  reg [8:0] inc_slip_y_q;
+  reg inc_cma_restart_q;
+  reg pmon_snr_low_q;
+  reg [3:0] cfg_foe_ctrl_log2_avg_q;
+  reg [1:0] regs_format_active_q;
+  reg regs_format_done_q;
+  reg [15:0] cfg_seq_to_signal_q;
+  reg [15:0] cfg_seq_to_scan_q;
+  reg [15:0] cfg_seq_to_timing_q;
+  reg [15:0] cfg_seq_to_cma_q;
+  reg [15:0] cfg_seq_to_freq_q;
+  reg [15:0] cfg_seq_to_radius_q;
+  reg [15:0] cfg_seq_to_dd_q;
+  reg [15:0] cfg_seq_slip_max_q;
+  reg [15:0] cfg_seq_tr_err_max_q;
+  reg host_scan_start_q;
+  reg scan_done_q;
+  reg [15:0] scan_est_q;
+  reg regs_bank_done_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_ctrl_auto_q            <= 1'b0;
+      adc_valid_q                <= 1'b0;
+      st_los_q                   <= 1'b0;
+      regs_stall_q               <= 1'b0;
+      st_ing_power_q             <= 80'd0;
+      cfg_ing_los_thresh_q       <= 16'd0;
+      inc_clip_xi_q              <= {(LOG2_L + 1){1'b0}};
+      inc_clip_xq_q              <= {(LOG2_L + 1){1'b0}};
+      inc_clip_yi_q              <= {(LOG2_L + 1){1'b0}};
+      inc_clip_yq_q              <= {(LOG2_L + 1){1'b0}};
+      cfg_ing_ctrl_clip_freeze_q <= 8'd0;
+      scan_bin_valid_q           <= 1'b0;
+      scan_bin_half_q            <= 1'b0;
+      st_tr_err_q                <= 16'd0;
+      inc_slip_x_q               <= 9'd0;
+      inc_slip_y_q               <= 9'd0;
+      inc_cma_restart_q          <= 1'b0;
+      pmon_snr_low_q             <= 1'b0;
+      cfg_foe_ctrl_log2_avg_q    <= 4'd0;
+      regs_format_active_q       <= 2'd0;
+      regs_format_done_q         <= 1'b0;
+      cfg_seq_to_signal_q        <= 16'd0;
+      cfg_seq_to_scan_q          <= 16'd0;
+      cfg_seq_to_timing_q        <= 16'd0;
+      cfg_seq_to_cma_q           <= 16'd0;
+      cfg_seq_to_freq_q          <= 16'd0;
+      cfg_seq_to_radius_q        <= 16'd0;
+      cfg_seq_to_dd_q            <= 16'd0;
+      cfg_seq_slip_max_q         <= 16'd0;
+      cfg_seq_tr_err_max_q       <= 16'd0;
+      host_scan_start_q          <= 1'b0;
+      scan_done_q                <= 1'b0;
+      scan_est_q                 <= 16'd0;
+      regs_bank_done_q           <= 1'b0;
+    end else begin
+      cfg_ctrl_auto_q            <= cfg_ctrl_auto;
+      adc_valid_q                <= adc_valid;
+      st_los_q                   <= st_los;
+      regs_stall_q               <= regs_stall;
+      st_ing_power_q             <= st_ing_power;
+      cfg_ing_los_thresh_q       <= cfg_ing_los_thresh;
+      inc_clip_xi_q              <= inc_clip_xi;
+      inc_clip_xq_q              <= inc_clip_xq;
+      inc_clip_yi_q              <= inc_clip_yi;
+      inc_clip_yq_q              <= inc_clip_yq;
+      cfg_ing_ctrl_clip_freeze_q <= cfg_ing_ctrl_clip_freeze;
+      scan_bin_valid_q           <= scan_bin_valid;
+      scan_bin_half_q            <= scan_bin_half;
+      st_tr_err_q                <= st_tr_err;
+      inc_slip_x_q               <= inc_slip_x;
+      inc_slip_y_q               <= inc_slip_y;
+      inc_cma_restart_q          <= inc_cma_restart;
+      pmon_snr_low_q             <= pmon_snr_low;
+      cfg_foe_ctrl_log2_avg_q    <= cfg_foe_ctrl_log2_avg;
+      regs_format_active_q       <= regs_format_active;
+      regs_format_done_q         <= regs_format_done;
+      cfg_seq_to_signal_q        <= cfg_seq_to_signal;
+      cfg_seq_to_scan_q          <= cfg_seq_to_scan;
+      cfg_seq_to_timing_q        <= cfg_seq_to_timing;
+      cfg_seq_to_cma_q           <= cfg_seq_to_cma;
+      cfg_seq_to_freq_q          <= cfg_seq_to_freq;
+      cfg_seq_to_radius_q        <= cfg_seq_to_radius;
+      cfg_seq_to_dd_q            <= cfg_seq_to_dd;
+      cfg_seq_slip_max_q         <= cfg_seq_slip_max;
+      cfg_seq_tr_err_max_q       <= cfg_seq_tr_err_max;
+      host_scan_start_q          <= host_scan_start;
+      scan_done_q                <= scan_done;
+      scan_est_q                 <= scan_est;
+      regs_bank_done_q           <= regs_bank_done;
+    end
+  end
+
   // signal presence
-  wire [15:0] los_thresh = cfg_ing_los_thresh;
-  wire lane_0_up = (st_ing_power[19:0] >= {4'd0, los_thresh});
-  wire lane_1_up = (st_ing_power[39:20] >= {4'd0, los_thresh});
-  wire lane_2_up = (st_ing_power[59:40] >= {4'd0, los_thresh});
-  wire lane_3_up = (st_ing_power[79:60] >= {4'd0, los_thresh});
-  wire signal_up = !st_los && !regs_stall && (lane_0_up || lane_1_up || lane_2_up || lane_3_up);
+  wire [15:0] los_thresh = cfg_ing_los_thresh_q;
+  wire lane_0_up = (st_ing_power_q[19:0] >= {4'd0, los_thresh});
+  wire lane_1_up = (st_ing_power_q[39:20] >= {4'd0, los_thresh});
+  wire lane_2_up = (st_ing_power_q[59:40] >= {4'd0, los_thresh});
+  wire lane_3_up = (st_ing_power_q[79:60] >= {4'd0, los_thresh});
+  wire signal_up = !st_los_q && !regs_stall_q && (lane_0_up || lane_1_up || lane_2_up || lane_3_up);
 
   // timing error once per block
-  wire block_sample = scan_bin_valid && scan_bin_half;
-  wire [15:0] tr_err_abs = st_tr_err[15] ? (~st_tr_err + 16'd1) : st_tr_err;
+  wire block_sample = scan_bin_valid_q && scan_bin_half_q;
+  wire [15:0] tr_err_abs = st_tr_err_q[15] ? (~st_tr_err_q + 16'd1) : st_tr_err_q;
   wire timing_full = (timing_count == TIMING_BLOCKS);
-  wire timing_good = timing_full && (timing_sum <= {cfg_seq_tr_err_max, 5'd0});
-  wire tr_err_large = (tr_err_abs > cfg_seq_tr_err_max);
+  wire timing_good = timing_full && (timing_sum <= {cfg_seq_tr_err_max_q, 5'd0});
+  wire tr_err_large = (tr_err_abs > cfg_seq_tr_err_max_q);
 
   // clip totals arrive log2(L) + 1 clocks after their word
   localparam integer CLIP_PAD = CLIP_SUM_W - LOG2_L - 1;
-  wire [CLIP_SUM_W-1:0] clip_total = {{CLIP_PAD{1'b0}}, inc_clip_xi} + {{CLIP_PAD{1'b0}}, inc_clip_xq} +
-      {{CLIP_PAD{1'b0}}, inc_clip_yi} + {{CLIP_PAD{1'b0}}, inc_clip_yq};
+  wire [CLIP_SUM_W-1:0] clip_total = {{CLIP_PAD{1'b0}}, inc_clip_xi_q} + {{CLIP_PAD{1'b0}}, inc_clip_xq_q} +
+      {{CLIP_PAD{1'b0}}, inc_clip_yi_q} + {{CLIP_PAD{1'b0}}, inc_clip_yq_q};
   wire clip_strobe = clip_word[CLIP_DELAY-1];
-  wire clip_heavy = (clip_total > {{(CLIP_SUM_W - 8) {1'b0}}, cfg_ing_ctrl_clip_freeze});
+  wire clip_heavy = (clip_total > {{(CLIP_SUM_W - 8) {1'b0}}, cfg_ing_ctrl_clip_freeze_q});
 
   // slips
-  wire [SLIP_SUM_W-1:0] slip_step = {{(SLIP_SUM_W - 9) {1'b0}}, inc_slip_x} +
-      {{(SLIP_SUM_W - 9) {1'b0}}, inc_slip_y};
-  wire any_slip = (inc_slip_x != 9'd0) || (inc_slip_y != 9'd0);
+  wire [SLIP_SUM_W-1:0] slip_step = {{(SLIP_SUM_W - 9) {1'b0}}, inc_slip_x_q} +
+      {{(SLIP_SUM_W - 9) {1'b0}}, inc_slip_y_q};
+  wire any_slip = (inc_slip_x_q != 9'd0) || (inc_slip_y_q != 9'd0);
 
   // loss of lock causes
   wire loss_clip = (clip_run == CLIP_RUN);
-  wire loss_slip = (slip_sum > {{(SLIP_SUM_W - 16) {1'b0}}, cfg_seq_slip_max});
+  wire loss_slip = (slip_sum > {{(SLIP_SUM_W - 16) {1'b0}}, cfg_seq_slip_max_q});
   wire loss_timing = (tr_run == TR_RUN);
-  wire lock_loss = st_los || regs_stall || loss_clip || loss_slip || loss_timing || pmon_snr_low;
-  wire signal_loss = st_los || regs_stall;
+  wire lock_loss = st_los_q || regs_stall_q || loss_clip || loss_slip || loss_timing || pmon_snr_low_q;
+  wire signal_loss = st_los_q || regs_stall_q;
 
   // time-outs
   reg [15:0] timeout_words;
   always @(*) begin
     case (state)
-      ST_SIGNAL: timeout_words = cfg_seq_to_signal;
-      ST_SCAN:   timeout_words = cfg_seq_to_scan;
-      ST_TIMING: timeout_words = cfg_seq_to_timing;
-      ST_CMA:    timeout_words = cfg_seq_to_cma;
-      ST_FREQ:   timeout_words = cfg_seq_to_freq;
-      ST_RADIUS: timeout_words = cfg_seq_to_radius;
-      ST_DD:     timeout_words = cfg_seq_to_dd;
+      ST_SIGNAL: timeout_words = cfg_seq_to_signal_q;
+      ST_SCAN:   timeout_words = cfg_seq_to_scan_q;
+      ST_TIMING: timeout_words = cfg_seq_to_timing_q;
+      ST_CMA:    timeout_words = cfg_seq_to_cma_q;
+      ST_FREQ:   timeout_words = cfg_seq_to_freq_q;
+      ST_RADIUS: timeout_words = cfg_seq_to_radius_q;
+      ST_DD:     timeout_words = cfg_seq_to_dd_q;
       default:   timeout_words = 16'd0;
     endcase
   end
   // at or above, so that a value written below the running count still ends the state
   wire timed_out = (timeout_words != 16'd0) && (state_words >= timeout_words);
 
-  wire [19:0] freq_words = 20'd1 << ({1'b0, cfg_foe_ctrl_log2_avg} + 5'd4);
-  wire wide_format = (regs_format_active == FMT_16QAM) || (regs_format_active == FMT_64QAM);
+  wire [19:0] freq_words = 20'd1 << ({1'b0, cfg_foe_ctrl_log2_avg_q} + 5'd4);
+  wire wide_format = (regs_format_active_q == FMT_16QAM) || (regs_format_active_q == FMT_64QAM);
   wire acquiring = (state >= ST_SCAN) && (state <= ST_DD);
   wire after_cma = (state >= ST_CMA) && (state <= ST_LOCKED);
 
@@ -166,7 +276,7 @@ module ldb_seq #(
     enter       = 1'b0;
     count_reacq = 1'b0;
     lost        = 1'b0;
-    if (!cfg_ctrl_auto) begin
+    if (!cfg_ctrl_auto_q) begin
       next_state = ST_IDLE;
       enter      = (state != ST_IDLE);
     end else if (state == ST_IDLE) begin
@@ -180,7 +290,7 @@ module ldb_seq #(
     end else if (acquiring && signal_loss) begin
       next_state = ST_SIGNAL;
       enter      = 1'b1;
-    end else if (after_cma && regs_format_done) begin
+    end else if (after_cma && regs_format_done_q) begin
       next_state = ST_CMA;
       enter      = 1'b1;
     end else if (timed_out) begin
@@ -190,7 +300,7 @@ module ldb_seq #(
     end else begin
       case (state)
         ST_SIGNAL: if (signal_count == SIGNAL_WORDS) next_state = ST_SCAN;
-        ST_SCAN:   if (regs_bank_done) next_state = ST_TIMING;
+        ST_SCAN:   if (regs_bank_done_q) next_state = ST_TIMING;
         ST_TIMING: if (timing_good) next_state = ST_CMA;
         ST_CMA:    if (dwell == CMA_WORDS) next_state = ST_FREQ;
         ST_FREQ:   if (dwell == freq_words) next_state = wide_format ? ST_RADIUS : ST_DD;
@@ -220,7 +330,7 @@ module ldb_seq #(
     end else begin
       state     <= next_state;
       st_locked <= (next_state == ST_LOCKED);
-      clip_word <= {clip_word[CLIP_DELAY-2:0], adc_valid};
+      clip_word <= {clip_word[CLIP_DELAY-2:0], adc_valid_q};
 
       if (enter) begin
         state_words  <= 16'd0;
@@ -233,14 +343,14 @@ module ldb_seq #(
         slip_window  <= 16'd0;
         slip_sum     <= {SLIP_SUM_W{1'b0}};
       end else begin
-        if (adc_valid && state_words != 16'hFFFF) state_words <= state_words + 16'd1;
+        if (adc_valid_q && state_words != 16'hFFFF) state_words <= state_words + 16'd1;
 
-        if ((state == ST_CMA && inc_cma_restart) || (state == ST_DD && (any_slip || pmon_snr_low)))
+        if ((state == ST_CMA && inc_cma_restart_q) || (state == ST_DD && (any_slip || pmon_snr_low_q)))
           dwell <= 20'd0;
-        else if (adc_valid && dwell != 20'hFFFFF) dwell <= dwell + 20'd1;
+        else if (adc_valid_q && dwell != 20'hFFFFF) dwell <= dwell + 20'd1;
 
         if (!signal_up) signal_count <= 8'd0;
-        else if (adc_valid && signal_count != SIGNAL_WORDS) signal_count <= signal_count + 8'd1;
+        else if (adc_valid_q && signal_count != SIGNAL_WORDS) signal_count <= signal_count + 8'd1;
 
         if (block_sample) begin
           // a sample that finds a full window starts the next one
@@ -256,8 +366,8 @@ module ldb_seq #(
         end
 
         if (state == ST_LOCKED) begin
-          if (adc_valid) slip_window <= slip_window + 16'd1;
-          if (adc_valid && slip_window == 16'hFFFF) slip_sum <= slip_step;
+          if (adc_valid_q) slip_window <= slip_window + 16'd1;
+          if (adc_valid_q && slip_window == 16'hFFFF) slip_sum <= slip_step;
           else if (slip_sum[SLIP_SUM_W-1] == 1'b0) slip_sum <= slip_sum + slip_step;
         end
       end
@@ -294,8 +404,8 @@ module ldb_seq #(
       seq_mimo_init <= enter && (next_state == ST_CMA);
       seq_start <= enter && (next_state == ST_SCAN);
       scan_start <= (enter && (next_state == ST_SCAN)) ||
-          ((state == ST_IDLE) && !cfg_ctrl_auto && host_scan_start);
-      scan_abort <= enter && (state == ST_SCAN) && ((scan_waiting && !scan_done) || seq_start);
+          ((state == ST_IDLE) && !cfg_ctrl_auto_q && host_scan_start_q);
+      scan_abort <= enter && (state == ST_SCAN) && ((scan_waiting && !scan_done_q) || seq_start);
       inc_reacq <= count_reacq;
       ev_lock_lost <= lost;
       ev_locked <= enter && (next_state == ST_LOCKED);
@@ -311,22 +421,27 @@ module ldb_seq #(
       seq_bank_req <= 1'b0;
     end else begin
       if (seq_start) scan_waiting <= 1'b1;
-      else if (scan_done || scan_abort) scan_waiting <= 1'b0;
+      else if (scan_done_q || scan_abort) scan_waiting <= 1'b0;
 
       if (enter && next_state == ST_SCAN) scan_host <= 1'b0;
-      else if (state == ST_IDLE && !cfg_ctrl_auto && host_scan_start) scan_host <= 1'b1;
+      else if (state == ST_IDLE && !cfg_ctrl_auto_q && host_scan_start_q) scan_host <= 1'b1;
 
       // the request is raised only while the sequencer stays in CD_SCAN
-      if (scan_done && scan_waiting && state == ST_SCAN) begin
-        seq_scan_est <= scan_est;
+      if (scan_done_q && scan_waiting && state == ST_SCAN) begin
+        seq_scan_est <= scan_est_q;
         seq_bank_req <= (next_state == ST_SCAN) && !enter;
-      end else if (regs_bank_done || next_state != ST_SCAN || enter) begin
+      end else if (regs_bank_done_q || next_state != ST_SCAN || enter) begin
         seq_bank_req <= 1'b0;
       end
     end
   end
 
-  assign scan_host_done = scan_done && scan_host;
+  // taken from the port and not from its sample, so that the host estimate is not a clock later
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) scan_host_done <= 1'b0;
+    else scan_host_done <= scan_done && scan_host;
+  end
+
   assign st_seq_state = state;
 
 endmodule
