@@ -63,6 +63,59 @@ module ldb_timing #(
       .dout (rst_copy_n)
   );
 
+  // port samples
+  reg tr_bin_valid_q;
+  reg tr_bin_half_q;
+  reg tr_bin_token_q;
+  reg commit_now_q;
+  reg tr_swap_q;
+  reg regs_bank_busy_q;
+  reg cfg_eff_tr_en_q;
+  reg tr_phase_wr_q;
+  reg [8*LANES-1:0] tr_band_x_q;
+  reg [8*LANES-1:0] tr_band_y_q;
+  reg [15:0] cdc_disp_q;
+  reg [95:0] sh_sec_disp_q;
+  reg [5:0] sh_sec_ctrl_bypass_q;
+  reg [15:0] regs_cd_secsum_q;
+  reg [4:0] cfg_tr_gain_kp_shift_q;
+  reg [4:0] cfg_tr_gain_ki_shift_q;
+  reg [15:0] cfg_tr_phase_q;
+
+  always @(posedge clk or negedge rst_copy_n[RST_LOOP]) begin
+    if (!rst_copy_n[RST_LOOP]) begin
+      tr_bin_valid_q         <= 1'b0;
+      tr_bin_half_q          <= 1'b0;
+      tr_bin_token_q         <= 1'b0;
+      commit_now_q           <= 1'b0;
+      tr_swap_q              <= 1'b0;
+      regs_bank_busy_q       <= 1'b0;
+      cfg_eff_tr_en_q        <= 1'b0;
+      tr_phase_wr_q          <= 1'b0;
+    end else begin
+      tr_bin_valid_q         <= tr_bin_valid;
+      tr_bin_half_q          <= tr_bin_half;
+      tr_bin_token_q         <= tr_bin_token;
+      commit_now_q           <= commit_now;
+      tr_swap_q              <= tr_swap;
+      regs_bank_busy_q       <= regs_bank_busy;
+      cfg_eff_tr_en_q        <= cfg_eff_tr_en;
+      tr_phase_wr_q          <= tr_phase_wr;
+    end
+  end
+
+  always @(posedge clk) begin
+    tr_band_x_q            <= tr_band_x;
+    tr_band_y_q            <= tr_band_y;
+    cdc_disp_q             <= cdc_disp;
+    sh_sec_disp_q          <= sh_sec_disp;
+    sh_sec_ctrl_bypass_q   <= sh_sec_ctrl_bypass;
+    regs_cd_secsum_q       <= regs_cd_secsum;
+    cfg_tr_gain_kp_shift_q <= cfg_tr_gain_kp_shift;
+    cfg_tr_gain_ki_shift_q <= cfg_tr_gain_ki_shift;
+    cfg_tr_phase_q         <= cfg_tr_phase;
+  end
+
   // correction for the dispersion in the bins
   wire [24*OFFSETS-1:0] corr_next;
   wire [24*OFFSETS-1:0] corr_active;
@@ -71,11 +124,11 @@ module ldb_timing #(
       .LANES(LANES)
   ) u_corr (
       .clk               (clk),
-      .cdc_disp          (cdc_disp),
-      .sh_sec_disp       (sh_sec_disp),
-      .sh_sec_ctrl_bypass(sh_sec_ctrl_bypass),
-      .regs_cd_secsum    (regs_cd_secsum),
-      .regs_bank_busy    (regs_bank_busy),
+      .cdc_disp          (cdc_disp_q),
+      .sh_sec_disp       (sh_sec_disp_q),
+      .sh_sec_ctrl_bypass(sh_sec_ctrl_bypass_q),
+      .regs_cd_secsum    (regs_cd_secsum_q),
+      .regs_bank_busy    (regs_bank_busy_q),
       .corr_next         (corr_next)
   );
 
@@ -92,10 +145,10 @@ module ldb_timing #(
       token_pipe <= 1'b0;
       swap_pipe  <= 1'b0;
     end else begin
-      valid_pipe <= {valid_pipe[PIPE-2:0], tr_bin_valid};
-      half_pipe  <= {half_pipe[PIPE-2:0], tr_bin_half};
-      token_pipe <= tr_bin_valid && tr_bin_token;
-      swap_pipe  <= tr_swap;
+      valid_pipe <= {valid_pipe[PIPE-2:0], tr_bin_valid_q};
+      half_pipe  <= {half_pipe[PIPE-2:0], tr_bin_half_q};
+      token_pipe <= tr_bin_valid_q && tr_bin_token_q;
+      swap_pipe  <= tr_swap_q;
     end
   end
 
@@ -106,12 +159,12 @@ module ldb_timing #(
 
   always @(posedge clk or negedge rst_copy_n[RST_LOOP]) begin
     if (!rst_copy_n[RST_LOOP]) follow_count <= 3'd0;
-    else if (commit_now) follow_count <= FOLLOW_CLOCKS;
-    else if (tr_bin_valid) follow_count <= 3'd0;
+    else if (commit_now_q) follow_count <= FOLLOW_CLOCKS;
+    else if (tr_bin_valid_q) follow_count <= 3'd0;
     else if (follow_count != 3'd0) follow_count <= follow_count - 3'd1;
   end
 
-  wire corr_follow = (follow_count != 3'd0) && !tr_bin_valid;
+  wire corr_follow = (follow_count != 3'd0) && !tr_bin_valid_q;
   wire corr_load = (token_pipe && valid_pipe[0]) || swap_pipe;
   wire [24*OFFSETS-1:0] corr_used = corr_load ? corr_next : corr_active;
 
@@ -124,7 +177,7 @@ module ldb_timing #(
 
       always @(posedge clk or negedge rst_copy_n[COPY]) begin
         if (!rst_copy_n[COPY]) active_q <= {12'd0, 12'd1024};
-        else if (corr_load || commit_now || corr_follow) active_q <= corr_next[24*d+:24];
+        else if (corr_load || commit_now_q || corr_follow) active_q <= corr_next[24*d+:24];
       end
 
       assign corr_active[24*d+:24] = active_q;
@@ -138,7 +191,7 @@ module ldb_timing #(
   generate
     for (s = 0; s < SLOTS; s = s + 1) begin : gen_slot
       for (pol = 0; pol < 2; pol = pol + 1) begin : gen_pol
-        wire [63:0] pair = (pol == 0) ? tr_band_x[64*s+:64] : tr_band_y[64*s+:64];
+        wire [63:0] pair = (pol == 0) ? tr_band_x_q[64*s+:64] : tr_band_y_q[64*s+:64];
         wire [31:0] bin_u = pair[31:0];
         wire [31:0] bin_v = pair[63:32];
         wire signed [BIN_W-1:0] u_re = bin_u[BIN_W-1:0];
@@ -288,10 +341,10 @@ module ldb_timing #(
   reg update_int;
 
   wire signed [32:0] err_wide = {st_tr_err[15], st_tr_err, 16'd0};
-  wire signed [32:0] prop_half = (cfg_tr_gain_kp_shift == 5'd0) ? 33'sd0 : (33'sd1 <<< (cfg_tr_gain_kp_shift - 5'd1));
-  wire signed [32:0] int_half = (cfg_tr_gain_ki_shift == 5'd0) ? 33'sd0 : (33'sd1 <<< (cfg_tr_gain_ki_shift - 5'd1));
-  wire signed [32:0] prop_wide = (err_wide + prop_half) >>> cfg_tr_gain_kp_shift;
-  wire signed [32:0] int_wide = (err_wide + int_half) >>> cfg_tr_gain_ki_shift;
+  wire signed [32:0] prop_half = (cfg_tr_gain_kp_shift_q == 5'd0) ? 33'sd0 : (33'sd1 <<< (cfg_tr_gain_kp_shift_q - 5'd1));
+  wire signed [32:0] int_half = (cfg_tr_gain_ki_shift_q == 5'd0) ? 33'sd0 : (33'sd1 <<< (cfg_tr_gain_ki_shift_q - 5'd1));
+  wire signed [32:0] prop_wide = (err_wide + prop_half) >>> cfg_tr_gain_kp_shift_q;
+  wire signed [32:0] int_wide = (err_wide + int_half) >>> cfg_tr_gain_ki_shift_q;
 
   wire signed [32:0] integrator_wide = {integrator[31], integrator};
   wire signed [32:0] step_int_wide = {step_int[31], step_int};
@@ -313,14 +366,14 @@ module ldb_timing #(
       integrator <= 32'sd0;
       phase <= 32'd0;
       tr_valid <= 1'b0;
-    end else if (tr_phase_wr) begin
+    end else if (tr_phase_wr_q) begin
       update_gain <= 1'b0;
       update_int <= 1'b0;
       integrator <= 32'sd0;
-      phase <= {cfg_tr_phase, 16'd0};
+      phase <= {cfg_tr_phase_q, 16'd0};
       tr_valid <= 1'b1;
     end else begin
-      update_gain <= err_valid && cfg_eff_tr_en;
+      update_gain <= err_valid && cfg_eff_tr_en_q;
       update_int  <= update_gain;
       if (update_gain) begin
         if (int_sum > INT_MAX) integrator <= INT_MAX[31:0];
