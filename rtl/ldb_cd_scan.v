@@ -44,19 +44,29 @@ module ldb_cd_scan #(
   localparam [2:0] ST_FINE = 3'd4;
   localparam [2:0] ST_DRAIN = 3'd5;
 
-  // settings held for the scan
+  // settings sampled at the port, then held for the scan
+  reg [3:0] cfg_scan_ctrl_log2_blocks_q;
+  reg [15:0] cfg_scan_step_coarse_q;
+  reg [15:0] cfg_scan_step_fine_q;
+
+  always @(posedge clk) begin
+    cfg_scan_ctrl_log2_blocks_q <= cfg_scan_ctrl_log2_blocks;
+    cfg_scan_step_coarse_q      <= cfg_scan_step_coarse;
+    cfg_scan_step_fine_q        <= cfg_scan_step_fine;
+  end
+
   reg [3:0] log2_blocks;
   reg [3:0] log2_fine;
   reg [16:0] coarse_step;
   reg [16:0] fine_step;
   reg [CAND_W-1:0] fine_back;
   reg [CAND_W-1:0] fine_span;
-  wire [3:0] log2_blocks_used = (cfg_scan_ctrl_log2_blocks < FLOOR) ? FLOOR :
-      cfg_scan_ctrl_log2_blocks;
+  wire [3:0] log2_blocks_used = (cfg_scan_ctrl_log2_blocks_q < FLOOR) ? FLOOR :
+      cfg_scan_ctrl_log2_blocks_q;
   wire [4:0] log2_fine_sum = {1'b0, log2_blocks_used} + FINE_EXTRA;
   wire [3:0] log2_fine_used = log2_fine_sum[4] ? 4'd15 : log2_fine_sum[3:0];
-  wire [16:0] coarse_used = (cfg_scan_step_coarse == 16'd0) ? 17'd1 : {1'b0, cfg_scan_step_coarse};
-  wire [16:0] fine_used = (cfg_scan_step_fine == 16'd0) ? 17'd1 : {1'b0, cfg_scan_step_fine};
+  wire [16:0] coarse_used = (cfg_scan_step_coarse_q == 16'd0) ? 17'd1 : {1'b0, cfg_scan_step_coarse_q};
+  wire [16:0] fine_used = (cfg_scan_step_fine_q == 16'd0) ? 17'd1 : {1'b0, cfg_scan_step_fine_q};
   wire restart = scan_start || scan_abort;
 
   // block sequencing at the scan input
