@@ -424,9 +424,10 @@ acquisition target (valid signal to valid LLRs within 60,000 clocks, with
 model alone, with the model's own sequencer, scan, timing loop and
 performance monitor in place of the design, in a few minutes a case. Each
 state takes its effect on every unit in the word after the change, the
-timing loop closes after 35 words and a bank update swaps 60 words after the
+timing loop closes after 36 words and a bank update swaps 60 words after the
 request, so the run follows the sequence of the design but is not exact
-to the clock. The word of the first LLR beat plus the latency budget of 320
+to the clock. The rows below were measured with the loop delay of 35 words
+that the timing unit had before its port stage. The word of the first LLR beat plus the latency budget of 320
 clocks is compared with the target, and the bit errors of the LLRs over
 the case's measured words with its limit (1,000 ppm).
 

@@ -18,7 +18,7 @@ int top_model_llr_ber(void *handle, int base_beat, int first_word, int last_word
                       int *bits);
 
 /* the loop delay of the timing page at LANES = 256, and the generator and swap of a bank update */
-#define TR_DELAY 35
+#define TR_DELAY 36
 #define BANK_CLOCKS 60
 #define LATENCY_BUDGET 320
 #define PENDING 4096

@@ -666,13 +666,16 @@ typedef struct {
     long slip_window;
     long slips;
     int valid_line[LDBM_SEQ_CLIP_DELAY];
+    ldbm_seq_in in_q;
+    ldbm_seq_cfg cfg_q;
     ldbm_seq_out out;
 } ldbm_seq;
 
 void ldbm_seq_cfg_reset(ldbm_seq_cfg *cfg);
 void ldbm_seq_init(ldbm_seq *seq, int lanes);
+void ldbm_seq_decide(ldbm_seq *seq, const ldbm_seq_cfg *cfg, const ldbm_seq_in *in);
 void ldbm_seq_clock(ldbm_seq *seq, const ldbm_seq_cfg *cfg, const ldbm_seq_in *in);
-void ldbm_seq_follow(const ldbm_seq *seq, const ldbm_seq_in *in, ldbm_seq_out *out);
+void ldbm_seq_follow(const ldbm_seq *seq, ldbm_seq_out *out);
 
 /* performance monitor, one call per valid CPR output word */
 typedef struct {

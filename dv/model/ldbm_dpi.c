@@ -1084,7 +1084,7 @@ int ldbm_dpi_seq_clock(void *handle, int flags, const svBitVecVal *power, const 
     ldbm_seq_out now;
 
     seq_inputs(flags, power, clip, clip_width, tr_err, slip_x, slip_y, format_active, scan_est, &in);
-    ldbm_seq_follow(&seq->seq, &in, &now);
+    ldbm_seq_follow(&seq->seq, &now);
     *expected_est = now.scan_est & 0xffff;
     ldbm_seq_clock(&seq->seq, &seq->cfg, &in);
     return pack_seq_out(&now);

@@ -1314,7 +1314,8 @@ static void test_scan_accuracy(void)
     expect(off_grid > 0, "the refinement moves some estimates off the fine grid");
 }
 
-/* sequencer, scripted at L = 16, where clip counts follow their word by five clocks */
+/* sequencer decisions on sampled inputs, scripted at L = 16, where clip counts follow their word by
+   five clocks */
 static ldbm_seq_in seq_in;
 
 static void seq_run(ldbm_seq *seq, const ldbm_seq_cfg *cfg, int clocks)
@@ -1322,7 +1323,7 @@ static void seq_run(ldbm_seq *seq, const ldbm_seq_cfg *cfg, int clocks)
     int c;
 
     for (c = 0; c < clocks; c++)
-        ldbm_seq_clock(seq, cfg, &seq_in);
+        ldbm_seq_decide(seq, cfg, &seq_in);
 }
 
 static void test_seq(void)
@@ -1507,12 +1508,12 @@ static void test_seq(void)
     seq_run(&seq, &cfg, 1);
     expect(!seq.out.scan_start, "START outside IDLE gives no later scan start");
 
-    /* a host scan in manual mode starts a clock after START, and its done passes in its own clock */
+    /* a host scan in manual mode starts a clock after the sampled START */
     {
         ldbm_seq_out now;
 
         seq_in.host_scan_start = 1;
-        ldbm_seq_follow(&seq, &seq_in, &now);
+        ldbm_seq_follow(&seq, &now);
         expect(!now.scan_start && now.state == LDBM_SEQ_IDLE, "START does not pass to the scan in its own clock");
         seq_run(&seq, &cfg, 1);
         seq_in.host_scan_start = 0;
@@ -1521,15 +1522,12 @@ static void test_seq(void)
         expect(!seq.out.scan_start, "a host scan start is one clock");
         seq_run(&seq, &cfg, 30);
         seq_in.scan_done = 1;
-        ldbm_seq_follow(&seq, &seq_in, &now);
-        expect(now.scan_host_done && !now.bank_req, "the host scan ends with scan_host_done");
         seq_run(&seq, &cfg, 1);
         seq_in.scan_done = 0;
-        ldbm_seq_follow(&seq, &seq_in, &now);
-        expect(!now.scan_host_done, "scan_host_done is one clock");
+        expect(!seq.out.bank_req, "a host scan raises no bank request");
         seq_in.auto_mode = 1;
         seq_in.host_scan_start = 1;
-        ldbm_seq_follow(&seq, &seq_in, &now);
+        ldbm_seq_follow(&seq, &now);
         expect(!now.scan_start, "START is ignored in automatic mode");
         seq_run(&seq, &cfg, 1);
         seq_in.host_scan_start = 0;
@@ -1583,8 +1581,47 @@ static int seq_until(ldbm_seq *seq, const ldbm_seq_cfg *cfg, int state, int limi
     int c;
 
     for (c = 0; c < limit && seq->out.state != state; c++)
-        ldbm_seq_clock(seq, cfg, &seq_in);
+        ldbm_seq_decide(seq, cfg, &seq_in);
     return seq->out.state == state;
+}
+
+/* port samples: an input reaches the decisions a clock late, scan_host_done follows scan_done */
+static void test_seq_ports(void)
+{
+    ldbm_seq seq;
+    ldbm_seq_cfg cfg;
+    int c;
+
+    ldbm_seq_init(&seq, 16);
+    ldbm_seq_cfg_reset(&cfg);
+    memset(&seq_in, 0, sizeof(seq_in));
+    seq_in.auto_mode = 1;
+    ldbm_seq_clock(&seq, &cfg, &seq_in);
+    expect(seq.out.state == LDBM_SEQ_IDLE, "AUTO is not decided in the clock after it is driven");
+    ldbm_seq_clock(&seq, &cfg, &seq_in);
+    expect(seq.out.state == LDBM_SEQ_SIGNAL_DETECT, "AUTO leaves IDLE two clocks after it is driven");
+
+    seq_in.auto_mode = 0;
+    for (c = 0; c < 3; c++)
+        ldbm_seq_clock(&seq, &cfg, &seq_in);
+    expect(seq.out.state == LDBM_SEQ_IDLE, "AUTO clear returns to IDLE");
+    seq_in.host_scan_start = 1;
+    ldbm_seq_clock(&seq, &cfg, &seq_in);
+    seq_in.host_scan_start = 0;
+    expect(!seq.out.scan_start, "START is sampled before it is decided");
+    ldbm_seq_clock(&seq, &cfg, &seq_in);
+    expect(seq.out.scan_start, "START in IDLE starts the scan two clocks after the pulse");
+    ldbm_seq_clock(&seq, &cfg, &seq_in);
+    expect(!seq.out.scan_start, "a host scan start is one clock");
+    for (c = 0; c < 30; c++)
+        ldbm_seq_clock(&seq, &cfg, &seq_in);
+    seq_in.scan_done = 1;
+    seq_in.scan_est = 99;
+    ldbm_seq_clock(&seq, &cfg, &seq_in);
+    seq_in.scan_done = 0;
+    expect(seq.out.scan_host_done && !seq.out.bank_req, "scan_host_done in the clock after scan_done");
+    ldbm_seq_clock(&seq, &cfg, &seq_in);
+    expect(!seq.out.scan_host_done && seq.out.scan_est == 0, "scan_host_done is one clock and a host scan keeps SCAN_EST");
 }
 
 /* the slip count restarts with the slips of the last word of a window */
@@ -2067,6 +2104,7 @@ int ldbm_selftest(void)
     test_scan(64, 150);
     test_scan(256, 60);
     test_seq();
+    test_seq_ports();
     test_seq_slip_window();
     test_ingress_iq_switch();
     test_seq_snr_low();

@@ -94,8 +94,9 @@ static void enter(ldbm_seq *seq, int state)
     }
 }
 
-/* decisions of one clock from the count registers; seq->out then holds the outputs of the next clock */
-void ldbm_seq_clock(ldbm_seq *seq, const ldbm_seq_cfg *cfg, const ldbm_seq_in *in)
+/* decisions of one clock from the count registers and the sampled inputs; seq->out then holds the
+   outputs of the next clock */
+void ldbm_seq_decide(ldbm_seq *seq, const ldbm_seq_cfg *cfg, const ldbm_seq_in *in)
 {
     int state = seq->state;
     int valid = in->adc_valid != 0;
@@ -253,9 +254,20 @@ void ldbm_seq_clock(ldbm_seq *seq, const ldbm_seq_cfg *cfg, const ldbm_seq_in *i
     seq->out.bank_req = seq->state == LDBM_SEQ_CD_SCAN && seq->bank_wait;
 }
 
-/* scan_host_done follows scan_done in its own clock */
-void ldbm_seq_follow(const ldbm_seq *seq, const ldbm_seq_in *in, ldbm_seq_out *out)
+/* one clock at the ports: the decisions take the samples of the clock before */
+void ldbm_seq_clock(ldbm_seq *seq, const ldbm_seq_cfg *cfg, const ldbm_seq_in *in)
+{
+    ldbm_seq_in in_q = seq->in_q;
+    ldbm_seq_cfg cfg_q = seq->cfg_q;
+    int host_done = in->scan_done && seq->host_scan;
+
+    seq->in_q = *in;
+    seq->cfg_q = *cfg;
+    ldbm_seq_decide(seq, &cfg_q, &in_q);
+    seq->out.scan_host_done = host_done;
+}
+
+void ldbm_seq_follow(const ldbm_seq *seq, ldbm_seq_out *out)
 {
     *out = seq->out;
-    out->scan_host_done = in->scan_done && seq->host_scan;
 }
