@@ -241,7 +241,9 @@ values of the SEQ fields. With AUTO set they are the ``seq_*`` inputs. Each
 is a register that follows its source one clock late.
 ``cfg_eff_llr_en`` is also held low from the clock after the accepting
 write of a commit that changes FORMAT until the clock after COMMIT_BUSY
-falls. In automatic mode ``cfg_foe_ctrl_acq`` follows ``seq_foe_acq`` in
+falls. While ``seq_llr_en`` is high the hold lasts two clocks longer,
+because the sequencer samples ``regs_format_done`` and leaves LOCKED two
+clocks after it (sequencer page, Format change and commits). In automatic mode ``cfg_foe_ctrl_acq`` follows ``seq_foe_acq`` in
 the same way.
 
 Interrupt
