@@ -211,13 +211,13 @@ value within 0.1 sample. Every loop update is checked for the loop delay.
    * - ``tr_lock_cd``
      - 234
      - none
-     - −0.005
-     - 0.012
+     - 0.013
+     - 0.021
    * - ``tr_lock_cd_full``
      - 468
      - none
-     - −0.008
-     - 0.030
+     - 0.021
+     - 0.029
    * - ``tr_lock_gap``
      - 0
      - 30 %
@@ -226,22 +226,22 @@ value within 0.1 sample. Every loop update is checked for the loop delay.
    * - ``tr_lock_kick``
      - 0
      - none
-     - −0.017
+     - −0.016
      - 0.069
    * - ``tr_lock_l64`` (L = 64)
      - 468
      - none
-     - 0.001
-     - 0.005
+     - −0.002
+     - 0.004
    * - ``tr_lock_sfo`` (+50 ppm)
      - 0
      - none
-     - 0.019
-     - 0.026
+     - 0.020
+     - 0.027
    * - ``tr_lock_sfo_neg`` (−80 ppm)
      - 0
      - none
-     - 0.019
+     - 0.018
      - 0.026
 
 The two ``sfo`` tests add a sampling frequency offset, so the true sampling
