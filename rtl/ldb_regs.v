@@ -491,6 +491,7 @@ module ldb_regs #(
       .seq_cpr_en     (seq_cpr_en),
       .seq_mimo_mode  (seq_mimo_mode),
       .format_changing(format_changing),
+      .format_done    (regs_format_done),
       .commit_busy    (commit_busy_q),
       .stall          (stall_q),
       .cdc_busy       (gen_busy_q),

@@ -15,6 +15,7 @@ module ldb_regs_ctrl #(
     input  wire        seq_cpr_en,
     input  wire [ 1:0] seq_mimo_mode,
     input  wire        format_changing,
+    input  wire        format_done,
     input  wire        commit_busy,
     input  wire        stall,
     input  wire        cdc_busy,
@@ -53,8 +54,16 @@ module ldb_regs_ctrl #(
   reg [1:0] ctrl_mimo_mode;
 
   // Effective sequencer fields. The seq_* inputs select between two values formed from registers,
-  // so they meet one multiplexer before the output register.
-  wire llr_en_seq = (ctrl_auto || ctrl_llr_en) && !format_changing;
+  // so they meet one multiplexer before the output register. The sequencer samples format_done and
+  // leaves LOCKED two clocks after it, so its LLR enable is held off until then.
+  reg format_done_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) format_done_q <= 1'b0;
+    else format_done_q <= format_done;
+  end
+
+  wire llr_en_seq = (ctrl_auto || ctrl_llr_en) && !format_changing && !format_done && !format_done_q;
   wire llr_en_host = !ctrl_auto && ctrl_llr_en && !format_changing;
 
   always @(posedge clk or negedge rst_n) begin
