@@ -1,6 +1,6 @@
 module tb_timing_body #(
     parameter integer LANES = 16,
-    parameter integer LOOP_DELAY = 23
+    parameter integer LOOP_DELAY = 24
 ) ();
   localparam integer WORD_W = 20 * LANES;
   localparam integer SPAN = 40;
@@ -221,12 +221,22 @@ module tb_timing_body #(
       end
       word_count <= word_count + 1;
     end
+    if (rst_n && kick_cycle >= 0 && cycle == kick_cycle + 2) begin
+      if (tr_phase !== kick_phase || !tr_valid) begin
+        errors++;
+        $error("%s: TR_PHASE write in the clock of a loop update not shown", name);
+      end
+      checks++;
+    end
     if (rst_n && phase_wr && tr_en) begin
       write_clock <= cycle;
-      while (odd_clock.size() > 0 && odd_clock[0] >= cycle - (LOOP_DELAY - 1) && odd_clock[0] <= cycle - (LOOP_DELAY - 3))
-      void'(odd_clock.pop_front());
+      // The unit samples the write, which cancels the updates due in the three clocks after its
+      // sample. An update due in the clock after the write is not cancelled and stays first.
+      for (int k = odd_clock.size() - 1; k >= 0; k--)
+        if (odd_clock[k] >= cycle - (LOOP_DELAY - 2) && odd_clock[k] <= cycle - (LOOP_DELAY - 4))
+          odd_clock.delete(k);
     end
-    if (rst_n && tr_valid && tr_en && cycle != write_clock + 1) begin
+    if (rst_n && tr_valid && tr_en && cycle != write_clock + 2) begin
       integer expected;
       expected = odd_clock.pop_front();
       if (cycle - expected != LOOP_DELAY) begin
@@ -296,6 +306,8 @@ module tb_timing_body #(
       $error("%s: TR_PHASE write not shown", name);
     end
     checks++;
+    // the write shows with its own tr_valid in this clock
+    @(negedge clk);
     tr_en = (open_loop == 0);
 
     // stream words, the gaps in clock time
@@ -322,17 +334,10 @@ module tb_timing_body #(
         @(negedge clk);
         valid_in = 1'b0;
         phase_wr = 1'b0;
-        if (cycle == kick_cycle + 1) begin
-          if (tr_phase !== kick_phase || !tr_valid) begin
-            errors++;
-            $error("%s: TR_PHASE write in the clock of a loop update not shown", name);
-          end
-          checks++;
-        end
       end
       // phase step in the clock of a loop update: the write wins
       if (kick != 0 && block == blocks / 2) begin
-        kick_cycle = last_odd + LOOP_DELAY - 1;
+        kick_cycle = last_odd + LOOP_DELAY - 2;
         kick_phase = tr_phase + 16'h6000;
       end
       if (block % 50 == 0)
@@ -401,13 +406,13 @@ endmodule
 module tb_timing;
   tb_timing_body #(
       .LANES(16),
-      .LOOP_DELAY(23)
+      .LOOP_DELAY(24)
   ) body ();
 endmodule
 
 module tb_timing_l64;
   tb_timing_body #(
       .LANES(64),
-      .LOOP_DELAY(29)
+      .LOOP_DELAY(30)
   ) body ();
 endmodule

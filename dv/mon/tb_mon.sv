@@ -87,7 +87,7 @@ module tb_mon;
     tr_write_value   = tr_start;
     tr_write_pending = 1'b1;
     apb_write(ADDR_TR_PHASE, 32'(tr_start));
-    wait_clocks(2);
+    wait_clocks(3);
     if (tr_write_pending) fail("no tr_valid after the TR_PHASE write");
     tr_write_pending = 1'b0;
     apb_write(ADDR_FOE_FREQ, 32'h0);

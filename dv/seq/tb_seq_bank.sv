@@ -10,7 +10,7 @@ module tb_seq_bank;
   localparam int OFFSETS = LANES / 4;
   localparam int LOG2_N = $clog2(4 * LANES);
   // clock 0 of the block to the first clock that shows its e in TR_ERR (timing page, Latency)
-  localparam int ERROR_LATENCY = 1 + 4 + $clog2(LANES / 4) + 2;
+  localparam int ERROR_LATENCY = 1 + 1 + 4 + $clog2(LANES / 4) + 2;
   localparam longint DISP_CONSTANT = 1015068;
 
   import "DPI-C" function chandle ldbm_dpi_tr_new(input int lanes);
@@ -143,6 +143,17 @@ module tb_seq_bank;
   longint phase_cycle_q[$];
   int phase_value_q[$];
 
+  // loop settings of the clock before, as the timing unit samples them
+  logic tr_en_q = 1'b0;
+  logic [4:0] kp_shift_q = '0;
+  logic [4:0] ki_shift_q = '0;
+
+  always @(posedge clk) begin
+    tr_en_q    <= dut.cfg_eff_tr_en;
+    kp_shift_q <= dut.cfg_tr_gain_kp_shift;
+    ki_shift_q <= dut.cfg_tr_gain_ki_shift;
+  end
+
   always @(negedge clk) begin
     if (rst_n) begin
       if (dut.regs_bank_swap && !swapped) begin
@@ -170,14 +181,14 @@ module tb_seq_bank;
         blocks_compared++;
       end
 
-      // the error shows, and updates the loop if TR_EN is set in that clock
+      // the error shows, and updates the loop if TR_EN was set in the clock before, which the
+      // timing unit samples
       if (error_cycle_q.size() != 0 && error_cycle_q[0] == cycle) begin
         check(sext16(32'(dut.st_tr_err)) == error_value_q[0], $sformatf(
               "TR_ERR %0d in clock %0d, model %0d", $signed(dut.st_tr_err), cycle, error_value_q[0]
               ));
-        if (dut.cfg_eff_tr_en) begin
-          ldbm_dpi_tr_update(model, error_value_q[0], int'(dut.cfg_tr_gain_kp_shift),
-                             int'(dut.cfg_tr_gain_ki_shift));
+        if (tr_en_q) begin
+          ldbm_dpi_tr_update(model, error_value_q[0], int'(kp_shift_q), int'(ki_shift_q));
           phase_cycle_q.push_back(cycle + 3);
           phase_value_q.push_back(ldbm_dpi_tr_phase(model));
         end

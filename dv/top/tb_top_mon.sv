@@ -37,7 +37,7 @@ module tb_top_mon #(
 
   // clocks from the odd word entering the bulk cd unit to tr_valid
   localparam int LF = (LANES == 16) ? 11 : (LANES == 32) ? 14 : (LANES == 64) ? 15 : (LANES == 128) ? 18 : 19;
-  localparam int TR_DELAY = LF + $clog2(LANES) + 8;
+  localparam int TR_DELAY = LF + $clog2(LANES) + 9;
 
   longint cycle;
   longint word_count [6];

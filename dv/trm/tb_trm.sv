@@ -7,8 +7,8 @@ module tb_trm;
   localparam int BAND_W = 8 * LANES;
   localparam int MAX_CYCLES = 100000;
   localparam int SETTLE = 20;
-  // clock 1 of the block, then four stages, the adder levels, the two-clock sum and e
-  localparam int ERROR_LATENCY = 1 + 4 + $clog2(LANES / 4) + 2;
+  // clock 1 of the block, the port samples, four stages, the adder levels, the two-clock sum and e
+  localparam int ERROR_LATENCY = 1 + 1 + 4 + $clog2(LANES / 4) + 2;
 
   import "DPI-C" function chandle ldbm_dpi_tr_new(input int lanes);
   import "DPI-C" function int ldbm_dpi_tr_link(
@@ -107,6 +107,8 @@ module tb_trm;
   int token_cycle;
   bit [BAND_W-1:0] band[4];
   bit pending_write;
+  bit write_due;
+  logic [15:0] write_phase_due;
   int settings_cycle;
 
   // sequencer bank updates with host edits held in the shadow
@@ -253,7 +255,7 @@ module tb_trm;
         void'(block_cycle_q.pop_front());
         cancelled++;
       end
-      ldbm_dpi_tr_write(model, int'(cfg_tr_phase));
+      ldbm_dpi_tr_write(model, int'(write_phase_due));
       event_sb.push(16'(ldbm_dpi_tr_phase(model)), '0, cycle + 1, '1, '0);
       writes++;
     end
@@ -352,6 +354,8 @@ module tb_trm;
     cfg_tr_gain_ki_shift = 5'd12;
     cfg_tr_phase = '0;
     tr_phase_wr = 1'b0;
+    write_due = 1'b0;
+    write_phase_due = '0;
     error_latency = ERROR_LATENCY;
     token_cycle = -1;
     new_settings();
@@ -372,9 +376,13 @@ module tb_trm;
     if (rst_n) begin
       check_events();
       drive();
-      run_model(pending_write);
+      // the unit samples the write at its port, so the model takes it a clock later
+      run_model(write_due);
+      write_due = pending_write;
+      write_phase_due = cfg_tr_phase;
       pending_write = 1'b0;
-      if (blocks >= BLOCKS && half == 0 && block_cycle_q.size() == 0 && event_sb.pending() == 0)
+      if (blocks >= BLOCKS && half == 0 && block_cycle_q.size() == 0 && event_sb.pending() == 0 &&
+          !write_due)
         finish_test();
     end
     if (cycle > MAX_CYCLES) $fatal(1, "watchdog: cycle %0d", cycle);
