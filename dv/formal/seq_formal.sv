@@ -137,6 +137,7 @@ module seq_formal #(
       .seq_cpr_en     (seq_cpr_en),
       .seq_mimo_mode  (seq_mimo_mode),
       .format_changing(format_changing),
+      .format_done    (regs_format_done),
       .commit_busy    (1'b0),
       .stall          (regs_stall),
       .cdc_busy       (1'b0),
@@ -185,7 +186,8 @@ module seq_formal #(
     end
   end
 
-  // valid words since the state was entered
+  // valid words since the state was entered, as the sequencer samples them at its port
+  logic        adc_valid_q;
   logic [ 3:0] state_q;
   logic [16:0] words_q;
   logic [16:0] words;
@@ -199,11 +201,13 @@ module seq_formal #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q <= ST_IDLE;
-      words_q <= 17'd0;
+      adc_valid_q <= 1'b0;
+      state_q     <= ST_IDLE;
+      words_q     <= 17'd0;
     end else begin
-      state_q <= st_seq_state;
-      words_q <= words + 17'(adc_valid && words != 17'h1FFFF);
+      adc_valid_q <= adc_valid;
+      state_q     <= st_seq_state;
+      words_q     <= words + 17'(adc_valid_q && words != 17'h1FFFF);
     end
   end
 

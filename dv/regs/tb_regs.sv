@@ -426,6 +426,8 @@ module tb_regs #(
   logic pk_token_q = 1'b0;
   logic bank_req_q = 1'b0;
   logic bank_done_q = 1'b0;
+  logic bank_done_qq = 1'b0;
+  logic bank_req_drop = 1'b0;
   int idle_chain = 0;
   int stall_setting_last = 1024;
 
@@ -434,6 +436,7 @@ module tb_regs #(
     pk_token_q <= pk_token_out;
     bank_req_q <= seq_bank_req;
     bank_done_q <= regs_bank_done;
+    bank_done_qq <= bank_done_q;
   end
 
   // block bins at the bank multiply, two clocks per block, flagged two clocks ahead
@@ -461,6 +464,7 @@ module tb_regs #(
       token_pending = 1'b0;
       bank_running = 1'b0;
       seq_bank_req <= 1'b0;
+      bank_req_drop <= 1'b0;
       expect_place_from = NEVER;
       idle_chain = 0;
       stall_setting_last = 1024;
@@ -488,10 +492,16 @@ module tb_regs #(
         check(bank_running, $sformatf("bank done outside a bank update at clock %0d", cycle));
         bank_running = 1'b0;
         model_busy = 1'b0;
-        seq_bank_req <= 1'b0;
-      end else if (bank_req_q && !bank_done_q && !model_busy && !commit_decoding) begin
+        bank_req_drop <= 1'b1;
+      end else if (bank_req_q && !bank_done_q && !bank_done_qq && !model_busy && !commit_decoding) begin
         bank_running = 1'b1;
         model_busy = 1'b1;
+      end
+
+      // the sequencer drops its request in the clock after it samples the done
+      if (bank_req_drop) begin
+        seq_bank_req <= 1'b0;
+        bank_req_drop <= 1'b0;
       end
 
       // generator

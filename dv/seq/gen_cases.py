@@ -369,6 +369,8 @@ def case_edges():
             drv.settings["auto"] = 0
         drv.tick()
         drv.settings["auto"] = 1
+        # the sampled inputs are decided in the next clock
+        drv.tick()
         assert drv.model.state != sm.SCAN and drv.model.bank_req == 0, cause
         drv.run(5)
     assert drv.seen["scan_abort"] == aborts
@@ -379,7 +381,7 @@ def case_edges():
     drv.run(400)
     reacq = drv.seen["reacq"]
     drv.settings["to_timing"] = 100
-    drv.run(2)
+    drv.run(3)
     assert drv.model.state == sm.SIGNAL and drv.seen["reacq"] == reacq + 1
 
     # the word count holds at 65,535, where the largest time-out still fires

@@ -48,13 +48,15 @@ class Sequencer:
         self.pulses = dict(scan_start=0, host_start=0, scan_abort=0, mimo_init=0, reacq=0, lock_lost=0,
                            ev_locked=0)
         self.fields = FIELDS[IDLE]
+        self.sampled = dict.fromkeys(INPUTS, 0)
+        self.host_done = 0
 
     def outputs(self, inp):
-        """Outputs in the current clock (registered values and the few combinational ones)."""
+        """Outputs in the current clock, all registered."""
         tr, mode, foe, cpr, llr = self.fields
         scan_start = int(self.pulses["scan_start"] or self.pulses["host_start"])
         return dict(scan_start=scan_start, scan_abort=self.pulses["scan_abort"],
-                    scan_host_done=int(inp["scan_done"] and self.host), bank_req=self.bank_req, llr_en=llr,
+                    scan_host_done=self.host_done, bank_req=self.bank_req, llr_en=llr,
                     tr_en=tr, foe_en=foe, cpr_en=cpr, mimo_mode=mode, mimo_init=self.pulses["mimo_init"],
                     seq_est=self.est & 0xFFFF, state=self.state, locked=int(self.state == LOCKED),
                     reacq=self.pulses["reacq"], lock_lost=self.pulses["lock_lost"],
@@ -167,5 +169,11 @@ class Sequencer:
         return out
 
     def run_clock(self, inp):
+        """One clock at the ports. The decisions take the inputs sampled in the clock before, and
+        scan_host_done is registered from scan_done itself."""
+        sampled, self.sampled = self.sampled, dict(inp)
+        host_done = int(inp["scan_done"] and self.host)
         self.waiting_before = self.waiting
-        return self.step(inp)
+        out = self.step(sampled)
+        self.host_done = host_done
+        return out

@@ -119,8 +119,9 @@ module tb_seqm;
     end else begin
       valid_now = stall_left == 0 && $urandom_range(99) >= 10;
       adc_valid <= valid_now;
+      // the sequencer samples its inputs, so its first LOCKED clock counts the word of the clock before
       word_now = st_seq_state == 4'd8 && valid_now ? locked_words + 1 : 0;
-      locked_words <= st_seq_state == 4'd8 ? locked_words + int'(valid_now) : 0;
+      locked_words <= st_seq_state == 4'd8 ? locked_words + int'(valid_now) : int'(valid_now);
       block_phase <= (block_phase + 1) % 5;
       scan_bin_valid <= block_phase >= 3;
       scan_bin_half <= block_phase == 4;

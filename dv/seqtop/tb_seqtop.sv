@@ -187,6 +187,8 @@ module tb_seqtop;
     apb_write(ADDR_IRQ_ENABLE, 32'(1) << IRQ_LOCK_LOST_BIT);
     if (auto_mode) begin
       apb_write(ADDR_CTRL, 32'h1);
+      // the sequencer samples CTRL.AUTO, so a read right behind the write still finds IDLE
+      wait_clocks(1);
       apb_expect(ADDR_STATUS, 32'hF10, 32'(S_SIGNAL) << STATUS_SEQ_STATE_LSB);
     end
     apb_expect(ADDR_CTRL_EFF, 32'h7E, 32'h0);
@@ -521,6 +523,7 @@ module tb_seqtop;
 
     // manual mode
     apb_write(ADDR_CTRL, 32'h0);
+    wait_clocks(1);
     apb_expect(ADDR_STATUS, 32'h0F10, 32'(S_IDLE) << STATUS_SEQ_STATE_LSB);
     until_words(600);
     stall_commit("of SEC_SMOOTH in manual mode", ADDR_SEC5_SMOOTH, 32'h3, S_IDLE);
@@ -604,8 +607,8 @@ module tb_seqtop;
   endtask
 
   // limits lowered late: a CMA time-out below the words already counted, which times out in the
-  // clock after its access phase, and a timing error limit of zero written in DD, whose run starts
-  // only with LOCKED
+  // second clock after its access phase, since the sequencer samples it, and a timing error limit of
+  // zero written in DD, whose run starts only with LOCKED
   task automatic run_late_limits();
     logic [31:0] status;
     logic [31:0] irq_status;
@@ -616,10 +619,10 @@ module tb_seqtop;
     until_words(500);
     reacq_before = tb_acq_pkg::seq_model_reacq;
     apb_write(ADDR_SEQ_TO_CMA, 32'd300);
-    wait_clocks(4);
+    wait_clocks(5);
     check(tb_acq_pkg::seq_model_reacq == reacq_before + 1 &&
           tb_acq_pkg::seq_model_reacq_from[$] == S_CMA &&
-          tb_acq_pkg::seq_model_reacq_cycle == tb_eff_pkg::apb_write_clock + 2, $sformatf(
+          tb_acq_pkg::seq_model_reacq_cycle == tb_eff_pkg::apb_write_clock + 3, $sformatf(
           "SEQ_TO_CMA below the count written in clock %0d: %0d time-outs, the last in clock %0d",
           tb_eff_pkg::apb_write_clock, tb_acq_pkg::seq_model_reacq - reacq_before,
           tb_acq_pkg::seq_model_reacq_cycle));
@@ -742,6 +745,7 @@ module tb_seqtop;
     until_state(S_SCAN);
     until_words(300);
     apb_write(ADDR_CTRL, 32'h0);
+    wait_clocks(1);
     apb_expect(ADDR_STATUS, 32'h0F10, 32'(S_IDLE) << STATUS_SEQ_STATE_LSB);
     until_words(300);
     apb_write(ADDR_CTRL, 32'h1);
@@ -750,6 +754,7 @@ module tb_seqtop;
     until_words(500);
     apb_write(ADDR_CTRL, 32'h0);
     lost_cycle = cycle;
+    wait_clocks(1);
     apb_expect(ADDR_STATUS, 32'h0F10, 32'(S_IDLE) << STATUS_SEQ_STATE_LSB);
     apb_expect(ADDR_CTRL_EFF, 32'h7E, 32'h0);
     until_words(300);
@@ -969,8 +974,9 @@ module tb_seqtop;
     do apb_read(ADDR_STATUS, status); while (status[STATUS_COMMIT_BUSY_BIT]);
 
     // short host scans with a SCAN_EST write aimed at the clock before, of and after the hardware load,
-    // which is made at the edge that ends the clock after scan_done, because the register block
-    // samples scan_host_done; a write lands at the edge that ends its third access clock
+    // which is made at the edge that ends the second clock after scan_done, because the sequencer
+    // registers scan_host_done and the register block samples it; a write lands at the edge that
+    // ends its third access clock
     for (int offset = -1; offset <= 1; offset++) begin
       longint due;
       longint access;
@@ -982,18 +988,18 @@ module tb_seqtop;
       apb_write(ADDR_SCAN_CTRL, 32'h1 | (32'd3 << 8));
       while (tb_acq_pkg::scan_model_due < 0 && int'(adc_words_sent) < record_words) @(negedge clk);
       due = tb_acq_pkg::scan_model_due;
-      while (cycle < due + offset - 3) @(posedge clk);
+      while (cycle < due + offset - 2) @(posedge clk);
       apb_write(ADDR_SCAN_EST, 32'(written));
       @(negedge clk);
       access = tb_eff_pkg::apb_write_clock;
       check(tb_eff_pkg::apb_write_address == ADDR_SCAN_EST, "the SCAN_EST write was not seen");
       while (tb_acq_pkg::scan_model_done == done_before && int'(adc_words_sent) < record_words) @(negedge clk);
       wait_clocks(4);
-      expected = access <= due + 1 ? tb_acq_pkg::scan_model_estimate : written;
+      expected = access <= due + 2 ? tb_acq_pkg::scan_model_estimate : written;
       $display("%s: SCAN_EST written %0d clocks after scan_done, estimate %0d", name, access - due,
                tb_acq_pkg::scan_model_estimate);
       apb_expect(ADDR_SCAN_EST, 32'hFFFF, 32'(expected));
-      race_offsets[int'(access-due-1)] = 1'b1;
+      race_offsets[int'(access-due-2)] = 1'b1;
       host_estimate = expected;
     end
     check(race_offsets.exists(0) && race_offsets.exists(1), "the SCAN_EST writes missed the load clock");
@@ -1164,6 +1170,7 @@ module tb_seqtop;
     acq_setup(1'b1);
     for (int offset = -1; offset <= 1; offset++) begin
       longint due;
+      longint due_seen;
       longint leave;
       int aborts_before;
       int reacq_before;
@@ -1178,27 +1185,29 @@ module tb_seqtop;
       apb_write(ADDR_SEQ_TO_SCAN, 32'h1);
       @(negedge clk);
       check(tb_eff_pkg::apb_write_address == ADDR_SEQ_TO_SCAN, "the SEQ_TO_SCAN write was not seen");
-      // the sequencer sees the value in the clock after the access phase and leaves in that clock
-      leave = tb_eff_pkg::apb_write_clock + 1;
+      // the sequencer samples the value and scan_done, so it leaves in the second clock after the
+      // access phase and sees scan_done in the clock after it
+      leave = tb_eff_pkg::apb_write_clock + 2;
+      due_seen = due + 1;
       apb_write(ADDR_SEQ_TO_SCAN, 32'(RST_SEQ_TO[S_SCAN-S_SIGNAL]));
       wait_clocks(4);
-      seen[int'(leave-due)] = 1'b1;
-      $display("%s: CD_SCAN left %0d clocks after scan_done, %0d scan_abort", name, leave - due,
+      seen[int'(leave-due_seen)] = 1'b1;
+      $display("%s: CD_SCAN left %0d clocks after scan_done, %0d scan_abort", name, leave - due_seen,
                tb_acq_pkg::seq_model_abort - aborts_before);
       check(tb_acq_pkg::seq_model_reacq == reacq_before + 1 &&
             tb_acq_pkg::seq_model_reacq_from[$] == S_SCAN &&
             tb_acq_pkg::seq_model_reacq_cycle == leave + 1, $sformatf(
             "SEQ_TO_SCAN written in clock %0d: %0d time-outs, the last from state %0d in clock %0d",
-            leave - 1, tb_acq_pkg::seq_model_reacq - reacq_before,
+            leave - 2, tb_acq_pkg::seq_model_reacq - reacq_before,
             tb_acq_pkg::seq_model_reacq_from[$], tb_acq_pkg::seq_model_reacq_cycle));
-      check(tb_acq_pkg::seq_model_abort == aborts_before + (leave < due ? 1 : 0), $sformatf(
-            "CD_SCAN left %0d clocks after scan_done: %0d scan_abort", leave - due,
+      check(tb_acq_pkg::seq_model_abort == aborts_before + (leave < due_seen ? 1 : 0), $sformatf(
+            "CD_SCAN left %0d clocks after scan_done: %0d scan_abort", leave - due_seen,
             tb_acq_pkg::seq_model_abort - aborts_before));
-      if (leave < due)
+      if (leave < due_seen)
         check(tb_acq_pkg::seq_model_abort_cycle == leave + 1, $sformatf(
               "scan_abort in clock %0d for a decision in clock %0d", tb_acq_pkg::seq_model_abort_cycle,
               leave));
-      expect_reacq($sformatf("CD_SCAN left %0d clocks after scan_done", leave - due));
+      expect_reacq($sformatf("CD_SCAN left %0d clocks after scan_done", leave - due_seen));
     end
     check(seen.exists(-1) && seen.exists(0), "the SEQ_TO_SCAN writes missed the clock of scan_done");
     until_lock(0);
@@ -1223,9 +1232,9 @@ module tb_seqtop;
     check(seq_state(status) == S_SIGNAL && tb_acq_pkg::seq_model_reacq == reacq_before, $sformatf(
           "STATUS %h after %0d words without signal", status, adc_words_sent - record_sent));
     apb_write(ADDR_SEQ_TO_SIGNAL, 32'hFFFF);
-    wait_clocks(4);
+    wait_clocks(5);
     check(tb_acq_pkg::seq_model_reacq == reacq_before + 1 &&
-          tb_acq_pkg::seq_model_reacq_cycle == tb_eff_pkg::apb_write_clock + 2, $sformatf(
+          tb_acq_pkg::seq_model_reacq_cycle == tb_eff_pkg::apb_write_clock + 3, $sformatf(
           "SEQ_TO_SIGNAL 65535 after %0d words: %0d time-outs, the last in clock %0d, written in %0d",
           adc_words_sent - record_sent, tb_acq_pkg::seq_model_reacq - reacq_before,
           tb_acq_pkg::seq_model_reacq_cycle, tb_eff_pkg::apb_write_clock));

@@ -202,7 +202,7 @@ module tb_top;
     tr_write_value   = tr_start;
     tr_write_pending = 1'b1;
     apb_write(ADDR_TR_PHASE, 32'(tr_start));
-    wait_clocks(2);
+    wait_clocks(3);
     if (tr_write_pending) fail("no tr_valid after the TR_PHASE write");
     tr_write_pending = 1'b0;
 
@@ -922,6 +922,8 @@ module tb_top;
     do apb_read(ADDR_STATUS, status); while (status[0]);
     top_model_commit_now(model);
     apb_write(ADDR_CTRL, 32'h1);
+    // the sequencer samples CTRL.AUTO, so a read right behind the write still finds IDLE
+    wait_clocks(1);
     apb_expect(ADDR_STATUS, 32'hF10, 32'h100);
     apb_expect(ADDR_CTRL_EFF, 32'h7E, 32'h0);
   endtask
