@@ -65,6 +65,17 @@ module tb_scan_mon #(
     if (seen != want) fail($sformatf("scan %s: design %0d, model %0d (clock %0d)", what, seen, want, cycle));
   endtask
 
+  // the settings of the clock before, as the unit samples them
+  logic [3:0] log2_blocks_q;
+  logic [15:0] step_coarse_q;
+  logic [15:0] step_fine_q;
+
+  always @(posedge clk) begin
+    log2_blocks_q <= cfg_scan_ctrl_log2_blocks;
+    step_coarse_q <= cfg_scan_step_coarse;
+    step_fine_q   <= cfg_scan_step_fine;
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
@@ -110,8 +121,7 @@ module tb_scan_mon #(
         block_used = 1'b0;
       end
       if (scan_start) begin
-        ldbm_dpi_scan_start(scan, int'(cfg_scan_ctrl_log2_blocks), int'(cfg_scan_step_coarse),
-                            int'(cfg_scan_step_fine));
+        ldbm_dpi_scan_start(scan, int'(log2_blocks_q), int'(step_coarse_q), int'(step_fine_q));
         block_used  = 1'b0;
         start_cycle = cycle;
       end

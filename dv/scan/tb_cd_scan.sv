@@ -169,11 +169,13 @@ module tb_cd_scan;
   logic [WORD_W-1:0] word_mem[0:MAX_WORDS-1];
 
   task automatic pulse_start(input int log2, input int step_coarse, input int step_fine);
+    // the unit samples its settings at the port, so they lead the start by a clock
     log2_blocks <= 4'(log2);
     coarse <= 16'(step_coarse);
     fine <= 16'(step_fine);
-    start <= 1'b1;
     drive_valid <= 1'b0;
+    @(posedge clk);
+    start <= 1'b1;
     @(posedge clk);
     start <= 1'b0;
   endtask
@@ -241,10 +243,12 @@ module tb_cd_scan;
       maybe_gap();
       // cdc_busy rises three clocks after cdc_start, before the scan starts
       if (word == 96 || word == 1000 || word == 1696) cdc_start <= 1'b1;
-      if (word == 100 || word == 1700) begin
+      if (word == 99 || word == 1699) begin
         log2_blocks <= 4'd4;
         coarse <= 16'd150;
         fine <= 16'd25;
+      end
+      if (word == 100 || word == 1700) begin
         start <= 1'b1;
         start_true.push_back(-100000);
       end
