@@ -636,9 +636,9 @@ Restarts and other requests). ``ldb_seq`` registers every input and drives
 ``scan_host_done`` from a register. ``ldb_timing`` registers every input,
 which adds one clock to the timing loop, and ``ldb_cd_scan`` registers
 LOG2_BLOCKS and the steps. ``make synth LANES=16 SYN_THREADS=2`` then passes
-with 6,418,625 cells in 939,497 µm², the linked top meeting the clock by
+with 6,418,511 cells in 939,495 µm², the linked top meeting the clock by
 349 ps and every block by its own synthesis (worst 0 ps). ``make boundary
-LANES=16`` finds 53 ports that break the rule (102 s), where the list above
+LANES=16`` finds 53 ports that break the rule (73 s), where the list above
 has 100. ``u_seq`` and ``u_timing`` are no longer reported, and the ports
 of these units that still are reported are listed below.
 
@@ -661,8 +661,8 @@ of these units that still are reported are listed below.
      - ``ev_cap_done`` (3+), ``seq_llr_en`` (2)
      - ``ev_cap_done`` is registered at the port of the register block, and
        its levels lie in ``ldb_capture``. Synthesis folds the select of
-       ``seq_llr_en`` into the terms of the CTRL bits and the format hold
-       (an AND4 and an OA331 cell before ``eff_llr_en``).
+       ``seq_llr_en`` into the terms of the CTRL bits and the format hold,
+       so it passes two cells (an AND5 and an AO32) before ``eff_llr_en``.
 
 Results of the assembled top
 ----------------------------
