@@ -496,8 +496,8 @@ errors unchanged at this width. At LANES = 16 (4 update symbols) the
 16QAM case ``acq_q16_l16`` programs R16, MU_SHIFT 9 and a LOG2_AVG of 6.
 There the model gave 1,036 ppm with a LOG2_AVG of 4 and 42 ppm with 6, and
 MU_SHIFT 10 with a LOG2_AVG of 6 gave 262 ppm. With these settings the design
-in ``make test T=acq_q16_l16`` gives the first beat at clock 14,020 with 5
-bit errors in 96,320 (52 ppm) at 19.07 dB, exactly as the model in
+in ``make test T=acq_q16_l16`` gives the first beat at clock 14,030 with 2
+bit errors in 97,088 (21 ppm) at 19.16 dB, exactly as the model in
 automatic mode (``acq_q16_model_l16``).
 
 Ports
