@@ -14,7 +14,7 @@ module ldb_cd_scan #(
     input  wire [        3:0] cfg_scan_ctrl_log2_blocks,
     input  wire [       15:0] cfg_scan_step_coarse,
     input  wire [       15:0] cfg_scan_step_fine,
-    output wire               scan_busy,
+    output reg                scan_busy,
     output reg                scan_done,
     output reg  [       15:0] scan_est,
     output wire [       31:0] st_scan_cost
@@ -44,12 +44,20 @@ module ldb_cd_scan #(
   localparam [2:0] ST_FINE = 3'd4;
   localparam [2:0] ST_DRAIN = 3'd5;
 
-  // settings sampled at the port, then held for the scan
+  // port samples, the settings then held for the scan
+  reg [8*LANES-1:0] scan_band_x_q;
+  reg [8*LANES-1:0] scan_band_y_q;
+  reg scan_bin_valid_q;
+  reg scan_bin_half_q;
+  reg scan_start_q;
+  reg scan_abort_q;
   reg [3:0] cfg_scan_ctrl_log2_blocks_q;
   reg [15:0] cfg_scan_step_coarse_q;
   reg [15:0] cfg_scan_step_fine_q;
 
   always @(posedge clk) begin
+    scan_band_x_q               <= scan_band_x;
+    scan_band_y_q               <= scan_band_y;
     cfg_scan_ctrl_log2_blocks_q <= cfg_scan_ctrl_log2_blocks;
     cfg_scan_step_coarse_q      <= cfg_scan_step_coarse;
     cfg_scan_step_fine_q        <= cfg_scan_step_fine;
@@ -67,7 +75,7 @@ module ldb_cd_scan #(
   wire [3:0] log2_fine_used = log2_fine_sum[4] ? 4'd15 : log2_fine_sum[3:0];
   wire [16:0] coarse_used = (cfg_scan_step_coarse_q == 16'd0) ? 17'd1 : {1'b0, cfg_scan_step_coarse_q};
   wire [16:0] fine_used = (cfg_scan_step_fine_q == 16'd0) ? 17'd1 : {1'b0, cfg_scan_step_fine_q};
-  wire restart = scan_start || scan_abort;
+  wire restart = scan_start_q || scan_abort_q;
 
   // block sequencing at the scan input
   reg [2:0] state;
@@ -81,7 +89,7 @@ module ldb_cd_scan #(
   reg [1:0] pass_age;
   wire [3:0] pass_log2 = (state == ST_FINE) ? log2_fine : log2_blocks;
   wire [14:0] pass_end = (15'd1 << pass_log2) - 15'd1;
-  wire block_start = scan_bin_valid && !scan_bin_half;
+  wire block_start = scan_bin_valid_q && !scan_bin_half_q;
   wire in_pass = (state == ST_COARSE) || (state == ST_FINE);
   wire pass_first = (pass_block == 15'd0);
   wire pass_final = (pass_block == pass_end);
@@ -150,6 +158,20 @@ module ldb_cd_scan #(
       .dout (rst_copy_n)
   );
 
+  always @(posedge clk or negedge rst_copy_n[RST_CONTROL]) begin
+    if (!rst_copy_n[RST_CONTROL]) begin
+      scan_bin_valid_q <= 1'b0;
+      scan_bin_half_q  <= 1'b0;
+      scan_start_q     <= 1'b0;
+      scan_abort_q     <= 1'b0;
+    end else begin
+      scan_bin_valid_q <= scan_bin_valid;
+      scan_bin_half_q  <= scan_bin_half;
+      scan_start_q     <= scan_start;
+      scan_abort_q     <= scan_abort;
+    end
+  end
+
   // ramp generation requests
   reg gen_start;
   reg gen_bank;
@@ -198,7 +220,7 @@ module ldb_cd_scan #(
       fine_arm   <= 1'b0;
       fine_bound <= 1'b0;
 
-      if (scan_bin_valid) begin
+      if (scan_bin_valid_q) begin
         tag_use   <= block_use;
         tag_first <= block_first;
         tag_last  <= block_last;
@@ -208,7 +230,7 @@ module ldb_cd_scan #(
       end
 
       if (restart) begin
-        state       <= scan_start ? ST_SKIP0 : ST_IDLE;
+        state       <= scan_start_q ? ST_SKIP0 : ST_IDLE;
         log2_blocks <= log2_blocks_used;
         log2_fine   <= log2_fine_used;
         coarse_step <= coarse_used;
@@ -224,7 +246,7 @@ module ldb_cd_scan #(
         tag_use     <= 1'b0;
         fine_bound  <= 1'b0;
         fine_ready  <= 1'b0;
-        gen_start   <= scan_start;
+        gen_start   <= scan_start_q;
         gen_bank    <= 1'b0;
         gen_base    <= RANGE_NEG;
         gen_step    <= coarse_used;
@@ -304,7 +326,11 @@ module ldb_cd_scan #(
 
   wire interp_busy;
 
-  assign scan_busy = (state != ST_IDLE) || interp_busy;
+  // taken from the port start as well, so that busy still rises in the clock after scan_start
+  always @(posedge clk or negedge rst_copy_n[RST_CONTROL]) begin
+    if (!rst_copy_n[RST_CONTROL]) scan_busy <= 1'b0;
+    else scan_busy <= scan_start || scan_start_q || (state != ST_IDLE) || interp_busy;
+  end
 
   // ramps and correlation
   localparam integer RAMP_W = 24 * CANDS * LANES / 4;
@@ -324,7 +350,7 @@ module ldb_cd_scan #(
       .clk      (clk),
       .rst_n    (rst_copy_n[RST_COST]),
       .gen_start(gen_start),
-      .gen_stop (scan_abort),
+      .gen_stop (scan_abort_q),
       .gen_bank (gen_bank),
       .gen_base (gen_base),
       .gen_step (gen_step),
@@ -349,10 +375,10 @@ module ldb_cd_scan #(
       .clk           (clk),
       .rst_n         (rst_copy_n[RST_CONTROL]),
       .flush         (restart),
-      .scan_band_x   (scan_band_x),
-      .scan_band_y   (scan_band_y),
-      .scan_bin_valid(scan_bin_valid),
-      .scan_bin_half (scan_bin_half),
+      .scan_band_x   (scan_band_x_q),
+      .scan_band_y   (scan_band_y_q),
+      .scan_bin_valid(scan_bin_valid_q),
+      .scan_bin_half (scan_bin_half_q),
       .tag_use       (block_use && !restart),
       .tag_first     (block_first),
       .tag_last      (block_last),
@@ -375,8 +401,8 @@ module ldb_cd_scan #(
       fine_pipe <= {FLAG_DELAY{1'b0}};
       end_pipe  <= {FLAG_DELAY{1'b0}};
     end else begin
-      fine_pipe <= {fine_pipe[FLAG_DELAY-2:0], scan_bin_valid && block_fine};
-      end_pipe  <= {end_pipe[FLAG_DELAY-2:0], scan_bin_valid && block_end};
+      fine_pipe <= {fine_pipe[FLAG_DELAY-2:0], scan_bin_valid_q && block_fine};
+      end_pipe  <= {end_pipe[FLAG_DELAY-2:0], scan_bin_valid_q && block_end};
     end
   end
 
