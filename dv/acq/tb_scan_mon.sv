@@ -65,12 +65,24 @@ module tb_scan_mon #(
     if (seen != want) fail($sformatf("scan %s: design %0d, model %0d (clock %0d)", what, seen, want, cycle));
   endtask
 
-  // the settings of the clock before, as the unit samples them
+  // the inputs of the clock before, as the unit samples them at its port
+  logic [8*LANES-1:0] band_x_q;
+  logic [8*LANES-1:0] band_y_q;
+  logic bin_valid_q;
+  logic bin_half_q;
+  logic start_q;
+  logic abort_q;
   logic [3:0] log2_blocks_q;
   logic [15:0] step_coarse_q;
   logic [15:0] step_fine_q;
 
   always @(posedge clk) begin
+    band_x_q      <= scan_band_x;
+    band_y_q      <= scan_band_y;
+    bin_valid_q   <= rst_n && scan_bin_valid;
+    bin_half_q    <= rst_n && scan_bin_half;
+    start_q       <= rst_n && scan_start;
+    abort_q       <= rst_n && scan_abort;
     log2_blocks_q <= cfg_scan_ctrl_log2_blocks;
     step_coarse_q <= cfg_scan_step_coarse;
     step_fine_q   <= cfg_scan_step_fine;
@@ -90,16 +102,16 @@ module tb_scan_mon #(
       start_cycle = -1;
     end else if (compare_on) begin
       // bins of this clock belong to the scan that ran before any start in it
-      if (scan_bin_valid && !scan_bin_half) begin
+      if (bin_valid_q && !bin_half_q) begin
         block_used = ldbm_dpi_scan_busy(scan) != 0;
         if (block_used)
           void'(ldbm_dpi_scan_half(
-              scan, 0, (8 * MAX_LANES)'(scan_band_x), (8 * MAX_LANES)'(scan_band_y)
+              scan, 0, (8 * MAX_LANES)'(band_x_q), (8 * MAX_LANES)'(band_y_q)
           ));
       end
-      if (scan_bin_valid && scan_bin_half && block_used) begin
+      if (bin_valid_q && bin_half_q && block_used) begin
         if (ldbm_dpi_scan_half(
-                scan, 1, (8 * MAX_LANES)'(scan_band_x), (8 * MAX_LANES)'(scan_band_y)
+                scan, 1, (8 * MAX_LANES)'(band_x_q), (8 * MAX_LANES)'(band_y_q)
             ) != 0) begin
           done_due.push_back(cycle + DONE_DELAY);
           scan_model_due = cycle + DONE_DELAY;
@@ -110,17 +122,17 @@ module tb_scan_mon #(
       end
       // An abandoned scan gives no done. An abort in the clock of scan_done comes after the scan
       // stopped being busy, so that done stands.
-      if (scan_start || (scan_abort && !(done_due.size() != 0 && done_due[0] == cycle))) begin
+      if (start_q || (abort_q && !(done_due.size() != 0 && done_due[0] == cycle))) begin
         done_due.delete();
         due_est.delete();
         due_cost.delete();
         due_winner.delete();
       end
-      if (scan_abort) begin
+      if (abort_q) begin
         ldbm_dpi_scan_abort(scan);
         block_used = 1'b0;
       end
-      if (scan_start) begin
+      if (start_q) begin
         ldbm_dpi_scan_start(scan, int'(log2_blocks_q), int'(step_coarse_q), int'(step_fine_q));
         block_used  = 1'b0;
         start_cycle = cycle;
@@ -142,7 +154,7 @@ module tb_scan_mon #(
         void'(done_due.pop_front());
         expect_equal("estimate", $signed(scan_est), $signed(held_est));
         expect_equal("cost", st_scan_cost, held_cost);
-        expect_equal("busy at done", scan_busy, 0);
+        expect_equal("busy at done", scan_busy, 1);
         $display("scan done at clock %0d: estimate %0d ps/nm, cost %0d", cycle, $signed(held_est),
                  held_cost);
       end else begin

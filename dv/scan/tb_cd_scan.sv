@@ -5,7 +5,8 @@ module tb_cd_scan;
   localparam int BAND_W = 8 * LANES;
   localparam int WORD_W = 20 * LANES;
   localparam int LOG2_L = $clog2(LANES);
-  localparam int DONE_DELAY = LOG2_L + 25;
+  // from the clock-1 bins of the last block at the port, the port stage included
+  localparam int DONE_DELAY = LOG2_L + 26;
   localparam int MAX_SEGMENTS = 8;
   localparam int MAX_STARTS = 16;
   localparam int MAX_BAND_LINES = 4 * 2400 * MAX_SEGMENTS;
@@ -326,10 +327,10 @@ module tb_cd_scan;
     $fclose(fd);
   endtask
 
-  // busy covers every scan from the clock after its start to the clock before its done
+  // busy covers every scan from the clock after its start through the clock of its done
   always @(posedge clk) begin
-    if (rst_n && done && busy) begin
-      $error("busy in the clock of done");
+    if (rst_n && done && !busy) begin
+      $error("busy low in the clock of done");
       errors++;
     end
   end

@@ -116,12 +116,13 @@ module tb_scanm;
     abort <= 1'b0;
   endtask
 
-  // a request some clocks before the model's done abandons the scan, timed from the monitor
+  // a request some clocks before the model's done abandons the scan, timed from the monitor; the
+  // unit samples the request, so it is driven a clock earlier
   task automatic request_before_done(input bit is_abort, input int early);
     longint due;
     do @(negedge clk); while (dut.u_scan_mon.done_due.size() == 0);
     due = dut.u_scan_mon.done_due[0];
-    while (dut.u_scan_mon.cycle != due - early) @(negedge clk);
+    while (dut.u_scan_mon.cycle != due - early - 1) @(negedge clk);
     if (is_abort) abort <= 1'b1;
     else start <= 1'b1;
     @(negedge clk);
@@ -205,11 +206,13 @@ module tb_scanm;
       $display("scan %0d: link %0d ps/nm, estimate %0d, cost %0d", scan, link, $signed(estimate), cost);
     end
 
-    // every clock from the one after the last block to the one before done
+    // Every clock from the second after the last block to the one before done. The request is
+    // driven a clock before the unit samples it, and the monitor knows the due clock only from its
+    // own sample of the last block, so the first clock after the block cannot be reached.
     if (late_requests) begin
       log2_blocks = 4'd0;
       pulse_start();
-      for (int early = 1; early < dut.u_scan_mon.DONE_DELAY; early++) begin
+      for (int early = 1; early < dut.u_scan_mon.DONE_DELAY - 1; early++) begin
         request_before_done(1'b0, early);
         request_before_done(1'b1, early);
         repeat (dut.u_scan_mon.DONE_DELAY + 10) @(negedge clk);
