@@ -42,6 +42,7 @@ module tb_scan_mon #(
   import "DPI-C" function int ldbm_dpi_scan_cost(input chandle handle);
   import "DPI-C" function int ldbm_dpi_scan_winner(input chandle handle);
 
+  // from the clock-1 bins of the last block as the unit samples them, T_D less its port stage
   localparam int DONE_DELAY = $clog2(LANES) + 25;
 
   chandle scan;
