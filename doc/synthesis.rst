@@ -630,39 +630,20 @@ finds 100 ports that break the rule (84 s).
    * - ``u_regs``, ``u_cap_tap_llr``
      - 2 each
 
-The sequencer, the timing unit and the settings of the blind CD scan were
-then given port stages (sequencer page, States, timing page, and scan page,
-Restarts and other requests). ``ldb_seq`` registers every input and drives
-``scan_host_done`` from a register. ``ldb_timing`` registers every input,
-which adds one clock to the timing loop, and ``ldb_cd_scan`` registers
-LOG2_BLOCKS and the steps. ``make synth LANES=16 SYN_THREADS=2`` then passes
-with 6,418,511 cells in 939,495 µm², the linked top meeting the clock by
-349 ps and every block by its own synthesis (worst 0 ps). ``make boundary
-LANES=16`` finds 53 ports that break the rule (73 s), where the list above
-has 100. ``u_seq`` and ``u_timing`` are no longer reported, and the ports
-of these units that still are reported are listed below.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Instance
-     - Ports (levels)
-     - Cause
-   * - ``u_cd_scan``
-     - ``scan_band_x``, ``scan_band_y``, ``scan_bin_valid``,
-       ``scan_bin_half``, ``scan_start``, ``scan_abort`` (3+), and the
-       output ``scan_busy`` (2)
-     - The bins reach the correlator products and the block sequencing
-       from the port, the two requests reach the restart of the whole scan,
-       and the busy flag is formed from the state and the interpolator. A
-       port stage on them moves ``scan_done`` by one clock, which the scan
-       monitor of the acquisition testbenches and its model must follow.
-   * - ``u_regs``
-     - ``ev_cap_done`` (3+), ``seq_llr_en`` (2)
-     - ``ev_cap_done`` is registered at the port of the register block, and
-       its levels lie in ``ldb_capture``. Synthesis folds the select of
-       ``seq_llr_en`` into the terms of the CTRL bits and the format hold,
-       so it passes two cells (an AND5 and an AO32) before ``eff_llr_en``.
+The sequencer, the timing unit and the blind CD scan were then given port
+stages (sequencer page, States, timing page, and scan page). Each registers
+every input at its port. ``ldb_seq`` also drives ``scan_host_done`` from a
+register, and ``ldb_cd_scan`` drives ``scan_busy`` from a register. The
+timing loop and T_D of the scan take one clock more. ``make synth LANES=16
+SYN_THREADS=2`` then passes with 6,418,576 cells in 939,565 µm², the linked
+top meeting the clock by 443 ps and every block by its own synthesis (worst
+0 ps). ``make boundary LANES=16`` finds 46 ports that break the rule
+(192 s), where the list above has 100. ``u_seq``, ``u_timing`` and
+``u_cd_scan`` are no longer reported. Two inputs of ``u_regs`` still are.
+``ev_cap_done`` is registered at the port of the register block, and its
+levels lie in ``ldb_capture``. Synthesis folds the select of ``seq_llr_en``
+into the terms of the CTRL bits and the format hold, so it passes two cells
+(an AND5 and an AO32) before ``eff_llr_en``.
 
 Results of the assembled top
 ----------------------------
@@ -1125,10 +1106,10 @@ measured before it.
      - ``make synth-units``
    * - ``ldb_cd_scan``
      - 16
-     - 71,402
-     - 7
-     - ``scan_band_x[65]``
-     - ``u_corr.gen_slot[1].gen_pol[0].prod_rr[30]``
+     - 71,467
+     - 3
+     - ``scan_band_x_q[51]``
+     - ``u_corr.gen_slot[0].gen_pol[0].prod_ri[30]``
      - ``make synth UNIT=ldb_cd_scan LANES=16``
    * - ``ldb_cd_scan``
      - 64
