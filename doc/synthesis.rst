@@ -679,6 +679,21 @@ taken where the angles are formed, four clocks before the output word. In
 the CPR one path of ``commit_now`` still meets two gates, although every
 register it reaches in the RTL takes it in the last level.
 
+The sequencer, the timing unit and the blind CD scan were then given port
+stages (sequencer page, States, timing page, and scan page). Each registers
+every input at its port. ``ldb_seq`` also drives ``scan_host_done`` from a
+register, and ``ldb_cd_scan`` drives ``scan_busy`` from a register. The
+timing loop and T_D of the scan take one clock more. ``make synth LANES=16
+SYN_THREADS=2`` then passes with 6,418,576 cells in 939,565 µm², the linked
+top meeting the clock by 443 ps and every block by its own synthesis (worst
+0 ps). ``make boundary LANES=16`` finds 46 ports that break the rule
+(192 s) on that tree alone, where the list above has 100. ``u_seq``, ``u_timing`` and
+``u_cd_scan`` are no longer reported. Two inputs of ``u_regs`` still are.
+``ev_cap_done`` is registered at the port of the register block, and its
+levels lie in ``ldb_capture``. Synthesis folds the select of ``seq_llr_en``
+into the terms of the CTRL bits and the format hold, so it passes two cells
+(an AND5 and an AO32) before ``eff_llr_en``.
+
 Results of the assembled top
 ----------------------------
 
@@ -1084,11 +1099,11 @@ measured before it.
      - ``make synth UNIT=ldb_cd_bulk LANES=16``
    * - ``ldb_timing``
      - 16
-     - 16,915
-     - 13
-     - ``tr_band_y[1]``
-     - ``gen_slot[0].gen_pol[1].prod_rr[30]``
-     - ``make synth-units``
+     - 17,150
+     - 23
+     - ``tr_band_y_q[81]``
+     - ``gen_slot[1].gen_pol[1].prod_ir[30]``
+     - ``make synth UNIT=ldb_timing LANES=16``
    * - ``ldb_dbp_section``
      - 16
      - 525,306
@@ -1140,10 +1155,10 @@ measured before it.
      - ``make synth-units``
    * - ``ldb_cd_scan``
      - 16
-     - 71,099
-     - 1
-     - ``u_corr.front_tag[3][1]``
-     - ``u_corr.gen_cand[2].gen_term[1].prod_ii[27]``
+     - 71,467
+     - 3
+     - ``scan_band_x_q[51]``
+     - ``u_corr.gen_slot[0].gen_pol[0].prod_ri[30]``
      - ``make synth UNIT=ldb_cd_scan LANES=16``
    * - ``ldb_cd_scan``
      - 64
@@ -1154,10 +1169,10 @@ measured before it.
      - ``make synth UNIT=ldb_cd_scan LANES=64``
    * - ``ldb_seq``
      - 16
-     - 1,095
-     - 365
-     - ``cfg_seq_slip_max[1]``
-     - ``state_words[11]``
+     - 1,482
+     - 321
+     - ``state[2]``
+     - ``timing_count[6]``
      - ``make synth UNIT=ldb_seq LANES=16``
    * - ``ldb_pmon``
      - 16

@@ -5,7 +5,8 @@ module tb_cd_scan;
   localparam int BAND_W = 8 * LANES;
   localparam int WORD_W = 20 * LANES;
   localparam int LOG2_L = $clog2(LANES);
-  localparam int DONE_DELAY = LOG2_L + 25;
+  // from the clock-1 bins of the last block at the port, the port stage included
+  localparam int DONE_DELAY = LOG2_L + 26;
   localparam int MAX_SEGMENTS = 8;
   localparam int MAX_STARTS = 16;
   localparam int MAX_BAND_LINES = 4 * 2400 * MAX_SEGMENTS;
@@ -169,11 +170,13 @@ module tb_cd_scan;
   logic [WORD_W-1:0] word_mem[0:MAX_WORDS-1];
 
   task automatic pulse_start(input int log2, input int step_coarse, input int step_fine);
+    // the unit samples its settings at the port, so they lead the start by a clock
     log2_blocks <= 4'(log2);
     coarse <= 16'(step_coarse);
     fine <= 16'(step_fine);
-    start <= 1'b1;
     drive_valid <= 1'b0;
+    @(posedge clk);
+    start <= 1'b1;
     @(posedge clk);
     start <= 1'b0;
   endtask
@@ -241,10 +244,12 @@ module tb_cd_scan;
       maybe_gap();
       // cdc_busy rises three clocks after cdc_start, before the scan starts
       if (word == 96 || word == 1000 || word == 1696) cdc_start <= 1'b1;
-      if (word == 100 || word == 1700) begin
+      if (word == 99 || word == 1699) begin
         log2_blocks <= 4'd4;
         coarse <= 16'd150;
         fine <= 16'd25;
+      end
+      if (word == 100 || word == 1700) begin
         start <= 1'b1;
         start_true.push_back(-100000);
       end
@@ -322,10 +327,10 @@ module tb_cd_scan;
     $fclose(fd);
   endtask
 
-  // busy covers every scan from the clock after its start to the clock before its done
+  // busy covers every scan from the clock after its start through the clock of its done
   always @(posedge clk) begin
-    if (rst_n && done && busy) begin
-      $error("busy in the clock of done");
+    if (rst_n && done && !busy) begin
+      $error("busy low in the clock of done");
       errors++;
     end
   end
