@@ -9,6 +9,20 @@ bind ldb_cd_bulk tb_auto_tap #(
     .mark  (seq_swap)
 );
 
+bind ldb_timing tb_auto_tr #(
+    .LANES($bits(tr_band_x) / 8)
+) u_auto_tr (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .tr_bin_valid (tr_bin_valid),
+    .tr_bin_half  (tr_bin_half),
+    .cfg_eff_tr_en(cfg_eff_tr_en),
+    .tr_phase_wr  (tr_phase_wr),
+    .st_tr_err    (st_tr_err),
+    .tr_phase     (tr_phase),
+    .tr_valid     (tr_valid)
+);
+
 bind ldb_mimo_eq tb_auto_tap #(
     .UNIT(tb_auto_pkg::AT_MIMO)
 ) u_auto_tap (

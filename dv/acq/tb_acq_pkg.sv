@@ -12,6 +12,11 @@ package tb_acq_pkg;
   int scan_model_done;
   longint scan_model_cost;
   longint scan_model_due;
+  // results of the scan model, by the clock of their scan_done, which the sequencer model takes in
+  // place of the design's scan_done and scan_est where a scan monitor runs
+  bit scan_model_on;
+  longint scan_result_clock[$];
+  int scan_result_est[$];
 
   // sequencer model events, and the state each reacquisition left
   int seq_model_reacq;
@@ -22,5 +27,8 @@ package tb_acq_pkg;
   int seq_model_est;
   int seq_model_abort;
   longint seq_model_abort_cycle;
+  // sequencer model outputs of the last clock compared, in the layout of tb_seq_mon
+  int seq_model_flags;
+  bit seq_model_known;
 
 endpackage

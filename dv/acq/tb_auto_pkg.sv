@@ -2,7 +2,7 @@ package tb_auto_pkg;
 
   import ldb_tb_pkg::*;
 
-  // automatic mode against the chain model, fed with the settings each unit took
+  // automatic mode against the chain model, fed with the settings of the sequencer model
   localparam int AT_CD = 0;
   localparam int AT_MIMO = 1;
   localparam int AT_FOE = 2;
@@ -26,6 +26,11 @@ package tb_auto_pkg;
   import "DPI-C" function void top_model_place(
     input chandle model,
     input int bank
+  );
+  import "DPI-C" function void top_model_defer_timing(
+    input chandle model,
+    input int kind,
+    input int value
   );
   import "DPI-C" function void top_model_defer_beat(
     input chandle model,

@@ -57,6 +57,7 @@ module tb_scan_mon #(
 
   initial begin
     scan = ldbm_dpi_scan_new(LANES);
+    scan_model_on = 1'b1;
     cycle = 0;
   end
 
@@ -69,6 +70,8 @@ module tb_scan_mon #(
     cycle <= cycle + 1;
     if (!rst_n) begin
       ldbm_dpi_scan_abort(scan);
+      scan_result_clock.delete();
+      scan_result_est.delete();
       done_due.delete();
       due_est.delete();
       due_cost.delete();
@@ -92,6 +95,8 @@ module tb_scan_mon #(
             ) != 0) begin
           done_due.push_back(cycle + DONE_DELAY);
           scan_model_due = cycle + DONE_DELAY;
+          scan_result_clock.push_back(cycle + DONE_DELAY);
+          scan_result_est.push_back(ldbm_dpi_scan_estimate(scan));
           due_est.push_back(16'(ldbm_dpi_scan_estimate(scan)));
           due_cost.push_back(32'(ldbm_dpi_scan_cost(scan)));
           due_winner.push_back(ldbm_dpi_scan_winner(scan));
@@ -100,6 +105,10 @@ module tb_scan_mon #(
       // An abandoned scan gives no done. An abort in the clock of scan_done comes after the scan
       // stopped being busy, so that done stands.
       if (scan_start || (scan_abort && !(done_due.size() != 0 && done_due[0] == cycle))) begin
+        while (scan_result_clock.size() != 0 && scan_result_clock[$] > cycle) begin
+          void'(scan_result_clock.pop_back());
+          void'(scan_result_est.pop_back());
+        end
         done_due.delete();
         due_est.delete();
         due_cost.delete();

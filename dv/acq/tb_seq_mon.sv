@@ -156,6 +156,8 @@ module tb_seq_mon #(
   int model_state;
 
   longint trace_at;
+  bit model_scan_done;
+  int model_scan_est;
 
   initial begin
     if (!$value$plusargs("SEQ_TRACE=%d", trace_at)) trace_at = -100;
@@ -175,10 +177,14 @@ module tb_seq_mon #(
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (rst_n && !compare_on) seq_model_known = 1'b0;
     if (!rst_n) begin
       ldbm_dpi_seq_reset(seq);
       last_state = '0;
       model_state = 0;
+      seq_model_flags = 0;
+      seq_model_known = 1'b1;
+      model_scan_est = 0;
     end else if (compare_on) begin
       int flags;
       // four counts of log2(L) + 1 bits, 36 at L = 256
@@ -195,10 +201,23 @@ module tb_seq_mon #(
                        int'(cfg_seq_slip_max), int'(cfg_seq_tr_err_max),
                        int'(cfg_ing_ctrl_clip_freeze), int'(cfg_ing_los_thresh),
                        int'(cfg_foe_ctrl_log2_avg));
+      // The scan result is the scan model's. A start in the clock of a due result drops it, as the
+      // scan monitor does, whichever of the two monitors runs first at this edge.
+      model_scan_done = scan_done;
+      if (!scan_model_on) model_scan_est = int'(scan_est);
+      else model_scan_done = 1'b0;
+      while (scan_result_clock.size() != 0 && scan_result_clock[0] <= cycle) begin
+        if (scan_result_clock[0] == cycle && !scan_start) begin
+          model_scan_done = 1'b1;
+          model_scan_est  = scan_result_est[0];
+        end
+        void'(scan_result_clock.pop_front());
+        void'(scan_result_est.pop_front());
+      end
       flags = int'(cfg_ctrl_auto) | (int'(adc_valid) << 1) | (int'(st_los) << 2) |
           (int'(regs_stall) << 3) | (int'(scan_bin_valid) << 4) | (int'(scan_bin_half) << 5) |
           (int'(inc_cma_restart) << 6) | (int'(pmon_snr_low) << 7) | (int'(regs_format_done) << 8) |
-          (int'(scan_done) << 9) | (int'(regs_bank_done) << 10) | (int'(host_scan_start) << 11);
+          (int'(model_scan_done) << 9) | (int'(regs_bank_done) << 10) | (int'(host_scan_start) << 11);
       clip = '0;
       clip[0+:CLIP_W] = inc_clip_xi;
       clip[CLIP_W+:CLIP_W] = inc_clip_xq;
@@ -214,7 +233,7 @@ module tb_seq_mon #(
           int'(inc_slip_x),
           int'(inc_slip_y),
           int'(regs_format_active),
-          int'(scan_est),
+          model_scan_est,
           expected_est
       );
       // +SEQ_TRACE=clock prints the inputs and outputs around that clock
@@ -233,6 +252,8 @@ module tb_seq_mon #(
       if (expected_flags[16]) seq_model_lost++;
       if (expected_flags[17]) seq_model_locked++;
       model_state = expected_flags & 15;
+      seq_model_flags = expected_flags;
+      seq_model_known = 1'b1;
       seq_model_est = int'($signed(16'(expected_est)));
       checks++;
       if ($isunknown(seen_flags()) || seen_flags() != expected_flags || int'(seq_scan_est) != expected_est)

@@ -20,6 +20,7 @@ dv/common/ldb_tb_pkg.sv
 dv/top/tb_top_pkg.sv
 dv/acq/tb_acq_pkg.sv
 dv/acq/tb_auto_pkg.sv
+dv/seqtop/tb_eff_pkg.sv
 dv/top/tb_top_mon.sv
 dv/top/tb_flow_mon.sv
 dv/top/tb_top.sv

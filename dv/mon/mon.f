@@ -32,6 +32,7 @@ dv/common/ldb_tb_pkg.sv
 dv/top/tb_top_pkg.sv
 dv/acq/tb_acq_pkg.sv
 dv/acq/tb_auto_pkg.sv
+dv/seqtop/tb_eff_pkg.sv
 dv/mon/tb_mon_pkg.sv
 dv/top/tb_top_mon.sv
 dv/top/tb_top_mon_bind.sv
@@ -40,6 +41,7 @@ dv/top/tb_top_cov_bind.sv
 dv/acq/tb_scan_mon.sv
 dv/acq/tb_seq_mon.sv
 dv/acq/tb_auto_tap.sv
+dv/acq/tb_auto_tr.sv
 dv/acq/tb_auto_est.sv
 dv/acq/tb_scan_mon_bind.sv
 dv/acq/tb_seq_mon_bind.sv

@@ -36,6 +36,7 @@ dv/top/tb_top_cov_bind.sv
 dv/acq/tb_scan_mon.sv
 dv/acq/tb_seq_mon.sv
 dv/acq/tb_auto_tap.sv
+dv/acq/tb_auto_tr.sv
 dv/acq/tb_auto_est.sv
 dv/acq/tb_scan_mon_bind.sv
 dv/acq/tb_seq_mon_bind.sv

@@ -106,58 +106,84 @@ module tb_eff_mon (
     end
   end
 
-  int want_last[EFF_FIELDS];
+  int host_last[EFF_FIELDS];
+  bit auto_last;
+  bit hold_last;
   bit open_last;
+  bit last_known;
 
+  // the sequencer-owned value of a field in automatic mode, from the model's outputs of one clock
+  function automatic int model_field(input int field, input int flags);
+    case (field)
+      EFF_LLR: return (flags >> 5) & 1;
+      EFF_TR: return (flags >> 6) & 1;
+      EFF_FOE: return (flags >> 7) & 1;
+      EFF_CPR: return (flags >> 8) & 1;
+      EFF_MIMO: return (flags >> 9) & 3;
+      EFF_ACQ: return int'((flags & 15) == FREQ_ACQ);
+      EFF_TRACK: return (flags >> 19) & 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Every field is a register that follows its sources one clock late. The sequencer part comes from
+  // the sequencer model, whose outputs of the clock before were stored at the last rising edge.
   always @(negedge clk) begin
     if (!rst_n || !reset_seen || !tb_acq_pkg::compare_on) begin
       eff_known = 1'b0;
-      want_last = '{default: -1};
+      last_known = 1'b0;
       open_last = 1'b1;
     end else begin
-      bit auto_mode;
       bit open_now;
+      int host_now[EFF_FIELDS];
       int want[EFF_FIELDS];
-      int want_now[EFF_FIELDS];
       int seen[EFF_FIELDS];
-      auto_mode = host_ctrl[0];
-      want[EFF_LLR] = int'((auto_mode ? seq_llr_en : host_ctrl[1]) && !format_hold);
-      want[EFF_TR] = int'(auto_mode ? seq_tr_en : host_ctrl[2]);
-      want[EFF_FOE] = int'(auto_mode ? seq_foe_en : host_ctrl[3]);
-      want[EFF_CPR] = int'(auto_mode ? seq_cpr_en : host_ctrl[4]);
-      want[EFF_MIMO] = int'(auto_mode ? seq_mimo_mode : host_ctrl[6:5]);
-      want[EFF_ACQ] = int'(auto_mode ? st_seq_state == 4'(FREQ_ACQ) : host_acq);
-      want[EFF_TRACK] = int'(auto_mode ? seq_foe_track : host_track);
-      want[EFF_FREEZE] = int'(!auto_mode && host_freeze);
-      // every field is a register that follows its sources one clock late
-      want_now = want;
-      want = want_last;
+      host_now[EFF_LLR] = int'(host_ctrl[1]);
+      host_now[EFF_TR] = int'(host_ctrl[2]);
+      host_now[EFF_FOE] = int'(host_ctrl[3]);
+      host_now[EFF_CPR] = int'(host_ctrl[4]);
+      host_now[EFF_MIMO] = int'(host_ctrl[6:5]);
+      host_now[EFF_ACQ] = int'(host_acq);
+      host_now[EFF_TRACK] = int'(host_track);
+      host_now[EFF_FREEZE] = int'(host_freeze);
       open_now = llr_open || open_last;
-      want_last = want_now;
-      open_last = llr_open;
       seen = '{int'(cfg_eff_llr_en), int'(cfg_eff_tr_en), int'(cfg_eff_foe_en), int'(cfg_eff_cpr_en),
                int'(cfg_eff_mimo_mode), int'(cfg_foe_ctrl_acq), int'(cfg_foe_ctrl_track),
                int'(cfg_foe_ctrl_freeze)};
-      checks++;
-      eff_regs_checks++;
-      if ($isunknown({cfg_eff_llr_en, cfg_eff_tr_en, cfg_eff_foe_en, cfg_eff_cpr_en, cfg_eff_mimo_mode,
-                      cfg_foe_ctrl_acq, cfg_foe_ctrl_track, cfg_foe_ctrl_freeze})) begin
-        mismatch("effective fields have unknown bits");
-      end else begin
+      if (last_known && (!auto_last || tb_acq_pkg::seq_model_known)) begin
         for (int f = 0; f < EFF_FIELDS; f++)
-          if (want[f] >= 0 && seen[f] != want[f] && !(f == EFF_LLR && open_now))
-            mismatch($sformatf(
-                     "effective field %0d is %0d, expected %0d (AUTO %b, state %0d, format commit %b)",
-                     f,
-                     seen[f],
-                     want[f],
-                     auto_mode,
-                     st_seq_state,
-                     format_hold
-                     ));
+          want[f] = auto_last ? model_field(f, tb_acq_pkg::seq_model_flags) : host_last[f];
+        if (hold_last) want[EFF_LLR] = 0;
+        checks++;
+        eff_regs_checks++;
+        if ($isunknown({cfg_eff_llr_en, cfg_eff_tr_en, cfg_eff_foe_en, cfg_eff_cpr_en, cfg_eff_mimo_mode,
+                        cfg_foe_ctrl_acq, cfg_foe_ctrl_track, cfg_foe_ctrl_freeze})) begin
+          mismatch("effective fields have unknown bits");
+        end else begin
+          for (int f = 0; f < EFF_FIELDS; f++)
+            if (seen[f] != want[f] && !(f == EFF_LLR && open_now))
+              mismatch($sformatf(
+                       "effective field %0d is %0d, expected %0d (AUTO %b, model state %0d, format commit %b)",
+                       f,
+                       seen[f],
+                       want[f],
+                       auto_last,
+                       tb_acq_pkg::seq_model_flags & 15,
+                       hold_last
+                       ));
+        end
+        // the page leaves LLR_EN open in these clocks, so the units are held to the register block there
+        if (open_now) want[EFF_LLR] = seen[EFF_LLR];
+        eff_value = want;
+        eff_known = 1'b1;
+      end else begin
+        eff_known = 1'b0;
       end
-      eff_value = seen;
-      eff_known = 1'b1;
+      host_last = host_now;
+      auto_last = host_ctrl[0];
+      hold_last = format_hold;
+      open_last = llr_open;
+      last_known = 1'b1;
     end
   end
 

@@ -10,7 +10,8 @@ package tb_eff_pkg;
   localparam int EFF_FREEZE = 7;
   localparam int EFF_FIELDS = 8;
 
-  // register block outputs of the present clock, written at its falling edge
+  // expected register block outputs of the present clock, from the host writes and the sequencer
+  // model, written at its falling edge
   int eff_value[EFF_FIELDS];
   bit eff_known;
   // access clock and address of the last APB write completed without error

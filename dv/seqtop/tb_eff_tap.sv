@@ -15,7 +15,7 @@ module tb_eff_tap #(
 
   initial reset_seen = 1'b0;
 
-  // the register block output of this clock, stored at its falling edge, against the unit input
+  // the expected field of this clock, stored at its falling edge, against the unit input
   always @(posedge clk) begin
     if (!rst_n) reset_seen = 1'b1;
     if (rst_n && reset_seen && eff_known && tb_acq_pkg::compare_on) begin
@@ -23,7 +23,7 @@ module tb_eff_tap #(
       eff_unit_checks[FIELD]++;
       if (value !== WIDTH'(eff_value[FIELD])) begin
         if (reported < 10)
-          fail($sformatf("unit input of effective field %0d is %0d, the register block drives %0d", FIELD,
+          fail($sformatf("unit input of effective field %0d is %0d, expected %0d", FIELD,
                          value, eff_value[FIELD]));
         else errors++;
         reported++;

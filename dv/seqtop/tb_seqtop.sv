@@ -1321,7 +1321,10 @@ module tb_seqtop;
         tb_auto_pkg::top_model_deferred_count(model, 13), tb_auto_pkg::top_model_deferred_count(
         model, 14), tb_auto_pkg::top_model_deferred_count(model, 15),
         tb_auto_pkg::top_model_deferred_count(model, 16));
+    $display("model in automatic mode %s: compared TR_ERR of %0d blocks, %0d loop updates", name,
+             tb_auto_pkg::top_model_deferred_count(model, 17), tb_auto_pkg::top_model_deferred_count(model, 18));
     checks += compared;
+    check(tb_auto_pkg::top_model_deferred_count(model, 17) != 0, "no TR_ERR compared with the model");
     check(
         tb_auto_pkg::top_model_deferred_count(model, 1) == 0, $sformatf(
         "%0d words or beats differ from the model", tb_auto_pkg::top_model_deferred_count(model, 1)

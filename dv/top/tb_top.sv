@@ -1043,12 +1043,22 @@ module tb_top;
              tb_auto_pkg::top_model_deferred_count(model, 12), tb_auto_pkg::top_model_deferred_count(model, 13),
              tb_auto_pkg::top_model_deferred_count(model, 14), tb_auto_pkg::top_model_deferred_count(model, 15),
              tb_auto_pkg::top_model_deferred_count(model, 16));
+    $display("model in automatic mode %s: compared TR_ERR of %0d blocks, %0d loop updates",
+             name, tb_auto_pkg::top_model_deferred_count(model, 17), tb_auto_pkg::top_model_deferred_count(model, 18));
     checks += compared;
     if (waiting[1] != 0) fail($sformatf("%0d words or beats differ from the model", waiting[1]));
-    for (int which = 10; which <= 16; which++) begin
+    checks++;
+    if (tb_eff_pkg::eff_regs_checks == 0) fail("no clock of the effective fields compared");
+    for (int field = 0; field < tb_eff_pkg::EFF_FIELDS; field++) begin
+      checks++;
+      if (tb_eff_pkg::eff_unit_checks[field] == 0)
+        fail($sformatf("effective field %0d not compared at its unit", field));
+    end
+    for (int which = 10; which <= 18; which++) begin
       checks++;
       if (tb_auto_pkg::top_model_deferred_count(model, which) == 0)
-        fail($sformatf("nothing compared with the model at boundary %0d", which - 10));
+        fail(which <= 16 ? $sformatf("nothing compared with the model at boundary %0d", which - 10) :
+             which == 17 ? "no TR_ERR compared with the model" : "no loop update compared with the model");
     end
   endtask
 

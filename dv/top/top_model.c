@@ -23,6 +23,8 @@ extern "C" {
 #define CONTROLS 8192
 /* error kind of each mimo update row, taken in the clock after its output word leaves */
 #define ROW_KIND LDBM_AT_UNITS
+/* loop enable of each detector block, taken in the clock its error shows */
+#define TR_KIND (LDBM_AT_UNITS + 1)
 #define FREQ_TRACE 65536
 
 static const int boundary_width[BOUNDARIES] = {10, 10, 10, 12, 12, 12};
@@ -62,6 +64,12 @@ typedef struct {
     int head;
     int count;
 } control_queue;
+
+typedef struct {
+    int value[TR_QUEUE];
+    int head;
+    int count;
+} value_queue;
 
 /* symbols and hard bits of one source (rtl or model) */
 typedef struct {
@@ -119,7 +127,12 @@ typedef struct {
     model_event *event;
     int event_head;
     int event_count;
-    control_queue control[LDBM_AT_UNITS + 1];
+    control_queue control[LDBM_AT_UNITS + 2];
+    int tr_swap_pending;
+    value_queue model_error;
+    value_queue design_error;
+    value_queue design_phase;
+    long tr_compared[2];
     long rows;
     long blocks;
     int commit_waiting;
@@ -138,6 +151,8 @@ typedef struct {
 } top_model;
 
 static void hook(void *context, int unit);
+static void deferred_fail(void *handle);
+static void push_value(void *handle, value_queue *queue, int value, const char *what);
 
 static int log2_of(int n)
 {
@@ -194,6 +209,8 @@ static void clear_queues(top_model *model)
     model->event_head = 0;
     model->event_count = 0;
     memset(model->control, 0, sizeof(model->control));
+    model->tr_swap_pending = 0;
+    model->model_error.count = model->design_error.count = model->design_phase.count = 0;
     model->rows = 0;
     model->blocks = 0;
     model->commit_waiting = 0;
@@ -534,6 +551,20 @@ static void timing_block(top_model *model, const ldbm_cplx *bins_x, const ldbm_c
     }
     error = ldbm_round(sum, model->log2_lanes - 3, 16);
     model->last_error = error;
+    if (model->deferred) {
+        control_queue *queue = &model->control[TR_KIND];
+
+        push_value(model, &model->model_error, error, "model errors");
+        if (queue->count == 0) {
+            snprintf(model->message, sizeof(model->message), "timing block %ld: no loop enable from the design",
+                     model->tr_compared[0] + model->model_error.count);
+            deferred_fail(model);
+            return;
+        }
+        model->tr_en = queue->value[queue->head] & 1;
+        queue->head = (queue->head + 1) % CONTROLS;
+        queue->count--;
+    }
     if (!model->tr_en)
         return;
 
@@ -593,8 +624,10 @@ static int step_raw(top_model *model, const int32_t raw[LDBM_ADC_LANES][LDBM_MAX
 
         ldbm_fft_step(&model->tone_y, word->y, word->token, bins_y, &token_y);
         if (ldbm_fft_step(&model->tone_x, word->x, word->token, bins_x, &token_x)) {
-            if (token_x)
+            /* a sequencer bank swap loads the correction for the bins of its own block, as a token does */
+            if (token_x || model->tr_swap_pending)
                 model->active_disp = link_disp(model);
+            model->tr_swap_pending = 0;
             {
                 int slot = model->history_next;
                 int before = model->tr_count;
@@ -1464,8 +1497,10 @@ static int push_event(top_model *model, int kind, int address, int data)
     return 1;
 }
 
-static void deferred_fail(top_model *model)
+static void deferred_fail(void *handle)
 {
+    top_model *model = (top_model *)handle;
+
     model->deferred_errors++;
     if (model->deferred_errors <= 20)
         printf("automatic mode: %s\n", model->message);
@@ -1510,7 +1545,9 @@ static void hook(void *context, int unit)
     case LDBM_AT_CD:
         if (value & 4) {
             chain->scan_est = (int)ldbm_sext((uint32_t)value >> 16, 16);
-            if (!ldbm_chain_bank_update(chain)) {
+            if (ldbm_chain_bank_update(chain)) {
+                model->tr_swap_pending = 1;
+            } else {
                 snprintf(model->message, sizeof(model->message),
                          "bulk cd block %ld: the design swapped the bank, the model target %d is already active",
                          model->blocks, chain->cd_active_disp);
@@ -1589,6 +1626,59 @@ static void match_beats(top_model *model)
     }
 }
 
+static void push_value(void *handle, value_queue *queue, int value, const char *what)
+{
+    top_model *model = (top_model *)handle;
+
+    if (queue->count == TR_QUEUE) {
+        snprintf(model->message, sizeof(model->message), "timing: %d %s wait for a comparison", TR_QUEUE, what);
+        deferred_fail(model);
+        return;
+    }
+    queue->value[(queue->head + queue->count) % TR_QUEUE] = value;
+    queue->count++;
+}
+
+static int pop_value(value_queue *queue)
+{
+    int value = queue->value[queue->head];
+
+    queue->head = (queue->head + 1) % TR_QUEUE;
+    queue->count--;
+    return value;
+}
+
+/* TR_ERR of every block and tr_phase of every loop update against the design, in order */
+static void match_timing(top_model *model)
+{
+    while (model->model_error.count && model->design_error.count) {
+        int want = pop_value(&model->model_error);
+        int seen = pop_value(&model->design_error);
+
+        model->deferred_checks++;
+        model->tr_compared[0]++;
+        if (seen != want) {
+            snprintf(model->message, sizeof(model->message), "timing block %ld: TR_ERR %d, model %d",
+                     model->tr_compared[0] - 1, seen, want);
+            deferred_fail(model);
+        }
+    }
+    while (model->tr_count && model->design_phase.count) {
+        int seen = pop_value(&model->design_phase);
+        int want = model->tr_value[model->tr_head];
+
+        model->tr_head = (model->tr_head + 1) % TR_QUEUE;
+        model->tr_count--;
+        model->deferred_checks++;
+        model->tr_compared[1]++;
+        if ((seen & 0xffff) != (want & 0xffff)) {
+            snprintf(model->message, sizeof(model->message), "loop update %ld: tr_phase %04x, model %04x",
+                     model->tr_compared[1] - 1, seen & 0xffff, want & 0xffff);
+            deferred_fail(model);
+        }
+    }
+}
+
 static void pump(top_model *model)
 {
     static int32_t raw[LDBM_ADC_LANES][LDBM_MAX_LANES];
@@ -1649,6 +1739,7 @@ static void pump(top_model *model)
     for (b = 0; b < BOUNDARIES; b++)
         match_words(model, b);
     match_beats(model);
+    match_timing(model);
 }
 
 /* automatic mode: the sequencer-owned settings of each word come from the design's unit inputs */
@@ -1699,6 +1790,32 @@ void top_model_place(void *handle, int bank)
         pump(model);
 }
 
+/* automatic mode: the loop enable of each detector block (kind 0), and the design's TR_ERR of each block (1)
+   and tr_phase of each loop update (2) */
+void top_model_defer_timing(void *handle, int kind, int value)
+{
+    top_model *model = (top_model *)handle;
+
+    if (!model->deferred)
+        return;
+    if (kind == 0) {
+        control_queue *queue = &model->control[TR_KIND];
+
+        if (queue->count == CONTROLS) {
+            snprintf(model->message, sizeof(model->message), "timing: %d settings wait for the model", CONTROLS);
+            deferred_fail(model);
+            return;
+        }
+        queue->value[(queue->head + queue->count) % CONTROLS] = value;
+        queue->count++;
+        pump(model);
+        return;
+    }
+    push_value(model, kind == 1 ? &model->design_error : &model->design_phase, value,
+               kind == 1 ? "design errors" : "design phases");
+    match_timing(model);
+}
+
 void top_model_defer_beat(void *handle, const svBitVecVal *data, int user)
 {
     top_model *model = (top_model *)handle;
@@ -1717,7 +1834,7 @@ void top_model_defer_beat(void *handle, const svBitVecVal *data, int user)
 }
 
 /* 0 compares, 1 mismatches, 2 inputs still waiting, 3 to 9 design words and beats still waiting,
-   10 to 16 words and beats compared */
+   10 to 16 words and beats compared, 17 TR_ERR values and 18 loop updates compared */
 int top_model_deferred_count(void *handle, int which)
 {
     top_model *model = (top_model *)handle;
@@ -1732,6 +1849,8 @@ int top_model_deferred_count(void *handle, int which)
         return model->design[which - 3].count;
     if (which == 3 + BOUNDARIES)
         return model->design_beat_count;
+    if (which > 4 + 2 * BOUNDARIES)
+        return (int)model->tr_compared[which - 5 - 2 * BOUNDARIES];
     return (int)model->compared[which - 4 - BOUNDARIES];
 }
 
