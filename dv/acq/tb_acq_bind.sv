@@ -81,3 +81,15 @@ bind ldb_seq tb_auto_est u_auto_est (
     .rst_n       (rst_n),
     .seq_scan_est(seq_scan_est)
 );
+
+bind ldb_ingress tb_auto_clip #(
+    .LANES($bits(ing_xi_in) / 8)
+) u_auto_clip (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .ing_valid_in(ing_valid_in),
+    .ing_xi_in   (ing_xi_in),
+    .ing_xq_in   (ing_xq_in),
+    .ing_yi_in   (ing_yi_in),
+    .ing_yq_in   (ing_yq_in)
+);

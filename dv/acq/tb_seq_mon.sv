@@ -223,6 +223,17 @@ module tb_seq_mon #(
       clip[CLIP_W+:CLIP_W] = inc_clip_xq;
       clip[2*CLIP_W+:CLIP_W] = inc_clip_yi;
       clip[3*CLIP_W+:CLIP_W] = inc_clip_yq;
+      // the counts of a word reach the sequencer log2(L) + 1 clocks after it entered the ingress
+      if (clip_model_on) begin
+        bit [63:0] model_clip;
+        model_clip = '0;
+        foreach (clip_word_clock[k])
+          if (clip_word_clock[k] == cycle - CLIP_W) model_clip = clip_word_counts[k];
+        checks++;
+        if ($isunknown(clip) || clip != model_clip)
+          fail($sformatf("clip counts %h at the sequencer in clock %0d, model %h", clip, cycle, model_clip));
+        clip = model_clip;
+      end
       expected_flags = ldbm_dpi_seq_clock(
           seq,
           flags,

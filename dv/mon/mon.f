@@ -42,6 +42,7 @@ dv/acq/tb_scan_mon.sv
 dv/acq/tb_seq_mon.sv
 dv/acq/tb_auto_tap.sv
 dv/acq/tb_auto_tr.sv
+dv/acq/tb_auto_clip.sv
 dv/acq/tb_auto_est.sv
 dv/acq/tb_scan_mon_bind.sv
 dv/acq/tb_seq_mon_bind.sv

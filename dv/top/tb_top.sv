@@ -902,7 +902,8 @@ module tb_top;
     tb_acq_pkg::compare_on = 1'b1;
     acq_on = 1'b1;
     model = top_model_new(LANES);
-    // +MODEL_AUTO compares every boundary and beat, the model taking each unit's settings from the design
+    // +MODEL_AUTO compares every boundary and beat, the model taking each unit's settings from the
+    // sequencer model
     if ($test$plusargs("MODEL_AUTO")) begin
       if (GEN_CLOCKS == 0) $fatal(1, "tb_top: no generation time known for LANES = %0d", LANES);
       tb_auto_pkg::top_model_defer(model);

@@ -556,7 +556,7 @@ static void timing_block(top_model *model, const ldbm_cplx *bins_x, const ldbm_c
 
         push_value(model, &model->model_error, error, "model errors");
         if (queue->count == 0) {
-            snprintf(model->message, sizeof(model->message), "timing block %ld: no loop enable from the design",
+            snprintf(model->message, sizeof(model->message), "timing block %ld: no loop enable for the block",
                      model->tr_compared[0] + model->model_error.count);
             deferred_fail(model);
             return;
@@ -1486,7 +1486,7 @@ static int push_event(top_model *model, int kind, int address, int data)
 
     if (model->event_count == EVENTS) {
         model->deferred_errors++;
-        printf("automatic mode: more than %d inputs wait for settings from the design\n", EVENTS);
+        printf("automatic mode: more than %d inputs wait for the settings of their words\n", EVENTS);
         return 0;
     }
     event = &model->event[(model->event_head + model->event_count) % EVENTS];
@@ -1506,7 +1506,7 @@ static void deferred_fail(void *handle)
         printf("automatic mode: %s\n", model->message);
 }
 
-/* settings of the next word of a unit, as the design took them */
+/* settings of the next word of a unit, as the sequencer model and the host writes give them at its clock */
 static void hook(void *context, int unit)
 {
     static const char *const unit_name[LDBM_AT_UNITS] = {"bulk cd", "mimo", "foe", "cpr", "packer"};
@@ -1533,7 +1533,7 @@ static void hook(void *context, int unit)
         kinds->count--;
     }
     if (queue->count == 0) {
-        snprintf(model->message, sizeof(model->message), "%s: no setting from the design", unit_name[unit]);
+        snprintf(model->message, sizeof(model->message), "%s: no setting for the word", unit_name[unit]);
         deferred_fail(model);
         return;
     }
@@ -1742,7 +1742,8 @@ static void pump(top_model *model)
     match_timing(model);
 }
 
-/* automatic mode: the sequencer-owned settings of each word come from the design's unit inputs */
+/* automatic mode: the sequencer-owned settings of each word come from the sequencer model, at the clock the
+   word reaches its unit */
 void top_model_defer(void *handle)
 {
     top_model *model = (top_model *)handle;
