@@ -18,7 +18,7 @@ package tb_acq_pkg;
   longint scan_result_clock[$];
   int scan_result_est[$];
   // clip counts of the input words, by the clock of the word, which the sequencer model takes in
-  // place of the design's where the words are watched at the top
+  // place of the design's where the ingress input is watched
   bit clip_model_on;
   longint clip_word_clock[$];
   bit [63:0] clip_word_counts[$];
