@@ -32,6 +32,14 @@ package tb_acq_pkg;
   int seq_model_est;
   int seq_model_abort;
   longint seq_model_abort_cycle;
+  // SNR-low flag of the monitor model from a clock on, and before it, which the sequencer model takes
+  // in place of the design's where the monitor is watched
+  bit snr_model_on;
+  bit snr_flag_value;
+  bit snr_flag_prev;
+  longint snr_flag_clock;
+  // monitor windows compared with the monitor model in the automatic-mode benches
+  longint pmon_windows_compared;
   // sequencer model outputs of the last clock compared, in the layout of tb_seq_mon
   int seq_model_flags;
   bit seq_model_known;

@@ -158,6 +158,7 @@ module tb_seq_mon #(
   longint trace_at;
   bit model_scan_done;
   int model_scan_est;
+  bit model_snr_low;
 
   initial begin
     if (!$value$plusargs("SEQ_TRACE=%d", trace_at)) trace_at = -100;
@@ -214,9 +215,12 @@ module tb_seq_mon #(
         void'(scan_result_clock.pop_front());
         void'(scan_result_est.pop_front());
       end
+      // the SNR-low flag is the monitor model's, which the monitor compares with the design's
+      model_snr_low = pmon_snr_low;
+      if (snr_model_on) model_snr_low = snr_flag_clock <= cycle ? snr_flag_value : snr_flag_prev;
       flags = int'(cfg_ctrl_auto) | (int'(adc_valid) << 1) | (int'(st_los) << 2) |
           (int'(regs_stall) << 3) | (int'(scan_bin_valid) << 4) | (int'(scan_bin_half) << 5) |
-          (int'(inc_cma_restart) << 6) | (int'(pmon_snr_low) << 7) | (int'(regs_format_done) << 8) |
+          (int'(inc_cma_restart) << 6) | (int'(model_snr_low) << 7) | (int'(regs_format_done) << 8) |
           (int'(model_scan_done) << 9) | (int'(regs_bank_done) << 10) | (int'(host_scan_start) << 11);
       clip = '0;
       clip[0+:CLIP_W] = inc_clip_xi;

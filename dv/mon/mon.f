@@ -49,5 +49,6 @@ dv/acq/tb_seq_mon_bind.sv
 dv/acq/tb_acq_bind.sv
 dv/mon/tb_pmon_mon.sv
 dv/mon/tb_cap_mon.sv
+dv/mon/tb_pmon_mon_bind.sv
 dv/mon/tb_mon_bind.sv
 dv/mon/tb_mon.sv

@@ -42,6 +42,7 @@ module tb_pmon_mon #(
   initial begin
     cycle = 0;
     reported = 0;
+    tb_acq_pkg::snr_model_on = 1'b1;
   end
 
   function automatic void mismatch(input string what);
@@ -52,13 +53,16 @@ module tb_pmon_mon #(
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (!rst_n || !tb_top_pkg::scoreboard_on) begin
+    if (!rst_n || !tb_top_pkg::scoreboard_on || mon == null) begin
       in_flight.delete();
       flag_next.delete();
       flag_due.delete();
       shown = '{default: 0};
       flag = 1'b0;
       pmon_flag = 1'b0;
+      tb_acq_pkg::snr_flag_prev = 1'b0;
+      tb_acq_pkg::snr_flag_value = 1'b0;
+      tb_acq_pkg::snr_flag_clock = cycle;
     end else begin
       bit [31:0] seen[4];
       pmon_mon_clocks++;
@@ -113,6 +117,9 @@ module tb_pmon_mon #(
         if (flag != flag_next[0]) pmon_flag_changes++;
         flag = flag_next.pop_front();
         pmon_flag = flag;
+        tb_acq_pkg::snr_flag_prev = tb_acq_pkg::snr_flag_value;
+        tb_acq_pkg::snr_flag_value = flag;
+        tb_acq_pkg::snr_flag_clock = cycle + 1;
       end
     end
   end

@@ -24,10 +24,14 @@ dv/model/ldbm_seq.c
 dv/model/ldbm_dpi.c
 dv/top/adc_model.c
 dv/top/top_model.c
+dv/model/ldbm_pmon.c
+dv/model/ldbm_capture.c
+dv/mon/mon_model.c
 dv/common/ldb_tb_pkg.sv
 dv/top/tb_top_pkg.sv
 dv/acq/tb_acq_pkg.sv
 dv/acq/tb_auto_pkg.sv
+dv/mon/tb_mon_pkg.sv
 dv/seqtop/tb_eff_pkg.sv
 dv/top/tb_top_mon.sv
 dv/top/tb_top_mon_bind.sv
@@ -46,3 +50,7 @@ dv/seqtop/tb_eff_mon.sv
 dv/seqtop/tb_eff_tap.sv
 dv/seqtop/tb_eff_bind.sv
 dv/seqtop/tb_seqtop.sv
+dv/mon/tb_pmon_mon.sv
+dv/mon/tb_pmon_mon_bind.sv
+dv/acq/tb_auto_pmon.sv
+dv/acq/tb_auto_pmon_bind.sv

@@ -1329,6 +1329,7 @@ module tb_seqtop;
         tb_auto_pkg::top_model_deferred_count(model, 1) == 0, $sformatf(
         "%0d words or beats differ from the model", tb_auto_pkg::top_model_deferred_count(model, 1)
         ));
+    check(tb_acq_pkg::pmon_windows_compared > 0, "no monitor window compared with the model");
     check(tb_eff_pkg::eff_regs_checks > 0, "no clock of the effective fields compared");
     for (int field = 0; field < tb_eff_pkg::EFF_FIELDS; field++)
       check(tb_eff_pkg::eff_unit_checks[field] > 0, $sformatf(

@@ -1049,6 +1049,8 @@ module tb_top;
     checks += compared;
     if (waiting[1] != 0) fail($sformatf("%0d words or beats differ from the model", waiting[1]));
     checks++;
+    if (tb_acq_pkg::pmon_windows_compared == 0) fail("no monitor window compared with the model");
+    checks++;
     if (tb_eff_pkg::eff_regs_checks == 0) fail("no clock of the effective fields compared");
     for (int field = 0; field < tb_eff_pkg::EFF_FIELDS; field++) begin
       checks++;
