@@ -99,7 +99,7 @@ package tb_mon_pkg;
   longint pmon_mon_clocks;
   longint cap_mon_clocks;
 
-  // automatic mode: the chain model does not follow the sequencer, so the monitor takes its own input
+  // automatic mode: the chain model runs behind the design, so the monitor takes the design's CPR words
   bit pmon_from_design;
 
   // sums that the registers show from a clock on
