@@ -320,8 +320,9 @@ In LOCKED each of these causes is a loss of lock:
    * - Clipping burst
      - 16 consecutive words each with a clip total (the sum of the four
        ``inc_clip_*`` counts) above ING_CTRL.CLIP_FREEZE. The counts of a
-       word are taken log2(L) + 1 clocks after the word, and a word at or
-       below the limit clears the run.
+       word reach the sequencer port log2(L) + 1 clocks after the word
+       enters the ingress (``ing_valid_in``), and a word at or below the
+       limit clears the run.
    * - Slip rate
      - The slips (``inc_slip_x`` plus ``inc_slip_y``) counted since the
        start of the current window of 65,536 valid words exceed
@@ -337,7 +338,7 @@ In LOCKED each of these causes is a loss of lock:
 The clipping and timing-error runs start from zero in the first clock of
 LOCKED, so clip counts and block samples that arrive before LOCKED never
 count towards a loss of lock. The clip counts of a word arrive log2(L) + 1
-clocks after it, so those of the last words of DD arrive in LOCKED and
+clocks after it enters the ingress, so those of the last words of DD arrive in LOCKED and
 count.
 
 A loss of lock goes to SIGNAL_DETECT, pulses ``ev_lock_lost``
