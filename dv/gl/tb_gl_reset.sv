@@ -1,85 +1,26 @@
 module tb_gl_reset;
 
-  `include "ldb_regmap.vh"
+  import ldb_tb_pkg::*;
 
-  localparam int LANES = 16;
-  localparam int ADC_W = 8 * LANES;
-  localparam int BEAT_W = 30 * LANES;
+  parameter int LANES = 16;
+
   localparam int RESET_CLOCKS = 8;
   localparam int RELEASE_CLOCKS = 16;
   localparam int IDLE_CLOCKS = 200;
   localparam int READY_LIMIT = 64;
+  localparam int WATCHDOG_CLOCKS = 4000;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
-  logic adc_valid = 1'b0;
-  logic [ADC_W-1:0] adc_xi = '0;
-  logic [ADC_W-1:0] adc_xq = '0;
-  logic [ADC_W-1:0] adc_yi = '0;
-  logic [ADC_W-1:0] adc_yq = '0;
-  wire [15:0] tr_phase;
-  wire tr_valid;
-  wire m_axis_tvalid;
-  logic m_axis_tready = 1'b1;
-  wire [BEAT_W-1:0] m_axis_tdata;
-  wire [2:0] m_axis_tuser;
-  logic psel = 1'b0;
-  logic penable = 1'b0;
-  logic pwrite = 1'b0;
-  logic [15:0] paddr = '0;
-  logic [31:0] pwdata = '0;
-  logic [3:0] pstrb = '0;
-  logic [2:0] pprot = '0;
-  wire [31:0] prdata;
-  wire pready;
-  wire pslverr;
-  wire irq;
+  `include "ldb_tb_top.svh"
 
-  int errors = 0;
-  int checks = 0;
+  function automatic void adc_word_sent(
+      input bit [ADC_BUS_MAX-1:0] xi, input bit [ADC_BUS_MAX-1:0] xq,
+      input bit [ADC_BUS_MAX-1:0] yi, input bit [ADC_BUS_MAX-1:0] yq);
+  endfunction
 
-  always #1.0415 clk = ~clk;
+  function automatic void beat_taken(input logic [BEAT_W-1:0] data, input logic [2:0] user);
+  endfunction
 
-  // the netlist has no parameters
-`ifdef LDB_NETLIST
-  ldb_top dut (
-`else
-  ldb_top #(
-      .LANES(LANES)
-  ) dut (
-`endif
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .adc_valid    (adc_valid),
-      .adc_xi       (adc_xi),
-      .adc_xq       (adc_xq),
-      .adc_yi       (adc_yi),
-      .adc_yq       (adc_yq),
-      .tr_phase     (tr_phase),
-      .tr_valid     (tr_valid),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tuser (m_axis_tuser),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .paddr        (paddr),
-      .pwdata       (pwdata),
-      .pstrb        (pstrb),
-      .pprot        (pprot),
-      .prdata       (prdata),
-      .pready       (pready),
-      .pslverr      (pslverr),
-      .irq          (irq)
-  );
-
-  function automatic void check(input bit condition, input string message);
-    checks++;
-    if (!condition) begin
-      errors++;
-      $error("%s", message);
-    end
+  function automatic void register_written(input logic [15:0] address, input logic [31:0] data);
   endfunction
 
   function automatic void check_known(input string when);
@@ -90,34 +31,27 @@ module tb_gl_reset;
     check(!$isunknown(tr_valid), $sformatf("%s: tr_valid is %b", when, tr_valid));
   endfunction
 
-  task automatic apb_read(input logic [15:0] address, output logic [31:0] data);
-    int waited;
-    @(negedge clk);
-    psel = 1'b1;
-    paddr = address;
-    @(negedge clk);
-    penable = 1'b1;
-    waited = 0;
-    do begin
-      @(posedge clk);
-      #0.1;
-      waited++;
-    end while (pready !== 1'b1 && waited < READY_LIMIT);
-    check(pready === 1'b1, $sformatf("read of %h: no PREADY in %0d clocks", address, READY_LIMIT));
-    check(pslverr === 1'b0, $sformatf("read of %h: PSLVERR is %b", address, pslverr));
-    data = prdata;
+  // A read that never sees PREADY is ended by the watchdog, so the wait is counted here.
+  task automatic read_known(input logic [15:0] address, output logic [31:0] data);
+    longint started;
+    logic error;
+    started = cycle;
+    apb_transfer(1'b0, address, 32'h0, 4'h0, data, error);
+    check(cycle - started <= READY_LIMIT, $sformatf(
+          "read of %h: PREADY after %0d clocks", address, cycle - started));
+    check(error === 1'b0, $sformatf("read of %h: PSLVERR is %b", address, error));
     check(!$isunknown(data), $sformatf("read of %h: PRDATA is %h", address, data));
-    @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
   endtask
 
   initial begin
     logic [31:0] data;
 
-    // reset from an unknown state
-    @(negedge clk);
-    rst_n = 1'b0;
+    bench = "gl_reset";
+    watchdog_limit = WATCHDOG_CLOCKS;
+    ready_mode = READY_ALWAYS;
+
+    // reset from an unknown state, before the first clock edge
+    #0.1 rst_n = 1'b0;
     repeat (RESET_CLOCKS) @(negedge clk);
     check(m_axis_tvalid === 1'b0, $sformatf("in reset: TVALID is %b", m_axis_tvalid));
     check(pready === 1'b0, $sformatf("in reset: PREADY is %b", pready));
@@ -130,13 +64,13 @@ module tb_gl_reset;
     check(irq === 1'b0, $sformatf("after reset: irq is %b", irq));
 
     // registers with fixed reset values
-    apb_read(ADDR_ID, data);
+    read_known(ADDR_ID, data);
     check(data === RST_ID, $sformatf("ID reads %h", data));
-    apb_read(ADDR_PARAMS, data);
+    read_known(ADDR_PARAMS, data);
     check(data[31:PARAMS_VERSION_LSB] === RST_VERSION && data[PARAMS_VERSION_LSB-1:0] === LANES,
           $sformatf("PARAMS reads %h", data));
-    apb_read(ADDR_STATUS, data);
-    apb_read(ADDR_IRQ_STATUS, data);
+    read_known(ADDR_STATUS, data);
+    read_known(ADDR_IRQ_STATUS, data);
     check(data === 32'h0, $sformatf("IRQ_STATUS reads %h", data));
 
     // outputs stay known with no traffic
@@ -145,9 +79,7 @@ module tb_gl_reset;
       check_known("idle");
     end
 
-    if (errors == 0) $display("PASS gl_reset checks=%0d", checks);
-    else $display("FAIL gl_reset checks=%0d errors=%0d", checks, errors);
-    $finish;
+    finish_run(bench);
   end
 
 endmodule
