@@ -30,6 +30,14 @@ for macro in "$@"; do
   libs+=("$(macro_libs "$macro")")
 done
 
+# laid-out blocks inside a parent are boxes too, timed by their abstracts
+boxes=(${EQ_BOXES:-})
+box_libs=(${EQ_BOX_LIBS:-})
+for i in "${!boxes[@]}"; do
+  box_args+=(--lib "${box_libs[$i]}" --blackbox "${boxes[$i]}")
+  libs+=("${box_libs[$i]}")
+done
+
 # EQ_PARAMETERS takes the place of LANES as in synth.sh, and none sets no parameter
 parameters=${EQ_PARAMETERS:-LANES=$lanes}
 [ "$parameters" = none ] && parameters=""
