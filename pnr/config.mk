@@ -10,15 +10,33 @@ export SDC_FILE            = $(PNR_SDC)
 export CORNERS      = WC BC
 export CORNER       = WC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(PNR_RAM_LIBS) $(PNR_BC_BLOCK_LIBS)
 
 # RAM macros
 # The fakeram views have one timing corner and no GDS, so both corners read the same
 # Liberty file and the merge accepts the empty cells.
+PNR_RAM_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export ADDITIONAL_LEFS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
-export ADDITIONAL_LIBS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export ADDITIONAL_LIBS  = $(PNR_RAM_LIBS)
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
+
+# laid-out blocks as macros
+# PNR_BLOCK_VIEWS holds the results folder and name of each block (folder/name), whose
+# abstract gives name.lef, name_WC.lib and name_BC.lib, and whose GDS is merged in.
+ifneq ($(strip $(PNR_BLOCK_VIEWS)),)
+export ADDITIONAL_LEFS += $(addsuffix .lef,$(PNR_BLOCK_VIEWS))
+export ADDITIONAL_LIBS += $(addsuffix _WC.lib,$(PNR_BLOCK_VIEWS))
+export ADDITIONAL_GDS   = $(foreach view,$(PNR_BLOCK_VIEWS),$(dir $(view))6_final.gds)
+export PNR_BLOCK_NAMES  = $(notdir $(PNR_BLOCK_VIEWS))
+export PDN_TCL          = $(PNR_HOME)/pdn_parent.tcl
+endif
+PNR_BC_BLOCK_LIBS = $(addsuffix _BC.lib,$(PNR_BLOCK_VIEWS))
+
+# a block placed as a macro by its parent
+ifeq ($(PNR_ABSTRACT),1)
+export PDN_TCL = $(PNR_HOME)/pdn_block.tcl
+endif
 
 # floorplan
 export CORE_UTILIZATION  ?= 40

@@ -11,6 +11,11 @@ PNR_UNITS := ldb_seq ldb_llr_pack ldb_capture ldb_pmon ldb_regs ldb_timing ldb_d
 PNR_PARENTS := ldb_fft ldb_ifft ldb_dbp_nl ldb_ing_skew ldb_ingress ldb_cpr_est
 PNR_BLOCKS ?= $(PNR_SLICES) $(PNR_UNITS) $(PNR_PARENTS)
 
+# blocks that a parent places as macros write their GDS and abstract, and a parent of
+# PNR_HIER is laid out with them; run the blocks first
+export PNR_MACRO_BLOCKS := ldb_fft ldb_ifft ldb_cd_mult_lane
+export PNR_HIER := ldb_cd_bulk:ldb_fft,ldb_ifft,ldb_cd_mult_lane
+
 .PHONY: pnr
 
 # one block after the other; every block runs and the target fails afterwards if any failed

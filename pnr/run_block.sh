@@ -21,9 +21,32 @@ finish() {
   echo "pnr $block LANES=$lanes: $1 $2"
 }
 
+# A parent of PNR_HIER places its laid-out blocks as macros, from the abstracts that their
+# own runs wrote into the folder beside this one.
+children=()
+for entry in ${PNR_HIER:-}; do
+  [[ ${entry%%:*} == "$block" ]] && IFS=, read -r -a children <<< "${entry#*:}"
+done
+views=() view_libs=()
+for child in "${children[@]}"; do
+  view=$(dirname "$out")/${child}_l$lanes/flow/results/asap7/$child/base/$child
+  for file in "$view.lef" "${view}_WC.lib" "${view}_BC.lib" "$(dirname "$view")/6_final.gds"; do
+    if [ ! -s "$file" ]; then
+      finish status no_abstract
+      echo "pnr $block: no $file, run make pnr PNR_BLOCKS=$child first"
+      exit 1
+    fi
+  done
+  views+=("$view")
+  view_libs+=("${view}_WC.lib")
+done
+echo "block_macros=${children[*]}" >> "$result"
+abstract=0
+[[ " ${PNR_MACRO_BLOCKS:-} " == *" $block "* ]] && abstract=1
+
 # synthesis with the stages kept for the equivalence check
 start=$(date +%s)
-if ! SYN_STAGES=$out/syn/st SYN_PARAMETERS=$parameters \
+if ! SYN_STAGES=$out/syn/st SYN_PARAMETERS=$parameters SYN_BOXES="${children[*]}" SYN_BOX_LIBS="${view_libs[*]}" \
   syn/run_unit.sh "$syn_hook" "$block" "$lanes" "$out/syn" "${macros[@]}" > "$out/synth.txt" 2>&1; then
   cat "$out/synth.txt"
   finish status synthesis_failed
@@ -38,7 +61,10 @@ for macro in "${macros[@]}"; do
 done
 echo "macros=${used[*]}" >> "$result"
 start=$(date +%s)
-timeout "$limit_s" "$pnr_hook" "$block" "$out/syn/netlist.v" syn/ldb.sdc pnr/config.mk "$out/flow" "${used[@]}"
+gds=0
+((${#children[@]})) && gds=1
+PNR_BLOCK_VIEWS="${views[*]}" PNR_ABSTRACT=$abstract PNR_GDS=$gds \
+  timeout "$limit_s" "$pnr_hook" "$block" "$out/syn/netlist.v" syn/ldb.sdc pnr/config.mk "$out/flow" "${used[@]}"
 status=$?
 echo "layout_seconds=$(($(date +%s) - start))" >> "$result"
 if [ $status -eq 124 ]; then
@@ -48,6 +74,8 @@ elif [ $status -ne 0 ]; then
   finish status layout_failed
   exit 1
 fi
+((abstract)) && echo "abstract=written" >> "$result"
+((gds || abstract)) && echo "gds=merged" >> "$result"
 grep -h "^[0-9]_[0-9a-z_]* *[0-9]* *[0-9]*" "$out/flow/flow.log" \
   | awk '$3 > peak {peak = $3} END {print "peak_mb=" peak + 0}' >> "$result"
 
@@ -60,7 +88,7 @@ mkdir -p "$out/routed"
 cp "$out/flow/results/asap7/$block/base/6_final.v" "$out/routed/netlist.v"
 cp -r "$out/syn/st" "$out/routed/st"
 start=$(date +%s)
-if EQ_PARAMETERS=$parameters "$eq_hook" "$block" "$lanes" syn/synth.f "$out/routed" "$out/equiv" "${macros[@]}" \
+if EQ_PARAMETERS=$parameters EQ_BOXES="${children[*]}" EQ_BOX_LIBS="${view_libs[*]}" "$eq_hook" "$block" "$lanes" syn/synth.f "$out/routed" "$out/equiv" "${macros[@]}" \
   > "$out/equiv.txt" 2>&1; then
   equivalence=equivalent
 elif grep -q "exit 2" "$out/equiv.txt"; then
