@@ -34,9 +34,9 @@ bind ldb_top tb_top_mon #(
     .commit_now    (u_regs.commit_now)
 );
 
-bind ldb_llr_pack tb_flow_mon #(
+bind ldb_llr_pack tb_gl_flow_stage #(
     .LANES(16)
-) u_flow_mon (
+) u_flow_stage (
     .clk           (clk),
     .rst_n         (rst_n),
     .cfg_eff_llr_en(cfg_eff_llr_en),

@@ -22,5 +22,6 @@ dv/acq/tb_acq_pkg.sv
 dv/acq/tb_auto_pkg.sv
 dv/top/tb_top_mon.sv
 dv/top/tb_flow_mon.sv
+dv/gl/tb_gl_flow_stage.sv
 dv/top/tb_top.sv
 dv/gl/tb_gl_binds.sv
