@@ -515,21 +515,37 @@ bound at the top, the monitor and coverage bindings) are left out.
        ``irq`` and ``tr_valid`` must be known in reset, 16 clocks after the
        release and in each of the 200 idle clocks that follow. TVALID and
        PREADY must be low in reset. ID, PARAMS, STATUS and IRQ_STATUS are
-       read with known data and no error, ID and PARAMS must hold their
-       reset values and IRQ_STATUS must be zero.
+       read with known data, no error and PREADY within 64 clocks, ID and
+       PARAMS must hold their reset values and IRQ_STATUS must be zero.
      - pass, 1,029 checks
-     - 91 s, 7.5 GB
+     - 30 s, about 7 GB
    * - ``gl_top_qpsk``
-     - The case of ``top_qpsk``, with every unit boundary, ``tr_phase`` and
-       every LLR beat compared with the bit-true model, as at RTL.
-     - pass, 61,315 checks (the same count as ``top_qpsk`` at RTL), SNR
-       14.15 dB and 0 bit errors in 56,000 as the model, 224 to 225 clocks
+     - The case of ``top_qpsk``, with every unit boundary, ``tr_phase``,
+       TVALID against the output FIFO model in every clock and every LLR
+       beat compared with the bit-true model, as at RTL.
+     - pass, 61,949 checks (the same count as ``top_qpsk`` at RTL), SNR
+       14.15 dB and 0 bit errors in 56,000 as the model, 241 to 242 clocks
        from ADC word to TVALID
-     - 215 s, 7.7 GB
+     - 513 s, about 8 GB
 
-The same bench with ``rst_n`` never asserted failed 413 of its 1,029
-checks on the netlist, so the simulation does start from unknown values.
-The bench also passes on the RTL in four states. Both tests need about
-8 GB each, so ``make gl-test`` runs them one at a time. A run of both while
-the machine was short of memory lost ``gl_reset`` to the kernel's
-out-of-memory killer (exit 137), and it passed when run again alone.
+Both rows were measured on the netlist of ``make synth LANES=16`` at commit
+``adf91aa`` (the RTL has not changed since), with the benches of commit
+``9bb8733``. The memory figures are resident sizes seen during the runs,
+taken while other jobs loaded the machine.
+
+The reset bench runs on the top harness of ``dv/common`` with its checks
+and register reads. Its own read counts the clocks to PREADY, so that a
+read that never completes fails by the harness watchdog (4,000 clocks)
+rather than hanging. A copy of the bench that never asserts ``rst_n``
+failed 412 of its 1,029 checks on the RTL in four states, so the checks do
+see unknown outputs.
+
+The output FIFO monitor models the packer from its port registers, one
+clock behind the ports of ``ldb_llr_pack``. The netlist keeps no name for
+those registers, so ``dv/gl/tb_gl_flow_stage.sv`` gives the monitor its own
+copy of that port stage. Without it, ``gl_top_qpsk`` failed 4,517 of its
+61,949 checks, each a TVALID one clock away from the model, while the data,
+SNR and bit errors matched.
+
+Both tests need about 8 GB each, so ``make gl-test`` runs them one at a
+time.
