@@ -8,7 +8,8 @@ the project's synthesis and with the constraints of ``syn/ldb.sdc``
 symbol) and the units that are one block each are laid out as they are
 synthesized. A unit that keeps its slices as black boxes in the assembled
 top can be laid out flat with its slices (``PNR_PARENTS`` in
-``pnr/pnr.mk``) where that stays near 200,000 cells.
+``pnr/pnr.mk``) where that stays near 200,000 cells. A larger unit is
+laid out with its laid-out slices placed as hard macros (``PNR_HIER``).
 Every block is run with the same flow configuration, ``pnr/config.mk``,
 which takes the block name, its netlist and its RAM macros from the caller.
 The router and the other tools of each step are listed in
@@ -50,8 +51,34 @@ Flow settings
      - The fakeram views have one timing corner and no GDS, so both corners
        read the same Liberty file.
    * - Last stage
-     - The final report, with the routed netlist and DEF
-     - The GDS merge is not run by ``make pnr``.
+     - The final report, with the routed netlist and DEF, and for a block
+       of ``PNR_MACRO_BLOCKS`` or ``PNR_HIER`` the merged GDS
+     - The GDS merge of the other blocks is left out to save run time.
+   * - Power grid of a block placed as a macro (``pnr/pdn_block.tcl``)
+     - Rails on M1 and M2, a ring on M4 and M5, straps on M5, pins on M5
+     - The parent reaches the block from its M6 straps and keeps M6 over
+       the block for its own wires.
+   * - Power grid of a parent with macros (``pnr/pdn_parent.tcl``)
+     - Rails on M1 and M2, a ring on M5 and M6, straps on M5 and M6, vias
+       from M6 to the M5 pins of every laid-out block and from M5 to the M4
+       pins of the RAM macros
+     - The laid-out blocks and the RAM macros need their own connections.
+
+Slices as macros
+----------------
+
+A block of ``PNR_MACRO_BLOCKS`` goes on after its layout to the GDS merge
+and to the flow's abstract step, which writes a LEF view of the routed
+block and one Liberty model per corner (``<block>_WC.lib`` and
+``<block>_BC.lib``) timed with the extracted parasitics. A parent of
+``PNR_HIER`` (``parent:block,block``) reads these views from the results of
+its blocks in ``build/pnr/``, so its blocks must be run first. Its
+synthesis keeps the blocks as black boxes timed by the slow models, its
+layout places them as macros (``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS`` and
+the fast models at the BC corner), its GDS takes in the GDS of every block,
+and its proof compares the blocks at their pins. The reports of a parent
+time its own logic and the paths into and out of its blocks, but not the
+paths inside them, which their own runs check.
 
 Sign-off checks
 ---------------
@@ -434,16 +461,65 @@ jobs loaded the machine. The largest layout (``ldb_mimo_sym``) peaked at
      - 0
      - equivalent
      - 89, 59
+   * - ``ldb_cpr_est``
+     - 16
+     - 151,037
+     - 21,577
+     - 42 %
+     - 582.8
+     - 1284.5
+     - 57.7
+     - 25.5
+     - 923.3, 131.2
+     - 0
+     - equivalent
+     - 782, 460
 
 The layouts of ``ldb_regs``, ``ldb_timing`` and ``ldb_cd_scan`` meet every
 check, but their routed netlists are not proved. The checker stops on a
 register of the second reset stage that these units hold themselves
 (``u_rst_copy.g_stage[1].g_copy[3]`` in ``ldb_regs``, ``g_copy[0]`` in
 ``ldb_timing`` and ``g_copy[1]`` in ``ldb_cd_scan``) with the answer that
-it has no partner of its own in the RTL.
-``make equiv UNIT=ldb_timing LANES=16`` gives the same answer on the
-synthesized netlist, so the cause lies in how these reset copies are
-matched and not in layout. Neither proof is counted as a pass.
+it has no partner of its own in the RTL. The answer comes from the
+checker's control rule, which must show that no clear pulses where the RTL
+cannot pulse, and which takes a clear from a top input or from a register
+that it can pair one to one with the RTL. The functional proof itself
+closes. With the control rule left off, the synthesized netlist of
+``ldb_timing`` was proved equivalent, which is a weaker claim and is not
+counted.
+
+The synthesized netlist of ``ldb_timing`` (``make equiv UNIT=ldb_timing
+LANES=16``) gives the same answer as the routed one, so each remedy below
+was tried on it, and each ended with no answer:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change to the proof
+     - Answer
+   * - Hints of the synthesis run (as in every proof), budget of 900 s
+     - no partner for ``g_copy[0]``, after 52 s
+   * - Every register paired by name
+     - registers without a partner, where synthesis merged or removed
+       registers (1,764 in the RTL, 1,642 in the netlist)
+   * - The registers of ``rst_n`` or of every synchronizer kept
+     - ``rst_n`` is read by more than one register in the RTL, or no
+       partner for ``g_copy[0]``
+   * - ``rst_n`` named as the reset, held for 2 clocks, in the replace and
+       reset modes
+     - no partner for ``g_copy[0]``
+   * - Clears required to come from an input or a synchronizer, or left to
+       the timer
+     - no partner for ``g_copy[0]``, or the job is refused
+   * - The unread inverters of ``rst_n`` and of the copies taken out of the
+       RTL reference
+     - no partner for ``g_copy[0]``
+   * - In a copy of the RTL, the copies loaded from ``rst_n`` in place of
+       a constant, or one copy in place of three
+     - no partner for ``g_copy[0]``
+
+Neither proof is counted as a pass. The reset copies are kept because each
+one bounds the reset load of its group.
 
 Blocks not laid out
 -------------------
