@@ -29,7 +29,7 @@ for entry in ${PNR_HIER:-}; do
 done
 views=() view_libs=()
 for child in "${children[@]}"; do
-  view=$(dirname "$out")/${child}_l$lanes/flow/results/asap7/$child/base/$child
+  view=$(cd "$(dirname "$out")" && pwd -P)/${child}_l$lanes/flow/results/asap7/$child/base/$child
   for file in "$view.lef" "${view}_WC.lib" "${view}_BC.lib" "$(dirname "$view")/6_final.gds"; do
     if [ ! -s "$file" ]; then
       finish status no_abstract
