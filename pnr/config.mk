@@ -34,8 +34,11 @@ endif
 PNR_BC_BLOCK_LIBS = $(addsuffix _BC.lib,$(PNR_BLOCK_VIEWS))
 
 # a block placed as a macro by its parent
+# Its wires stay at M5 and below, because the abstract blocks every layer that the block
+# uses, and the parent's M6 straps must reach the M5 power pins across the block.
 ifeq ($(PNR_ABSTRACT),1)
 export PDN_TCL = $(PNR_HOME)/pdn_block.tcl
+export MAX_ROUTING_LAYER = M5
 endif
 
 # floorplan

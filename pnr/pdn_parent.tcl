@@ -19,10 +19,13 @@ add_pdn_connect -grid parent -layers {M5 M6}
 
 # laid-out blocks, reached at their M5 pins
 set blocks {}
+set rams {}
 foreach instance [find_macros] {
   set master [[$instance getMaster] getName]
-  if {[lsearch -exact $::env(PNR_BLOCK_NAMES) $master] >= 0 && [lsearch -exact $blocks $master] < 0} {
-    lappend blocks $master
+  if {[lsearch -exact $::env(PNR_BLOCK_NAMES) $master] >= 0} {
+    if {[lsearch -exact $blocks $master] < 0} { lappend blocks $master }
+  } elseif {[lsearch -exact $rams $master] < 0} {
+    lappend rams $master
   }
 }
 if {[llength $blocks]} {
@@ -30,10 +33,12 @@ if {[llength $blocks]} {
   add_pdn_connect -grid blocks -layers {M5 M6}
 }
 
-# RAM macros
-define_pdn_grid -name rams -voltage_domains CORE -macro -orient {R0 R180 MX MY} \
-  -halo {2.0 2.0 2.0 2.0} -default
-add_pdn_connect -grid rams -layers {M4 M5}
-define_pdn_grid -name rams_turned -voltage_domains CORE -macro -orient {R90 R270 MXR90 MYR90} \
-  -halo {2.0 2.0 2.0 2.0} -default
-add_pdn_connect -grid rams_turned -layers {M4 M5}
+# RAM macros, reached at their M4 pins
+if {[llength $rams]} {
+  define_pdn_grid -macro -cells $rams -orient {R0 R180 MX MY} -halo {2 2 2 2} -voltage_domains CORE \
+    -name rams
+  add_pdn_connect -grid rams -layers {M4 M5}
+  define_pdn_grid -macro -cells $rams -orient {R90 R270 MXR90 MYR90} -halo {2 2 2 2} \
+    -voltage_domains CORE -name rams_turned
+  add_pdn_connect -grid rams_turned -layers {M4 M5}
+}

@@ -16,7 +16,8 @@ PNR_BLOCKS ?= $(PNR_SLICES) $(PNR_UNITS) $(PNR_PARENTS)
 export PNR_MACRO_BLOCKS := ldb_fft ldb_ifft ldb_cd_mult_lane ldb_dbp_nl_lane ldb_dbp_fir_lane \
                            ldb_cpr_est ldb_cpr_refine
 export PNR_HIER := ldb_cd_bulk:ldb_fft,ldb_ifft,ldb_cd_mult_lane \
-                   ldb_dbp_section:ldb_dbp_nl_lane,ldb_dbp_fir_lane ldb_cpr:ldb_cpr_est,ldb_cpr_refine
+                   ldb_dbp_fir:ldb_dbp_fir_lane ldb_dbp_section:ldb_dbp_nl_lane,ldb_dbp_fir_lane \
+                   ldb_cpr:ldb_cpr_est,ldb_cpr_refine
 
 .PHONY: pnr
 
