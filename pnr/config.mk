@@ -30,6 +30,10 @@ export ADDITIONAL_LIBS += $(addsuffix _WC.lib,$(PNR_BLOCK_VIEWS))
 export ADDITIONAL_GDS   = $(foreach view,$(PNR_BLOCK_VIEWS),$(dir $(view))6_final.gds)
 export PNR_BLOCK_NAMES  = $(notdir $(PNR_BLOCK_VIEWS))
 export PDN_TCL          = $(PNR_HOME)/pdn_parent.tcl
+# The first ldb_dbp_fir run stopped in global routing (GRT-0232) with the lanes 2 um apart,
+# so the parent leaves wider channels between its blocks.
+export MACRO_PLACE_HALO  = 10 10
+export CORE_UTILIZATION  = 30
 endif
 PNR_BC_BLOCK_LIBS = $(addsuffix _BC.lib,$(PNR_BLOCK_VIEWS))
 
