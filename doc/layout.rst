@@ -55,9 +55,14 @@ Flow settings
        of ``PNR_MACRO_BLOCKS`` or ``PNR_HIER`` the merged GDS
      - The GDS merge of the other blocks is left out to save run time.
    * - Power grid of a block placed as a macro (``pnr/pdn_block.tcl``)
-     - Rails on M1 and M2, a ring on M4 and M5, straps on M5, pins on M5
-     - The parent reaches the block from its M6 straps and keeps M6 over
-       the block for its own wires.
+     - Rails on M1 and M2, a ring on M4 and M5, straps on M5, pins on M5,
+       and wires up to M5
+     - The abstract blocks every layer that the block uses, and the
+       parent's M6 straps must reach the M5 pins across the block.
+   * - Floorplan of a parent with macros
+     - 30 % utilisation, halo of 10 µm around every laid-out block
+     - The first ``ldb_dbp_fir`` run, with a halo of 2 µm and 40 %, stopped
+       in global routing on congestion between its lanes.
    * - Power grid of a parent with macros (``pnr/pdn_parent.tcl``)
      - Rails on M1 and M2, a ring on M5 and M6, straps on M5 and M6, vias
        from M6 to the M5 pins of every laid-out block and from M5 to the M4
@@ -143,8 +148,12 @@ and tap cells, so it includes the buffers and the clock tree of layout. The
 slacks are the worst of their kind over the whole block, in ps, and the
 recovery and removal figures are the worst over both corners. The run times
 are wall-clock seconds of the layout and of the proof, taken while other
-jobs loaded the machine. The largest layout (``ldb_mimo_sym``) peaked at
-1.9 GB in the router and took 511 s.
+jobs loaded the machine. The largest layout (``ldb_cpr_est`` flat) peaked
+at 2.2 GB in the router and took 782 s. The rows of ``ldb_fft``,
+``ldb_ifft`` and ``ldb_cd_mult_lane`` come from runs as macro blocks with
+the block power grid and wires up to M7, and the row of
+``ldb_dbp_fir_lane`` from such a run with wires up to M5. The layout time
+of a macro block includes its GDS merge and abstract.
 
 .. list-table::
    :header-rows: 1
@@ -190,17 +199,17 @@ jobs loaded the machine. The largest layout (``ldb_mimo_sym``) peaked at
      - 73, 39
    * - ``ldb_cd_mult_lane``
      - 16
-     - 6,959
-     - 937
+     - 7,067
+     - 955
      - 45 %
-     - 367.5
-     - 1133.6
-     - 53.7
-     - 23.9
+     - 304.6
+     - 1119.2
+     - 52.4
+     - 20.0
      - none
      - 0
      - equivalent
-     - 133, 12
+     - 90, 9
    * - ``ldb_mimo_grad``
      - 16
      - 9,201
@@ -268,17 +277,17 @@ jobs loaded the machine. The largest layout (``ldb_mimo_sym``) peaked at
      - 104, 180
    * - ``ldb_dbp_fir_lane``
      - 16
-     - 43,609
-     - 5,523
-     - 52 %
-     - 226.5
-     - 1000.8
-     - 94.0
-     - 25.3
+     - 44,399
+     - 5,603
+     - 53 %
+     - 200.4
+     - 984.9
+     - 86.0
+     - 22.5
      - none
      - 0
      - equivalent
-     - 183, 35
+     - 331, 29
    * - ``ldb_ing_stats``
      - 16
      - 20,811
@@ -450,17 +459,43 @@ jobs loaded the machine. The largest layout (``ldb_mimo_sym``) peaked at
      - 258, 81
    * - ``ldb_fft``
      - 16
-     - 78,482
-     - 11,585
+     - 78,253
+     - 11,564
      - 43 %
-     - 331.0
-     - 1238.4
-     - 45.5
-     - 16.8
-     - 905.1, 89.9
+     - 337.7
+     - 1241.1
+     - 49.3
+     - 19.7
+     - 805.6, 81.9
      - 0
      - equivalent
-     - 89, 59
+     - 200, 205
+   * - ``ldb_ifft``
+     - 16
+     - 97,857
+     - 13,855
+     - 46 %
+     - 251.1
+     - 1105.9
+     - 47.1
+     - 17.6
+     - 501.6, 94.2
+     - 0
+     - equivalent
+     - 402, 611
+   * - ``ldb_dbp_nl``
+     - 16
+     - 120,872
+     - 17,054
+     - 44 %
+     - 305.1
+     - 1212.6
+     - 42.8
+     - 15.3
+     - 998.9, 102.0
+     - 0
+     - equivalent
+     - 299, 83
    * - ``ldb_cpr_est``
      - 16
      - 151,037
@@ -524,10 +559,9 @@ one bounds the reset load of its group.
 Blocks not laid out
 -------------------
 
-A unit that keeps its slices or units as black boxes is laid out only flat,
-because the flow configuration builds no abstract (LEF and timing model) of
-a laid-out slice. The units below are too large for that at LANES = 16, so
-their own logic outside the slices is not laid out anywhere.
+The units below are too large to lay out flat at LANES = 16, so they are
+laid out with their slices as macros (``PNR_HIER``), and their own logic
+outside the slices is laid out nowhere until those runs pass.
 
 .. list-table::
    :header-rows: 1
@@ -535,35 +569,50 @@ their own logic outside the slices is not laid out anywhere.
    * - Block
      - Cells at LANES = 16, flat
      - Cells of its own logic, slices as black boxes
-     - Not laid out
+     - State
    * - ``ldb_cd_bulk``
      - 481,176
-     - 11,302
-     - the coefficient generator, the bank select and the fan-out trees
+     - 11,241
+     - Synthesized with the abstracts of ``ldb_fft``, ``ldb_ifft`` and
+       ``ldb_cd_mult_lane`` (121 ps of setup slack), but the floorplan
+       stops in the power grid (PDN-0006). Those three blocks were routed
+       up to M7, so their abstracts block M6 and M7 and the parent's M6
+       straps cannot reach their M5 power pins. They must be run again
+       with routing up to M5 before the parent.
    * - ``ldb_dbp_fir``, ``ldb_dbp_section``
      - about 490,000 and 525,306
      - 8,792
-     - the coefficient and settings trees of the dispersion FIR
+     - DBP_FIR_STATE
    * - ``ldb_mimo_eq``
      - 1,388,448
      - 185,834
-     - the tap update, the tap checks and the word history
+     - Not run. Its own logic alone is near the size of the largest block
+       laid out, and ``ldb_mimo_sym`` has no abstract yet.
    * - ``ldb_cpr``
      - 391,264
      - 84,494
-     - the delay lines with their RAM macros
+     - Not run, for time. ``ldb_cpr_est`` (flat) and ``ldb_cpr_refine``
+       are routed but have no abstract yet.
    * - ``ldb_top``
      - 6,192,145
      - 1,161 and the glue of the chain and the capture unit
-     - the reset tree, the section sequence and the capture taps
+     - Not run, because every unit below it must have an abstract first.
 
 The figures of the first column are those of the single-unit synthesis
-table, and those of the second come from ``make synth LANES=16``.
+table, those of the second come from ``make synth LANES=16`` or from the
+parent's own run.
 
-Of the units of ``PNR_PARENTS``, only ``ldb_fft`` has been laid out flat
-with its slices (the last row above). ``ldb_ifft``, ``ldb_dbp_nl``,
-``ldb_ing_skew``, ``ldb_ingress`` and ``ldb_cpr_est`` are in ``make pnr``
-but have not been run yet, because the slices and units were run first.
+Of the units of ``PNR_PARENTS``, ``ldb_fft``, ``ldb_ifft``, ``ldb_dbp_nl``
+and ``ldb_cpr_est`` are laid out flat with their slices (rows above).
+``ldb_ing_skew`` flat (159,002 cells) misses the clock in synthesis by
+124 ps, from the sample window register ``window[177]`` to a pair register
+of a skew sample, which the assembled top times as a path between blocks.
+It was tried once (``make pnr PNR_BLOCKS=ldb_ing_skew``), and no second
+attempt was made because the flow configuration holds no setting that
+shortens that path. ``ldb_ingress`` was not run, for time. The report
+check and the proof of ``ldb_dbp_nl`` were run by hand with the commands of
+``pnr/run_block.sh``, after its ``make pnr`` run had stopped past the
+layout.
 
 Netlist simulation
 ------------------
