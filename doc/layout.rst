@@ -582,7 +582,11 @@ outside the slices is laid out nowhere until those runs pass.
    * - ``ldb_dbp_fir``, ``ldb_dbp_section``
      - about 490,000 and 525,306
      - 8,792
-     - DBP_FIR_STATE
+     - ``ldb_dbp_fir`` with its 16 lanes as macros (10,445 cells of its own
+       in that run, 314 ps of setup slack in synthesis) stopped in global
+       routing on congestion (GRT-0232) after 670 s. A second run with the
+       wider channels of the flow settings has not finished.
+       ``ldb_dbp_section`` was not run.
    * - ``ldb_mimo_eq``
      - 1,388,448
      - 185,834
