@@ -572,10 +572,10 @@ outside the slices is laid out nowhere until those runs pass.
      - State
    * - ``ldb_cd_bulk``
      - 481,176
-     - 11,241
+     - 11,262
      - Synthesized with the abstracts of ``ldb_fft``, ``ldb_ifft`` and
-       ``ldb_cd_mult_lane`` (121 ps of setup slack), but the floorplan
-       stops in the power grid (PDN-0006). Those three blocks were routed
+       ``ldb_cd_mult_lane`` (1 ps of setup slack), but the floorplan stops
+       in the power grid (PDN-0006). Those three blocks were routed
        up to M7, so their abstracts block M6 and M7 and the parent's M6
        straps cannot reach their M5 power pins. They must be run again
        with routing up to M5 before the parent.
