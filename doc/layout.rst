@@ -582,11 +582,18 @@ outside the slices is laid out nowhere until those runs pass.
    * - ``ldb_dbp_fir``, ``ldb_dbp_section``
      - about 490,000 and 525,306
      - 8,792
-     - ``ldb_dbp_fir`` with its 16 lanes as macros (10,445 cells of its own
-       in that run, 314 ps of setup slack in synthesis) stopped in global
-       routing on congestion (GRT-0232) after 670 s. A second run with the
-       wider channels of the flow settings has not finished.
-       ``ldb_dbp_section`` was not run.
+     - ``ldb_dbp_fir`` with its 16 lanes as macros (10,445 cells of its own,
+       314 ps of setup slack in synthesis) was run twice. The first run,
+       with a halo of 2 µm at 40 %, stopped in global routing on congestion
+       (GRT-0232) after 670 s. The second, with the wider channels of the
+       flow settings, routes every net with no DRC violation, peaks at
+       4.3 GB in the router and reaches the merged GDS, but misses setup at
+       WC by 707.4 ps and recovery at WC by 96.1 ps (hold 50.8 ps at WC and
+       22.6 ps at BC, setup 610.2 ps at BC). The worst setup path runs from
+       a register of the coefficient fan-out tree (``u_coef_fanout``) to a
+       lane macro across the die. This is the best figure, from
+       ``make pnr PNR_BLOCKS=ldb_dbp_fir``, and the block is listed as not
+       laid out. ``ldb_dbp_section`` was not run.
    * - ``ldb_mimo_eq``
      - 1,388,448
      - 185,834
