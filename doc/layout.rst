@@ -85,6 +85,11 @@ and its proof compares the blocks at their pins. The reports of a parent
 time its own logic and the paths into and out of its blocks, but not the
 paths inside them, which their own runs check.
 
+Five blocks reach GDS: ``ldb_fft``, ``ldb_ifft``, ``ldb_cd_mult_lane`` and
+``ldb_dbp_fir_lane`` as macro blocks, and the parent ``ldb_dbp_fir``, whose
+merged GDS (``6_final.gds``) takes in the GDS of its lane. The parent misses
+timing (Blocks not laid out), so its GDS is not a finished layout.
+
 Sign-off checks
 ---------------
 
