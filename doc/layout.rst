@@ -596,7 +596,8 @@ outside the slices is laid out nowhere until those runs pass.
        WC by 707.4 ps and recovery at WC by 96.1 ps (hold 50.8 ps at WC and
        22.6 ps at BC, setup 610.2 ps at BC). The worst setup path runs from
        a register of the coefficient fan-out tree (``u_coef_fanout``) to a
-       lane macro across the die. This is the best figure, from
+       lane macro across the die. Its routed netlist was proved equivalent
+       to the RTL with the lanes as boxes. This is the best figure, from
        ``make pnr PNR_BLOCKS=ldb_dbp_fir``, and the block is listed as not
        laid out. ``ldb_dbp_section`` was not run.
    * - ``ldb_mimo_eq``
