@@ -591,8 +591,9 @@ outside the slices is laid out nowhere until those runs pass.
        314 ps of setup slack in synthesis) was run twice. The first run,
        with a halo of 2 µm at 40 %, stopped in global routing on congestion
        (GRT-0232) after 670 s. The second, with the wider channels of the
-       flow settings, routes every net with no DRC violation, peaks at
-       4.3 GB in the router and reaches the merged GDS, but misses setup at
+       flow settings, routes every net with no DRC violation in 899 s,
+       peaks at 5.9 GB (4.3 GB in the router), over the 4 GB that a run
+       should keep to, and reaches the merged GDS, but misses setup at
        WC by 707.4 ps and recovery at WC by 96.1 ps (hold 50.8 ps at WC and
        22.6 ps at BC, setup 610.2 ps at BC). The worst setup path runs from
        a register of the coefficient fan-out tree (``u_coef_fanout``) to a
