@@ -17,12 +17,17 @@ module tb_auto_tr #(
   import tb_auto_pkg::*;
   import tb_eff_pkg::*;
 
-  // clock 0 of a block at the unit input to the clock its error shows in TR_ERR
-  localparam int ERROR_LATENCY = 1 + 4 + $clog2(LANES / 4) + 2;
+  // clock 0 of a block at the unit input to the clock its error shows in TR_ERR, port stage included
+  localparam int ERROR_LATENCY = 1 + 1 + 4 + $clog2(LANES / 4) + 2;
 
   longint cycle;
   longint error_due[$];
   longint write_cycle;
+
+  // the loop enable of the clock before the error shows, as the unit takes it through its port stage
+  logic tr_en_pin_q;
+  logic tr_en_known_q;
+  int   tr_en_model_q;
 
   initial begin
     cycle = 0;
@@ -33,6 +38,12 @@ module tb_auto_tr #(
   // from the sequencer model and the host writes. The design's TR_ERR and tr_phase are compared as
   // the model reaches them.
   always @(posedge clk) begin
+    tr_en_pin_q   <= cfg_eff_tr_en;
+    tr_en_known_q <= eff_known;
+    tr_en_model_q <= eff_value[EFF_TR];
+  end
+
+  always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
       error_due.delete();
@@ -41,13 +52,13 @@ module tb_auto_tr #(
       if (error_due.size() != 0 && error_due[0] == cycle) begin
         void'(error_due.pop_front());
         checks++;
-        if (!eff_known) begin
+        if (!tr_en_known_q) begin
           fail("timing: no model setting for the loop enable");
-          top_model_defer_timing(model, 0, int'(cfg_eff_tr_en));
+          top_model_defer_timing(model, 0, int'(tr_en_pin_q));
         end else begin
-          if (cfg_eff_tr_en !== 1'(eff_value[EFF_TR]))
-            fail($sformatf("timing unit TR_EN %b, the model gives %0d", cfg_eff_tr_en, eff_value[EFF_TR]));
-          top_model_defer_timing(model, 0, eff_value[EFF_TR]);
+          if (tr_en_pin_q !== 1'(tr_en_model_q))
+            fail($sformatf("timing unit TR_EN %b, the model gives %0d", tr_en_pin_q, tr_en_model_q));
+          top_model_defer_timing(model, 0, tr_en_model_q);
         end
         if ($isunknown(st_tr_err)) fail("TR_ERR has unknown bits");
         top_model_defer_timing(model, 1, int'($signed(st_tr_err)));
@@ -56,7 +67,7 @@ module tb_auto_tr #(
         write_cycle = cycle;
         fail("a TR_PHASE write in automatic mode is not followed by the model");
       end
-      if (tr_valid === 1'b1 && cycle != write_cycle + 1) begin
+      if (tr_valid === 1'b1 && cycle != write_cycle + 2) begin
         if ($isunknown(tr_phase)) fail("tr_phase has unknown bits");
         top_model_defer_timing(model, 2, int'(tr_phase));
       end
