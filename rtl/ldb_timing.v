@@ -170,7 +170,7 @@ module ldb_timing #(
   // Clock-0 bins of the clock before commit_now meet the correction in the commit_now clock and
   // take the new values, so a block whose clock 1 comes with commit_now is not split. Clock-1 bins
   // there keep the old copy with the rest of their block.
-  wire corr_now = commit_now && !half_pipe[0];
+  wire corr_now = commit_now_q && !half_pipe[0];
   wire [24*OFFSETS-1:0] corr_used = (corr_load || corr_now) ? corr_next : corr_active;
 
   genvar d;
