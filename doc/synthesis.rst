@@ -694,6 +694,13 @@ levels lie in ``ldb_capture``. Synthesis folds the select of ``seq_llr_en``
 into the terms of the CTRL bits and the format hold, so it passes two cells
 (an AND5 and an AO32) before ``eff_llr_en``.
 
+With both sets of port stages in one tree, ``make synth LANES=16
+SYN_THREADS=2`` passes with 6,418,987 cells in 939,731 µm², the linked top
+meeting the clock by 1,213 ps and every block by its own synthesis (worst
+0 ps), and ``make boundary LANES=16`` finds 14 ports that break the rule:
+the seven capture ports of the table above, the three MIMO and two CPR ports
+named there, and ``ev_cap_done`` and ``seq_llr_en`` at ``u_regs``.
+
 Results of the assembled top
 ----------------------------
 
