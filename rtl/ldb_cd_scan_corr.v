@@ -151,8 +151,20 @@ module ldb_cd_scan_corr #(
   endgenerate
 
   // per candidate: correlation, block sum, power, accumulation
-  wire corr_half = front_tag[FRONT-1][1];
-  wire corr_bank = front_tag[FRONT-1][5];
+  // The ramp selects reach every term from a registered tree of copies fed two stages early, so that
+  // no register drives more than one term. A flush clears only the tags, which also void the terms.
+  wire [2*CANDS*SLOTS-1:0] corr_select;
+
+  ldb_fanout #(
+      .WIDTH (2),
+      .LEAVES(CANDS * SLOTS),
+      .DEPTH (2)
+  ) u_select_fanout (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  ({front_tag[FRONT-3][5], front_tag[FRONT-3][1]}),
+      .dout (corr_select)
+  );
   wire tree_first = back_tag[BACK-1][0] && !back_tag[BACK-1][1];
   wire acc_add = power_tag[0] && power_tag[1] && power_tag[2];
   wire acc_clear = power_tag[3];
@@ -165,6 +177,8 @@ module ldb_cd_scan_corr #(
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin : gen_term
         localparam integer EVEN = DELTAS * cand + 2 * slot;
 
+        wire corr_half = corr_select[2*(SLOTS*cand+slot)];
+        wire corr_bank = corr_select[2*(SLOTS*cand+slot)+1];
         wire [23:0] entry0 = corr_half ? ramp0[24*(EVEN+1)+:24] : ramp0[24*EVEN+:24];
         wire [23:0] entry1 = corr_half ? ramp1[24*(EVEN+1)+:24] : ramp1[24*EVEN+:24];
         wire [23:0] entry = corr_bank ? entry1 : entry0;
