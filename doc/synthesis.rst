@@ -704,9 +704,29 @@ named there, and ``ev_cap_done`` and ``seq_llr_en`` at ``u_regs``.
 Results of the assembled top
 ----------------------------
 
-On the tree with the port stages, the registered register-block outputs,
-the frequency loop and the CPR look-ahead, ``make synth LANES=256
-SYN_THREADS=3`` passes from an empty build folder in 39 minutes. The design
+On the tree with every port stage of the units (sequencer, timing, scan,
+FOE, ingress, CPR, capture tap) and the FOE valid and packer select copies,
+``make synth LANES=256 SYN_THREADS=3`` fails, in 30 minutes and 3.8 GB. The
+design holds 96,280,233 cells in 14,019,926 µm² and the linked top meets the
+clock by 841 ps (``u_regs/cfg_cap_addr_word`` into ``u_capture``), with the
+decision-directed error return at +1,964 ps, the CPR-to-FOE word increment
+at +1,849 ps and the reset recovery at the top at +1,682 ps. Two blocks miss
+by their own synthesis. ``ldb_foe`` misses by 22 ps from its registered
+input word (``est_x_word``) to the phase difference of a power slice, which
+takes a multiply, an add and the rounding in one stage. ``ldb_cd_scan``
+misses by 0.5 ps from the half and bank tags to the products of the
+correlator, through one select that drives every term. The scan correlator
+now takes those selects from a registered tree of copies, one per term,
+and then meets the clock by 12 ps with 754,524 cells (``make synth
+UNIT=ldb_cd_scan LANES=256``). The full run was not repeated after that
+change. The power slice
+of the FOE has not been changed, because splitting its stage moves the
+estimate by a clock.
+
+On the earlier tree with the datapath port stages, the registered
+register-block outputs, the frequency loop and the CPR look-ahead, ``make
+synth LANES=256 SYN_THREADS=3`` passed from an empty build folder in 39
+minutes. The design
 holds 96,271,599 cells in 14,015,677 µm². Every block meets the clock by
 its own synthesis, with 0 ps to spare in the worst case
 (``ldb_ing_skew_sample``), and the linked top meets it by 278 ps, on the
