@@ -6,6 +6,10 @@
 
 #include "../model/ldbm.h"
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 #define HISTORY 2048
 #define LOG_CLOCKS 256
 
@@ -383,3 +387,7 @@ int mon_readback(void *handle, int which)
         return (int)((uint32_t)chain->foe.estimate & 0xffffff);
     }
 }
+
+#ifdef __cplusplus
+}
+#endif
