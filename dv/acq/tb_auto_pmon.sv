@@ -12,8 +12,8 @@ module tb_auto_pmon #(
   initial mon_top = null;
 
   // In the acquisition and sequencer benches the monitor model follows each new chain model and
-  // takes the design's CPR words, which the chain model compares at its own boundary. It is renewed at the falling edge, so that the
-  // monitor never sees a model without its chain.
+  // takes the design's CPR words, which the chain model compares at its own boundary. It is renewed
+  // at the falling edge, so that the monitor never sees a model without its chain.
   always @(negedge clk) begin
     tb_acq_pkg::pmon_windows_compared = pmon_windows;
     if (tb_acq_pkg::compare_on && model != null && model != mon_top) begin

@@ -34,8 +34,8 @@ module tb_auto_tr #(
     write_cycle = -10;
   end
 
-  // Each block updates the loop with the TR_EN of the clock its error shows, which the model takes
-  // from the sequencer model and the host writes. The design's TR_ERR and tr_phase are compared as
+  // Each block updates the loop with the TR_EN of the clock before its error shows, which the model
+  // takes from the sequencer model and the host writes. The design's TR_ERR and tr_phase are compared as
   // the model reaches them.
   always @(posedge clk) begin
     tr_en_pin_q   <= cfg_eff_tr_en;
