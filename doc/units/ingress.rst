@@ -186,10 +186,11 @@ The product is exact because ``24 - L2 - K`` is at least 1. The update
 from word m runs when word m + D_DC − 1 arrives, under the DC_SHIFT in
 force in that clock. The update is skipped for a word whose clip total
 (below) exceeds CLIP_FREEZE, and for that word all four lanes hold. The
-freeze of a word is decided by the CLIP_FREEZE in force when the word
-arrives, for the DC and the IQ loop alike. E stays within the 32-bit range without
-saturation. The state runs with DC_EN clear as well, and DC_EN only selects
-whether it is subtracted. ``E_k`` is reset to 0.
+freeze of a word is decided by the CLIP_FREEZE in force L2 + 2 clocks after
+the clock in which the word is at the input, for the DC and the IQ loop
+alike. E stays within the 32-bit range without saturation. The state runs
+with DC_EN clear as well, and DC_EN only selects whether it is subtracted.
+``E_k`` is reset to 0.
 
 ``st_ing_dc`` carries ``sat_16(rnd(E_k, 16))`` for every lane (ADC LSB with
 8 fraction bits), taken from the state of the previous clock. During an input
