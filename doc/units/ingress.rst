@@ -172,7 +172,8 @@ fraction bits. The sample after DC removal is
 
 ``d_k[i] = 4·x_k[i] - rnd(E_k, 22)``
 
-with DC_EN set, and ``4·x_k[i]`` with DC_EN clear. ``d`` is in units of a
+with DC_EN set, and ``4·x_k[i]`` with DC_EN clear. A word takes the DC_EN in
+force in the clock in which it is at the input. ``d`` is in units of a
 quarter ADC LSB (the output LSB), signed 11 bits, and lies within ±1020, so
 it needs no saturation. All samples of word n use the same ``E_k``, the
 state after the updates from words 0 to ``n - D_DC``, with ``D_DC = 13``.
@@ -270,6 +271,12 @@ use. While IQ_ADAPT is set, the LMS updates below are applied, except while
 IQ_EN is clear, when both hold. After reset ``GA = 2048·2^16`` and
 ``PA = 0``.
 
+Counted at the ports, output word n passes the coefficients in the clock 5
+clocks before it leaves the unit. It is corrected with the coefficients as
+they were at the start of that clock and under the IQ_EN in force in it, and
+the load or step of that clock follows the IQ_ADAPT, IQ_EN and host values
+in force in the same clock.
+
 The update from output word n is formed from its own outputs, over the
 LANES samples of the polarization:
 
@@ -304,7 +311,7 @@ the updates from output words 0 to ``n - D_IQ``, with ``D_IQ = 19``.
 
 Steps are formed from every output word, whatever the settings. The step of
 word m is applied as word ``m + D_IQ - 1`` passes the coefficients, and only
-if IQ_ADAPT and IQ_EN are set at that time. Note that a small IQ_SHIFT
+if IQ_ADAPT and IQ_EN are set in that clock. Note that a small IQ_SHIFT
 (below about 5 at the nominal power) makes the loop unstable, because the
 step acts 19 words late. The coefficients then swing between their limits.
 
@@ -372,10 +379,35 @@ three clocks after the pulse at the earliest. The tree copies are not reset
 (common page, Fan-out tree). They follow the active copy while the unit is
 held in reset, so the first word after the release sees the reset settings.
 
-The DC, IQ, power and loss-of-signal settings are direct registers. They
-are registered at the port and take effect two clocks after they are
-written. IQ_SHIFT keeps the timing given under IQ coefficients, because its
-port register replaces the first stage of the delay it travels with.
+Direct settings
+---------------
+
+The DC, IQ, power and loss-of-signal settings are direct registers. A
+setting is in force in the clocks in which it is on its ``cfg_ing_*`` port,
+and the sections above give the clock in which each is taken. A field
+written over APB reaches its port at the edge that ends the completing
+clock W of the write (register block page, APB access), so it is in force
+from clock W + 1. A value written while words flow is therefore first used
+as the table gives, with input words counted at the ingress input and
+output words at ``ing_valid_out``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - First use of a value written while words flow
+   * - DC_EN
+     - The first input word in clock W + 1 or later.
+   * - DC_SHIFT
+     - The DC update run with the first input word in clock W + 1 or later.
+   * - CLIP_FREEZE
+     - The freeze of the first input word in clock W − L2 − 1 or later.
+   * - IQ_EN, IQ_ADAPT, ING_IQ_HOST_X, ING_IQ_HOST_Y
+     - The first output word that leaves in clock W + 6 or later, as it
+       passes the coefficients.
+   * - IQ_SHIFT
+     - The step of the first output word that leaves in clock W + 1 or
+       later.
 
 Reset
 -----
