@@ -328,8 +328,9 @@ Power and loss of signal
 
 The power window is ``2^LOG2_WORDS`` consecutive valid input words. The
 first window starts with word 0, and each window starts with the word after
-the previous one. LOG2_WORDS is sampled at the first word of each window.
-At the end of a window, for every lane,
+the previous one. A window takes the LOG2_WORDS in force L2 + 1 clocks after
+the clock in which its first word is at the input. At the end of a window,
+for every lane,
 
 ``POWER_k = rnd(Σ x_k[i]², L2 + LOG2_WORDS - 4)``
 
@@ -338,11 +339,13 @@ LSB² with 4 fraction bits, at most 262144, so it needs no saturation. The
 four values are presented on ``st_ing_power`` and held until the next window
 ends. They reset to 0.
 
-A window is low when all four POWER values are below THRESH. At the end of
-every window, a low window increments a count of consecutive low windows
-(saturating at 65535) and a window that is not low clears the count and
-clears ``st_los``. ``st_los`` is set when the count, this window included,
-reaches WORDS (WORDS = 0 acts as 1). ``st_los`` and the count reset to 0.
+A window is low when all four POWER values are below THRESH. THRESH and
+WORDS are those in force L2 + 4 clocks after the clock in which the last
+word of the window is at the input. At the end of every window, a low window
+increments a count of consecutive low windows (saturating at 65535) and a
+window that is not low clears the count and clears ``st_los``. ``st_los`` is
+set when the count, this window included, reaches WORDS (WORDS = 0 acts as
+1). ``st_los`` and the count reset to 0.
 
 Commit token and skew settings
 ------------------------------
@@ -408,6 +411,12 @@ output words at ``ing_valid_out``.
    * - IQ_SHIFT
      - The step of the first output word that leaves in clock W + 1 or
        later.
+   * - LOG2_WORDS
+     - The first window whose first word is at the input in clock W − L2 or
+       later.
+   * - THRESH, WORDS
+     - The first window whose last word is at the input in clock W − L2 − 3
+       or later.
 
 Reset
 -----
