@@ -114,6 +114,30 @@ the clock after the word is on the input ports. The settings, ``commit_now``
 and a FOE_FREQ write are delayed with the words, so every word meets the
 same settings and the same write as on the ports.
 
+A FOE_CTRL write that completes in clock W (register block page, APB access)
+brings LOG2_AVG and GAIN_SHIFT to the ports in clock W + 1. ACQ, TRACK and
+FREEZE, like FOE_EN from a CTRL write, leave the register block through a
+register of the effective fields (register block page, Effective fields)
+and reach the ports in clock W + 2, so the fields of one write reach the
+words one clock apart. In manual mode a value written while words flow is
+first used as the table gives, with words counted on the input ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - First use of a value written while words flow
+   * - LOG2_AVG
+     - The first word in clock W + 1 or later.
+   * - GAIN_SHIFT
+     - The first E formed in the clock of a word that was on the ports in
+       clock W + 1 or later.
+   * - ACQ
+     - The first frequency update in the clock of a word that was on the
+       ports in clock W + 2 or later.
+   * - TRACK, FREEZE, FOE_EN
+     - The first word in clock W + 2 or later.
+
 NCO and derotator
 -----------------
 
