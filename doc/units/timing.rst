@@ -156,11 +156,15 @@ valid block updates
 
 where sat limits to ±(2^31 − 1) and φ uses the new I and wraps. ``tr_phase``
 is φ[31:16]. A block updates the loop if TR_EN is set in the clock before
-the one in which its e first shows in TR_ERR (clock t). I takes its new value at the edge
-that ends clock t + 1 and φ at the edge that ends clock t + 2, and
+the one in which its e first shows in TR_ERR (clock t), and its gain terms
+take the KP_SHIFT and KI_SHIFT of that same clock. I takes its new value at
+the edge that ends clock t + 1 and φ at the edge that ends clock t + 2, and
 ``tr_valid`` is high in clock t + 3, the first clock in which ``tr_phase``
 shows the new value. With TR_EN clear, e is still computed and I and φ
-hold. Reset clears φ, I and TR_ERR.
+hold. Reset clears φ, I and TR_ERR. A TR_GAIN write is on the port from the
+clock after its completing clock, and in manual mode a CTRL write of TR_EN
+one clock later, through the register of CTRL_EFF (register block page,
+Effective fields).
 
 A TR_PHASE write (``tr_phase_wr`` high in clock w) loads φ with
 ``cfg_tr_phase``·2^16 and clears I at the edge that ends clock w + 1, and it
