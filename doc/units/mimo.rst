@@ -786,11 +786,16 @@ The host tap image holds 60 complex taps of 16 bits, reset to zero. A
 ``mimo_tap_wr`` pulse writes ``cfg_mimo_tap_data`` into the entry that
 MIMO_TAP_SEL selects. A tap index above 14 writes nothing.
 
-A ``mimo_init`` pulse is served at the next valid input word in a later
-clock, input word k. In the clock of that word the accumulators are loaded,
+A ``mimo_init`` pulse on the port in clock p is served at the first valid
+word on the input ports in clock p + 1 or later, input word k. A MIMO_CTRL
+write with INIT set gives the pulse in its completing clock (register block
+page, Write pulses), so the taps are loaded at the first word on the input
+ports after that clock. In the clock of word k the accumulators are loaded,
 with the fraction bits cleared, either with the centre spike (XX and YY tap
-7 at 2^13, every other tap zero) when INIT_SPIKE is set or with the host
-image. Output word k−1, whose window is formed in that clock, is the first
+7 at 2^13, every other tap zero) or with the host image, as INIT_SPIKE is
+set or clear on the port in the clock in which word k is on the input ports.
+A write that sets INIT therefore uses the INIT_SPIKE that it writes.
+Output word k−1, whose window is formed in that clock, is the first
 computed with the new taps (with k = 0 no window is formed). No update is
 applied with the next D_UPD = 103 valid words, so the updates from output
 words k−1 and earlier are discarded, and the first update applied is the one
