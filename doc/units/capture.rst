@@ -204,11 +204,12 @@ Completion and interrupt
 ------------------------
 
 Let c be the clock of the 64th captured word on the boundary and D the delay
-of its tap. BUSY is cleared and DONE set in clock c+D+1, and
-IRQ_STATUS.CAP_DONE is set in the same clock, so ``irq`` rises if IRQ_ENABLE
-bit 4 is set. STATUS.CAP_BUSY and STATUS.CAP_DONE read the same bits as
-CAP_STATUS. DONE stays set until the
-next START or reset, and reading the buffer does not clear it.
+of its tap. BUSY is cleared and DONE set in clock c+D+1.
+IRQ_STATUS.CAP_DONE is set one clock later, in clock c+D+2, because the
+register block samples the event at its port, and ``irq`` rises in clock
+c+D+3 if IRQ_ENABLE bit 4 is set. STATUS.CAP_BUSY and STATUS.CAP_DONE read
+the same bits as CAP_STATUS. DONE stays set until the next START or reset,
+and reading the buffer does not clear it.
 
 Read-out
 --------
@@ -393,8 +394,9 @@ Ports
    * - ``ev_cap_done``
      - out
      - 1
-     - Completion pulse to IRQ_STATUS.CAP_DONE, high in clock c+D, so the
-       status bit, BUSY and DONE change together at the end of that clock.
+     - Completion pulse to IRQ_STATUS.CAP_DONE, high in clock c+D. BUSY
+       and DONE change at the end of that clock, and the status bit one
+       clock later.
 
 The taps have the ports below. ``ldb_dbp_chain`` has the bus ports
 ``dbp_cap_in``, ``dbp_cap_valid_in``, ``dbp_cap_out`` and
