@@ -412,9 +412,6 @@ known-issues list in the README carries it.
        block, so the sections switch on the same word as the bank.
      - ``seqtop_section_move_l16``: in LOCKED, with input gaps and a random
        sink, four commits move dispersion between the bulk and two sections
-       with the link total unchanged. The lock holds and every boundary word
-       and beat equals the model's, but the test fails. The 900 words
-       across the second seam hold 2,370 ppm of bit errors against the
-       1,000 ppm limit, and the output turns by a quarter before the first
-       seam reaches it. Because the RTL matches the model, the cause lies in the
-       specified chain, and the finding stays open.
+       with the link total unchanged. The lock holds without a quarter
+       turn, every boundary word and beat equals the model's, and no bit is
+       in error across any of the four seams or after them.
