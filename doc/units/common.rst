@@ -216,9 +216,11 @@ ingress input. In the description below a clock with a valid word is a
 clock with ``adc_valid`` high at the ingress input.
 
 A one-bit word index toggles on every valid word and is zero after reset,
-so the first valid word after reset has index 0. In PLACE,
-``ing_token_in`` is high in the clock of a valid word with index 0, and the
-state machine enters FLIGHT at the end of that clock.
+so the first valid word after reset has index 0. ``ing_token_in`` is high
+in the clock of the first valid word with index 0 at the ingress input from
+the clock after PLACE starts (clock 3 without a bank) on. A word in the first
+clock of PLACE never takes the token, because the token is decided a clock
+ahead. The state machine enters FLIGHT at the end of the token clock.
 
 A counter of consecutive clocks without a valid word restarts at zero in
 every clock with a valid word and saturates at 65,535. STATUS.STALL and
