@@ -471,8 +471,13 @@ as the new value.
      - CNT_MIMO_REPEAT
      - MIMO centering shifts that repeated one symbol per polarization.
 
-CNT_CMA_RESTART, CNT_MIMO_DROP, CNT_MIMO_REPEAT and IRQ_STATUS.CMA_RESTART
-change one clock after the equalizer changes its taps.
+Let t be the clock in which the word at which a tap check of the equalizer
+acts (MIMO page, Tap checks) is at the MIMO input ports. The check acts in
+clock t+1, after the port stage of the unit, the event pulse leaves the unit
+in clock t+2, and the register block registers it at its port. A restart or
+centering shift is therefore counted in CNT_CMA_RESTART, CNT_MIMO_DROP or
+CNT_MIMO_REPEAT, and a restart sets IRQ_STATUS.CMA_RESTART, at the edge that
+ends clock t+3, so the registers hold the event from clock t+4.
 
 Sample ingress
 ~~~~~~~~~~~~~~

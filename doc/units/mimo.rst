@@ -775,9 +775,7 @@ restart, which counts CNT_CMA_RESTART and sets IRQ_STATUS.CMA_RESTART in the
 register block.
 
 The three event pulses are registered before they leave the unit, because
-they cross to the register block. The counters, the interrupt, the capture
-trigger and the sequencer therefore see a restart or a centering shift one
-clock after the taps are changed.
+they cross to the register block.
 
 Initialisation and read-back
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
