@@ -105,11 +105,13 @@ first register and are not sampled.
 
 A byte lane is written only when its PSTRB bit is set. For TR_PHASE, FOE_FREQ
 and MIMO_TAP_DATA, which read back a value of their unit, a byte without its
-strobe takes the value that the register reads. A counter is cleared by a
-write with any strobe set, and a write without strobes has no effect on any
-register. A write without strobes to a shadow or RO register still returns
-PSLVERR under the access rules, because the rules look at the access and not
-at its data.
+strobe takes the value that the register reads. A TR_PHASE or FOE_FREQ write
+whose strobes cover no byte of the field (PSTRB[1:0] zero for TR_PHASE,
+PSTRB[2:0] zero for FOE_FREQ) has no effect, because no write pulse leaves
+for its unit. A counter is cleared by a write with any strobe set, and a
+write without strobes has no effect on any register. A write without strobes
+to a shadow or RO register still returns PSLVERR under the access rules,
+because the rules look at the access and not at its data.
 
 The command bits (COMMIT, SCAN_CTRL.START, MIMO_CTRL.INIT, CAP_CTRL.START)
 act only when their byte strobe is set and the bit is one. COMMIT with bit 0
