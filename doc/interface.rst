@@ -337,7 +337,11 @@ Control and status
      - CD_BANK_SEL
      - RO
      - 0
-     - CD bank in use by the bank multiply.
+     - CD bank in use by the bank multiply. A commit or sequencer bank
+       update that writes a bank changes it. A swap made by the token is
+       read before COMMIT_BUSY falls. A swap made by ``commit_now`` or by
+       the bank update is read from the second clock with COMMIT_BUSY low,
+       and a read in the first such clock still shows the old bank.
    * -
      -
      - 3
