@@ -105,11 +105,13 @@ first register and are not sampled.
 
 A byte lane is written only when its PSTRB bit is set. For TR_PHASE, FOE_FREQ
 and MIMO_TAP_DATA, which read back a value of their unit, a byte without its
-strobe takes the value that the register reads. A counter is cleared by a
-write with any strobe set, and a write without strobes has no effect on any
-register. A write without strobes to a shadow or RO register still returns
-PSLVERR under the access rules, because the rules look at the access and not
-at its data.
+strobe takes the value that the register reads. A TR_PHASE or FOE_FREQ write
+whose strobes cover no byte of the field (PSTRB[1:0] zero for TR_PHASE,
+PSTRB[2:0] zero for FOE_FREQ) has no effect, because no write pulse leaves
+for its unit. A counter is cleared by a write with any strobe set, and a
+write without strobes has no effect on any register. A write without strobes
+to a shadow or RO register still returns PSLVERR under the access rules,
+because the rules look at the access and not at its data.
 
 The command bits (COMMIT, SCAN_CTRL.START, MIMO_CTRL.INIT, CAP_CTRL.START)
 act only when their byte strobe is set and the bit is one. COMMIT with bit 0
@@ -216,9 +218,11 @@ ingress input. In the description below a clock with a valid word is a
 clock with ``adc_valid`` high at the ingress input.
 
 A one-bit word index toggles on every valid word and is zero after reset,
-so the first valid word after reset has index 0. In PLACE,
-``ing_token_in`` is high in the clock of a valid word with index 0, and the
-state machine enters FLIGHT at the end of that clock.
+so the first valid word after reset has index 0. ``ing_token_in`` is high
+in the clock of the first valid word with index 0 at the ingress input from
+the clock after PLACE starts (clock 3 without a bank) on. A word in the first
+clock of PLACE never takes the token, because the token is decided a clock
+ahead. The state machine enters FLIGHT at the end of the token clock.
 
 A counter of consecutive clocks without a valid word restarts at zero in
 every clock with a valid word and saturates at 65,535. STATUS.STALL and
