@@ -35,6 +35,8 @@ module ldb_cd_mult #(
 
   localparam integer BIN_W = 16;
   localparam integer ENTRY_W = 2 * COEF_W;
+  localparam integer EDGE_RESET_VALUE = 2 * LANES;
+  localparam [10:0] EDGE_RESET = EDGE_RESET_VALUE[10:0];
 
   // Port registers. The selects and the bin controls are registered before any logic, and the
   // bins wait one clock more in the slices to match.
@@ -82,7 +84,7 @@ module ldb_cd_mult #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trim_active <= 5'd0;
-      edge_active <= 11'd0;
+      edge_active <= EDGE_RESET;
     end else if (token_now || commit_now_q) begin
       trim_active <= trim_q;
       edge_active <= edge_q;
@@ -101,7 +103,7 @@ module ldb_cd_mult #(
   localparam integer SET_ALL_PASS = 16;
   localparam integer SET_TRIM = 11;
   localparam integer SET_EDGE = 0;
-  localparam [SET_W-1:0] SET_RESET = {1'b0, 1'b0, 1'b1, 5'd0, 11'd0};
+  localparam [SET_W-1:0] SET_RESET = {1'b0, 1'b0, 1'b1, 5'd0, EDGE_RESET};
 
   wire [       SET_W-1:0] set_root = {half_q, sel_eff, all_pass_eff, trim_eff, edge_eff};
   wire [GROUPS*SET_W-1:0] set_leaf;
