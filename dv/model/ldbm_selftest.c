@@ -207,6 +207,68 @@ static void test_bypass(int lanes)
     expect(good, "bypassed chain is a delay of twelve words");
 }
 
+/* active trim and edge of the bulk cd from reset, kept by a sequencer bank update */
+static void test_cd_reset(int lanes)
+{
+    static ldbm_chain chain;
+    static ldbm_cplx coef[LDBM_MAX_N];
+    static ldbm_cplx bank[LDBM_BANK_MAX];
+    static ldbm_word in;
+    static ldbm_word out[2];
+    int n = 4 * lanes;
+    int disp;
+    int produced = 0;
+    int equal = 1;
+    int word;
+    int k;
+    char text[96];
+
+    ldbm_chain_init(&chain, lanes);
+    disp = ldbm_chain_bulk_max(&chain) / 2;
+    snprintf(text, sizeof(text), "shadow CD_TRIM 0 and CD_EDGE %d at reset, LANES = %d", 2 * lanes, lanes);
+    expect(chain.shadow.cd.trim == 0 && chain.shadow.cd.edge == 2 * lanes, text);
+    snprintf(text, sizeof(text), "active trim and edge hold the shadow reset values, LANES = %d", lanes);
+    expect(chain.cd.trim == 0 && chain.cd.edge == 2 * lanes && chain.cd.all_pass, text);
+
+    /* an uncommitted shadow edit must not reach the active copy at the swap */
+    chain.shadow.cd.trim = 5;
+    chain.shadow.cd.edge = 3;
+    chain.scan_est = disp;
+    expect(ldbm_chain_bank_update(&chain) == 1, "bank update from reset writes a bank");
+    memset(&in, 0, sizeof(in));
+    in.valid = 1;
+    for (word = 0; word < 4 && !produced; word++)
+        produced = ldbm_cd_step(&chain.cd, &chain.shadow.cd, &in, out, NULL, NULL);
+    snprintf(text, sizeof(text), "bank update ends the all-pass mode and keeps trim 0 and edge %d, LANES = %d",
+             2 * lanes, lanes);
+    expect(produced == 2 && !chain.cd.all_pass && chain.cd.select == 1 && chain.cd.trim == 0 &&
+               chain.cd.edge == 2 * lanes, text);
+
+    /* every bin carries its bank value times (-j)^k, none is zeroed by the edge */
+    ldbm_cd_bank_values(lanes, disp, bank);
+    ldbm_cd_coefficients(&chain.cd, coef);
+    for (k = 0; k < n; k++) {
+        int bin = k < n / 2 ? k : k - n;
+        ldbm_cplx value = bank[bin < 0 ? -bin : bin];
+        ldbm_cplx turned = value;
+
+        if ((k & 3) == 1) {
+            turned.re = value.im;
+            turned.im = -value.re;
+        } else if ((k & 3) == 2) {
+            turned.re = -value.re;
+            turned.im = -value.im;
+        } else if ((k & 3) == 3) {
+            turned.re = -value.im;
+            turned.im = value.re;
+        }
+        equal &= coef[k].re == turned.re && coef[k].im == turned.im && (value.re || value.im);
+    }
+    snprintf(text, sizeof(text), "coefficients after the bank update are the bank of %d ps/nm, LANES = %d", disp,
+             lanes);
+    expect(equal, text);
+}
+
 /* fft then ifft against the round-trip accuracy figures */
 static void test_round_trip(int lanes, double table_snr)
 {
@@ -2075,6 +2137,8 @@ int ldbm_selftest(void)
     test_fir_centre(16);
     test_fir_centre(64);
     test_bypass(16);
+    test_cd_reset(16);
+    test_cd_reset(256);
     test_round_trip(64, 50.2);
     test_round_trip(256, 41.2);
     test_ingress_identity(16);
