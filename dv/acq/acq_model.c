@@ -137,7 +137,7 @@ int main(int argc, char **argv)
     ldbm_fft_init(&tone_x, lanes);
     ldbm_fft_init(&tone_y, lanes);
 
-    /* set-up writes, a commit with no word yet, then AUTO */
+    /* set-up writes, a commit with no word yet unless the case has none, then AUTO */
     snprintf(path, sizeof(path), "%s.regs", argv[2]);
     regs = fopen(path, "r");
     if (!regs) {
@@ -148,9 +148,11 @@ int main(int argc, char **argv)
         if (phase_no == 1)
             take_write(model, &cfg, &plan, address, data);
     fclose(regs);
-    top_model_commit_now(model);
-    ldbm_timing_load(&timing, chain->cd_active_disp + chain->cd_secsum);
-    ldbm_pmon_commit_now(&pmon, chain->shadow.format);
+    if (adc_cfg_int("host_commit", 1)) {
+        top_model_commit_now(model);
+        ldbm_timing_load(&timing, chain->cd_active_disp + chain->cd_secsum);
+        ldbm_pmon_commit_now(&pmon, chain->shadow.format);
+    }
     take_write(model, &cfg, &plan, 0x0008, 1);
 
     for (w = 0; w < record_words; w++) {

@@ -12,27 +12,85 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv", "py"))
 sys.path.insert(0, os.path.join(ROOT, "dv", "top"))
+sys.path.insert(0, os.path.join(ROOT, "dv", "regs"))
 import channel  # noqa: E402
+import check_regmap  # noqa: E402
 import coefs  # noqa: E402
 import gen_top  # noqa: E402
 import waveform as wf  # noqa: E402
 
 OUT = os.path.join(ROOT, "build", "cases", "acq")
 
+STALL_CLOCKS = 0x001C
 ING_LOS = 0x0108
 SEQ_TR_ERR_MAX = 0x0D20
 SCAN_CTRL = 0x0240
 SCAN_STEP = 0x0244
+MIMO_SING = 0x080C
+PMON_SNR_MIN = 0x0C14
 
 SUFFIXES = (".c64", ".bits", ".regs", ".cfg")
 
 # keys handed to the testbench as they are
 PASSED_KEYS = ("measure_words", "target_clocks", "locks", "est_tolerance", "ber_max_ppm", "new_secsum",
-               "commit_after")
+               "commit_after", "host_commit", "reacq_max")
+
+# RW settings of a case without a host commit, each written only where the case gives it
+RESET_PLAN_KEYS = (
+    ("stall_clocks", STALL_CLOCKS, lambda case: int(case["stall_clocks"], 0)),
+    ("scan_log2_blocks", SCAN_CTRL, lambda case: int(case["scan_log2_blocks"]) << 8),
+    ("scan_coarse", SCAN_STEP, lambda case: int(case["scan_coarse"]) | (int(case.get("scan_fine", 25)) << 16)),
+    ("tr_err_max", SEQ_TR_ERR_MAX, lambda case: int(case["tr_err_max"], 0)),
+    ("cpr_slip", gen_top.CPR_SLIP, lambda case: int(case["cpr_slip"], 0)),
+    ("snr_min", PMON_SNR_MIN, lambda case: int(case["snr_min"], 0)),
+    ("mimo_sing", MIMO_SING, lambda case: int(case["mimo_sing"], 0)),
+    ("mu_shift", gen_top.MIMO_CTRL, lambda case: int(case["mu_shift"]) | (1 << 9)),
+)
+
+
+def rw_masks():
+    """Bits of the RW fields of each register whose other fields are all WO, from the register tables."""
+    text = open(os.path.join(ROOT, "doc", "interface.rst"), encoding="utf-8").read()
+    masks = {}
+    for rows in check_regmap.list_tables(text):
+        if not rows or rows[0][:2] != ["Address", "Name"] or "Type" not in rows[0]:
+            continue
+        header = rows[0]
+        address = None
+        for row in rows[1:]:
+            cells = dict(zip(header, row + [""] * (len(header) - len(row))))
+            if cells["Address"]:
+                address, extra = check_regmap.parse_address(cells["Address"])
+                masks[address] = None if extra else 0
+            field = check_regmap.mask_of(cells["Bits"])
+            if masks.get(address) is None:
+                continue
+            if cells["Type"] == "RW" and field:
+                masks[address] |= field[0]
+            elif cells["Type"] != "WO":
+                masks[address] = None
+    return masks
+
+
+def reset_plan(case):
+    """RW writes only, so that the shadow bank keeps its reset values and no commit is needed."""
+    masks = rw_masks()
+    writes = []
+    for key, address, value in RESET_PLAN_KEYS:
+        if key not in case:
+            continue
+        data = value(case)
+        # a bit outside the RW fields would reach a shadow or sequencer field
+        if not masks.get(address) or data & ~masks[address]:
+            raise ValueError("%s: register %04x is no RW register or %08x sets other bits" % (key, address, data))
+        writes.append((address, data))
+    return writes
 
 
 def register_plan(case, lanes):
     """Set-up writes before AUTO is set, and the writes of a later host commit."""
+    if not int(case.get("host_commit", 1)):
+        return reset_plan(case), []
     active = int(case.get("sections", 0))
     section_disp = float(case.get("section_disp", 0.0))
     taps = int(case.get("section_taps", 25))

@@ -898,7 +898,7 @@ module tb_top;
   endtask
 
   // automatic mode, from reset to AUTO with the input still off
-  task automatic acq_setup();
+  task automatic acq_setup(input bit host_commit);
     logic [31:0] status;
     chain_checks_on = 1'b0;
     tb_acq_pkg::compare_on = 1'b1;
@@ -919,11 +919,19 @@ module tb_top;
     apb_expect(ADDR_ID, 32'hFFFF_FFFF, RST_ID);
     apb_expect(ADDR_STATUS, 32'hF10, 32'h0);
     load_registers({case_base, ".regs"}, 1);
-    commit();
+    if (host_commit) begin
+      commit();
 
-    // no word yet, so the stall completes the commit
-    do apb_read(ADDR_STATUS, status); while (status[0]);
-    top_model_commit_now(model);
+      // no word yet, so the stall completes the commit
+      do apb_read(ADDR_STATUS, status); while (status[0]);
+      top_model_commit_now(model);
+    end else begin
+      // the case writes RW registers only, so the shadow CD fields still read their reset values
+      apb_expect(ADDR_CD_TRIM, 32'h1F, 32'h0);
+      apb_expect(ADDR_CD_EDGE, 32'h7FF, 32'(2 * LANES));
+      apb_expect(ADDR_CD_ACTIVE, 32'hFFFF, 32'h0);
+      apb_expect(ADDR_STATUS, 32'h1, 32'h0);
+    end
     apb_write(ADDR_CTRL, 32'h1);
     // the sequencer samples CTRL.AUTO, so a read right behind the write still finds IDLE
     wait_clocks(1);
@@ -1077,13 +1085,17 @@ module tb_top;
     int locks;
     logic [31:0] data;
     bit error;
+    bit host_commit;
+    int reacq_max;
 
     if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "acquire";
     record_words = adc_cfg_int("words", 0) - 400;
     measure = adc_cfg_int("measure_words", 1500);
     target = adc_cfg_int("target_clocks", 0);
     locks = adc_cfg_int("locks", 1);
-    acq_setup();
+    host_commit = adc_cfg_int("host_commit", 1) != 0;
+    reacq_max = adc_cfg_int("reacq_max", -1);
+    acq_setup(host_commit);
 
     if (scenario == "format") begin
       // a format commit before lock restarts the sequencer at CMA
@@ -1190,6 +1202,15 @@ module tb_top;
     if (scenario == "los") begin
       checks++;
       if (!data[2]) fail("no loss of signal was flagged");
+    end
+    if (!host_commit) begin
+      checks++;
+      if (data[IRQ_COMMIT_DONE_BIT]) fail($sformatf("IRQ_STATUS %h: a commit completed in a case without one", data));
+    end
+    if (reacq_max >= 0) begin
+      apb_read(ADDR_CNT_REACQ, data);
+      checks++;
+      if (data > 32'(reacq_max)) fail($sformatf("CNT_REACQ %0d, the case allows %0d", data, reacq_max));
     end
     if (scenario == "format") begin
       // a format change while LLRs are on is refused
