@@ -26,6 +26,7 @@ module tb_top;
   int accept_segment[$];
   longint latency_min;
   longint latency_max;
+  longint latency_samples;
   longint segment_clocks;
   longint segment_beats;
   longint segment_words;
@@ -96,6 +97,7 @@ module tb_top;
     from_segment = accept_segment.pop_front();
     // the word was taken at the edge ending clock entered, the beat at this edge
     if (from_segment == 2 && ready_mode == READY_ALWAYS) begin
+      latency_samples++;
       if (cycle + 1 - entered < latency_min) latency_min = cycle + 1 - entered;
       if (cycle + 1 - entered > latency_max) latency_max = cycle + 1 - entered;
     end
@@ -124,6 +126,20 @@ module tb_top;
   end
 
   always @(negedge clk) if (adc_on && segment == 2) segment_clocks++;
+
+  // section writes accepted since the last accepted COMMIT, which the shadow bank holds ahead of the
+  // bank in use
+  bit section_edit_open;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      section_edit_open <= 1'b0;
+    end else if (psel && penable && pready && pwrite && !pslverr) begin
+      if (paddr == ADDR_COMMIT && pstrb[0] && pwdata[0]) section_edit_open <= 1'b0;
+      else if (paddr >= ADDR_SEC_BASE && paddr < ADDR_SEC_BASE + 16'(DBP_SECTIONS) * SEC_STRIDE)
+        section_edit_open <= 1'b1;
+    end
+  end
 
   // With OVERFLOW alone enabled, irq rises in the fourth clock after the clock that drops a beat:
   // inc_overflow follows the drop, IRQ_STATUS takes the sampled event a clock later, and irq is
@@ -472,6 +488,47 @@ module tb_top;
     end
   endtask
 
+  // Latency against the target, only with every section on. The section registers read back the
+  // shadow bank, which is the bank in use once COMMIT_BUSY is clear and no section write has been
+  // accepted since the last COMMIT.
+  task automatic judge_latency();
+    logic [31:0] data;
+    int bypassed;
+    longint limit;
+    limit = LATENCY_TARGET_CLOCKS + ADC_REGISTER_CLOCKS;
+
+    apb_read(ADDR_STATUS, data);
+    checks++;
+    if (data[STATUS_COMMIT_BUSY_BIT] || section_edit_open) begin
+      fail($sformatf("latency not judged: the sections in use are unknown (STATUS %h, section write after the last COMMIT %b)",
+                     data, section_edit_open));
+      return;
+    end
+    bypassed = 0;
+    for (int section = 0; section < DBP_SECTIONS; section++) begin
+      apb_read(ADDR_SEC_BASE + 16'(section) * SEC_STRIDE + 16'(SEC_OFS_CTRL), data);
+      if (data[SEC_CTRL_BYPASS_BIT]) bypassed++;
+    end
+    if (bypassed != 0) begin
+      $display("result %s: latency not judged against the target, %0d of %0d sections bypassed", name,
+               bypassed, DBP_SECTIONS);
+      return;
+    end
+
+    checks++;
+    if (latency_samples == 0) begin
+      $display("result %s: latency not judged against the target, no beat measured with all sections on",
+               name);
+      fail("no latency measured with all sections on");
+    end else begin
+      $display("result %s: latency judged against the target with all %0d sections on, %0d..%0d clocks from the ADC port, limit %0d (%0d from the ingress input plus %0d)",
+               name, DBP_SECTIONS, latency_min, latency_max, limit, LATENCY_TARGET_CLOCKS,
+               ADC_REGISTER_CLOCKS);
+      if (latency_max > limit)
+        fail($sformatf("latency %0d clocks from the ADC port exceeds the limit of %0d", latency_max, limit));
+    end
+  endtask
+
   task automatic report_and_check();
     real snr_design, snr_model;
     int err_design, err_model, bits_design, bits_model;
@@ -530,6 +587,7 @@ module tb_top;
       any_format_figures();
       checks++;
       if (latency_max - latency_min > 1) fail("latency varies by more than the block parity");
+      judge_latency();
       return;
     end
 
@@ -581,6 +639,7 @@ module tb_top;
            ));
     // a beat that ends on the second word of a bulk cd block leaves one clock later
     if (latency_max - latency_min > 1) fail("latency varies by more than the block parity");
+    judge_latency();
   endtask
 
   // SNR of the float chain on the same record, written by the case generator
@@ -857,6 +916,7 @@ module tb_top;
       if (turns[0] != expected_turns)
         fail($sformatf("output turned %0d times, the case expects %0d", turns[0], expected_turns));
     end
+    judge_latency();
   endtask
 
   // The reference record runs first and the case record after a reset, each against its own model.
@@ -1350,6 +1410,7 @@ module tb_top;
     watchdog_limit = 64'(words + phase_a_words) * 4 + 200000;
     latency_min = 64'h7FFF_FFFF;
     latency_max = 0;
+    latency_samples = 0;
     model = top_model_new(LANES);
     model_on = 1'b1;
 

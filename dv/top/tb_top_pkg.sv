@@ -10,6 +10,13 @@ package tb_top_pkg;
   localparam int B_CPR = 5;
   localparam int Q_TR = 7;
 
+  localparam int DBP_SECTIONS = 6;
+
+  // latency target with every section on, ingress input to LLR output
+  localparam int LATENCY_TARGET_CLOCKS = 320;
+  // the ADC word is registered once at the top, ahead of the ingress input
+  localparam int ADC_REGISTER_CLOCKS = 1;
+
   // chain model
   import "DPI-C" function chandle top_model_new(input int lanes);
   import "DPI-C" function void top_model_reset(input chandle model);
