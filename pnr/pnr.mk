@@ -12,23 +12,44 @@ PNR_PARENTS := ldb_fft ldb_ifft ldb_dbp_nl ldb_ing_skew ldb_ingress ldb_cpr_est
 PNR_BLOCKS ?= $(PNR_SLICES) $(PNR_UNITS) $(PNR_PARENTS)
 
 # blocks that a parent places as macros write their GDS and abstract, and a parent of
-# PNR_HIER is laid out with them; run the blocks first
+# PNR_HIER is laid out with them
 export PNR_MACRO_BLOCKS := ldb_fft ldb_ifft ldb_cd_mult_lane ldb_dbp_nl_lane ldb_dbp_fir_lane \
                            ldb_cpr_est ldb_cpr_refine
 export PNR_HIER := ldb_cd_bulk:ldb_fft,ldb_ifft,ldb_cd_mult_lane \
                    ldb_dbp_fir:ldb_dbp_fir_lane ldb_dbp_section:ldb_dbp_nl_lane,ldb_dbp_fir_lane \
                    ldb_cpr:ldb_cpr_est,ldb_cpr_refine
 
-.PHONY: pnr
+# blocks run side by side, each on PNR_CORES cores
+PNR_JOBS ?= 3
+export PNR_CORES ?= 2
 
-# one block after the other; every block runs and the target fails afterwards if any failed
+comma := ,
+pnr_children = $(subst $(comma), ,$(patsubst $(1):%,%,$(filter $(1):%,$(PNR_HIER))))
+pnr_result = $(PNR_DIR)/$(1)_l$(PNR_LANES)/result.txt
+
+.PHONY: pnr pnr-blocks
+
+# Every block runs, a parent after those of its macro blocks that are named with it, and the
+# target fails afterwards if any block did not pass. A parent whose macro block failed is not
+# run and has no result.
 pnr:
 	@mkdir -p $(PNR_DIR)
+	@rm -f $(foreach block,$(PNR_BLOCKS),$(call pnr_result,$(block)))
+	@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) -O pnr-blocks || true
+	@python3 pnr/summary.py --lanes $(PNR_LANES) --out $(PNR_DIR)/summary.txt \
+	  $(foreach block,$(PNR_BLOCKS),$(call pnr_result,$(block)))
 	@failed=""; \
 	for block in $(PNR_BLOCKS); do \
-	  pnr/run_block.sh $(SYN_HOOK) $(PNR_HOOK) $(EQ_HOOK) $$block $(PNR_LANES) $(PNR_DIR)/$${block}_l$(PNR_LANES) \
-	    $(SYN_MACROS) || failed="$$failed $$block"; \
+	  grep -qx "status=pass" $(PNR_DIR)/$${block}_l$(PNR_LANES)/result.txt 2>/dev/null || failed="$$failed $$block"; \
 	done; \
-	python3 pnr/summary.py --lanes $(PNR_LANES) --out $(PNR_DIR)/summary.txt \
-	  $(foreach block,$(PNR_BLOCKS),$(PNR_DIR)/$(block)_l$(PNR_LANES)/result.txt); \
 	if [ -n "$$failed" ]; then echo "pnr failed:$$failed"; exit 1; fi
+
+pnr-blocks: $(addprefix pnr-block-,$(PNR_BLOCKS))
+
+define PNR_BLOCK_RULE
+.PHONY: pnr-block-$(1)
+pnr-block-$(1): $(addprefix pnr-block-,$(filter $(call pnr_children,$(1)),$(PNR_BLOCKS)))
+	@pnr/run_block.sh $(SYN_HOOK) $(PNR_HOOK) $(EQ_HOOK) $(1) $(PNR_LANES) $(PNR_DIR)/$(1)_l$(PNR_LANES) \
+	  $(SYN_MACROS)
+endef
+$(foreach block,$(PNR_BLOCKS),$(eval $(call PNR_BLOCK_RULE,$(block))))
