@@ -12,6 +12,7 @@ module ldb_foe_power (
   localparam integer SYM_W = 12;
   localparam integer DIFF_PROD_W = 2 * SYM_W;
   localparam integer DIFF_W = 16;
+  localparam integer DIFF_SHIFT = 8;
   localparam integer SQUARE_PROD_W = 2 * DIFF_W;
   localparam integer SQUARE_W = 16;
   localparam integer POWER_W = 20;
@@ -33,30 +34,23 @@ module ldb_foe_power (
   wire signed [DIFF_PROD_W-1:0] zq_ii = z_im * q_im;
   wire signed [DIFF_PROD_W-1:0] zq_ir = z_im * q_re;
   wire signed [DIFF_PROD_W-1:0] zq_ri = z_re * q_im;
-  wire signed [DIFF_PROD_W:0] diff_re_wide =
-      {zq_rr[DIFF_PROD_W-1], zq_rr} + {zq_ii[DIFF_PROD_W-1], zq_ii};
-  wire signed [DIFF_PROD_W:0] diff_im_wide =
-      {zq_ir[DIFF_PROD_W-1], zq_ir} - {zq_ri[DIFF_PROD_W-1], zq_ri};
-  wire signed [DIFF_W-1:0] diff_re_next, diff_im_next;
+
+  // sums with the rounding half
+  localparam signed [DIFF_PROD_W-1:0] DIFF_HALF = 1 <<< (DIFF_SHIFT - 1);
+  wire signed [DIFF_W-1:0] diff_re_round, diff_im_round;
+  wire [DIFF_SHIFT-1:0] unused_diff_re_frac, unused_diff_im_frac;
+  assign {diff_re_round, unused_diff_re_frac} = zq_rr + zq_ii + DIFF_HALF;
+  assign {diff_im_round, unused_diff_im_frac} = zq_ir - zq_ri + DIFF_HALF;
+
+  // after rounding only the sum 2^23, from all four inputs at -2048, leaves the 16-bit range,
+  // so that one case is saturated and every other result is taken straight from the sum
+  localparam signed [SYM_W-1:0] SYM_MIN = {1'b1, {(SYM_W - 1) {1'b0}}};
+  localparam signed [DIFF_W-1:0] DIFF_MAX = {1'b0, {(DIFF_W - 1) {1'b1}}};
+  wire diff_re_sat =
+      (z_re == SYM_MIN) && (z_im == SYM_MIN) && (q_re == SYM_MIN) && (q_im == SYM_MIN);
+  wire signed [DIFF_W-1:0] diff_re_next = diff_re_sat ? DIFF_MAX : diff_re_round;
+  wire signed [DIFF_W-1:0] diff_im_next = diff_im_round;
   reg signed [DIFF_W-1:0] diff_re, diff_im;
-
-  ldb_round_sat #(
-      .IN_W (DIFF_PROD_W + 1),
-      .SHIFT(8),
-      .OUT_W(DIFF_W)
-  ) u_diff_re (
-      .din (diff_re_wide),
-      .dout(diff_re_next)
-  );
-
-  ldb_round_sat #(
-      .IN_W (DIFF_PROD_W + 1),
-      .SHIFT(8),
-      .OUT_W(DIFF_W)
-  ) u_diff_im (
-      .din (diff_im_wide),
-      .dout(diff_im_next)
-  );
 
   // square
   reg signed [SQUARE_PROD_W-1:0] dd_rr, dd_ii, dd_ri;
