@@ -34,7 +34,10 @@ module ldb_ing_skew #(
   localparam integer BRANCH = 32;
   localparam integer TREE_DEPTH = 2;
   localparam integer WINDOW_GROUPS = (WIN + BRANCH - 1) / BRANCH;
-  localparam integer SAMPLE_GROUPS = (LANES + BRANCH - 1) / BRANCH;
+  // A tap leaf feeds 8 slices, because synthesis shares the product recoding of a leaf
+  // among the slices that it feeds.
+  localparam integer COEF_GROUP = 8;
+  localparam integer SAMPLE_GROUPS = (LANES + COEF_GROUP - 1) / COEF_GROUP;
 
   // active settings, one clock ahead of the window
   // The early copy runs on the valid and token of the stage before the unit, so its next value
@@ -94,7 +97,9 @@ module ldb_ing_skew #(
   reg [4*TAIL*DIN_W-1:0] tail;
 
   // window and pipeline control
-  reg [4*WIN*DIN_W-1:0] window;
+  // Each sample slice registers its own eight window samples, because one shared register per
+  // sample drove the products of eight slices and missed the clock.
+  wire [4*WIN*DIN_W-1:0] window_next;
   reg window_valid;
   reg window_token;
   reg pair_valid;
@@ -185,17 +190,15 @@ module ldb_ing_skew #(
       for (l = 0; l < WIN; l = l + 1) begin : g_window
         wire [2:0] delay = delay_leaf[3*(l/BRANCH)+:3];
 
-        always @(posedge clk) begin
-          window[(k*WIN+l)*DIN_W+:DIN_W] <= cat[(l+7-{29'd0, delay})*DIN_W+:DIN_W];
-        end
+        assign window_next[(k*WIN+l)*DIN_W+:DIN_W] = cat[(l+7-{29'd0, delay})*DIN_W+:DIN_W];
       end
 
       // one slice per output sample, on window samples l to l + 7
       for (l = 0; l < LANES; l = l + 1) begin : g_sample
         ldb_ing_skew_sample u_sample (
             .clk        (clk),
-            .skew_coef  (coef_leaf[LANE_COEF_W*(l/BRANCH)+:LANE_COEF_W]),
-            .skew_taps  (window[(k*WIN+l)*DIN_W+:TAPS*DIN_W]),
+            .skew_coef  (coef_leaf[LANE_COEF_W*(l/COEF_GROUP)+:LANE_COEF_W]),
+            .skew_taps  (window_next[(k*WIN+l)*DIN_W+:TAPS*DIN_W]),
             .skew_sample(skew_dout[(k*LANES+l)*FIR_W+:FIR_W])
         );
       end

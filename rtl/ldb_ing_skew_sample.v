@@ -15,6 +15,15 @@ module ldb_ing_skew_sample (
   localparam integer PAIR_W = 24;
   localparam integer ACC_W = 26;
 
+  // window samples
+  // The keep stops synthesis from joining the copies that neighbouring slices hold of the
+  // same sample.
+  (* keep *) reg [TAPS*DIN_W-1:0] taps;
+
+  always @(posedge clk) begin
+    taps <= skew_taps;
+  end
+
   // tap products in pairs, then the sum
   reg [PAIRS*PAIR_W-1:0] pair;
   wire signed [ACC_W-1:0] acc;
@@ -25,8 +34,8 @@ module ldb_ing_skew_sample (
     for (p = 0; p < PAIRS; p = p + 1) begin : g_pair
       wire signed [COEF_W-1:0] coef_even = skew_coef[(2*p)*COEF_W+:COEF_W];
       wire signed [COEF_W-1:0] coef_odd = skew_coef[(2*p+1)*COEF_W+:COEF_W];
-      wire signed [ DIN_W-1:0] tap_even = skew_taps[(7-2*p)*DIN_W+:DIN_W];
-      wire signed [ DIN_W-1:0] tap_odd = skew_taps[(6-2*p)*DIN_W+:DIN_W];
+      wire signed [ DIN_W-1:0] tap_even = taps[(7-2*p)*DIN_W+:DIN_W];
+      wire signed [ DIN_W-1:0] tap_odd = taps[(6-2*p)*DIN_W+:DIN_W];
       wire signed [PAIR_W-1:0] pair_sum = coef_even * tap_even + coef_odd * tap_odd;
 
       always @(posedge clk) begin

@@ -369,7 +369,7 @@ word waiting in the look-ahead register, uses the new settings.
 
 The active delays and coefficients reach the window and the sample slices
 through fan-out trees (``ldb_fanout``) of two register stages, with one leaf
-copy per group of 32 window samples or 32 sample slices of a lane. To keep
+copy per group of 32 window samples or 8 sample slices of a lane. To keep
 the loads on the words given above, the active copy that feeds the trees is
 kept one clock ahead. It is loaded from the valid and token of the DC
 removal stage, which reach the skew one clock later, and its next value
@@ -469,7 +469,10 @@ addition in the same stage. The adder trees of the word sums take one level
 per stage. The DC recurrence is one three-operand addition per valid word,
 and each IQ recurrence one addition followed by its limit. The skew FIR uses
 eight 11 by 12 products per sample and lane, summed in pairs in the product
-stage. The IQ correction uses a 12 by 13 and a 12 by 14 product per sample
+stage. The window register is held in the sample slices, each of which
+registers its own eight window samples, so a window register drives the
+products of one slice only. A tap leaf feeds 8 slices, because synthesis
+shares the recoding of a coefficient among the products that it feeds. The IQ correction uses a 12 by 13 and a 12 by 14 product per sample
 and polarization, and its statistics three 10 by 10 products.
 
 The updates of the two loops wait in queues of 16 (DC) and 32 (IQ) entries,
