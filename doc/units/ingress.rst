@@ -483,7 +483,8 @@ entry is removed for every word that passes the point where it is used.
 Synthesis at LANES = 16 against the slow-corner library meets the 2083 ps
 clock with 24 ps to spare, by the estimate before placement, with 208,000
 cells. The latest path is the tap-pair product of the skew FIR. The unit has
-not been synthesized at LANES = 256 or placed. The IQ correction with the
+not been synthesized flat at LANES = 256. It is laid out at LANES = 16 with
+``ldb_ing_skew`` placed as a macro (``make pnr``, layout page). The IQ correction with the
 IQ_SHIFT that travels with the word has 61,119 cells at LANES = 16 and meets
 the clock by 45 ps on its gain product (``make synth UNIT=ldb_ing_iq
 LANES=16``).
