@@ -4,7 +4,7 @@ module ldb_cd_scan #(
     parameter integer LANES = 256
 ) (
     input  wire               clk,
-    input  wire               rst_n,
+    input  wire [        1:0] rst_n,
     input  wire [8*LANES-1:0] scan_band_x,
     input  wire [8*LANES-1:0] scan_band_y,
     input  wire               scan_bin_valid,
@@ -137,29 +137,14 @@ module ldb_cd_scan #(
   wire [CAND_W-1:0] low_high = fine_low + fine_span;
   wire [CAND_W-1:0] fine_used_wide = {{(CAND_W - 17) {1'b0}}, fine_used};
 
-  // Reset copies, the last stage of the reset tree. The unit has about 1,400 reset registers at
-  // 256 lanes, so the cost compare and the ramp take one copy and the rest of the control the
-  // other. The top feeds rst_n from the stage before.
+  // Reset groups, each cleared by its own leaf of the reset tree. The unit has about 1,400 reset
+  // registers at 256 lanes, so the cost compare and the ramp take one leaf and the rest of the
+  // control the other.
   localparam integer RST_CONTROL = 0;
   localparam integer RST_COST = 1;
-  localparam integer RST_COPIES = 2;
 
-  wire [RST_COPIES-1:0] rst_copy_n;
-
-  ldb_fanout #(
-      .WIDTH      (1),
-      .LEAVES     (RST_COPIES),
-      .DEPTH      (1),
-      .RESET_VALUE(1'b0)
-  ) u_rst_copy (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .din  (1'b1),
-      .dout (rst_copy_n)
-  );
-
-  always @(posedge clk or negedge rst_copy_n[RST_CONTROL]) begin
-    if (!rst_copy_n[RST_CONTROL]) begin
+  always @(posedge clk or negedge rst_n[RST_CONTROL]) begin
+    if (!rst_n[RST_CONTROL]) begin
       scan_bin_valid_q <= 1'b0;
       scan_bin_half_q  <= 1'b0;
       scan_start_q     <= 1'b0;
@@ -182,8 +167,8 @@ module ldb_cd_scan #(
   wire compare_coarse_done;
   wire compare_fine_done;
 
-  always @(posedge clk or negedge rst_copy_n[RST_CONTROL]) begin
-    if (!rst_copy_n[RST_CONTROL]) begin
+  always @(posedge clk or negedge rst_n[RST_CONTROL]) begin
+    if (!rst_n[RST_CONTROL]) begin
       state       <= ST_IDLE;
       log2_blocks <= FLOOR;
       log2_fine   <= FLOOR;
@@ -327,8 +312,8 @@ module ldb_cd_scan #(
   wire interp_busy;
 
   // taken from the port start as well, so that busy still rises in the clock after scan_start
-  always @(posedge clk or negedge rst_copy_n[RST_CONTROL]) begin
-    if (!rst_copy_n[RST_CONTROL]) scan_busy <= 1'b0;
+  always @(posedge clk or negedge rst_n[RST_CONTROL]) begin
+    if (!rst_n[RST_CONTROL]) scan_busy <= 1'b0;
     else scan_busy <= scan_start || scan_start_q || (state != ST_IDLE) || interp_busy;
   end
 
@@ -348,7 +333,7 @@ module ldb_cd_scan #(
       .CANDS(CANDS)
   ) u_ramp (
       .clk      (clk),
-      .rst_n    (rst_copy_n[RST_COST]),
+      .rst_n    (rst_n[RST_COST]),
       .gen_start(gen_start),
       .gen_stop (scan_abort_q),
       .gen_bank (gen_bank),
@@ -373,7 +358,7 @@ module ldb_cd_scan #(
       .CANDS(CANDS)
   ) u_corr (
       .clk           (clk),
-      .rst_n         (rst_copy_n[RST_CONTROL]),
+      .rst_n         (rst_n[RST_CONTROL]),
       .flush         (restart),
       .scan_band_x   (scan_band_x_q),
       .scan_band_y   (scan_band_y_q),
@@ -396,8 +381,8 @@ module ldb_cd_scan #(
   reg [FLAG_DELAY-1:0] fine_pipe;
   reg [FLAG_DELAY-1:0] end_pipe;
 
-  always @(posedge clk or negedge rst_copy_n[RST_CONTROL]) begin
-    if (!rst_copy_n[RST_CONTROL]) begin
+  always @(posedge clk or negedge rst_n[RST_CONTROL]) begin
+    if (!rst_n[RST_CONTROL]) begin
       fine_pipe <= {FLAG_DELAY{1'b0}};
       end_pipe  <= {FLAG_DELAY{1'b0}};
     end else begin
@@ -429,8 +414,8 @@ module ldb_cd_scan #(
   reg [3:0] cost_shift;
 
   // the shift is chosen a clock ahead from the flag that arrives with the pass
-  always @(posedge clk or negedge rst_copy_n[RST_CONTROL]) begin
-    if (!rst_copy_n[RST_CONTROL]) cost_shift <= FLOOR;
+  always @(posedge clk or negedge rst_n[RST_CONTROL]) begin
+    if (!rst_n[RST_CONTROL]) cost_shift <= FLOOR;
     else cost_shift <= fine_pipe[FLAG_DELAY-2] ? log2_fine : log2_blocks;
   end
 
@@ -442,8 +427,8 @@ module ldb_cd_scan #(
   endgenerate
 
   integer slot;
-  always @(posedge clk or negedge rst_copy_n[RST_COST]) begin
-    if (!rst_copy_n[RST_COST]) begin
+  always @(posedge clk or negedge rst_n[RST_COST]) begin
+    if (!rst_n[RST_COST]) begin
       for (slot = 0; slot < CANDS; slot = slot + 1) begin
         hold_cost[slot] <= {COST_W{1'b0}};
         hold_disp[slot] <= 16'd0;
@@ -511,8 +496,8 @@ module ldb_cd_scan #(
   reg right_valid;
   reg [COST_W-1:0] right_cost;
 
-  always @(posedge clk or negedge rst_copy_n[RST_CONTROL]) begin
-    if (!rst_copy_n[RST_CONTROL]) begin
+  always @(posedge clk or negedge rst_n[RST_CONTROL]) begin
+    if (!rst_n[RST_CONTROL]) begin
       prev_valid    <= 1'b0;
       prev_cost     <= {COST_W{1'b0}};
       left_valid    <= 1'b0;
@@ -575,8 +560,8 @@ module ldb_cd_scan #(
   wire signed [35:0] slope_wide = {{3{slope_s2[32]}}, slope_s2};
   wire [3:0] unused_estimate_high = estimate_s6[19:16];
 
-  always @(posedge clk or negedge rst_copy_n[RST_CONTROL]) begin
-    if (!rst_copy_n[RST_CONTROL]) interp_valid <= {INTERP_STAGES{1'b0}};
+  always @(posedge clk or negedge rst_n[RST_CONTROL]) begin
+    if (!rst_n[RST_CONTROL]) interp_valid <= {INTERP_STAGES{1'b0}};
     else if (restart) interp_valid <= {INTERP_STAGES{1'b0}};
     else interp_valid <= {interp_valid[INTERP_STAGES-2:0], fine_done_pulse};
   end
@@ -618,8 +603,8 @@ module ldb_cd_scan #(
   end
 
   // results
-  always @(posedge clk or negedge rst_copy_n[RST_CONTROL]) begin
-    if (!rst_copy_n[RST_CONTROL]) begin
+  always @(posedge clk or negedge rst_n[RST_CONTROL]) begin
+    if (!rst_n[RST_CONTROL]) begin
       scan_done   <= 1'b0;
       scan_est    <= 16'd0;
       result_cost <= {COST_W{1'b0}};

@@ -45,8 +45,16 @@ module ldb_mimo_eq (
   localparam integer UPD_SYM_W = 2 * SYM_W * UPD;
   localparam integer DD_BUS_W = 2 * MIMO_DD_W * UPD;
 
+  // Reset groups, each cleared by its own leaf of the reset tree. The accumulators and the host
+  // image hold over 4,000 reset registers, so each filter has one leaf for its accumulators and
+  // one for its image.
+  localparam integer RST_FILTER = 0;
+  localparam integer RST_UPDATE = 1;
+  localparam integer RST_TAPS = 2;
+  localparam integer RST_COPIES = RST_TAPS + 2 * MIMO_FILTERS;
+
   input wire clk;
-  input wire rst_n;
+  input wire [RST_COPIES-1:0] rst_n;
   input wire commit_now;
   input wire [3:0] sh_mimo_taps;
   input wire [1:0] sh_format;
@@ -78,28 +86,6 @@ module ldb_mimo_eq (
   output wire inc_mimo_drop;
   output wire inc_mimo_repeat;
 
-  // Reset copies, the last stage of the reset tree. The accumulators and the host image hold
-  // over 4,000 reset registers, so each filter has one copy for its accumulators and one for its
-  // image. The top feeds rst_n from the stage before.
-  localparam integer RST_FILTER = 0;
-  localparam integer RST_UPDATE = 1;
-  localparam integer RST_TAPS = 2;
-  localparam integer RST_COPIES = RST_TAPS + 2 * MIMO_FILTERS;
-
-  wire [RST_COPIES-1:0] rst_copy_n;
-
-  ldb_fanout #(
-      .WIDTH      (1),
-      .LEAVES     (RST_COPIES),
-      .DEPTH      (1),
-      .RESET_VALUE(1'b0)
-  ) u_rst_copy (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .din  (1'b1),
-      .dout (rst_copy_n)
-  );
-
   // Port stage. The input valid is registered as six copies, one for the window former, one for
   // the update control, the row registers and the tap checks, and one per 32 gradient slices, so
   // the word that moves every pipeline of the unit reaches it from a register of few loads.
@@ -111,7 +97,7 @@ module ldb_mimo_eq (
   localparam integer GRAD_COPIES = (MIMO_FILTERS * MIMO_NTAPS + 31) / 32;
   localparam integer VALID_COPIES = VALID_GRAD + GRAD_COPIES;
 
-  wire port_rst_n = rst_copy_n[RST_UPDATE];
+  wire port_rst_n = rst_n[RST_UPDATE];
   wire [VALID_COPIES-1:0] valid_port;
   reg token_port;
   reg [SMP_BUS_W-1:0] x_port;
@@ -201,7 +187,7 @@ module ldb_mimo_eq (
       .UPD  (UPD)
   ) u_filter (
       .clk           (clk),
-      .rst_n         (rst_copy_n[RST_FILTER]),
+      .rst_n         (rst_n[RST_FILTER]),
       .commit_now    (commit_port),
       .sh_mimo_taps  (taps_port),
       .mimo_x_in     (x_port),
@@ -223,8 +209,8 @@ module ldb_mimo_eq (
       .UPD  (UPD)
   ) u_update (
       .clk                     (clk),
-      .rst_n                   (rst_copy_n[RST_UPDATE]),
-      .mup_tap_rst_n           (rst_copy_n[RST_TAPS+:2*MIMO_FILTERS]),
+      .rst_n                   (rst_n[RST_UPDATE]),
+      .mup_tap_rst_n           (rst_n[RST_TAPS+:2*MIMO_FILTERS]),
       .commit_now              (commit_now),
       .sh_format               (sh_format),
       .cfg_eff_mimo_mode       (mode_port),

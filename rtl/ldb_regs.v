@@ -4,7 +4,7 @@ module ldb_regs #(
     parameter integer LANES = 256
 ) (
     input  wire                   clk,
-    input  wire                   rst_n,
+    input  wire [           14:0] rst_n,
     input  wire                   psel,
     // the byte offset, PENABLE and the protection bits are ignored
     /* verilator lint_off UNUSEDSIGNAL */
@@ -185,9 +185,9 @@ module ldb_regs #(
   localparam [2:0] LAST_SECTION = 3'd5;
   localparam [3:0] LAST_SEC_TAP = 4'd12;
 
-  // Reset copies, the last stage of the reset tree. The block holds over 3,000 reset registers,
-  // too many for one net, so each register group has its own copy (the sections one per section
-  // and one for the skew coefficients). The top feeds rst_n from the stage before.
+  // Reset groups, each cleared by its own leaf of the reset tree. The block holds over 3,000
+  // reset registers, too many for one net, so every register group has a leaf (the sections one
+  // per section and one for the skew coefficients).
   localparam integer RST_ACCESS = 0;
   localparam integer RST_CTRL = 1;
   localparam integer RST_INGRESS = 2;
@@ -198,21 +198,6 @@ module ldb_regs #(
   localparam integer RST_COMMIT = 7;
   localparam integer RST_SECTIONS = 8;
   localparam integer RST_SECTION_COPIES = 7;
-  localparam integer RST_COPIES = RST_SECTIONS + RST_SECTION_COPIES;
-
-  wire [RST_COPIES-1:0] rst_copy_n;
-
-  ldb_fanout #(
-      .WIDTH      (1),
-      .LEAVES     (RST_COPIES),
-      .DEPTH      (1),
-      .RESET_VALUE(1'b0)
-  ) u_rst_copy (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .din  (1'b1),
-      .dout (rst_copy_n)
-  );
 
   // Port samples. Every unit input that feeds more than one level of logic is registered here
   // first, so status reads, counters and the interrupt see their unit one clock late. adc_valid
@@ -292,8 +277,8 @@ module ldb_regs #(
   reg              ev_locked_q;
   reg              ev_cap_done_q;
 
-  always @(posedge clk or negedge rst_copy_n[RST_EVENTS]) begin
-    if (!rst_copy_n[RST_EVENTS]) begin
+  always @(posedge clk or negedge rst_n[RST_EVENTS]) begin
+    if (!rst_n[RST_EVENTS]) begin
       inc_clip_xi_q     <= {CLIP_W{1'b0}};
       inc_clip_xq_q     <= {CLIP_W{1'b0}};
       inc_clip_yi_q     <= {CLIP_W{1'b0}};
@@ -336,8 +321,8 @@ module ldb_regs #(
   reg cdb_bin_valid_early_q;
   reg cdb_bin_half_early_q;
 
-  always @(posedge clk or negedge rst_copy_n[RST_COMMIT]) begin
-    if (!rst_copy_n[RST_COMMIT]) begin
+  always @(posedge clk or negedge rst_n[RST_COMMIT]) begin
+    if (!rst_n[RST_COMMIT]) begin
       pk_token_out_q        <= 1'b0;
       cdc_done_q            <= 1'b0;
       seq_bank_req_q        <= 1'b0;
@@ -366,7 +351,7 @@ module ldb_regs #(
 
   ldb_regs_apb u_apb (
       .clk       (clk),
-      .rst_n     (rst_copy_n[RST_ACCESS]),
+      .rst_n     (rst_n[RST_ACCESS]),
       .psel      (psel),
       .pwrite    (pwrite),
       .paddr     (paddr),
@@ -480,7 +465,7 @@ module ldb_regs #(
       .LANES(LANES)
   ) u_ctrl (
       .clk            (clk),
-      .rst_n          (rst_copy_n[RST_CTRL]),
+      .rst_n          (rst_n[RST_CTRL]),
       .write          (write_stage),
       .word           (word),
       .write_word     (write_word),
@@ -523,7 +508,7 @@ module ldb_regs #(
 
   ldb_regs_ingress u_ingress (
       .clk         (clk),
-      .rst_n       (rst_copy_n[RST_INGRESS]),
+      .rst_n       (rst_n[RST_INGRESS]),
       .write       (write_stage),
       .word        (word),
       .write_word  (write_word),
@@ -563,7 +548,7 @@ module ldb_regs #(
       .LANES(LANES)
   ) u_cd (
       .clk             (clk),
-      .rst_n           (rst_copy_n[RST_CD]),
+      .rst_n           (rst_n[RST_CD]),
       .write           (write_stage),
       .word            (word),
       .write_word      (write_word),
@@ -604,8 +589,8 @@ module ldb_regs #(
   wire foe_track_host;
   wire foe_freeze_host;
 
-  always @(posedge clk or negedge rst_copy_n[RST_RECOVERY]) begin
-    if (!rst_copy_n[RST_RECOVERY]) begin
+  always @(posedge clk or negedge rst_n[RST_RECOVERY]) begin
+    if (!rst_n[RST_RECOVERY]) begin
       cfg_foe_ctrl_acq    <= RST_FOE_ACQ;
       cfg_foe_ctrl_track  <= RST_FOE_TRACK;
       cfg_foe_ctrl_freeze <= RST_FOE_FREEZE;
@@ -618,7 +603,7 @@ module ldb_regs #(
 
   ldb_regs_recovery u_recovery (
       .clk            (clk),
-      .rst_n          (rst_copy_n[RST_RECOVERY]),
+      .rst_n          (rst_n[RST_RECOVERY]),
       .write          (write_stage),
       .word           (word),
       .write_word     (write_word),
@@ -661,7 +646,7 @@ module ldb_regs #(
 
   ldb_regs_monitor u_monitor (
       .clk              (clk),
-      .rst_n            (rst_copy_n[RST_MONITOR]),
+      .rst_n            (rst_n[RST_MONITOR]),
       .write            (write_stage),
       .read             (read_ok),
       .word             (word),
@@ -699,7 +684,7 @@ module ldb_regs #(
   // sections and skew coefficients
   ldb_regs_sections u_sections (
       .clk            (clk),
-      .sec_rst_n      (rst_copy_n[RST_SECTIONS+:RST_SECTION_COPIES]),
+      .sec_rst_n      (rst_n[RST_SECTIONS+:RST_SECTION_COPIES]),
       .write          (shadow_stage),
       .merged         (merged_stage),
       .sec_index      (write_sec_index),
@@ -790,8 +775,8 @@ module ldb_regs #(
   wire [IRQ_BITS-1:0] irq_clear = irq_status_write ?
       (apb_wdata[IRQ_BITS-1:0] & byte_mask[IRQ_BITS-1:0]) : {IRQ_BITS{1'b0}};
 
-  always @(posedge clk or negedge rst_copy_n[RST_ACCESS]) begin
-    if (!rst_copy_n[RST_ACCESS]) begin
+  always @(posedge clk or negedge rst_n[RST_ACCESS]) begin
+    if (!rst_n[RST_ACCESS]) begin
       write_stage     <= 1'b0;
       shadow_stage    <= 1'b0;
       commit_stage    <= 1'b0;
@@ -819,7 +804,7 @@ module ldb_regs #(
 
   ldb_regs_events u_events (
       .clk            (clk),
-      .rst_n          (rst_copy_n[RST_EVENTS]),
+      .rst_n          (rst_n[RST_EVENTS]),
       .counter_clear  (counter_stage),
       .counter_index  (write_word[3:0]),
       .irq_clear      (irq_clear_stage),
@@ -845,8 +830,8 @@ module ldb_regs #(
       .irq_status     (irq_status)
   );
 
-  always @(posedge clk or negedge rst_copy_n[RST_EVENTS]) begin
-    if (!rst_copy_n[RST_EVENTS]) irq <= 1'b0;
+  always @(posedge clk or negedge rst_n[RST_EVENTS]) begin
+    if (!rst_n[RST_EVENTS]) irq <= 1'b0;
     else irq <= |(irq_status & irq_enable);
   end
 
@@ -855,7 +840,7 @@ module ldb_regs #(
       .LANES(LANES)
   ) u_commit (
       .clk            (clk),
-      .rst_n          (rst_copy_n[RST_COMMIT]),
+      .rst_n          (rst_n[RST_COMMIT]),
       .commit_req     (commit_stage),
       .commit_coming  (write_ok && commit_request),
       .stall_clocks   (stall_clocks),
@@ -891,8 +876,8 @@ module ldb_regs #(
   );
 
   // write pulses, registered with their merged values
-  always @(posedge clk or negedge rst_copy_n[RST_ACCESS]) begin
-    if (!rst_copy_n[RST_ACCESS]) begin
+  always @(posedge clk or negedge rst_n[RST_ACCESS]) begin
+    if (!rst_n[RST_ACCESS]) begin
       tr_phase_wr  <= 1'b0;
       foe_freq_wr  <= 1'b0;
       mimo_tap_wr  <= 1'b0;

@@ -2,13 +2,11 @@
 
 module ldb_rst_sync #(
     parameter integer COPIES = 1,
-    parameter integer EARLY = 1,
     parameter integer DEPTH = 1
 ) (
     input  wire              clk,
     input  wire              rst_n_in,
-    output wire [COPIES-1:0] rst_n_out,
-    output wire [ EARLY-1:0] rst_n_early
+    output wire [COPIES-1:0] rst_n_out
 );
 
   // synchronizer stages
@@ -39,25 +37,6 @@ module ldb_rst_sync #(
       .din  (sync_q),
       .dout (rst_n_out)
   );
-
-  // copies one stage short, for blocks that hold the last stage themselves
-  generate
-    if (DEPTH > 1) begin : g_early
-      ldb_fanout #(
-          .WIDTH      (1),
-          .LEAVES     (EARLY),
-          .DEPTH      (DEPTH - 1),
-          .RESET_VALUE(1'b0)
-      ) u_early (
-          .clk  (clk),
-          .rst_n(rst_n_in),
-          .din  (sync_q),
-          .dout (rst_n_early)
-      );
-    end else begin : g_early_sync
-      assign rst_n_early = {EARLY{sync_q}};
-    end
-  endgenerate
 
 endmodule
 

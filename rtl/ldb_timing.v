@@ -4,7 +4,7 @@ module ldb_timing #(
     parameter integer LANES = 256
 ) (
     input  wire               clk,
-    input  wire               rst_n,
+    input  wire [        2:0] rst_n,
     input  wire [8*LANES-1:0] tr_band_x,
     input  wire [8*LANES-1:0] tr_band_y,
     input  wire               tr_bin_valid,
@@ -42,26 +42,10 @@ module ldb_timing #(
   localparam integer ERR_SHIFT = LOG2_L - 3;
   localparam integer PIPE = 4 + LEVELS;
 
-  // Reset copies, the last stage of the reset tree. The correction copy alone holds 24 reset
-  // registers per offset (1,512 at 256 lanes), so it takes two copies and the loop a third. The
-  // top feeds rst_n from the stage before.
+  // Reset groups, each cleared by its own leaf of the reset tree. The correction holds 24 reset
+  // registers per offset (1,512 at 256 lanes), so it takes two leaves and the loop a third.
   localparam integer RST_LOOP = 0;
   localparam integer RST_CORR = 1;
-  localparam integer RST_COPIES = 3;
-
-  wire [RST_COPIES-1:0] rst_copy_n;
-
-  ldb_fanout #(
-      .WIDTH      (1),
-      .LEAVES     (RST_COPIES),
-      .DEPTH      (1),
-      .RESET_VALUE(1'b0)
-  ) u_rst_copy (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .din  (1'b1),
-      .dout (rst_copy_n)
-  );
 
   // port samples
   reg tr_bin_valid_q;
@@ -82,8 +66,8 @@ module ldb_timing #(
   reg [4:0] cfg_tr_gain_ki_shift_q;
   reg [15:0] cfg_tr_phase_q;
 
-  always @(posedge clk or negedge rst_copy_n[RST_LOOP]) begin
-    if (!rst_copy_n[RST_LOOP]) begin
+  always @(posedge clk or negedge rst_n[RST_LOOP]) begin
+    if (!rst_n[RST_LOOP]) begin
       tr_bin_valid_q         <= 1'b0;
       tr_bin_half_q          <= 1'b0;
       tr_bin_token_q         <= 1'b0;
@@ -138,8 +122,8 @@ module ldb_timing #(
   reg            token_pipe;
   reg            swap_pipe;
 
-  always @(posedge clk or negedge rst_copy_n[RST_LOOP]) begin
-    if (!rst_copy_n[RST_LOOP]) begin
+  always @(posedge clk or negedge rst_n[RST_LOOP]) begin
+    if (!rst_n[RST_LOOP]) begin
       valid_pipe <= {PIPE{1'b0}};
       half_pipe  <= {PIPE{1'b0}};
       token_pipe <= 1'b0;
@@ -157,8 +141,8 @@ module ldb_timing #(
   localparam [2:0] FOLLOW_CLOCKS = 3'd7;
   reg [2:0] follow_count;
 
-  always @(posedge clk or negedge rst_copy_n[RST_LOOP]) begin
-    if (!rst_copy_n[RST_LOOP]) follow_count <= 3'd0;
+  always @(posedge clk or negedge rst_n[RST_LOOP]) begin
+    if (!rst_n[RST_LOOP]) follow_count <= 3'd0;
     else if (commit_now_q) follow_count <= FOLLOW_CLOCKS;
     else if (tr_bin_valid_q) follow_count <= 3'd0;
     else if (follow_count != 3'd0) follow_count <= follow_count - 3'd1;
@@ -180,8 +164,8 @@ module ldb_timing #(
 
       reg [23:0] active_q;
 
-      always @(posedge clk or negedge rst_copy_n[COPY]) begin
-        if (!rst_copy_n[COPY]) active_q <= {12'd0, 12'd1024};
+      always @(posedge clk or negedge rst_n[COPY]) begin
+        if (!rst_n[COPY]) active_q <= {12'd0, 12'd1024};
         else if (corr_load || commit_now_q || corr_follow) active_q <= corr_next[24*d+:24];
       end
 
@@ -321,8 +305,8 @@ module ldb_timing #(
       .dout(err_round)
   );
 
-  always @(posedge clk or negedge rst_copy_n[RST_LOOP]) begin
-    if (!rst_copy_n[RST_LOOP]) begin
+  always @(posedge clk or negedge rst_n[RST_LOOP]) begin
+    if (!rst_n[RST_LOOP]) begin
       block_valid <= 1'b0;
       err_valid   <= 1'b0;
       st_tr_err   <= 16'd0;
@@ -364,8 +348,8 @@ module ldb_timing #(
     step_prop_q <= step_prop;
   end
 
-  always @(posedge clk or negedge rst_copy_n[RST_LOOP]) begin
-    if (!rst_copy_n[RST_LOOP]) begin
+  always @(posedge clk or negedge rst_n[RST_LOOP]) begin
+    if (!rst_n[RST_LOOP]) begin
       update_gain <= 1'b0;
       update_int <= 1'b0;
       integrator <= 32'sd0;

@@ -38,8 +38,9 @@ module ldb_top #(
   localparam integer DD_BUS_W = 2 * SYM_W * UPD;
   localparam integer ROT_BUS_W = 2 * ROT_W * UPD;
 
-  // reset tree, one leaf per unit, and copies a stage short for the register block, the timing
-  // unit, the CD scan and the MIMO, which hold the last stage themselves
+  // Reset tree, one leaf per unit. A unit with more reset registers than one net may reach
+  // takes one leaf per reset group (the register block, the timing unit, the CD scan and the
+  // MIMO), so every clear inside a unit comes straight from its reset input.
   localparam integer RST_INGRESS = 0;
   localparam integer RST_CD_BULK = 1;
   localparam integer RST_SEQ = 2;
@@ -50,26 +51,26 @@ module ldb_top #(
   localparam integer RST_PMON = 7;
   localparam integer RST_LLR_PACK = 8;
   localparam integer RST_CAPTURE = 9;
-  localparam integer RST_COPIES = 10;
-  localparam integer RST_EARLY_REGS = 0;
-  localparam integer RST_EARLY_TIMING = 1;
-  localparam integer RST_EARLY_CD_SCAN = 2;
-  localparam integer RST_EARLY_MIMO = 3;
-  localparam integer RST_EARLY_COPIES = 4;
+  localparam integer RST_REGS = 10;
+  localparam integer RST_REGS_COPIES = 15;
+  localparam integer RST_TIMING = RST_REGS + RST_REGS_COPIES;
+  localparam integer RST_TIMING_COPIES = 3;
+  localparam integer RST_CD_SCAN = RST_TIMING + RST_TIMING_COPIES;
+  localparam integer RST_CD_SCAN_COPIES = 2;
+  localparam integer RST_MIMO = RST_CD_SCAN + RST_CD_SCAN_COPIES;
+  localparam integer RST_MIMO_COPIES = 10;
+  localparam integer RST_COPIES = RST_MIMO + RST_MIMO_COPIES;
   localparam integer RST_DEPTH = 2;
 
-  wire [      RST_COPIES-1:0] rst_sync_n;
-  wire [RST_EARLY_COPIES-1:0] rst_early_n;
+  wire [RST_COPIES-1:0] rst_sync_n;
 
   ldb_rst_sync #(
       .COPIES(RST_COPIES),
-      .EARLY (RST_EARLY_COPIES),
       .DEPTH (RST_DEPTH)
   ) u_rst_sync (
-      .clk        (clk),
-      .rst_n_in   (rst_n),
-      .rst_n_out  (rst_sync_n),
-      .rst_n_early(rst_early_n)
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_sync_n)
   );
 
   // The ADC word waits one clock here. The register block sees adc_valid at the port, one clock
@@ -275,7 +276,7 @@ module ldb_top #(
       .LANES(LANES)
   ) u_regs (
       .clk                       (clk),
-      .rst_n                     (rst_early_n[RST_EARLY_REGS]),
+      .rst_n                     (rst_sync_n[RST_REGS+:RST_REGS_COPIES]),
       .psel                      (psel),
       .penable                   (penable),
       .pwrite                    (pwrite),
@@ -532,7 +533,7 @@ module ldb_top #(
       .LANES(LANES)
   ) u_timing (
       .clk                 (clk),
-      .rst_n               (rst_early_n[RST_EARLY_TIMING]),
+      .rst_n               (rst_sync_n[RST_TIMING+:RST_TIMING_COPIES]),
       .tr_band_x           (cdb_band_x),
       .tr_band_y           (cdb_band_y),
       .tr_bin_valid        (cdb_bin_valid),
@@ -559,7 +560,7 @@ module ldb_top #(
       .LANES(LANES)
   ) u_cd_scan (
       .clk                      (clk),
-      .rst_n                    (rst_early_n[RST_EARLY_CD_SCAN]),
+      .rst_n                    (rst_sync_n[RST_CD_SCAN+:RST_CD_SCAN_COPIES]),
       .scan_band_x              (cdb_band_x),
       .scan_band_y              (cdb_band_y),
       .scan_bin_valid           (cdb_bin_valid),
@@ -688,7 +689,7 @@ module ldb_top #(
       .UPD  (UPD)
   ) u_mimo (
       .clk                     (clk),
-      .rst_n                   (rst_early_n[RST_EARLY_MIMO]),
+      .rst_n                   (rst_sync_n[RST_MIMO+:RST_MIMO_COPIES]),
       .commit_now              (commit_now),
       .sh_mimo_taps            (sh_mimo_taps),
       .sh_format               (sh_format),

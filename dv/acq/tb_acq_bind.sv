@@ -13,7 +13,7 @@ bind ldb_timing tb_auto_tr #(
     .LANES($bits(tr_band_x) / 8)
 ) u_auto_tr (
     .clk          (clk),
-    .rst_n        (rst_n),
+    .rst_n        (rst_n[RST_LOOP]),
     .tr_bin_valid (tr_bin_valid),
     .tr_bin_half  (tr_bin_half),
     .cfg_eff_tr_en(cfg_eff_tr_en),
@@ -27,7 +27,7 @@ bind ldb_mimo_eq tb_auto_tap #(
     .UNIT(tb_auto_pkg::AT_MIMO)
 ) u_auto_tap (
     .clk   (clk),
-    .rst_n (rst_n),
+    .rst_n (rst_n[RST_UPDATE]),
     .strobe(mimo_valid_in),
     .value ({2'b00, cfg_eff_mimo_mode}),
     .mark  (mimo_init)
@@ -38,7 +38,7 @@ bind ldb_mimo_eq tb_auto_tap #(
     .AFTER(1'b1)
 ) u_auto_row_tap (
     .clk   (clk),
-    .rst_n (rst_n),
+    .rst_n (rst_n[RST_UPDATE]),
     .strobe(mimo_valid_out),
     .value ({2'b00, cfg_eff_mimo_mode}),
     .mark  (1'b0)

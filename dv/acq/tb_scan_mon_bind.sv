@@ -2,7 +2,7 @@ bind ldb_cd_scan tb_scan_mon #(
     .LANES($bits(scan_band_x) / 8)
 ) u_scan_mon (
     .clk                      (clk),
-    .rst_n                    (rst_n),
+    .rst_n                    (rst_n[RST_CONTROL]),
     .scan_band_x              (scan_band_x),
     .scan_band_y              (scan_band_y),
     .scan_bin_valid           (scan_bin_valid),

@@ -96,11 +96,19 @@ module tb_timing_body #(
       .cdb_bin_token (bin_token)
   );
 
+  // the top feeds the unit from the last stage of the reset tree, one clock after rst_n
+  logic unit_rst_n;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) unit_rst_n <= 1'b0;
+    else unit_rst_n <= 1'b1;
+  end
+
   ldb_timing #(
       .LANES(LANES)
   ) dut (
       .clk                 (clk),
-      .rst_n               (rst_n),
+      .rst_n               ({3{unit_rst_n}}),
       .tr_band_x           (band_x),
       .tr_band_y           (band_y),
       .tr_bin_valid        (bin_valid),

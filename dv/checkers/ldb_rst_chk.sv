@@ -1,12 +1,10 @@
 module ldb_rst_chk #(
     parameter int COPIES = 1,
-    parameter int EARLY  = 1,
     parameter int DEPTH  = 1
 ) (
     input logic              clk,
     input logic              rst_n_in,
-    input logic [COPIES-1:0] rst_n_out,
-    input logic [ EARLY-1:0] rst_n_early
+    input logic [COPIES-1:0] rst_n_out
 );
 
   // the copies start from any value, so nothing is checked before the first reset
@@ -20,16 +18,6 @@ module ldb_rst_chk #(
   copies_together :
   assert property (@(posedge clk) disable iff (!seen_reset) rst_n_out == '0 || rst_n_out == '1)
   else $error("ldb_rst_chk: reset copies differ: %b", rst_n_out);
-
-  // a block fed a stage short holds the last stage itself
-  early_together :
-  assert property (@(posedge clk) disable iff (!seen_reset) rst_n_early == '0 || rst_n_early == '1)
-  else $error("ldb_rst_chk: short copies differ: %b", rst_n_early);
-
-  early_one_edge_before :
-  assert property (@(posedge clk) disable iff (!seen_reset)
-      rst_n_out == '1 |-> $past(rst_n_early) == '1)
-  else $error("ldb_rst_chk: short copies released after the leaves");
 
   held_in_reset :
   assert property (@(posedge clk) disable iff (!seen_reset) !rst_n_in |-> rst_n_out == '0)

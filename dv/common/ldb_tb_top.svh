@@ -204,10 +204,8 @@ task automatic reset_block(input int hold_clocks);
   #0.1;
 `else
   force dut.rst_sync_n = '1;
-  force dut.rst_early_n = '1;
   #0.1 rst_n = 1'b0;
   #0.1 release dut.rst_sync_n;
-  release dut.rst_early_n;
 `endif
   repeat (hold_clocks) @(negedge clk);
   rst_n = 1'b1;

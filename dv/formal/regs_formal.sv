@@ -39,11 +39,16 @@ module regs_formal #(
 
   always_ff @(posedge clk) rst_n <= 1'b1;
 
+  // the top feeds the block from the last stage of the reset tree, one clock after rst_n
+  logic [14:0] rst_group_n = '0;
+
+  always_ff @(posedge clk) rst_group_n <= {15{rst_n}};
+
   ldb_regs #(
       .LANES(LANES)
   ) dut (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (rst_group_n),
       .psel             (psel),
       .penable          (penable),
       .pwrite           (pwrite),

@@ -127,12 +127,20 @@ module tb_mimo;
 
   always #1 clk = ~clk;
 
+  // the top feeds the unit from the last stage of the reset tree, one clock after rst_n
+  logic unit_rst_n;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) unit_rst_n <= 1'b0;
+    else unit_rst_n <= 1'b1;
+  end
+
   ldb_mimo_eq #(
       .LANES(LANES),
       .UPD  (UPD)
   ) dut (
       .clk                     (clk),
-      .rst_n                   (rst_n),
+      .rst_n                   ({10{unit_rst_n}}),
       .commit_now              (commit_now),
       .sh_mimo_taps            (sh_mimo_taps),
       .sh_format               (sh_format),

@@ -108,11 +108,19 @@ module tb_mimom;
   logic [ERR_W-1:0] mup_dd_err_y;
   logic mup_dd_valid;
 
+  // the top feeds the unit from the last stage of the reset tree, one clock after rst_n
+  logic unit_live;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) unit_live <= 1'b0;
+    else unit_live <= 1'b1;
+  end
+
   ldb_mimo_eq #(
     .LANES(LANES)
   ) u_dut (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n({10{unit_live}}),
     .commit_now(commit_now),
     .sh_mimo_taps(sh_mimo_taps),
     .sh_format(sh_format),
@@ -557,14 +565,6 @@ module tb_mimom;
   endtask
 
   always @(posedge clk) cycle <= cycle + 1;
-
-  // the unit holds the last stage of the reset tree, so it leaves reset one clock after rst_n
-  logic unit_live;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) unit_live <= 1'b0;
-    else unit_live <= 1'b1;
-  end
 
   always @(negedge clk) begin
     if (unit_live) begin

@@ -130,26 +130,23 @@ module tb_regs #(
   wire [5:0] cfg_cap_addr_word;
   wire [15:0] cfg_cap_addr_lane;
 
-  // as in the top, the block is fed a stage short and holds the last stage itself, so the bench
-  // takes a leaf that releases with its registers
-  wire rst_n_short;
+  // as in the top, the block takes one leaf per reset group, and the bench one more
+  wire [14:0] rst_group_n;
 
   ldb_rst_sync #(
-      .COPIES(1),
-      .EARLY (1),
+      .COPIES(16),
       .DEPTH (2)
   ) u_rst_sync (
-      .clk        (clk),
-      .rst_n_in   (rst_n_async),
-      .rst_n_out  (rst_n),
-      .rst_n_early(rst_n_short)
+      .clk      (clk),
+      .rst_n_in (rst_n_async),
+      .rst_n_out({rst_group_n, rst_n})
   );
 
   ldb_regs #(
       .LANES(LANES)
   ) dut (
       .clk                       (clk),
-      .rst_n                     (rst_n_short),
+      .rst_n                     (rst_group_n),
       .psel                      (psel),
       .penable                   (penable),
       .pwrite                    (pwrite),
@@ -316,7 +313,7 @@ module tb_regs #(
 
   bind ldb_regs ldb_apb_chk u_apb_chk (
       .clk    (clk),
-      .rst_n  (rst_copy_n[RST_ACCESS]),
+      .rst_n  (rst_n[RST_ACCESS]),
       .psel   (psel),
       .penable(penable),
       .pwrite (pwrite),
@@ -331,7 +328,7 @@ module tb_regs #(
 
   bind ldb_regs ldb_commit_chk u_commit_chk (
       .clk             (clk),
-      .rst_n           (rst_copy_n[RST_ACCESS]),
+      .rst_n           (rst_n[RST_ACCESS]),
       .adc_valid       (adc_valid),
       .ing_token_in    (ing_token_in),
       .commit_now      (commit_now),
@@ -432,7 +429,7 @@ module tb_regs #(
   int stall_setting_last = 1024;
 
   always @(posedge clk) begin
-    adc_valid_chain <= dut.rst_copy_n[dut.RST_COMMIT] && adc_valid;
+    adc_valid_chain <= dut.rst_n[dut.RST_COMMIT] && adc_valid;
     pk_token_q <= pk_token_out;
     bank_req_q <= seq_bank_req;
     bank_done_q <= regs_bank_done;
@@ -571,7 +568,7 @@ module tb_regs #(
       if (adc_valid_chain) words++;
       stall_setting_last = stall_setting;
       // the stall counter leaves reset with the commit state machine
-      if (adc_valid_chain || !dut.rst_copy_n[dut.RST_COMMIT]) idle_chain = 0;
+      if (adc_valid_chain || !dut.rst_n[dut.RST_COMMIT]) idle_chain = 0;
       else if (idle_chain < 65535) idle_chain++;
     end
   end

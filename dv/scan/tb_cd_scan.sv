@@ -41,11 +41,19 @@ module tb_cd_scan;
   wire [15:0] est;
   wire [31:0] cost;
 
+  // the top feeds the unit from the last stage of the reset tree, one clock after rst_n
+  logic unit_rst_n;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) unit_rst_n <= 1'b0;
+    else unit_rst_n <= 1'b1;
+  end
+
   ldb_cd_scan #(
       .LANES(LANES)
   ) u_scan (
       .clk                      (clk),
-      .rst_n                    (rst_n),
+      .rst_n                    ({2{unit_rst_n}}),
       .scan_band_x              (band_x),
       .scan_band_y              (band_y),
       .scan_bin_valid           (bin_valid),

@@ -1,6 +1,6 @@
 bind ldb_regs tb_eff_mon u_eff_mon (
     .clk              (clk),
-    .rst_n            (rst_n),
+    .rst_n            (rst_n[RST_CTRL]),
     .psel             (psel),
     .penable          (penable),
     .pwrite           (pwrite),
@@ -39,7 +39,7 @@ bind ldb_timing tb_eff_tap #(
     .FIELD(tb_eff_pkg::EFF_TR)
 ) u_eff_tap (
     .clk  (clk),
-    .rst_n(rst_n),
+    .rst_n(rst_n[RST_LOOP]),
     .value(cfg_eff_tr_en)
 );
 
@@ -88,6 +88,6 @@ bind ldb_mimo_eq tb_eff_tap #(
     .WIDTH(2)
 ) u_eff_tap (
     .clk  (clk),
-    .rst_n(rst_n),
+    .rst_n(rst_n[RST_UPDATE]),
     .value(cfg_eff_mimo_mode)
 );

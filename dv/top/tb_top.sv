@@ -1490,13 +1490,11 @@ module tb_top;
 `ifndef LDB_NETLIST
   bind ldb_rst_sync ldb_rst_chk #(
       .COPIES(COPIES),
-      .EARLY (EARLY),
       .DEPTH (DEPTH)
   ) u_rst_chk (
-      .clk        (clk),
-      .rst_n_in   (rst_n_in),
-      .rst_n_out  (rst_n_out),
-      .rst_n_early(rst_n_early)
+      .clk      (clk),
+      .rst_n_in (rst_n_in),
+      .rst_n_out(rst_n_out)
   );
 `endif
 

@@ -54,7 +54,7 @@ module tb_top_smoke #(
 
   // token and commit_now monitor
   always @(posedge clk) begin
-    if (dut.u_regs.rst_copy_n[dut.u_regs.RST_ACCESS]) begin
+    if (dut.u_regs.rst_n[dut.u_regs.RST_ACCESS]) begin
       if (adc_valid) valid_words <= valid_words + 1;
       if (dut.ing_token_in) begin
         tokens_in <= tokens_in + 1;
@@ -79,7 +79,7 @@ module tb_top_smoke #(
   // equalizer error deadline, counted from the clock in which output word n+2 leaves, because the
   // carrier phase recovery holds two words
   always @(posedge clk) begin
-    if (dut.u_regs.rst_copy_n[dut.u_regs.RST_ACCESS]) begin
+    if (dut.u_regs.rst_n[dut.u_regs.RST_ACCESS]) begin
       if (dut.mimo_valid_out) mimo_out_cycle.push_back(cycle);
       if (dut.cpr_err_valid) begin
         check(dd_errors + 2 < mimo_out_cycle.size(), "error word before equalizer word n+2");
@@ -100,7 +100,7 @@ module tb_top_smoke #(
 
   // outputs in every clock
   always @(negedge clk) begin
-    if (!dut.u_regs.rst_copy_n[dut.u_regs.RST_ACCESS]) begin
+    if (!dut.u_regs.rst_n[dut.u_regs.RST_ACCESS]) begin
       check(pready === 1'b0, "PREADY not low in reset");
       check(m_axis_tvalid === 1'b0, "TVALID not low in reset");
       check(tr_valid === 1'b0, "tr_valid not low in reset");
@@ -200,10 +200,8 @@ module tb_top_smoke #(
     // the synchronizer output is held high until reset is asserted, so that it falls and every
     // unit sees the edge of its asynchronous reset whatever its random initial value
     force dut.rst_sync_n = '1;
-    force dut.rst_early_n = '1;
     #0.1 rst_n = 1'b0;
     #0.1 release dut.rst_sync_n;
-    release dut.rst_early_n;
     @(negedge clk);
     psel  = 1'b1;
     paddr = ADDR_ID;
@@ -221,7 +219,7 @@ module tb_top_smoke #(
     end
     rdata = prdata;
     err   = pslverr;
-    check(dut.u_regs.rst_copy_n[dut.u_regs.RST_ACCESS] === 1'b1,
+    check(dut.u_regs.rst_n[dut.u_regs.RST_ACCESS] === 1'b1,
           "access completed before the reset ended");
     check(err === 1'b0 && rdata === RST_ID, $sformatf(
           "first read after reset returned 0x%08h err %0b", rdata, err));

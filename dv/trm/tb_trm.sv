@@ -43,8 +43,6 @@ module tb_trm;
 
   `include "ldb_tb_unit.svh"
 
-  logic dut_rst_n = 1'b0;
-
   logic [BAND_W-1:0] tr_band_x;
   logic [BAND_W-1:0] tr_band_y;
   logic tr_bin_valid;
@@ -70,7 +68,7 @@ module tb_trm;
     .LANES(LANES)
   ) u_dut (
     .clk(clk),
-    .rst_n(dut_rst_n),
+    .rst_n({3{rst_n}}),
     .tr_band_x(tr_band_x),
     .tr_band_y(tr_band_y),
     .tr_bin_valid(tr_bin_valid),
@@ -362,11 +360,7 @@ module tb_trm;
     // built after the last random draw of this process, which its seeding would move
     bench = "timing";
     event_sb = new("tr_valid event", "TR_ERR three clocks before");
-    // the unit holds the last stage of the reset tree, so it is released one clock before the
-    // bench starts, as the top feeds it from the stage before
-    repeat (3) @(negedge clk);
-    dut_rst_n = 1'b1;
-    @(negedge clk);
+    repeat (4) @(negedge clk);
     rst_n = 1'b1;
   end
 
