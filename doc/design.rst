@@ -214,17 +214,19 @@ synchronizer, which feeds a registered tree of reset copies. Each copy is
 cleared by ``rst_n`` directly and takes the value of the copy above it one
 clock later, so the release moves down the tree one stage per clock while the
 assertion reaches every register at once. The tree has two stages. The
-second holds one copy per unit, or, in a unit with more reset registers than
-one net may reach, one copy per group of them inside the unit, so every
-register is the same number of stages from the synchronizer. All units therefore leave reset in the same clock, and
+second holds one copy per unit, or one copy per group of reset registers for
+a unit with more of them than one net may reach (the register block, the
+timing unit, the CD scan and the MIMO), which takes its copies as a wider
+``rst_n``. Every register is therefore the same number of stages from the
+synchronizer. All units therefore leave reset in the same clock, and
 the release is a register-to-register path that synthesis times like data.
 The clock counts and the limit of 32 loads per copy are given under Reset in
 the interface page.
 
 While the synchronized reset is active, PREADY and TVALID are low and ADC
-words are ignored. The register block holds the second stage of the tree
-for its own registers, one copy per register group, and PREADY is driven
-from one of these copies. It is released in the same clock as every other
+words are ignored. The register block takes one copy of the second stage
+per register group, and the register that drives PREADY is cleared by one
+of these copies. It is released in the same clock as every other
 copy, so no access completes while any unit is still in reset. Control state is reset, datapath
 registers are not, and no output depends on a datapath register before a
 valid word has passed it. The first clock after the release accepts an APB

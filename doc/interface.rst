@@ -153,8 +153,8 @@ synthesized on its own (a block listed on the synthesis page), or the reset
 pin of one register outside these. Inside a block the reset input is a net
 of that block, buffered by its synthesis and layout like its other inputs,
 and it may reach at most 1,024 reset pins. A block with more reset registers
-holds the second stage of the tree itself, with one copy for each group of
-at most 1,024 reset pins, and its reset input is fed from the first stage.
+takes one leaf for each group of at most 1,024 reset pins, as one bit of a
+wider ``rst_n``, so every clear inside a block comes from one of its inputs.
 
 There is one clock domain, so a reset of one domain alone is the reset of
 the whole block.

@@ -149,10 +149,12 @@ top. ``make synth`` stopped with a message in each case.
 The reset synchronizer feeds a tree of two register stages, whose leaves
 drive the reset input of one block each, so the release reaches every unit
 in the same clock through register-to-register paths. ``ldb_regs``,
-``ldb_timing`` and ``ldb_cd_scan`` hold the second stage themselves, with one
-copy per register group, because their 3,435, 1,622 and 1,361 reset
+``ldb_timing`` and ``ldb_cd_scan`` take one leaf per register group (15, 3
+and 2 bits of ``rst_n``), because their 3,435, 1,622 and 1,361 reset
 registers at LANES = 256 are more than one net may reach. In their netlists
-no copy reaches more than 394, 768 and 788 reset pins. ``ldb_cd_scan`` and
+no leaf reaches more than 394, 768 and 788 reset pins. The groups were
+counted when these units held the second stage themselves, and the leaves
+reach the same registers. ``ldb_cd_scan`` and
 ``ldb_seq`` are blocks of their own so that their reset registers hang on
 their own reset input. Synthesized inside the top, their 1,167 (at
 LANES = 16) and 156 reset pins hung on one net of the linked netlist.
@@ -164,10 +166,9 @@ inverters to its source and counts the clear and preset pins below it
 (``python3 syn/reset_loads.py NETLIST LIBERTY...``, with the libraries of
 ``SYN_LIBERTY`` in ``tools/tools.mk``).
 
-``ldb_mimo_eq`` holds the second stage itself as well, with ten copies (MIMO
-page, Reset). In its block netlist of ``make synth LANES=16`` the reset
-input drives the ten copies alone, and no copy reaches more than 720 reset
-pins. The unit has 4,987 reset pins, about as many as at 256, because its
+``ldb_mimo_eq`` takes ten leaves in the same way (MIMO page, Reset). In its
+block netlist of ``make synth LANES=16``, made when the unit held these
+copies itself, no copy reached more than 720 reset pins. The unit has 4,987 reset pins, about as many as at 256, because its
 reset registers do not depend on LANES.
 
 The other blocks were counted in the same run. Before the change,
@@ -293,9 +294,30 @@ either value. The run fails unless the proof is complete.
      - equivalent
      - 36 s with synthesis, 0.75 GB
      - ``make equiv UNIT=ldb_capture LANES=256``
+   * - ``ldb_regs``
+     - 16
+     - equivalent
+     - 11 s after synthesis
+     - ``make equiv UNIT=ldb_regs LANES=16``
+   * - ``ldb_timing``
+     - 16
+     - equivalent
+     - 15 s after synthesis
+     - ``make equiv UNIT=ldb_timing LANES=16``
+   * - ``ldb_cd_scan``
+     - 16
+     - equivalent
+     - 78 s after synthesis
+     - ``make equiv UNIT=ldb_cd_scan LANES=16``
 
 A netlist with one output inverter of ``ldb_capture`` replaced by a buffer
-was reported as not equivalent, so the check can fail. The figures are for
+was reported as not equivalent, so the check can fail.
+
+The checker takes a clear only from an input or from a register that it can
+pair with one of the RTL. A register that a unit holds for its own reset
+copies is loaded from a constant, and synthesis leaves it with no such
+partner, so the proof gives no answer. For this reason every clear inside a
+unit comes from its ``rst_n`` input, one bit per reset group. The figures are for
 the unit with the tap chain, whose taps sit outside it.
 
 Boundary signals
@@ -1420,7 +1442,3 @@ The following has not been run, and these gaps stand as known issues.
 * Hold is not timed in synthesis. It is timed in layout, where the blocks
   are also proved equal to their RTL after routing, and the linked
   LANES = 16 netlist is simulated (``doc/layout.rst``).
-* ``make equiv UNIT=ldb_timing LANES=16`` gives no answer. The checker
-  stops on a register of the reset stage held in the unit
-  (``u_rst_copy.g_stage[1].g_copy[0]``), which it finds no partner of its
-  own for in the RTL.

@@ -90,10 +90,14 @@ Ports
      - Dir
      - Width
      - Description
-   * - ``clk``, ``rst_n``
+   * - ``clk``
      - in
      - 1
-     - Clock and reset from the first stage of the reset tree.
+     - Clock.
+   * - ``rst_n``
+     - in
+     - 10
+     - Reset, one leaf of the reset tree per reset group (Reset).
    * - ``commit_now``
      - in
      - 1
@@ -857,13 +861,12 @@ stage. Sample, product and sum registers, the delay line
 and the error queue are not reset, and no output or update uses them before
 a valid word has written them.
 
-The unit holds the second stage of the reset tree, because its reset
-registers (about 4,950 at every LANES, most of them the accumulators and the
-host image) are more than one net may reach. ``rst_n`` comes from the first
-stage and loads ten copies, one for the window former, one for the control
-of the update, and one for the accumulators and one for the image of each of
-the four filters. The unit leaves reset one clock after ``rst_n`` rises, in
-the same clock as every other unit.
+The reset registers of the unit (about 4,950 at every LANES, most of them
+the accumulators and the host image) are more than one net may reach, so
+``rst_n`` has ten bits, each a leaf of the reset tree: one for the window
+former, one for the control of the update, and one for the accumulators and
+one for the image of each of the four filters. Every leaf is released in
+the same clock as those of the other units.
 
 .. list-table::
    :header-rows: 1

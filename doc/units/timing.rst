@@ -304,10 +304,15 @@ Ports
      - Dir
      - Width
      - Description
-   * - ``clk``, ``rst_n``
+   * - ``clk``
      - in
      - 1
-     - Clock and synchronized reset.
+     - Clock.
+   * - ``rst_n``
+     - in
+     - 3
+     - Synchronized reset, one leaf of the reset tree for the loop (bit 0)
+       and two for the correction.
    * - ``tr_band_x``, ``tr_band_y``
      - in
      - 8·L
