@@ -36,9 +36,8 @@ module ldb_dbp_fir (
   localparam integer EDGE_W = 2 * SMP_W * REACH;
   localparam integer PIPE_DEPTH = 6;
   localparam integer SLICE_BRANCH = 32;
-  // one coefficient copy per four slices, because every coefficient bit feeds 44 multiplier inputs
-  localparam integer COEF_LANES = 4;
-  localparam integer COEF_COPIES = (LANES + COEF_LANES - 1) / COEF_LANES;
+  // one coefficient copy per 32 slices, each slice holding the last stage of the tree
+  localparam integer COEF_COPIES = (LANES + SLICE_BRANCH - 1) / SLICE_BRANCH;
 
   localparam [COEF_BUS_W-1:0] COEF_IDENTITY = {
     {(COEF_BUS_W - COEF_W) {1'b0}}, COEF_ONE[COEF_W-1:0]
@@ -150,8 +149,9 @@ module ldb_dbp_fir (
   wire [COEF_COPIES*COEF_BUS_W-1:0] fir_coef_copy;
   integer tap_index;
 
-  // The copy is loaded two clocks early, because the slices see it through the two registers of
-  // the fan-out tree. The load anticipates the look-ahead state of the next clock.
+  // The copy is loaded two clocks early, because the taps see it through the register of the
+  // fan-out tree and the one at the slice pin. The load anticipates the look-ahead state of the
+  // next clock.
   reg fir_valid_next;
 
   always @(posedge clk or negedge rst_n) begin
@@ -178,7 +178,7 @@ module ldb_dbp_fir (
   ldb_fanout #(
       .WIDTH      (COEF_BUS_W),
       .LEAVES     (COEF_COPIES),
-      .DEPTH      (2),
+      .DEPTH      (1),
       .BRANCH     (SLICE_BRANCH),
       .RESET      (0)
   ) u_coef_fanout (
@@ -259,7 +259,7 @@ module ldb_dbp_fir (
           .LANES(LANES)
       ) u_lane (
           .clk         (clk),
-          .fir_coef    (fir_coef_copy[COEF_BUS_W*(lane/COEF_LANES)+:COEF_BUS_W]),
+          .fir_coef    (fir_coef_copy[COEF_BUS_W*(lane/SLICE_BRANCH)+:COEF_BUS_W]),
           .fir_x_window(fir_x_window[2*SMP_W*lane+:LANE_WINDOW_W]),
           .fir_y_window(fir_y_window[2*SMP_W*lane+:LANE_WINDOW_W]),
           .fir_x_lane  (fir_x_out[2*SMP_W*lane+:2*SMP_W]),

@@ -34,6 +34,14 @@ module ldb_dbp_fir_lane (
   output wire [2*SMP_W-1:0] fir_x_lane;
   output wire [2*SMP_W-1:0] fir_y_lane;
 
+  // The coefficients are registered at the pin, as the last stage of the parent's fan-out
+  // tree, so the route from the parent ends on a register and not on the tap multipliers.
+  reg [COEF_BUS_W-1:0] coef_q;
+
+  always @(posedge clk) begin
+    coef_q <= fir_coef;
+  end
+
   wire signed [TAP_SUM_W-1:0] sum_rr  [0:TAP_COUNT];
   wire signed [TAP_SUM_W-1:0] sum_ii  [0:TAP_COUNT];
   wire signed [TAP_SUM_W-1:0] sum_ri  [0:TAP_COUNT];
@@ -63,8 +71,8 @@ module ldb_dbp_fir_lane (
       wire signed [ SMP_W-1:0] yq_early = fir_y_window[2*SMP_W*(REACH-tap)+SMP_W+:SMP_W];
       wire signed [ SMP_W-1:0] yi_late = fir_y_window[2*SMP_W*(REACH+tap)+:SMP_W];
       wire signed [ SMP_W-1:0] yq_late = fir_y_window[2*SMP_W*(REACH+tap)+SMP_W+:SMP_W];
-      wire signed [COEF_W-1:0] coef_re = fir_coef[COEF_PAIR_W*tap+:COEF_W];
-      wire signed [COEF_W-1:0] coef_im = fir_coef[COEF_PAIR_W*tap+COEF_W+:COEF_W];
+      wire signed [COEF_W-1:0] coef_re = coef_q[COEF_PAIR_W*tap+:COEF_W];
+      wire signed [COEF_W-1:0] coef_im = coef_q[COEF_PAIR_W*tap+COEF_W+:COEF_W];
 
       // pre-add
       reg signed [PRE_W-1:0] xi_s2, xq_s2, yi_s2, yq_s2;
