@@ -351,9 +351,10 @@ the token word and the stage that uses it, so every word sees one set.
 The lane slices never read an active copy directly. Each unit passes its
 active copy through a registered fan-out tree (``ldb_fanout``) of two
 stages, in which no register drives more than 32 copies or slices. The
-operator holds one copy of its settings per lane, and the FIR one copy of
-its coefficients per four lanes, because every coefficient bit reaches 44
-multiplier inputs of a slice. The tree adds two clocks, so each active copy
+operator holds one copy of its settings per lane. The FIR holds one copy of
+its coefficients per 32 lanes, and each slice registers its coefficients at
+its pin as the second stage, so the route from the parent to a slice ends on
+a register and not on the 44 multiplier inputs of every coefficient bit. The tree adds two clocks, so each active copy
 is loaded when the token word is four stages ahead of the stage that uses
 it. The copies are not reset. They load from the active copy in every
 clock, also while the unit is held in reset, so they hold its reset value
