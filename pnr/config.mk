@@ -37,6 +37,15 @@ export CORE_UTILIZATION  = 30
 endif
 PNR_BC_BLOCK_LIBS = $(addsuffix _BC.lib,$(PNR_BLOCK_VIEWS))
 
+# At 30 % the FIR lanes spread over a 778 um die, where the routes between the lanes and the
+# ports missed the clock, and the repair after global routing added 258,000 buffers and ran
+# past the time limit. A denser die keeps the lanes together, and the timing repair of the
+# clock tree stage is the last one.
+ifeq ($(PNR_BLOCK),ldb_dbp_fir)
+export CORE_UTILIZATION       = 50
+export SKIP_INCREMENTAL_REPAIR = 1
+endif
+
 # a block placed as a macro by its parent
 # Its wires stay at M5 and below, because the abstract blocks every layer that the block
 # uses, and the parent's M6 straps must reach the M5 power pins across the block.
