@@ -14,10 +14,10 @@ PNR_BLOCKS ?= $(PNR_SLICES) $(PNR_UNITS) $(PNR_PARENTS)
 # blocks that a parent places as macros write their GDS and abstract, and a parent of
 # PNR_HIER is laid out with them; run the blocks first
 export PNR_MACRO_BLOCKS := ldb_fft ldb_ifft ldb_cd_mult_lane ldb_dbp_nl_lane ldb_dbp_fir_lane \
-                           ldb_cpr_est ldb_cpr_refine
+                           ldb_cpr_est ldb_cpr_refine ldb_mimo_grad ldb_mimo_sym
 export PNR_HIER := ldb_cd_bulk:ldb_fft,ldb_ifft,ldb_cd_mult_lane \
                    ldb_dbp_fir:ldb_dbp_fir_lane ldb_dbp_section:ldb_dbp_nl_lane,ldb_dbp_fir_lane \
-                   ldb_cpr:ldb_cpr_est,ldb_cpr_refine
+                   ldb_cpr:ldb_cpr_est,ldb_cpr_refine ldb_mimo_eq:ldb_mimo_sym,ldb_mimo_grad
 
 .PHONY: pnr
 
