@@ -51,6 +51,11 @@ export CORE_UTILIZATION  ?= 40
 ifeq ($(PNR_BLOCK),ldb_regs)
 export CORE_UTILIZATION   = 30
 endif
+# The 68 laid-out blocks of the equalizer take most of its core, and at 30 % its own logic
+# would spread over a die of 1.3 mm on a side.
+ifeq ($(PNR_BLOCK),ldb_mimo_eq)
+export CORE_UTILIZATION   = 50
+endif
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
