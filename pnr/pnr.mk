@@ -10,16 +10,16 @@ PNR_UNITS := ldb_seq ldb_llr_pack ldb_capture ldb_pmon ldb_regs ldb_timing ldb_d
 # parents laid out flat with their slices, where that stays near 200,000 cells
 PNR_PARENTS := ldb_fft ldb_ifft ldb_dbp_nl ldb_ing_skew ldb_ingress ldb_cpr_est
 # parents of PNR_HIER, after the blocks that they place as macros
-PNR_HIER_PARENTS := ldb_cpr ldb_dbp_fir
+PNR_HIER_PARENTS := ldb_cpr ldb_dbp_fir ldb_mimo_eq
 PNR_BLOCKS ?= $(PNR_SLICES) $(PNR_UNITS) $(PNR_PARENTS) $(PNR_HIER_PARENTS)
 
 # blocks that a parent places as macros write their GDS and abstract, and a parent of
 # PNR_HIER is laid out with them
 export PNR_MACRO_BLOCKS := ldb_fft ldb_ifft ldb_cd_mult_lane ldb_dbp_nl_lane ldb_dbp_fir_lane \
-                           ldb_cpr_est ldb_cpr_refine ldb_ing_skew
-export PNR_HIER := ldb_cd_bulk:ldb_fft,ldb_ifft,ldb_cd_mult_lane \
-                   ldb_dbp_fir:ldb_dbp_fir_lane ldb_dbp_section:ldb_dbp_nl_lane,ldb_dbp_fir_lane \
-                   ldb_cpr:ldb_cpr_est,ldb_cpr_refine ldb_ingress:ldb_ing_skew
+                           ldb_cpr_est ldb_cpr_refine ldb_ing_skew ldb_mimo_grad ldb_mimo_sym
+export PNR_HIER := ldb_cd_bulk:ldb_fft,ldb_ifft,ldb_cd_mult_lane ldb_dbp_fir:ldb_dbp_fir_lane \
+                   ldb_cpr:ldb_cpr_est,ldb_cpr_refine ldb_ingress:ldb_ing_skew \
+                   ldb_mimo_eq:ldb_mimo_sym,ldb_mimo_grad
 
 # blocks run side by side, each on PNR_CORES cores
 PNR_JOBS ?= 3
