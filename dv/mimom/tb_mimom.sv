@@ -109,11 +109,13 @@ module tb_mimom;
   logic mup_dd_valid;
 
   // the top feeds the unit from the last stage of the reset tree, one clock after rst_n
-  logic unit_live;
+  // held low with rst_n from the first clock, whatever the register starts at
+  logic rst_delay_q;
+  wire  unit_live = rst_n && rst_delay_q;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) unit_live <= 1'b0;
-    else unit_live <= 1'b1;
+    if (!rst_n) rst_delay_q <= 1'b0;
+    else rst_delay_q <= 1'b1;
   end
 
   ldb_mimo_eq #(
