@@ -15,7 +15,7 @@ PNR_BLOCKS ?= $(PNR_SLICES) $(PNR_UNITS) $(PNR_PARENTS) $(PNR_HIER_PARENTS)
 
 # blocks that a parent places as macros write their GDS and abstract, and a parent of
 # PNR_HIER is laid out with them
-export PNR_MACRO_BLOCKS := ldb_fft ldb_ifft ldb_cd_mult_lane ldb_dbp_nl_lane ldb_dbp_fir_lane \
+export PNR_MACRO_BLOCKS := ldb_fft ldb_ifft ldb_cd_mult_lane ldb_dbp_fir_lane \
                            ldb_cpr_est ldb_cpr_refine ldb_ing_skew ldb_mimo_grad ldb_mimo_sym
 export PNR_HIER := ldb_cd_bulk:ldb_fft,ldb_ifft,ldb_cd_mult_lane ldb_dbp_fir:ldb_dbp_fir_lane \
                    ldb_cpr:ldb_cpr_est,ldb_cpr_refine ldb_ingress:ldb_ing_skew \
