@@ -48,10 +48,13 @@ pnr:
 
 pnr-blocks: $(addprefix pnr-block-,$(PNR_BLOCKS))
 
+# The flow's own make starts without the flags of this one. With them, and a place in its job
+# server, it found no rule for the files of its floorplan stage.
+
 define PNR_BLOCK_RULE
 .PHONY: pnr-block-$(1)
 pnr-block-$(1): $(addprefix pnr-block-,$(filter $(call pnr_children,$(1)),$(PNR_BLOCKS)))
-	@pnr/run_block.sh $(SYN_HOOK) $(PNR_HOOK) $(EQ_HOOK) $(1) $(PNR_LANES) $(PNR_DIR)/$(1)_l$(PNR_LANES) \
+	@MAKEFLAGS= MAKELEVEL= pnr/run_block.sh $(SYN_HOOK) $(PNR_HOOK) $(EQ_HOOK) $(1) $(PNR_LANES) $(PNR_DIR)/$(1)_l$(PNR_LANES) \
 	  $(SYN_MACROS)
 endef
 $(foreach block,$(PNR_BLOCKS),$(eval $(call PNR_BLOCK_RULE,$(block))))
