@@ -51,6 +51,11 @@ export CORE_UTILIZATION  ?= 40
 ifeq ($(PNR_BLOCK),ldb_regs)
 export CORE_UTILIZATION   = 30
 endif
+# The macro placer spread the lanes of ldb_cd_bulk over the die, so they are placed by hand.
+ifeq ($(PNR_BLOCK),ldb_cd_bulk)
+export MACRO_PLACEMENT_TCL = $(PNR_HOME)/macro_cd_bulk.tcl
+export CORE_UTILIZATION    = 35
+endif
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY_LB_ADDON = 0.10

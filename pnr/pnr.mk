@@ -9,7 +9,9 @@ PNR_SLICES := ldb_ing_skew_sample ldb_dbp_nl_lane ldb_cd_mult_lane ldb_mimo_grad
 PNR_UNITS := ldb_seq ldb_llr_pack ldb_capture ldb_pmon ldb_regs ldb_timing ldb_demap ldb_cd_scan ldb_foe
 # parents laid out flat with their slices, where that stays near 200,000 cells
 PNR_PARENTS := ldb_fft ldb_ifft ldb_dbp_nl ldb_ing_skew ldb_ingress ldb_cpr_est
-PNR_BLOCKS ?= $(PNR_SLICES) $(PNR_UNITS) $(PNR_PARENTS)
+# parents with their laid-out blocks as macros, after those blocks
+PNR_HIER_PARENTS := ldb_cd_bulk
+PNR_BLOCKS ?= $(PNR_SLICES) $(PNR_UNITS) $(PNR_PARENTS) $(PNR_HIER_PARENTS)
 
 # blocks that a parent places as macros write their GDS and abstract, and a parent of
 # PNR_HIER is laid out with them; run the blocks first
