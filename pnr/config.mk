@@ -65,6 +65,11 @@ endif
 ifeq ($(PNR_BLOCK),ldb_mimo_eq)
 export CORE_UTILIZATION   = 50
 endif
+# The macro placer spread the lanes of ldb_cd_bulk over the die, so they are placed by hand.
+ifeq ($(PNR_BLOCK),ldb_cd_bulk)
+export MACRO_PLACEMENT_TCL = $(PNR_HOME)/macro_cd_bulk.tcl
+export CORE_UTILIZATION    = 35
+endif
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
