@@ -13,13 +13,11 @@ set gap [expr {25 * $dbu}]
 set lane_gap [expr {18 * $dbu}]
 set ifft_gap [expr {20 * $dbu}]
 
-# on the row and site grid
+# place_macro puts the pins of a block on the routing tracks
 proc place_at {inst x y} {
-  global core dbu
-  set x [expr {[$core xMin] + round(($x - [$core xMin]) / (0.216 * $dbu)) * 0.216 * $dbu}]
-  set y [expr {[$core yMin] + round(($y - [$core yMin]) / (0.270 * $dbu)) * 0.270 * $dbu}]
-  $inst setOrient R0
-  $inst setLocation [expr {int(round($x))}] [expr {int(round($y))}]
+  global dbu
+  place_macro -macro_name [$inst getName] -location [list [expr {$x / $dbu}] [expr {$y / $dbu}]] \
+    -orientation R0
   $inst setPlacementStatus FIRM
 }
 
