@@ -15,6 +15,12 @@ which takes the block name, its netlist and its RAM macros from the caller.
 The router and the other tools of each step are listed in
 ``tools/README.rst``.
 
+The top has about 6.4 million cells at LANES = 16, so it is laid out unit
+by unit. Every unit of the synthesis tree is a block of ``make pnr``. The
+logic that the top holds itself (the reset synchronizer and its tree, the
+ADC word register, the capture taps and the wiring of the section chain)
+is timed only in synthesis and is not laid out.
+
 Flow settings
 -------------
 
@@ -63,6 +69,21 @@ Flow settings
      - 30 % utilisation, halo of 10 µm around every laid-out block
      - The first ``ldb_dbp_fir`` run, with a halo of 2 µm and 40 %, stopped
        in global routing on congestion between its lanes.
+   * - Floorplan of ``ldb_cd_bulk`` (``pnr/macro_cd_bulk.tcl``)
+     - 35 %, the inverse transforms in the middle column, the multiplier
+       lanes in a block of 4 by 4 on either side, the forward transforms in
+       the top corners, placed with ``place_macro``
+     - The flow's macro placer spread the lanes over an 822 µm die, where a
+       lane output took about 70 buffers to its inverse transform. Blocks
+       placed off the routing tracks left 7,563 pins without an access
+       point in global routing.
+   * - Floorplan of ``ldb_dbp_fir`` and ``ldb_mimo_eq``
+     - 50 %, and for ``ldb_dbp_fir`` no repair after global routing
+       (``SKIP_INCREMENTAL_REPAIR``)
+     - At 30 % the FIR lanes spread over a 778 µm die, and the repair after
+       global routing added 258,785 buffers and ran past the 40-minute
+       limit. The blocks of the equalizer take most of its core, and at
+       30 % its die would be 1.3 mm on a side.
    * - Power grid of a parent with macros (``pnr/pdn_parent.tcl``)
      - Rails on M1 and M2, a ring on M5 and M6, straps on M5 and M6, vias
        from M6 to the M5 pins of every laid-out block and from M5 to the M4
@@ -85,10 +106,13 @@ and its proof compares the blocks at their pins. The reports of a parent
 time its own logic and the paths into and out of its blocks, but not the
 paths inside them, which their own runs check.
 
-Five blocks reach GDS: ``ldb_fft``, ``ldb_ifft``, ``ldb_cd_mult_lane`` and
-``ldb_dbp_fir_lane`` as macro blocks, and the parent ``ldb_dbp_fir``, whose
-merged GDS (``6_final.gds``) takes in the GDS of its lane. The parent misses
-timing (Blocks not laid out), so its GDS is not a finished layout.
+The macro blocks are ``ldb_fft``, ``ldb_ifft``, ``ldb_cd_mult_lane``,
+``ldb_dbp_fir_lane``, ``ldb_cpr_est``, ``ldb_cpr_refine``, ``ldb_ing_skew``,
+``ldb_mimo_sym`` and ``ldb_mimo_grad``. Two parents pass with them,
+``ldb_ingress`` (with ``ldb_ing_skew``) and ``ldb_cpr`` (with two of each
+of its blocks), and their merged GDS takes in the GDS of their blocks.
+``ldb_cd_bulk`` and ``ldb_dbp_fir`` reach a merged GDS but miss timing,
+and ``ldb_mimo_eq`` stops in global routing (Blocks not laid out).
 
 Sign-off checks
 ---------------
@@ -117,7 +141,12 @@ Equivalence
 The routed netlist (``6_final.v``, without fill and tap cells) is proved
 equal to the RTL of the block with the equivalence hook of
 ``make equiv``, using the hints of the synthesis run that produced the
-layout. The RAM macros are compared at their pins. A proof that gives no
+layout. The RAM macros and the blocks placed as macros are compared at
+their pins. Every clear inside a block comes straight from one of its
+inputs: the register block, the timing unit, the CD scan and the equalizer
+take one leaf of the top's reset tree per reset group, because for a reset
+copy held inside a unit the checker's control rule found no partner in the
+RTL and gave no answer. A proof that gives no
 answer fails like a difference. A copy of the routed netlist of ``ldb_seq``
 with one inverter replaced by a buffer was reported as not equivalent.
 
@@ -131,40 +160,43 @@ Running
      - What it runs
    * - ``make pnr``
      - Every block of ``PNR_BLOCKS`` in ``pnr/pnr.mk`` at ``PNR_LANES``
-       (16), one after the other. Every block runs, and the target fails at
-       the end if any block failed.
+       (16), ``PNR_JOBS`` (3) blocks at a time. A parent of ``PNR_HIER``
+       starts after those of its macro blocks that run with it. Every block
+       runs, and the target fails at the end if any block has no passing
+       result.
    * - ``make pnr PNR_BLOCKS="<module> ..."``
-     - The named blocks.
+     - The named blocks. A parent named without its macro blocks takes
+       their views from an earlier run.
 
 A block runs synthesis with its stages kept, the layout, the report check
 and the equivalence check, and writes into ``build/pnr/<module>_l16/``.
 ``result.txt`` holds one ``name=value`` per line (cells, area, utilisation,
-the slacks, the DRC count, the equivalence result and the run times), and
-``summary.txt`` in ``build/pnr/`` holds one row per block. The flow runs on
-two cores (``PNR_CORES``) and a block is stopped after 40 minutes
+the slacks, the DRC count, the equivalence result, the run times and
+``status=pass`` when every check passed), and ``summary.txt`` in
+``build/pnr/`` holds one row per block. A parent whose macro block failed
+is not run and shows ``no_result``. The flow of each block runs on two
+cores (``PNR_CORES``) and a block is stopped after 40 minutes
 (``PNR_LIMIT_S``, in seconds).
 
 Results
 -------
 
-Every row was measured with ``make pnr`` at LANES = 16, one block at a
-time on two cores. The cell count is that of the routed block without fill
-and tap cells, so it includes the buffers and the clock tree of layout. The
-slacks are the worst of their kind over the whole block, in ps, and the
-recovery and removal figures are the worst over both corners. The run times
-are wall-clock seconds of the layout and of the proof, taken while other
-jobs loaded the machine. The largest layout (``ldb_cpr_est`` flat) peaked
-at 2.2 GB in the router and took 782 s. The rows of ``ldb_fft``,
-``ldb_ifft`` and ``ldb_cd_mult_lane`` come from runs as macro blocks with
-the block power grid and wires up to M7, and the row of
-``ldb_dbp_fir_lane`` from such a run with wires up to M5. The layout time
-of a macro block includes its GDS merge and abstract.
+Every row was measured with ``make pnr PNR_BLOCKS=<blocks>`` at LANES = 16
+on the current RTL and flow settings, in runs of one to three blocks at a
+time while other jobs loaded the machine. The plain ``make pnr`` has not
+been run as a whole since the last change. The cell count is that of the
+routed block without fill and tap cells, so it includes the buffers and
+the clock tree of layout. The slacks are the worst of their kind over the
+whole block, in ps, and the recovery and removal figures are the worst
+over both corners. The run times are wall-clock seconds of the layout and
+of the proof, and the layout time of a macro block includes its GDS merge
+and abstract. The peak is the largest resident size of a flow step. Every
+row has every net routed.
 
 .. list-table::
    :header-rows: 1
 
    * - Block
-     - LANES
      - Cells
      - Area (µm²)
      - Utilisation
@@ -176,21 +208,21 @@ of a macro block includes its GDS merge and abstract.
      - DRC
      - Equivalence
      - Layout, proof (s)
+     - Peak (MB)
    * - ``ldb_ing_skew_sample``
-     - 16
-     - 2,639
-     - 346
-     - 44 %
-     - 158.1
-     - 943.6
-     - 58.3
-     - 18.8
+     - 3,211
+     - 409
+     - 48 %
+     - 277.1
+     - 995.4
+     - 52.2
+     - 17.3
      - none
      - 0
      - equivalent
-     - 152, 11
+     - 54, 6
+     - 247
    * - ``ldb_dbp_nl_lane``
-     - 16
      - 7,151
      - 968
      - 46 %
@@ -201,48 +233,48 @@ of a macro block includes its GDS merge and abstract.
      - none
      - 0
      - equivalent
-     - 73, 39
+     - 178, 35
+     - 291
    * - ``ldb_cd_mult_lane``
-     - 16
-     - 7,067
-     - 955
+     - 7,050
+     - 956
      - 45 %
-     - 304.6
-     - 1119.2
-     - 52.4
-     - 20.0
+     - 285.9
+     - 1127.1
+     - 52.9
+     - 21.9
      - none
      - 0
      - equivalent
-     - 90, 9
+     - 67, 7
+     - 297
    * - ``ldb_mimo_grad``
-     - 16
-     - 9,201
-     - 1,223
-     - 44 %
-     - 142.7
-     - 944.1
-     - 61.1
-     - 17.8
+     - 9,267
+     - 1,230
+     - 45 %
+     - 184.4
+     - 960.9
+     - 77.7
+     - 27.1
      - none
      - 0
      - equivalent
-     - 95, 12
+     - 181, 7
+     - 322
    * - ``ldb_cpr_refine``
-     - 16
-     - 12,434
-     - 1,821
-     - 47 %
-     - 479.9
-     - 1102.8
-     - 51.4
-     - 21.0
+     - 12,661
+     - 1,864
+     - 46 %
+     - 597.2
+     - 1171.6
+     - 48.2
+     - 18.2
      - none
      - 0
      - equivalent
-     - 72, 29
+     - 58, 10
+     - 320
    * - ``ldb_cpr_dist``
-     - 16
      - 16,153
      - 2,224
      - 43 %
@@ -253,9 +285,9 @@ of a macro block includes its GDS merge and abstract.
      - none
      - 0
      - equivalent
-     - 84, 43
+     - 90, 72
+     - 401
    * - ``ldb_fft_engine``
-     - 16
      - 21,107
      - 2,878
      - 48 %
@@ -266,9 +298,9 @@ of a macro block includes its GDS merge and abstract.
      - none
      - 0
      - equivalent
-     - 178, 77
+     - 257, 135
+     - 430
    * - ``ldb_ifft_engine``
-     - 16
      - 21,390
      - 2,900
      - 47 %
@@ -279,217 +311,217 @@ of a macro block includes its GDS merge and abstract.
      - none
      - 0
      - equivalent
-     - 104, 180
+     - 188, 130
+     - 433
    * - ``ldb_dbp_fir_lane``
-     - 16
-     - 44,399
-     - 5,603
-     - 53 %
-     - 200.4
-     - 984.9
-     - 86.0
-     - 22.5
+     - 37,447
+     - 5,100
+     - 50 %
+     - 395.1
+     - 1282.6
+     - 84.9
+     - 22.0
      - none
      - 0
      - equivalent
-     - 331, 29
+     - 180, 27
+     - 654
    * - ``ldb_ing_stats``
-     - 16
-     - 20,811
-     - 2,726
+     - 20,610
+     - 2,692
      - 53 %
-     - 475.2
-     - 1189.8
-     - 52.6
-     - 17.0
-     - 1463.3, 43.0
+     - 442.8
+     - 1139.7
+     - 42.6
+     - 18.1
+     - 1371.8, 36.1
      - 0
      - equivalent
-     - 77, 17
-   * - ``ldb_capture_llr``
-     - 16
-     - 9,196
-     - 1,057
-     - 78 %
-     - 1412.2
-     - 1543.8
-     - 48.8
-     - 13.8
-     - 1412.2, 25.2
-     - 0
-     - equivalent
-     - 60, 4
-   * - ``ldb_seq``
-     - 16
-     - 1,641
-     - 199
-     - 52 %
-     - 480.8
-     - 1103.3
-     - 42.1
-     - 15.3
-     - 1480.1, 23.6
-     - 0
-     - equivalent
-     - 53, 5
-   * - ``ldb_llr_pack``
-     - 16
-     - 16,081
-     - 2,014
-     - 54 %
-     - 776.2
-     - 1253.3
-     - 78.9
-     - 20.6
-     - 1480.9, 41.3
-     - 0
-     - equivalent
-     - 82, 23
-   * - ``ldb_capture``
-     - 16
-     - 6,181
-     - 3,858
-     - 46 %
-     - 393.5
-     - 1082.6
-     - 69.7
-     - 18.7
-     - 1186.8, 39.0
-     - 0
-     - equivalent
-     - 65, 4
-   * - ``ldb_pmon``
-     - 16
-     - 19,399
-     - 2,736
-     - 49 %
-     - 258.6
-     - 994.4
-     - 50.6
-     - 19.8
-     - 1445.3, 32.0
-     - 0
-     - equivalent
-     - 113, 17
-   * - ``ldb_regs``
-     - 16
-     - 22,305
-     - 3,005
-     - 38 %
-     - 106.8
-     - 708.1
-     - 67.5
-     - 32.0
-     - 1405.1, 36.4
-     - 0
-     - no answer
-     - 142, 69
-   * - ``ldb_timing``
-     - 16
-     - 20,234
-     - 2,644
-     - 45 %
-     - 43.3
-     - 898.2
-     - 56.2
-     - 18.2
-     - 1529.7, 39.5
-     - 0
-     - no answer
-     - 125, 141
-   * - ``ldb_demap``
-     - 16
-     - 50,486
-     - 6,649
-     - 45 %
-     - 189.6
-     - 1163.5
-     - 63.1
-     - 27.5
-     - 1018.5, 57.8
-     - 0
-     - equivalent
-     - 253, 167
+     - 228, 34
+     - 408
    * - ``ldb_ing_iq``
-     - 16
-     - 79,899
-     - 10,921
+     - 80,375
+     - 10,952
      - 48 %
-     - 69.1
-     - 966.0
-     - 50.7
+     - 126.1
+     - 986.7
+     - 51.5
      - 20.5
-     - 1263.1, 44.9
+     - 1220.7, 29.1
      - 0
      - equivalent
-     - 284, 196
-   * - ``ldb_cd_scan``
-     - 16
-     - 82,268
-     - 11,464
-     - 44 %
-     - 27.1
-     - 903.3
-     - 56.2
-     - 24.5
-     - 1376.7, 61.5
+     - 795, 101
+     - 1,226
+   * - ``ldb_capture_llr``
+     - 9,934
+     - 1,083
+     - 81 %
+     - 1437.4
+     - 1548.0
+     - 49.1
+     - 14.9
+     - 1534.0, 30.1
      - 0
-     - no answer
-     - 278, 385
+     - equivalent
+     - 113, 4
+     - 271
    * - ``ldb_mimo_sym``
-     - 16
-     - 145,753
-     - 18,726
-     - 55 %
-     - 28.8
-     - 907.9
-     - 51.4
-     - 21.9
+     - 160,639
+     - 19,997
+     - 59 %
+     - 45.7
+     - 919.5
+     - 46.6
+     - 19.5
      - none
      - 0
      - equivalent
-     - 511, 209
-   * - ``ldb_foe``
-     - 16
-     - 122,925
-     - 16,338
-     - 44 %
-     - 166.4
-     - 980.5
-     - 45.7
-     - 18.9
-     - 1148.9, 107.6
+     - 2,042, 473
+     - 1,932
+   * - ``ldb_seq``
+     - 3,387
+     - 460
+     - 66 %
+     - 714.9
+     - 1426.1
+     - 50.3
+     - 12.5
+     - 1547.9, 24.5
      - 0
      - equivalent
-     - 258, 81
-   * - ``ldb_fft``
-     - 16
-     - 78,253
-     - 11,564
+     - 116, 6
+     - 249
+   * - ``ldb_llr_pack``
+     - 23,932
+     - 3,120
+     - 49 %
+     - 1305.7
+     - 1494.5
+     - 70.2
+     - 19.6
+     - 1309.3, 33.8
+     - 0
+     - equivalent
+     - 175, 57
+     - 514
+   * - ``ldb_capture``
+     - 5,818
+     - 3,807
+     - 45 %
+     - 816.8
+     - 1093.5
+     - 70.9
+     - 27.3
+     - 1173.9, 32.4
+     - 0
+     - equivalent
+     - 109, 4
+     - 291
+   * - ``ldb_pmon``
+     - 19,324
+     - 2,809
+     - 47 %
+     - 268.8
+     - 1201.1
+     - 46.8
+     - 18.8
+     - 1385.4, 44.0
+     - 0
+     - equivalent
+     - 187, 14
+     - 429
+   * - ``ldb_regs``
+     - 28,939
+     - 3,900
      - 43 %
-     - 337.7
-     - 1241.1
-     - 49.3
-     - 19.7
-     - 805.6, 81.9
+     - 680.1
+     - 1215.0
+     - 59.5
+     - 27.7
+     - 969.6, 40.0
      - 0
      - equivalent
-     - 200, 205
+     - 466, 76
+     - 602
+   * - ``ldb_timing``
+     - 21,945
+     - 2,883
+     - 48 %
+     - 171.7
+     - 1165.2
+     - 57.6
+     - 20.2
+     - 1202.5, 26.3
+     - 0
+     - equivalent
+     - 444, 56
+     - 482
+   * - ``ldb_demap``
+     - 50,138
+     - 6,756
+     - 45 %
+     - 289.0
+     - 1221.6
+     - 62.4
+     - 28.9
+     - 1375.3, 64.2
+     - 0
+     - equivalent
+     - 323, 105
+     - 929
+   * - ``ldb_cd_scan``
+     - 79,283
+     - 11,381
+     - 43 %
+     - 174.0
+     - 1163.0
+     - 54.0
+     - 23.8
+     - 1045.4, 77.5
+     - 0
+     - equivalent
+     - 479, 94
+     - 1,344
+   * - ``ldb_foe``
+     - 127,918
+     - 17,126
+     - 44 %
+     - 235.6
+     - 1183.6
+     - 48.2
+     - 20.1
+     - 1215.5, 113.4
+     - 0
+     - equivalent
+     - 676, 272
+     - 1,951
+   * - ``ldb_fft``
+     - 77,991
+     - 11,561
+     - 43 %
+     - 339.1
+     - 1242.1
+     - 46.6
+     - 14.1
+     - 925.1, 84.0
+     - 0
+     - equivalent
+     - 209, 195
+     - 1,123
    * - ``ldb_ifft``
-     - 16
-     - 97,857
-     - 13,855
+     - 96,319
+     - 13,727
      - 46 %
-     - 251.1
-     - 1105.9
-     - 47.1
-     - 17.6
-     - 501.6, 94.2
+     - 237.7
+     - 1192.5
+     - 42.8
+     - 16.7
+     - 685.5, 56.7
      - 0
      - equivalent
-     - 402, 611
+     - 317, 1,173
+     - 1,265
    * - ``ldb_dbp_nl``
-     - 16
      - 120,872
      - 17,054
      - 44 %
@@ -500,137 +532,127 @@ of a macro block includes its GDS merge and abstract.
      - 998.9, 102.0
      - 0
      - equivalent
-     - 299, 83
-   * - ``ldb_cpr_est``
-     - 16
-     - 151,037
-     - 21,577
-     - 42 %
-     - 582.8
-     - 1284.5
-     - 57.7
-     - 25.5
-     - 923.3, 131.2
+     - 1,039, 214
+     - 1,715
+   * - ``ldb_ing_skew``
+     - 183,203
+     - 25,129
+     - 45 %
+     - 223.1
+     - 1100.0
+     - 59.7
+     - 15.2
+     - 914.3, 91.4
      - 0
      - equivalent
-     - 782, 460
+     - 1,289, 194
+     - 2,674
+   * - ``ldb_ingress``
+     - 116,940
+     - 73,622
+     - 32 %
+     - 225.6
+     - 986.2
+     - 47.0
+     - 14.0
+     - 554.0, 173.3
+     - 0
+     - equivalent
+     - 514, 55
+     - 2,915
+   * - ``ldb_cpr_est``
+     - 150,653
+     - 21,593
+     - 42 %
+     - 599.7
+     - 1248.5
+     - 55.5
+     - 24.8
+     - 775.3, 140.4
+     - 0
+     - equivalent
+     - 391, 166
+     - 2,036
+   * - ``ldb_cpr``
+     - 166,582
+     - 139,015
+     - 32 %
+     - 151.2
+     - 976.6
+     - 40.5
+     - 14.6
+     - 371.9, 266.2
+     - 0
+     - equivalent
+     - 877, 202
+     - 4,665
 
-The layouts of ``ldb_regs``, ``ldb_timing`` and ``ldb_cd_scan`` meet every
-check, but their routed netlists are not proved. The checker stops on a
-register of the second reset stage that these units hold themselves
-(``u_rst_copy.g_stage[1].g_copy[3]`` in ``ldb_regs``, ``g_copy[0]`` in
-``ldb_timing`` and ``g_copy[1]`` in ``ldb_cd_scan``) with the answer that
-it has no partner of its own in the RTL. The answer comes from the
-checker's control rule, which must show that no clear pulses where the RTL
-cannot pulse, and which takes a clear from a top input or from a register
-that it can pair one to one with the RTL. The functional proof itself
-closes. With the control rule left off, the synthesized netlist of
-``ldb_timing`` was proved equivalent, which is a weaker claim and is not
-counted.
-
-The synthesized netlist of ``ldb_timing`` (``make equiv UNIT=ldb_timing
-LANES=16``) gives the same answer as the routed one, so each remedy below
-was tried on it, and each ended with no answer:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Change to the proof
-     - Answer
-   * - Hints of the synthesis run (as in every proof), budget of 900 s
-     - no partner for ``g_copy[0]``, after 52 s
-   * - Every register paired by name
-     - registers without a partner, where synthesis merged or removed
-       registers (1,764 in the RTL, 1,642 in the netlist)
-   * - The registers of ``rst_n`` or of every synchronizer kept
-     - ``rst_n`` is read by more than one register in the RTL, or no
-       partner for ``g_copy[0]``
-   * - ``rst_n`` named as the reset, held for 2 clocks, in the replace and
-       reset modes
-     - no partner for ``g_copy[0]``
-   * - Clears required to come from an input or a synchronizer, or left to
-       the timer
-     - no partner for ``g_copy[0]``, or the job is refused
-   * - The unread inverters of ``rst_n`` and of the copies taken out of the
-       RTL reference
-     - no partner for ``g_copy[0]``
-   * - In a copy of the RTL, the copies loaded from ``rst_n`` in place of
-       a constant, or one copy in place of three
-     - no partner for ``g_copy[0]``
-
-Neither proof is counted as a pass. The reset copies are kept because each
-one bounds the reset load of its group.
+The parents ``ldb_ingress`` and ``ldb_cpr`` count the cells of their own
+logic and of layout, not those of the blocks that they place. The area of
+a parent is that of its die. ``ldb_regs`` grew from 22,305 cells in the run
+before its reset groups became inputs to 28,939, most likely from hold
+buffers on the removal paths of its reset pins (not confirmed).
 
 Blocks not laid out
 -------------------
 
-The units below are too large to lay out flat at LANES = 16, so they are
-laid out with their slices as macros (``PNR_HIER``), and their own logic
-outside the slices is laid out nowhere until those runs pass.
+Three parents of ``PNR_HIER`` do not pass. Each was run at least twice,
+and the rows give the best run. Their macro blocks pass (Results).
 
 .. list-table::
    :header-rows: 1
 
    * - Block
-     - Cells at LANES = 16, flat
-     - Cells of its own logic, slices as black boxes
-     - State
+     - Own cells in synthesis
+     - Best run
+     - Cause
    * - ``ldb_cd_bulk``
-     - 481,176
-     - 11,262
-     - Synthesized with the abstracts of ``ldb_fft``, ``ldb_ifft`` and
-       ``ldb_cd_mult_lane`` (1 ps of setup slack), but the floorplan stops
-       in the power grid (PDN-0006). Those three blocks were routed
-       up to M7, so their abstracts block M6 and M7 and the parent's M6
-       straps cannot reach their M5 power pins. They must be run again
-       with routing up to M5 before the parent.
-   * - ``ldb_dbp_fir``, ``ldb_dbp_section``
-     - about 490,000 and 525,306
-     - 8,792
-     - ``ldb_dbp_fir`` with its 16 lanes as macros (10,445 cells of its own,
-       314 ps of setup slack in synthesis) was run twice. The first run,
-       with a halo of 2 µm at 40 %, stopped in global routing on congestion
-       (GRT-0232) after 670 s. The second, with the wider channels of the
-       flow settings, routes every net with no DRC violation in 899 s,
-       peaks at 5.9 GB (4.3 GB in the router), over the 4 GB that a run
-       should keep to, and reaches the merged GDS, but misses setup at
-       WC by 707.4 ps and recovery at WC by 96.1 ps (hold 50.8 ps at WC and
-       22.6 ps at BC, setup 610.2 ps at BC). The worst setup path runs from
-       a register of the coefficient fan-out tree (``u_coef_fanout``) to a
-       lane macro across the die. Its routed netlist was proved equivalent
-       to the RTL with the lanes as boxes. This is the best figure, from
-       ``make pnr PNR_BLOCKS=ldb_dbp_fir``, and the block is listed as not
-       laid out. ``ldb_dbp_section`` was not run.
+     - 11,262 (the two forward and two inverse transforms and the 16
+       multiplier lanes as macros)
+     - Routed with no DRC violation, no unrouted net and equivalent, 154,231
+       cells, 37 %, peak 4.9 GB, 616 s. Setup at WC −206.5 ps, hold 56.1
+       and 21.0 ps, setup at BC +690.7 ps, recovery +233.1 ps
+     - The worst path runs from the ``rst_n`` port to the reset pin of a
+       forward transform, which ``pnr/macro_cd_bulk.tcl`` places in a
+       corner of the die so that the lanes and the inverse transforms sit
+       beside each other in the middle. A first run with the flow's macro
+       placer stopped in global routing on congestion.
+   * - ``ldb_dbp_fir``
+     - 8,386 (the 16 lanes as macros)
+     - Routed with no DRC violation, no unrouted net and equivalent, 92,764
+       cells, 53 %, peak 3.3 GB, 456 s. Setup at WC −126.1 ps, recovery at
+       WC −1.7 ps, hold 62.1 and 22.6 ps
+     - Each history register of the window sends its word to up to 16
+       lanes across the die, and the lane outputs reach the ports through
+       long wires. At 30 % (778 µm die) the repair after global routing
+       added 258,785 buffers and the run stopped at the 40-minute limit,
+       so the block is floorplanned at 50 % and skips that repair. The
+       coefficient tree now ends in a register at each lane's pin, which
+       took the miss from 707.4 ps in the run before.
    * - ``ldb_mimo_eq``
-     - 1,388,448
-     - 185,834
-     - Not run. Its own logic alone is near the size of the largest block
-       laid out, and ``ldb_mimo_sym`` has no abstract yet.
-   * - ``ldb_cpr``
-     - 391,264
-     - 84,494
-     - Not run, for time. ``ldb_cpr_est`` (flat) and ``ldb_cpr_refine``
-       are routed but have no abstract yet.
-   * - ``ldb_top``
-     - 6,192,145
-     - 1,161 and the glue of the chain and the capture unit
-     - Not run, because every unit below it must have an abstract first.
+     - 199,679 (8 symbol and 60 gradient blocks as macros)
+     - Stopped in global routing on congestion (GRT-0116) after 2,108 s,
+       at 50 % on a core of 1,027,563 µm², peak 6.6 GB. After the clock
+       tree, setup at WC was −2,186.7 ps
+     - Every window register of the filter feeds up to seven symbol
+       windows, and the 1,920-bit tap bus goes from one copy to all eight
+       symbol blocks, which the macro placer spread over about 470 by
+       630 µm with the gradient blocks scattered over the die. The symbol
+       block leaves about 670 ps at its window and tap pins.
 
-The figures of the first column are those of the single-unit synthesis
-table, those of the second come from ``make synth LANES=16`` or from the
-parent's own run.
+The likely remedy for ``ldb_dbp_fir`` and ``ldb_mimo_eq`` is a copy of
+the window words held in each lane or symbol block, loaded with the same
+enable so that the latency is unchanged, together with a placement that
+keeps the blocks beside the registers that feed them. For
+``ldb_cd_bulk`` it is a placement of the forward transforms near the
+reset and input pins. None of these has been tried. The figures come from
+``make pnr PNR_BLOCKS=<block>`` on the current RTL.
 
-Of the units of ``PNR_PARENTS``, ``ldb_fft``, ``ldb_ifft``, ``ldb_dbp_nl``
-and ``ldb_cpr_est`` are laid out flat with their slices (rows above).
-``ldb_ing_skew`` flat (159,002 cells) misses the clock in synthesis by
-124 ps, from the sample window register ``window[177]`` to a pair register
-of a skew sample, which the assembled top times as a path between blocks.
-It was tried once (``make pnr PNR_BLOCKS=ldb_ing_skew``), and no second
-attempt was made because the flow configuration holds no setting that
-shortens that path. ``ldb_ingress`` was not run, for time. The report
-check and the proof of ``ldb_dbp_nl`` were run by hand with the commands of
-``pnr/run_block.sh``, after its ``make pnr`` run had stopped past the
-layout.
+The top is laid out unit by unit, because it holds about 6.4 million
+cells at LANES = 16. Its own logic (the reset synchronizer and the tree of
+40 leaves, the ADC word register, the capture taps and the wiring of the
+section chain, 202,793 cells at LANES = 256 in ``make synth``) is timed in
+synthesis with the models of its units and is not laid out.
 
 Netlist simulation
 ------------------
@@ -672,8 +694,10 @@ bound at the top, the monitor and coverage bindings) are left out.
      - 513 s, about 8 GB
 
 Both rows were measured on the netlist of ``make synth LANES=16`` at commit
-``adf91aa`` (the RTL has not changed since), with the benches of commit
-``9bb8733``. The memory figures are resident sizes seen during the runs,
+``adf91aa``, with the benches of commit ``9bb8733``. The RTL has changed
+since (the reset groups of four units became inputs, and the skew slices,
+the FIR lanes and the FOE power slices were restructured), and neither
+``make synth LANES=16`` nor ``make gl-test`` was run again. The memory figures are resident sizes seen during the runs,
 taken while other jobs loaded the machine.
 
 The reset bench runs on the top harness of ``dv/common`` with its checks
