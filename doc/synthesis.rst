@@ -726,24 +726,18 @@ named there, and ``ev_cap_done`` and ``seq_llr_en`` at ``u_regs``.
 Results of the assembled top
 ----------------------------
 
-On the tree with every port stage of the units (sequencer, timing, scan,
-FOE, ingress, CPR, capture tap) and the FOE valid and packer select copies,
-``make synth LANES=256 SYN_THREADS=3`` fails, in 30 minutes and 3.8 GB. The
-design holds 96,280,233 cells in 14,019,926 µm² and the linked top meets the
-clock by 841 ps (``u_regs/cfg_cap_addr_word`` into ``u_capture``), with the
-decision-directed error return at +1,964 ps, the CPR-to-FOE word increment
-at +1,849 ps and the reset recovery at the top at +1,682 ps. Two blocks miss
-by their own synthesis. ``ldb_foe`` misses by 22 ps from its registered
-input word (``est_x_word``) to the phase difference of a power slice, which
-takes a multiply, an add and the rounding in one stage. ``ldb_cd_scan``
-misses by 0.5 ps from the half and bank tags to the products of the
-correlator, through one select that drives every term. The scan correlator
-now takes those selects from a registered tree of copies, one per term,
-and then meets the clock by 12 ps with 754,524 cells (``make synth
-UNIT=ldb_cd_scan LANES=256``). The full run was not repeated after that
-change. The power slice
-of the FOE has not been changed, because splitting its stage moves the
-estimate by a clock.
+On the current tree ``make synth`` (LANES = 256) passes from an empty build
+folder in about 30 minutes on a shared machine. The design holds 92,471,796
+cells in 13,784,977 µm². Every block meets the clock by its own synthesis,
+with 1 ps to spare in the worst case (``ldb_timing``, from a port register
+of the FFT bins to a product of its correlator), and the linked top meets it
+by 839 ps (``u_regs/cfg_cap_addr_lane`` into ``u_capture``). The
+decision-directed error return has 1,964 ps to spare, the CPR-to-FOE word
+increment 1,849 ps and the reset recovery at the top 1,682 ps. ``ldb_foe``
+meets by 68 ps, because the phase difference of its power slices now takes
+bits 23:8 of one sum of the products and the rounding half, and saturates
+only the one input that leaves the 16-bit range. ``ldb_cd_scan`` meets by
+32 ps.
 
 On the earlier tree with the datapath port stages, the registered
 register-block outputs, the frequency loop and the CPR look-ahead, ``make
@@ -1418,9 +1412,6 @@ Not run
 
 The following has not been run, and these gaps stand as known issues.
 
-* ``make synth`` at LANES = 256 fails. The linked top misses the clock by
-  2,653 ps on the CD multiplier selects into ``ldb_cd_bulk``, which reach
-  its 512 slices in the clock in which they are chosen.
 * The port model of a block gives its reset input the load of one pin, so
   the linked top does not see the reset pins inside a block. They were
   counted with ``syn/reset_loads.py`` at LANES = 16 only.
