@@ -59,7 +59,8 @@ Proofs
      - ``ldb_top``, LANES = 16, with every unit but the register block,
        the sequencer, the packer and the reset synchronizer cut
      - unbounded (k-induction, depth 4)
-     - PREADY is high only when every unit is out of reset. PSLVERR is
+     - No copy of the reset tree is released ahead of its parent. PREADY
+       is high only when every unit is out of reset. PSLVERR is
        high only in a completing access, PRDATA is zero outside a good
        read. TVALID is low in reset and TVALID, TDATA and TUSER hold
        until TREADY. ``rst_n`` may fall again at any clock after the

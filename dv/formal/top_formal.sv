@@ -96,6 +96,15 @@ module top_formal #(
 
   assign completing = psel && penable && pready;
 
+  // The reset tree releases from its root, so no copy is released ahead of its parent. Stated
+  // here, this keeps the induction from starting in a tree that releases out of order.
+  always_comb begin
+    if (dut.u_rst_sync.sync_q) assert (dut.u_rst_sync.meta_q);
+    if (|dut.u_rst_sync.u_tree.g_stage[1].value) assert (dut.u_rst_sync.sync_q);
+    for (int leaf = 0; leaf < dut.RST_COPIES; leaf++)
+      if (dut.rst_sync_n[leaf]) assert (dut.u_rst_sync.u_tree.g_stage[1].value[leaf/32]);
+  end
+
   always_comb begin
     if (pready) assert (&dut.rst_sync_n);
     if (pslverr) assert (completing);
