@@ -8,9 +8,9 @@ PNR_SLICES := ldb_ing_skew_sample ldb_dbp_nl_lane ldb_cd_mult_lane ldb_mimo_grad
               ldb_capture_llr ldb_mimo_sym
 PNR_UNITS := ldb_seq ldb_llr_pack ldb_capture ldb_pmon ldb_regs ldb_timing ldb_demap ldb_cd_scan ldb_foe
 # parents laid out flat with their slices, where that stays near 200,000 cells
-PNR_PARENTS := ldb_fft ldb_ifft ldb_dbp_nl ldb_ing_skew ldb_ingress ldb_cpr_est
+PNR_PARENTS := ldb_fft ldb_ifft ldb_dbp_nl ldb_ing_skew ldb_cpr_est
 # parents of PNR_HIER, after the blocks that they place as macros
-PNR_HIER_PARENTS := ldb_cd_bulk ldb_cpr ldb_dbp_fir ldb_mimo_eq
+PNR_HIER_PARENTS := ldb_ingress ldb_cd_bulk ldb_cpr ldb_dbp_fir ldb_mimo_eq
 PNR_BLOCKS ?= $(PNR_SLICES) $(PNR_UNITS) $(PNR_PARENTS) $(PNR_HIER_PARENTS)
 
 # blocks that a parent places as macros write their GDS and abstract, and a parent of
