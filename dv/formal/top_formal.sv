@@ -102,7 +102,8 @@ module top_formal #(
     if (dut.u_rst_sync.sync_q) assert (dut.u_rst_sync.meta_q);
     if (|dut.u_rst_sync.u_tree.g_stage[1].value) assert (dut.u_rst_sync.sync_q);
     for (int leaf = 0; leaf < dut.RST_COPIES; leaf++)
-      if (dut.rst_sync_n[leaf]) assert (dut.u_rst_sync.u_tree.g_stage[1].value[leaf/32]);
+      if (dut.rst_sync_n[leaf])
+        assert (dut.u_rst_sync.u_tree.g_stage[1].value[leaf/dut.u_rst_sync.u_tree.BRANCH]);
   end
 
   always_comb begin
